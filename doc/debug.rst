@@ -1,0 +1,145 @@
+Debug and counters
+==================
+
+The debug unit is reached through the APB port and sits on its own reset,
+``dbg_rst_ni``, so a debugger keeps control across a core reset. Debug
+entry is separate from the interrupt levels and cannot be masked. It saves
+the PC at which the core will resume and the interrupt level in registers of
+its own, and leaves the interrupt return registers untouched.
+
+Halting and stepping
+--------------------
+
+The core halts at a line boundary. Every line older than the boundary has
+committed and no younger line has changed any state. DPC then holds the PC
+of the next line to execute, and DLEVEL the value of STATUS.ACT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Boundary
+   * - halt request (DCTRL.HALT)
+     - after the line that commits next; the core halts within a bounded time
+       even if it is frozen waiting for an external access, once that access
+       completes
+   * - breakpoint
+     - before the line whose PC equals an enabled BPADDR; the first line
+       after a resume or step is not checked, so resuming from a breakpoint
+       executes it
+   * - step (DCTRL.STEP while halted)
+     - after exactly one line has committed, or after the handler entry that
+       replaced it (an interrupt entry or exception entry counts as the step)
+   * - watchpoint in halt mode
+     - after the line whose access matched commits
+   * - double fault
+     - before the faulting line (see :doc:`exceptions`)
+   * - reset with DCTRL.HALT_ON_RESET set
+     - before the first line after ``rst_ni`` is released
+
+While halted the core takes no interrupt, counters stop, the store queue
+drains, and DMA continues. DCTRL.RESUME continues at DPC, which the debugger
+may write while the core is halted.
+
+Register map
+------------
+
+APB addresses are byte offsets, and every access is a 32-bit word. Any access
+to an offset not listed, a write to a read-only register, a register or
+memory access while the core is not halted, and any access that needs the
+core while ``rst_ni`` is asserted ends with PSLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - DCTRL
+     - RW
+     - bit 0 HALT (write 1 requests a halt, reads 0), bit 1 RESUME (write 1,
+       reads 0), bit 2 STEP (write 1, reads 0), bit 3 HALT_ON_RESET
+   * - 0x004
+     - DSTATUS
+     - RO
+     - bit 0 halted, bits 3:1 reason (1 request, 2 step, 3 breakpoint,
+       4 watchpoint, 5 double fault, 6 reset), bit 8 core in reset, bit 9
+       idle
+   * - 0x008
+     - DPC
+     - RW
+     - resume PC (write only while halted)
+   * - 0x00C
+     - DLEVEL
+     - RO
+     - STATUS.ACT at the halt, bits 7:0
+   * - 0x010-0x01C
+     - BPADDR0-3
+     - RW
+     - breakpoint line PCs
+   * - 0x020
+     - BPCTRL
+     - RW
+     - bits 3:0 breakpoint enables
+   * - 0x030, 0x034
+     - WP0LO, WP0HI
+     - RW
+     - watchpoint 0 byte range, inclusive; an access matches when any of its
+       bytes lies in the range
+   * - 0x038, 0x03C
+     - WP1LO, WP1HI
+     - RW
+     - watchpoint 1 range
+   * - 0x040
+     - WPCTRL
+     - RW
+     - per watchpoint w, bits 4w + 3 .. 4w: enable, on loads, on stores,
+       action (0 fault, 1 halt)
+   * - 0x050
+     - REGSEL
+     - RW
+     - bits 2:0 file (0 X, 1 Y, 2 J, 3 K, 4 JB/JL with index 0-7 for B and
+       8-15 for L, 5 XA, 6 YA, 7 system register), bits 15:8 index; for
+       accumulators index 0-7 reads bits 31:0 and 8-15 bits 39:32
+   * - 0x054
+     - REGDATA
+     - RW
+     - read or write the selected register (halted only)
+   * - 0x060
+     - MEMADDR
+     - RW
+     - word address of a debug memory access
+   * - 0x064
+     - MEMDATA
+     - RW
+     - read or write the word at MEMADDR (halted only); data memory and
+       external memory through core port 0, the program TCM through its
+       arbiter; a faulting access ends with PSLVERR
+   * - 0x080-0x0A8
+     - PERF
+     - RO
+     - the counters CYCLE_LO, CYCLE_HI, LINES, INSTRS, STALL_IL, STALL_WAIT,
+       STALL_FRZ, BANK_DMA, MISPRED, FMA_OPS, MAC_OPS in that order
+
+Resets
+------
+
+``rst_ni`` alone resets the core and both AXI interfaces. The debug
+registers keep their values, and APB accesses that need the core end with
+PSLVERR while it is asserted. DPC and DLEVEL are core state: they are reset
+by ``rst_ni`` and kept across ``dbg_rst_ni``.
+
+``dbg_rst_ni`` alone clears the debug controls (halt request, step,
+breakpoint and watchpoint settings, HALT_ON_RESET) and ends a halt: a core
+that debug had halted resumes at DPC with its level unchanged. The core
+runs on undisturbed otherwise.
+
+The assertion of either reset may come at any time relative to the clock.
+Each reset is synchronized to ``clk_i`` for its release and for the signals
+that cross to the other domain: those are forced to their idle values from
+the first clock edge of the reset, and the port behind the reset refuses
+transfers from its asynchronous assertion.

@@ -1,0 +1,69 @@
+Memory
+======
+
+Addresses are 32-bit byte addresses, little-endian. The ranges below are the
+defaults of the ``smg_core`` parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Contents
+     - Reached by
+   * - 0x0000_0000 to 0x0003_FFFF
+     - data memory, four 64 KB banks, bank = address bits 17:16
+     - loads, stores, DMA, debug
+   * - 0x0008_0000 to 0x0008_FFFF
+     - program TCM
+     - fetch, DMA, debug
+   * - all other addresses
+     - external
+     - fetch through the instruction cache; uncached data loads and stores
+       over the AXI master; debug
+
+Data memory
+-----------
+
+Each bank is split by address bit 5 into an even and an odd half-bank of
+1024 rows of 32 bytes. Any access of up to eight words starting at any word
+address touches at most one even and one odd row, so it completes in one
+cycle when it wins both half-banks. An access that crosses from bank b into
+bank b + 1 uses the odd half-bank of b and the even half-bank of b + 1.
+
+Data accesses move 1, 2, 4 or 8 words. Ordinary loads and stores must be word
+aligned; a DAB load may start at any halfword. An access must lie entirely
+inside the data memory or entirely outside both the data memory and the
+program TCM, otherwise it faults.
+
+Loads and stores
+----------------
+
+A load returns, for every byte, the value of the latest write to that byte
+that was granted before the load's own grant: stores of older lines (whether
+still in the pipeline or in the store queue) are always ahead of a load,
+because a load that overlaps one waits until it has reached memory. Stores
+reach memory only after their line commits, in program order, through a
+4-entry store queue. A DAB load returns exactly the bytes in memory, as any
+other load.
+
+External accesses
+-----------------
+
+A data access to an external address is uncached. It is made when its line
+is the oldest in the pipeline, the store queue is empty and the line can
+raise no other exception, as one single-beat AXI transfer with ID 1. It must
+not cross a 32-byte boundary, and a line may hold only one. An error
+response faults the line with cause AXI, and the line commits nothing.
+
+DMA and the core
+----------------
+
+DMA beats and core accesses meet at the half-bank arbiters. Their effects
+on one byte take place in grant order. The core wins a contended half-bank,
+but a DMA beat that has waited three cycles wins the next one, so DMA is
+served at least once in every four cycles. A DMA access that overlaps a
+store in the store queue waits for that store to reach memory, unless it has
+already waited three cycles, in which case it is granted and the store lands
+after it. Software that must order its stores before a DMA transfer it
+starts does so with an uncached access (for example a doorbell write), which
+is made only after the store queue has drained.

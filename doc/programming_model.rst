@@ -1,0 +1,122 @@
+Programming model
+=================
+
+Siamang-DSP issues one instruction line per cycle. A line holds one to four
+32-bit instructions, and bit 31 of each instruction marks the last instruction
+of its line. All instructions of a line read their operands from the state
+before the line and write their results together when the line commits, so a
+program behaves as if lines executed one at a time in program order. Every
+register is interlocked: a line that needs a result not yet available waits,
+and no program can observe the pipeline except through timing and the
+performance counters.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Name
+     - Size
+     - Use
+   * - X0..X63
+     - 64 x 32
+     - Compute block X register file
+   * - Y0..Y63
+     - 64 x 32
+     - Compute block Y register file
+   * - J0..J31
+     - 32 x 32
+     - Address unit J register file (pointers, modifiers, integers); J31 is
+       the link register of calls
+   * - K0..K31
+     - 32 x 32
+     - Address unit K register file
+   * - JB0..JB7, JL0..JL7
+     - 8 + 8 x 32
+     - Circular-buffer base and length of pointers J0..J7
+   * - KB0..KB7, KL0..KL7
+     - 8 + 8 x 32
+     - Circular-buffer base and length of pointers K0..K7
+   * - XA0..XA7, YA0..YA7
+     - 8 x 40 each
+     - MAC accumulators of blocks X and Y
+   * - XF, YF, JF, KF
+     - 4 bits each
+     - Condition flags EQ, LT, LE and UN of each block and address unit
+   * - System registers
+     - 32 bits each
+     - Status, FP control and status, exception state, interrupt return
+       registers, loop registers, interrupt controller, counters (see
+       :doc:`sysregs`)
+
+Compute registers are addressed as a single register, a pair, a quad or an
+octet (1, 2, 4 or 8 consecutive registers). The first register of a group
+must be a multiple of the group size, otherwise the instruction is an illegal
+encoding. Word i of a group is register base + i. Packed lanes number from the
+least significant end: halfword 0 is bits 15:0, byte 0 is bits 7:0.
+
+Data formats
+------------
+
+Integer instructions work on 32-bit words, two 16-bit halfword lanes or four
+8-bit byte lanes per word. Each arithmetic opcode fixes its lane size and its
+overflow behaviour (wrapping, signed saturating or unsigned saturating), so
+saturation is chosen by instruction and never by a mode. Fractional Q31 and
+Q15 values use the signed saturating forms for addition, subtraction,
+absolute value and negation, and the fractional MAC forms for products.
+Floating-point instructions work on IEEE 754 binary32 values.
+
+Lines and slots
+---------------
+
+The functional units are the ALU, shifter and MAC/FP unit of each block
+(six units), the address units J and K, and the sequencer. A compute
+instruction names its blocks: X, Y, or both (SIMD), in which case it takes the
+unit in both blocks and each block works on its own registers. An access to
+memory takes the address unit that forms its address. A line is illegal when
+any of the following holds, and it then faults at commit with the illegal-line
+exception:
+
+* it has more than four instructions (no last bit within four);
+* two of its instructions need the same unit;
+* two of its instructions write the same register, accumulator or flag
+  register (a post-modified pointer counts as a write);
+* it holds an undefined or reserved encoding, a misaligned register group, or
+  an FP instruction in a build without FP;
+* an immediate extension is not followed, in the same line, by an instruction
+  with an immediate field.
+
+At most two memory accesses fit a line, one through J (port 0) and one through
+K (port 1).
+
+Result delays
+-------------
+
+The delays below count lines from a producer to the earliest line that can
+use its result without waiting. The pipeline enforces them by interlock, so
+they change timing only. Software can use them to schedule code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Producer
+     - Delay
+   * - J and K arithmetic, post-modified pointers, call link
+     - 1
+   * - ALU and shifter results, ALU compare flags, register transfers into X
+       and Y
+     - 2
+   * - Loads from data memory
+     - 3
+   * - MAC, FP, accumulator reads, FP compare flags, external loads, system
+       register reads
+     - 4
+
+A MAC instruction that accumulates takes its accumulators in the third
+execute stage, from the line ahead of it when that line writes them, so
+accumulation into the same accumulators runs every line without a wait.
+
+Sequential semantics hold in every other respect: a line reads what the
+previous line wrote, whatever the delay.

@@ -1,0 +1,144 @@
+System registers
+================
+
+System registers are 32 bits wide and are reached by MTS and MFS with an
+8-bit index. Reserved bits read as 0 and ignore writes. An index not listed
+reads as 0 and ignores writes. Registers marked *volatile* change without an
+instruction (counters, pending interrupts); a lockstep reference model takes
+their read values from the commit record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Index
+     - Name
+     - Reset
+     - Contents
+   * - 0x00
+     - STATUS
+     - 0
+     - bit 0 IE (interrupts enabled), bit 1 EXC (in the exception handler),
+       bits 15:8 ACT (active interrupt levels, bit p for level p)
+   * - 0x01
+     - FPCR
+     - 0
+     - bits 2:0 RM (0 nearest even, 1 toward zero, 2 down, 3 up, 4 nearest
+       away; 5 to 7 act as 0), bits 7:3 EN (trap enables NX, UF, OF, DZ, NV
+       in bits 3 to 7)
+   * - 0x02
+     - FPSR
+     - 0
+     - bits 4:0 sticky flags NX, UF, OF, DZ, NV; each committed line ORs in
+       the flags of its FP lanes
+   * - 0x03
+     - EPC
+     - 0
+     - PC of the line that faulted
+   * - 0x04
+     - ECAUSE
+     - 0
+     - bits 3:0 cause, bits 15:8 detail (trap code, or the FP flags that
+       trapped, or the port of a data fault)
+   * - 0x05
+     - EADDR
+     - 0
+     - fault address: data address for watchpoint, misalignment, access and
+       AXI faults; line PC for fetch faults; 0 otherwise
+   * - 0x06
+     - EVEC
+     - 0x0008_0040
+     - exception vector (bits 1:0 read as 0)
+   * - 0x07
+     - IVBASE
+     - 0x0008_0100
+     - interrupt vector base; source s enters at IVBASE + 16 s (bits 3:0
+       read as 0)
+   * - 0x08-0x0F
+     - RETI0-RETI7
+     - 0
+     - return PC of interrupt level 0 to 7
+   * - 0x10, 0x11
+     - LC0, LC1
+     - 0
+     - loop counters (committed copy)
+   * - 0x12, 0x13
+     - LS0, LS1
+     - 0
+     - loop start addresses
+   * - 0x14, 0x15
+     - LE0, LE1
+     - 0
+     - loop end addresses (address of the last instruction of the body)
+   * - 0x16
+     - FLAGS
+     - 0
+     - XF in bits 3:0, YF in 7:4, JF in 11:8, KF in 15:12, each as EQ, LT,
+       LE, UN from bit 0 up (read only)
+   * - 0x20, 0x21
+     - IEN0, IEN1
+     - 0
+     - interrupt enable of sources 0-31 and 32-63
+   * - 0x22, 0x23
+     - IMODE0, IMODE1
+     - 0
+     - 1 = edge mode, 0 = level mode, per source
+   * - 0x24, 0x25
+     - IPEND0, IPEND1
+     - 0
+     - pending sources (volatile); writing 1 clears an edge-mode pending bit
+   * - 0x28-0x2F
+     - IPRIO0-IPRIO7
+     - 0
+     - priority of 8 sources each: source s in register s / 8, bits
+       4(s mod 8) + 2 .. 4(s mod 8)
+   * - 0x40, 0x41
+     - CYCLE_LO, CYCLE_HI
+     - 0
+     - cycle counter (volatile)
+   * - 0x42
+     - LINES
+     - 0
+     - committed lines (volatile)
+   * - 0x43
+     - INSTRS
+     - 0
+     - committed instructions, IMMX included (volatile)
+   * - 0x44
+     - STALL_IL
+     - 0
+     - cycles with an interlock in IS (volatile)
+   * - 0x45
+     - STALL_WAIT
+     - 0
+     - cycles with a line waiting in E2 (volatile)
+   * - 0x46
+     - STALL_FRZ
+     - 0
+     - cycles frozen by E4 (volatile)
+   * - 0x47
+     - BANK_DMA
+     - 0
+     - core half-bank requests lost to DMA (volatile)
+   * - 0x48
+     - MISPRED
+     - 0
+     - redirects from E1 (branch, target or loop-exit mispredicts)
+       (volatile)
+   * - 0x49
+     - FMA_OPS
+     - 0
+     - committed FP multiply-add lane operations (volatile)
+   * - 0x4A
+     - MAC_OPS
+     - 0
+     - committed 16-bit MAC lane operations, complex counted as four
+       (volatile)
+   * - 0x7F
+     - CORE_ID
+     - build
+     - bit 0 FPU present, bit 1 instruction cache present
+
+Counters count while the core is not halted and wrap at 2^32 (the cycle
+counter at 2^64). Writing a counter sets it. CYCLE_HI written alone takes
+effect with the next CYCLE_LO carry.
