@@ -102,9 +102,10 @@ core while ``rst_ni`` is asserted ends with PSLVERR and changes nothing.
    * - 0x050
      - REGSEL
      - RW
-     - bits 2:0 file (0 X, 1 Y, 2 J, 3 K, 4 JB/JL with index 0-7 for B and
-       8-15 for L, 5 XA, 6 YA, 7 system register), bits 15:8 index; for
-       accumulators index 0-7 reads bits 31:0 and 8-15 bits 39:32
+     - bits 2:0 file (0 X, 1 Y, 2 J, 3 K, 4 base and length registers with
+       index 0-7 JB, 8-15 JL, 16-23 KB and 24-31 KL, 5 XA, 6 YA, 7 system
+       register), bits 15:8 index; for accumulators index 0-7 reads bits
+       31:0 and 8-15 bits 39:32
    * - 0x054
      - REGDATA
      - RW

@@ -540,7 +540,9 @@ at ``reg`` is aligned to the number of words it receives or supplies.
      - K[reg..] (reg[5] = 0)
      - from K[reg..]
 
-Split needs n of 2 or more. DAB (dab = 1) is legal for loads routed to X, Y,
+Split needs n of 2 or more. A store from J must go through port 0 (u = 0)
+and a store from K through port 1 (u = 1); loads may target either unit from
+either port. DAB (dab = 1) is legal for loads routed to X, Y,
 split or broadcast. The ``imm6`` offset is signed and counts halfwords, so the
 byte offset is 2 x sext(imm6); in register modes imm6[4:0] names the modifier
 register M of the same unit, which holds a byte offset.

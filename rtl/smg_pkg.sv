@@ -17,7 +17,7 @@ package smg_pkg;
   localparam int unsigned WP_NUM = 2;
   localparam int unsigned SQ_DEPTH = 4;
   localparam int unsigned DMA_OUTSTANDING = 8;
-  localparam int unsigned COMMIT_WR_SLOTS = 16;
+  localparam int unsigned COMMIT_WR_SLOTS = 24;
 
   typedef logic [XLEN-1:0] word_t;
   typedef logic [ACC_W-1:0] acc_t;
@@ -508,6 +508,7 @@ package smg_pkg;
     word_t pc;
   } redirect_t;
 
+  // pc is the address of the last instruction of the line
   typedef struct packed {
     logic  valid;
     word_t pc;
@@ -588,7 +589,7 @@ package smg_pkg;
     ag_idx_t    ptr;
     addr_mode_e mode;
     ag_idx_t    mreg;
-    word_t      offset;
+    word_t      offset;  // in halfwords
   } mem_dec_t;
 
   typedef struct packed {
@@ -607,6 +608,7 @@ package smg_pkg;
     logic [7:0]  trap_code;
   } seq_dec_t;
 
+  // decode clears every op of a line that is illegal or has a fetch error
   typedef struct packed {
     logic                valid;
     word_t               pc;

@@ -1,0 +1,53 @@
+# Siamang-DSP build and test entry points
+
+BUILD_DIR ?= build
+SEED ?= 1
+PYTHON ?= python3
+
+include tools/tools.mk
+
+RTL_BUILDS := full nofpu noicache min
+core_flist = rtl/smg_core$(if $(filter full,$(1)),,_$(1)).f
+
+.PHONY: all lint lint-verilator lint-slang elab test model format clean
+
+all: lint elab test
+
+# lint: Verilator -Wall and slang on every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(RTL_BUILDS); do \
+	  echo "lint (verilator) $$b"; \
+	  verilator --lint-only -Wall --top-module smg_core lint/verilator.vlt -F $(call core_flist,$$b); \
+	done
+
+lint-slang:
+	@set -e; for b in $(RTL_BUILDS); do \
+	  echo "lint (slang) $$b"; \
+	  slang --quiet --top smg_core $(SLANG_FLAGS) -F $(call core_flist,$$b); \
+	done
+
+SLANG_FLAGS := --error-limit=50
+
+# elab: the whole design read by synthesis, no latch, loop, undriven or multiply driven net
+elab:
+	@set -e; for b in $(RTL_BUILDS); do \
+	  echo "elab $$b"; \
+	  $(call elab_run,-F $(call core_flist,$$b),smg_core); \
+	done
+
+# test: unit and top-level tests, plain summary line at the end
+include dv/suite.mk
+
+test:
+	@bash dv/run_suite.sh $(BUILD_DIR)/logs $(TESTS)
+
+# model: Murphi models of the data-memory ordering protocol (outside CI)
+-include model/model.mk
+
+format:
+	verible-verilog-format --inplace rtl/*.sv dv/tb/*.sv dv/unit/*/*.sv
+
+clean:
+	rm -rf $(BUILD_DIR)

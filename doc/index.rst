@@ -1,0 +1,17 @@
+Siamang-DSP reference manual
+============================
+
+.. toctree::
+   :maxdepth: 2
+
+   programming_model
+   isa
+   memory
+   exceptions
+   sysregs
+   debug
+   interface
+   microarchitecture
+   verification
+   design_review
+   known_issues

@@ -1,0 +1,154 @@
+Microarchitecture
+=================
+
+The core issues one line per cycle through a nine-stage pipeline on a single
+clock. Two compute blocks, X and Y, each hold a register file, an ALU, a
+shifter and a MAC/FP unit. Two address units, J and K, form the addresses
+of the two memory ports. The whole pipeline stops together: there is no
+out-of-order completion, and every architectural write happens at the end of
+the last stage.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - F1
+     - next fetch address; program TCM, cache and BTB reads start
+   * - F2
+     - fetch block and BTB entries return; tag compares; a predicted-taken
+       hit redirects F1
+   * - AL
+     - the alignment buffer extracts the next line at any word offset from the
+       last-instruction bits
+   * - DE
+     - decode, slot rules, register addresses
+   * - IS
+     - scoreboard check, interlock, register read (write-through from the
+       committing line)
+   * - E1
+     - bypass into operands, branch and loop resolution, address generation
+       and post-modify, store-overlap check, half-bank arbitration with the
+       grant registered, ALU and MAC first stage
+   * - E2
+     - the granted address drives the SRAM, ALU and shifter results, MAC
+       second stage
+   * - E3
+     - SRAM data, load alignment and routing, MAC accumulate, FP normalize
+       and round
+   * - E4
+     - MAC and FP results from flip-flops, exception resolution, commit
+
+A result is forwarded from the stage register that holds it to the operand
+inputs of E1. ALU and shifter results are forwarded from E3 and E4, load data
+from E4, and address-unit results from E2, E3 and E4. MAC and FP results reach
+a consumer through the register file, whose read in IS returns a value being
+written in the same cycle. Each compute block and address unit forwards by
+matching register numbers against its own stage registers. The scoreboard in
+IS only decides whether the line may enter E1.
+
+Scoreboard
+----------
+
+For each register of X, Y, J, K, the base and length registers and the four
+flag registers, the scoreboard knows the stage of the youngest uncommitted
+line that writes it and the class of that write. A line may enter E1 when,
+for each register it reads, the youngest writer will hold its value in a
+stage register when the line arrives: an address-unit result from E2 on, an
+ALU or shifter result from E3 on, a load from E4, and a long result (MAC,
+FP, accumulator read, external load, system register read) only after
+commit. Because the rule depends only on position, it holds under every
+pattern of stalls. A load whose address turns out to be external is
+reclassed as long from E2 on.
+
+Stalls
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stall
+     - Effect
+   * - interlock
+     - the line waits in IS and a bubble enters E1
+   * - wait in E2
+     - a memory access that lost arbitration, or a load that overlaps an
+       older store, is flagged in a register; the line waits in E2 and asks
+       again; E1, IS and the front end wait with it and a bubble enters E3,
+       while older lines commit; a line held in E1 keeps the operands it
+       captured
+   * - freeze
+     - a line in E4 that cannot commit yet (store queue without room, an
+       external access in progress) stops the whole pipeline; a frozen
+       pipeline makes no new half-bank request, so the queue drains
+
+Control flow
+------------
+
+Branches, jumps and loop tests resolve in E1 from forwarded operands. Each
+line carries the PC that the front end predicted to follow it. E1 computes
+the true successor, and any difference flushes F1 to IS and restarts fetch.
+The correct line then reaches E1 five cycles after it would have, or six
+when it straddles two fetch blocks. A BTB hit on a taken branch costs one
+fetch cycle, which the alignment buffer hides only when it already holds
+enough lines.
+
+The two zero-overhead loops keep three copies of their registers. Fetch
+keeps a speculative copy and loops back right after the fetch block that
+holds the loop end, with no bubble. An E1 copy advances as each line leaves
+E1, and the committed copy advances at commit. A flush from E1 restores the
+fetch copy from the E1 copy, and a flush from E4 or an interrupt entry
+restores both from the committed copy.
+
+Memory path
+-----------
+
+Port 0 carries the access addressed through J and port 1 the one through K.
+Each half-bank has an arbiter that grants, highest first: DMA that has
+waited three cycles, the store queue when urgent, core port 0, core port 1,
+the store queue, DMA. The store queue has four entries, fills at commit and
+drains oldest first, one entry per cycle. It is urgent when full, when a load
+or DMA access overlaps its oldest entry, or when that entry has waited eight
+cycles. Each port has a data alignment buffer that keeps the two rows its
+last DAB load read, so a stream of unaligned loads reads only the new row
+each time. A write to a row that a buffer holds or is filling clears it.
+
+Fixed figures
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Figure
+     - Value
+     - Measured by
+   * - clock, ASAP7 slow corner
+     - 360 MHz (2.78 ns)
+     - make synth
+   * - result delays (lines)
+     - 1, 2, 3, 4
+     - make test
+   * - mispredict penalty
+     - at most 6 cycles
+     - make test
+   * - interrupt latency, idle bus
+     - at most 20 cycles
+     - make test
+   * - FP32 50-tap FIR, 1,024 samples
+     - at least 85% of 8 FMAs a cycle
+     - make test
+   * - 16-bit 50-tap FIR, 1,024 samples
+     - at least 80% of 16 MACs a cycle
+     - make test
+   * - FIR slowdown with DMA at 32 bytes a cycle into another bank
+     - at most 3%
+     - make test
+   * - DMA service under core contention
+     - once in every 4 cycles
+     - make test

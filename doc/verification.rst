@@ -1,0 +1,88 @@
+Verification
+============
+
+The core is checked by one transaction-level reference model, a C program
+written from this manual, against which every committed line is compared in
+lockstep. The harder units also have testbenches of their own. Expected values
+come from the model, from softfloat vectors or from NumPy, never from the
+design.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Part
+     - Function
+   * - reference model
+     - line-accurate model of the programming model in C, called over DPI;
+       steps one line per commit record and compares every register write,
+       accumulator write, store, exception and interrupt entry
+   * - encoder library
+     - one C function per instruction form and a program builder; directed
+       kernels and the random line generator are written with it
+   * - random line generator
+     - constrained-random programs on fixed seeds covering every class,
+       operand size, route, address mode and slot combination, legal and
+       illegal lines, and dependence distances from 0 to 5 lines
+   * - AXI memory model
+     - slave on the core's master port, with random backpressure on every
+       channel and error responses from a fixed error region
+   * - DMA traffic master
+     - random bursts with several transactions outstanding into a window
+       that the program does not touch, checking its own read-backs
+   * - interrupt driver, APB driver
+     - level and edge sources with random and directed timing; debug
+       register, memory and counter access
+   * - commit monitor
+     - bound to the commit record of ``smg_commit``; a mismatch ends the test
+       with the test name, seed, cycle, PC, expected and seen values
+   * - watchdog
+     - a cycle limit per test; a test that reaches it fails
+
+Every top-level test starts from a random state of all flip-flops without a
+reset, drawn from the test's seed. Programs initialise the registers they
+read.
+
+Test hooks
+----------
+
+The testbench loads programs and data at time 0 through the simulation model
+of ``smg_ram_sp``, whose array ``mem_q`` holds one row per entry with word i
+in bits 32i + 31 to 32i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Instance
+     - Contents
+   * - ``u_imem.u_ptcm.u_ram``
+     - program TCM, 2048 rows; row r holds TCM bytes 32r to 32r + 31
+   * - ``u_dmem.gen_hb[h].u_ram``
+     - data-memory half-bank h = 2 x bank + odd, 1024 rows; row r holds
+       bytes bank x 0x10000 + 64r + 32 x odd onwards
+
+Nothing else in the design exists for the testbench.
+
+Tests
+-----
+
+``make test`` runs every unit and top-level test and ends with the line
+``N passed, N failed``. A failing test that is listed in the known issues
+is run and counted, and does not fail the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - test-mac
+     - FP lanes against softfloat vectors for every operation and rounding
+       mode (zeros, denormals, infinities, NaNs, overflow, underflow,
+       cancellation); 16-bit and complex MACs, extracts and accumulator
+       moves against the testbench's own model under random freeze, wait,
+       kill and fault patterns; both FP and fixed-point builds

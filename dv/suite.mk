@@ -1,0 +1,10 @@
+# make test runs these targets; each unit's fragment defines its own
+TESTS :=
+-include dv/unit/mac/unit.mk
+-include dv/unit/exec/unit.mk
+-include dv/unit/mem/unit.mk
+-include dv/unit/fetch/unit.mk
+-include dv/unit/ctrl/unit.mk
+-include dv/unit/sys/unit.mk
+-include dv/model/model.mk
+-include dv/tb/tb.mk
