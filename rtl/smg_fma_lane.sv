@@ -1,0 +1,445 @@
+`include "smg_assert.svh"
+
+module smg_fma_lane
+  import smg_pkg::*;
+  import smg_mac_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      e2_load_i,
+    input  logic      e3_load_i,
+    input  logic      e3_valid_i,
+    input  fp_ctl_t   e1_ctl_i,
+    input  fp_kind_e  e3_kind_i,
+    input  fp_rm_e    e3_rm_i,
+    input  word_t     e1_a_i,
+    input  word_t     e1_b_i,
+    input  word_t     e1_c_i,
+    output word_t     e3_result_o,
+    output fp_flags_t e3_fflags_o,
+    output fp_cmp_t   e3_cmp_o
+);
+
+  localparam int unsigned SHAMT_W = 7;
+  localparam int unsigned ADD_LSB = FMA_W - FP_MANT_W;
+  localparam int unsigned INT_LSB = 45;
+  localparam int FP_BIAS = 127;
+  localparam int EXP_ONES = 255;
+  localparam int Q31_SCALE = 31;
+  // field exponent gap between a product and an unshifted addend
+  localparam int ALIGN_GAP = 27;
+  // alignment shift that puts the units bit of a float at INT_LSB
+  localparam int F2I_SHIFT = 157;
+  // field exponents of an integer placed at bits 75:44
+  localparam int I2F_EXP = 131;
+
+  typedef logic signed [FP_EXP_W-1:0] exp_t;
+
+  typedef struct packed {
+    logic                 sign;
+    exp_t                 exp;
+    logic [FP_MANT_W-1:0] mant;
+    logic                 zero;
+    logic infinite;
+    logic                 nan;
+    logic                 snan;
+  } unpacked_t;
+
+  typedef struct packed {
+    logic    valid;
+    word_t   value;
+    logic    nv;
+    fp_cmp_t cmp;
+  } fixed_t;
+
+  function automatic unpacked_t unpack(word_t w);
+    unpacked_t u;
+    logic exp_zero;
+    logic exp_ones;
+    exp_zero = w[30:23] == 8'h00;
+    exp_ones = w[30:23] == 8'hFF;
+    u.sign = w[31];
+    u.exp = exp_zero ? exp_t'(1) : exp_t'({1'b0, w[30:23]});
+    u.mant = {!exp_zero, w[22:0]};
+    u.zero = exp_zero && w[22:0] == '0;
+    u.infinite = exp_ones && w[22:0] == '0;
+    u.nan = exp_ones && w[22:0] != '0;
+    u.snan = u.nan && !w[22];
+    return u;
+  endfunction
+
+  function automatic logic round_up(fp_rm_e rm, logic sign, logic lsb, logic rnd, logic stk);
+    unique case (rm)
+      RM_RNE:  return rnd && (stk || lsb);
+      RM_RTZ:  return 1'b0;
+      RM_RDN:  return sign && (rnd || stk);
+      RM_RUP:  return !sign && (rnd || stk);
+      RM_RMM:  return rnd;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [FMA_LZC_W-1:0] lead_zeros(logic [FMA_W-1:0] v);
+    logic [FMA_LZC_W-1:0] count;
+    count = FMA_LZC_W'(FMA_W);
+    for (int i = 0; i < FMA_W; i++) begin
+      if (v[i]) count = FMA_LZC_W'(FMA_W - 1 - i);
+    end
+    return count;
+  endfunction
+
+  // total order with -0 below +0, NaNs excluded by the caller
+  function automatic logic less_than(word_t a, word_t b);
+    if (a[31] != b[31]) return a[31];
+    if (!a[31]) return a[30:0] < b[30:0];
+    return a[30:0] > b[30:0];
+  endfunction
+
+  // unpack, multiply and align in E1
+
+  word_t x_word;
+  word_t y_word;
+  word_t z_word;
+  unpacked_t ux;
+  unpacked_t uy;
+  unpacked_t uz;
+
+  always_comb begin
+    x_word = e1_a_i;
+    y_word = e1_ctl_i.add_op ? FP_ONE : e1_b_i;
+    z_word = e1_c_i;
+    if (e1_ctl_i.add_op) z_word = e1_b_i;
+    if (e1_ctl_i.mul_op) z_word = '0;
+    if (e1_ctl_i.kind == FK_F2I) z_word = e1_a_i;
+  end
+
+  assign ux = unpack(x_word);
+  assign uy = unpack(y_word);
+  assign uz = unpack(z_word);
+
+  logic e1_arith;
+  logic [FP_MANT_W-1:0] mul_x;
+  logic [FP_PROD_W-1:0] e1_prod;
+
+  assign e1_arith = e1_ctl_i.kind == FK_ARITH;
+  assign mul_x = e1_arith ? ux.mant : '0;
+  assign e1_prod = mul_x * uy.mant;
+
+  // product and addend signs
+  logic sign_prod;
+  logic sign_add;
+
+  always_comb begin
+    sign_prod = ux.sign ^ uy.sign ^ e1_ctl_i.neg_prod;
+    sign_add  = e1_ctl_i.mul_op ? sign_prod : uz.sign ^ e1_ctl_i.neg_add;
+    if (e1_ctl_i.kind == FK_F2I) begin
+      sign_prod = uz.sign;
+      sign_add  = uz.sign;
+    end else if (e1_ctl_i.kind == FK_I2F) begin
+      sign_prod = e1_a_i[31];
+      sign_add  = e1_a_i[31];
+    end
+  end
+
+  // the addend starts at bits 75:52 and moves right by its distance below the product
+  exp_t exp_prod;
+  exp_t shamt_raw;
+  exp_t e1_exp;
+  logic [SHAMT_W-1:0] shamt;
+  logic [4:0] lost_bits;
+  logic [FMA_W-1:0] e1_add;
+  logic e1_sticky;
+  word_t int_mag;
+
+  always_comb begin
+    exp_prod = ux.exp + uy.exp - exp_t'(FP_BIAS);
+    if (e1_ctl_i.kind == FK_F2I) begin
+      shamt_raw = exp_t'(F2I_SHIFT) - uz.exp - (e1_ctl_i.fixed ? exp_t'(Q31_SCALE) : exp_t'(0));
+    end else begin
+      shamt_raw = exp_t'(ALIGN_GAP) + exp_prod - uz.exp;
+    end
+
+    // a zero product takes no part in alignment, so the addend passes unshifted
+    if (e1_arith && (ux.zero || uy.zero)) shamt_raw = exp_t'(-1);
+
+    if (shamt_raw < 0) shamt = '0;
+    else if (shamt_raw > exp_t'(FMA_W)) shamt = SHAMT_W'(FMA_W);
+    else shamt = shamt_raw[SHAMT_W-1:0];
+
+    if (shamt_raw <= exp_t'(ADD_LSB)) lost_bits = '0;
+    else if (shamt_raw >= exp_t'(ADD_LSB + FP_MANT_W)) lost_bits = 5'(FP_MANT_W);
+    else lost_bits = 5'(shamt_raw - exp_t'(ADD_LSB));
+
+    e1_exp = (shamt_raw < 0) ? uz.exp - exp_t'(ALIGN_GAP) : exp_prod;
+    e1_add = {uz.mant, {ADD_LSB{1'b0}}} >> shamt;
+    e1_sticky = (uz.mant & ~({FP_MANT_W{1'b1}} << lost_bits)) != '0;
+
+    int_mag = e1_a_i[31] ? -e1_a_i : e1_a_i;
+    if (e1_ctl_i.kind == FK_I2F) begin
+      e1_exp = exp_t'(I2F_EXP) - (e1_ctl_i.fixed ? exp_t'(Q31_SCALE) : exp_t'(0));
+      e1_add = {int_mag, {(FMA_W - XLEN) {1'b0}}};
+      e1_sticky = 1'b0;
+    end
+  end
+
+  // special operands and the compare-class operations
+  fixed_t e1_fixed;
+  logic   nan_in;
+  logic   snan_in;
+  logic   prod_inf;
+  logic   invalid;
+  logic   a_less;
+  logic   both_nan;
+  logic   both_zero;
+  exp_t   conv_exp;
+
+  always_comb begin
+    nan_in = ux.nan || uy.nan || uz.nan;
+    snan_in = ux.snan || uy.snan || uz.snan;
+    prod_inf = (ux.infinite && !uy.nan && !uy.zero) || (uy.infinite && !ux.nan && !ux.zero);
+    invalid = (ux.infinite && uy.zero) || (ux.zero && uy.infinite) ||
+              (prod_inf && uz.infinite && sign_prod != sign_add);
+    a_less = less_than(e1_a_i, e1_b_i);
+    both_nan = ux.nan && uy.nan;
+    both_zero = ux.zero && uy.zero;
+    conv_exp = uz.exp - exp_t'(FP_BIAS + FP_MANT_W - 1) + (e1_ctl_i.fixed ? exp_t'(Q31_SCALE) : exp_t'(0));
+
+    e1_fixed = '0;
+    unique case (e1_ctl_i.kind)
+      FK_ARITH: begin
+        if (nan_in || invalid) begin
+          e1_fixed.valid = 1'b1;
+          e1_fixed.value = FP_DEFAULT_NAN;
+          e1_fixed.nv = snan_in || invalid;
+        end else if (prod_inf || uz.infinite) begin
+          e1_fixed.valid = 1'b1;
+          e1_fixed.value = {prod_inf ? sign_prod : sign_add, FP_INF[30:0]};
+        end
+      end
+      FK_F2I: begin
+        if (uz.nan) begin
+          e1_fixed.valid = 1'b1;
+          e1_fixed.value = INT_MAX;
+          e1_fixed.nv = 1'b1;
+        end else if (conv_exp >= exp_t'(XLEN - FP_MANT_W)) begin
+          e1_fixed.valid = 1'b1;
+          e1_fixed.value = uz.sign ? INT_MIN : INT_MAX;
+          e1_fixed.nv = !(uz.sign && conv_exp == exp_t'(XLEN - FP_MANT_W) && uz.mant == 24'h80_0000);
+        end
+      end
+      FK_I2F:  ;
+      FK_MIN, FK_MAX: begin
+        e1_fixed.valid = 1'b1;
+        e1_fixed.nv = ux.snan || uy.snan;
+        if (both_nan) e1_fixed.value = FP_DEFAULT_NAN;
+        else if (ux.nan) e1_fixed.value = e1_b_i;
+        else if (uy.nan) e1_fixed.value = e1_a_i;
+        else if (a_less ^ (e1_ctl_i.kind == FK_MAX)) e1_fixed.value = e1_a_i;
+        else e1_fixed.value = e1_b_i;
+      end
+      FK_CMP: begin
+        e1_fixed.valid = 1'b1;
+        e1_fixed.nv = ux.snan || uy.snan;
+        e1_fixed.cmp.un = ux.nan || uy.nan;
+        e1_fixed.cmp.eq = !e1_fixed.cmp.un && (e1_a_i == e1_b_i || both_zero);
+        e1_fixed.cmp.lt = !e1_fixed.cmp.un && !both_zero && a_less;
+      end
+      FK_ABS: begin
+        e1_fixed.valid = 1'b1;
+        e1_fixed.value = {1'b0, e1_a_i[30:0]};
+      end
+      FK_NEG: begin
+        e1_fixed.valid = 1'b1;
+        e1_fixed.value = {!e1_a_i[31], e1_a_i[30:0]};
+      end
+      default: ;
+    endcase
+  end
+
+  // E2 registers
+  logic [FP_PROD_W-1:0] e2_prod_q;
+  logic [FMA_W-1:0] e2_add_q;
+  logic e2_sticky_q;
+  logic e2_sign_prod_q;
+  logic e2_sign_add_q;
+  exp_t e2_exp_q;
+  fixed_t e2_fixed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (e2_load_i) begin
+      e2_prod_q <= e1_prod;
+      e2_add_q <= e1_add;
+      e2_sticky_q <= e1_sticky;
+      e2_sign_prod_q <= sign_prod;
+      e2_sign_add_q <= sign_add;
+      e2_exp_q <= e1_exp;
+      e2_fixed_q <= e1_fixed;
+    end
+  end
+
+  // add or subtract in E2
+
+  // an effective subtraction with addend bits below the field borrows one, and the
+  // remainder of that unit stays in the sticky bit
+  logic e2_sub;
+  logic [FMA_W:0] prod_field;
+  logic [FMA_W:0] add_field;
+  logic [FMA_W-1:0] sum;
+  logic [FMA_W:0] diff_prod;
+  logic [FMA_W-1:0] diff_add;
+  logic e2_neg;
+  logic [FMA_W-1:0] e2_mag;
+  logic e2_sign;
+  logic [FMA_LZC_W-1:0] e2_lzc;
+
+  assign e2_sub = e2_sign_prod_q ^ e2_sign_add_q;
+  assign prod_field = {{(FMA_W - FP_PROD_W - 1) {1'b0}}, e2_prod_q, 2'b00};
+  assign add_field = {1'b0, e2_add_q};
+  assign sum = prod_field[FMA_W-1:0] + e2_add_q;
+  assign diff_prod = prod_field - add_field - (FMA_W + 1)'(e2_sticky_q);
+  assign diff_add = e2_add_q - prod_field[FMA_W-1:0];
+  assign e2_neg = e2_sub && diff_prod[FMA_W];
+
+  always_comb begin
+    if (!e2_sub) e2_mag = sum;
+    else if (e2_neg) e2_mag = diff_add;
+    else e2_mag = diff_prod[FMA_W-1:0];
+  end
+
+  assign e2_sign = e2_neg ? e2_sign_add_q : e2_sign_prod_q;
+  assign e2_lzc  = lead_zeros(e2_mag);
+
+  // E3 registers
+  logic [FMA_W-1:0] e3_mag_q;
+  logic [FMA_LZC_W-1:0] e3_lzc_q;
+  logic e3_sticky_q;
+  logic e3_sign_q;
+  logic e3_sub_q;
+  exp_t e3_exp_q;
+  fixed_t e3_fixed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (e3_load_i) begin
+      e3_mag_q <= e2_mag;
+      e3_lzc_q <= e2_lzc;
+      e3_sticky_q <= e2_sticky_q;
+      e3_sign_q <= e2_sign;
+      e3_sub_q <= e2_sub;
+      e3_exp_q <= e2_exp_q;
+      e3_fixed_q <= e2_fixed_q;
+    end
+  end
+
+  // normalize and round in E3
+
+  // the shift stops where the exponent reaches 1, which leaves subnormals in place
+  fp_rm_e rm;
+  exp_t shift_limit;
+  logic [FMA_LZC_W-1:0] norm_shift;
+  logic [FMA_W-1:0] norm;
+  exp_t exp_res;
+  logic [FP_MANT_W-1:0] mant;
+  logic rnd_bit;
+  logic stk_bit;
+  logic exact_zero;
+  logic inc;
+  logic [XLEN:0] packed_sum;
+  logic overflow;
+  logic inexact;
+  logic tiny;
+  logic to_inf;
+  word_t fp_value;
+  fp_flags_t fp_flags;
+
+  assign rm = e3_rm_i;
+
+  always_comb begin
+    shift_limit = e3_exp_q + exp_t'(ALIGN_GAP - 1);
+    if (shift_limit < exp_t'(e3_lzc_q)) norm_shift = shift_limit[FMA_LZC_W-1:0];
+    else norm_shift = e3_lzc_q;
+    norm = e3_mag_q << norm_shift;
+    exp_res = exp_t'(ALIGN_GAP) + e3_exp_q - exp_t'(norm_shift);
+
+    mant = norm[FMA_W-1-:FP_MANT_W];
+    rnd_bit = norm[ADD_LSB-1];
+    stk_bit = norm[ADD_LSB-2:0] != '0 || e3_sticky_q;
+    exact_zero = e3_mag_q == '0 && !e3_sticky_q;
+    inc = round_up(rm, e3_sign_q, mant[0], rnd_bit, stk_bit);
+    inexact = rnd_bit || stk_bit;
+
+    // exponent minus one plus the hidden bit yields the biased exponent or zero
+    packed_sum = {10'(exp_res - exp_t'(1)), {(FP_MANT_W - 1) {1'b0}}} + (XLEN + 1)'(mant) +
+                 (XLEN + 1)'(inc);
+    overflow = exp_res >= exp_t'(EXP_ONES) || packed_sum[XLEN:FP_MANT_W-1] >= 10'(EXP_ONES);
+
+    // tininess after rounding, as if the exponent range were unbounded
+    tiny = !norm[FMA_W-1] &&
+        !(norm[FMA_W-2-:FP_MANT_W] == '1 && round_up(
+          rm, e3_sign_q, norm[ADD_LSB-1], norm[ADD_LSB-2], norm[ADD_LSB-3:0] != '0 || e3_sticky_q));
+
+    to_inf = rm == RM_RNE || rm == RM_RMM || (rm == RM_RUP && !e3_sign_q) ||
+             (rm == RM_RDN && e3_sign_q);
+
+    fp_flags = '0;
+    if (exact_zero) begin
+      fp_value = {e3_sub_q ? rm == RM_RDN : e3_sign_q, 31'd0};
+    end else if (overflow) begin
+      fp_value = {e3_sign_q, to_inf ? FP_INF[30:0] : FP_MAX_FINITE[30:0]};
+      fp_flags.of = 1'b1;
+      fp_flags.nx = 1'b1;
+    end else begin
+      fp_value = {e3_sign_q, packed_sum[XLEN-2:0]};
+      fp_flags.nx = inexact;
+      fp_flags.uf = tiny && inexact;
+    end
+  end
+
+  // float to integer, with the integer part at bits 75:45
+  logic [XLEN-2:0] conv_int;
+  logic conv_rnd;
+  logic conv_stk;
+  logic [XLEN-1:0] conv_mag;
+  word_t int_value;
+  fp_flags_t int_flags;
+
+  always_comb begin
+    conv_int  = e3_mag_q[FMA_W-1:INT_LSB];
+    conv_rnd  = e3_mag_q[INT_LSB-1];
+    conv_stk  = e3_mag_q[INT_LSB-2:0] != '0 || e3_sticky_q;
+    conv_mag  = {1'b0, conv_int} + XLEN'(round_up(rm, e3_sign_q, conv_int[0], conv_rnd, conv_stk));
+    int_flags = '0;
+    if (!e3_sign_q && conv_mag[XLEN-1]) begin
+      int_value = INT_MAX;
+      int_flags.nv = 1'b1;
+    end else begin
+      int_value = e3_sign_q ? -conv_mag : conv_mag;
+      int_flags.nx = conv_rnd || conv_stk;
+    end
+  end
+
+  // result select
+  always_comb begin
+    e3_cmp_o = e3_fixed_q.cmp;
+    if (e3_fixed_q.valid) begin
+      e3_result_o = e3_fixed_q.value;
+      e3_fflags_o = '{nv: e3_fixed_q.nv, default: 1'b0};
+    end else if (e3_kind_i == FK_F2I) begin
+      e3_result_o = int_value;
+      e3_fflags_o = int_flags;
+    end else begin
+      e3_result_o = fp_value;
+      e3_fflags_o = fp_flags;
+    end
+  end
+
+  logic unused_zero;
+  assign unused_zero = uz.zero;
+
+  // checks
+  `SMG_ASSERT(CtlKnownE1, e2_load_i |-> !$isunknown(e1_ctl_i))
+  `SMG_ASSERT(ResultKnownE3, e3_valid_i |-> !$isunknown({e3_result_o, e3_fflags_o, e3_cmp_o}))
+  `SMG_ASSERT(ShiftLimitE3,
+              e3_valid_i && !e3_fixed_q.valid && e3_kind_i != FK_F2I |-> exp_res >= exp_t'(1))
+  `SMG_ASSERT(NoDivideByZero, e3_valid_i |-> !e3_fflags_o.dz)
+
+endmodule

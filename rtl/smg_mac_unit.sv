@@ -1,0 +1,446 @@
+`include "smg_assert.svh"
+
+module smg_mac_unit
+  import smg_pkg::*;
+  import smg_mac_pkg::*;
+#(
+    parameter bit FPU_EN = 1'b1
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  pipe_ctrl_t               ctrl_i,
+    input  logic                     e1_valid_i,
+    input  mac_dec_t                 e1_op_i,
+    input  quad_t                    e1_a_i,
+    input  quad_t                    e1_b_i,
+    input  quad_t                    e1_c_i,
+    input  fp_rm_e                   e1_rm_i,
+    output logic                     e4_rf_we_o,
+    output cb_idx_t                  e4_rd_o,
+    output grp_size_e                e4_sz_o,
+    output quad_t                    e4_data_o,
+    output logic                     e4_flags_we_o,
+    output flags_t                   e4_flags_o,
+    output fp_flags_t                e4_fflags_o,
+    output acc_wr_t                  e4_acc_o,
+    output logic       [        2:0] e4_fma_ops_o,
+    output logic       [        3:0] e4_mac_ops_o,
+    output acc_t       [ACC_NUM-1:0] acc_o,
+    input  logic                     dbg_acc_we_i,
+    input  logic       [        2:0] dbg_acc_idx_i,
+    input  acc_t                     dbg_acc_data_i
+);
+
+  function automatic logic [ACC_NUM-1:0] acc_range(logic [2:0] base, logic [3:0] count);
+    logic [ACC_NUM-1:0] mask;
+    logic [2:0] offset;
+    for (int i = 0; i < ACC_NUM; i++) begin
+      offset  = 3'(i) - base;
+      mask[i] = 4'(offset) < count;
+    end
+    return mask;
+  endfunction
+
+  // E1 decode
+
+  mac_ctl_t e1_ctl;
+  logic [3:0] e1_words;
+  logic [3:0] e1_lanes;
+
+  assign e1_words = grp_count(e1_op_i.sz);
+  assign e1_lanes = e1_words << 1;
+
+  always_comb begin
+    e1_ctl = '0;
+    e1_ctl.fpc.rm = e1_rm_i;
+    e1_ctl.fpc.kind = FK_ARITH;
+
+    unique case (e1_op_i.op)
+      MAC_FADD:  e1_ctl.fpc.add_op = 1'b1;
+      MAC_FSUB: begin
+        e1_ctl.fpc.add_op  = 1'b1;
+        e1_ctl.fpc.neg_add = 1'b1;
+      end
+      MAC_FMUL:  e1_ctl.fpc.mul_op = 1'b1;
+      MAC_FMA:   ;
+      MAC_FMS:   e1_ctl.fpc.neg_prod = 1'b1;
+      MAC_FNMA: begin
+        e1_ctl.fpc.neg_prod = 1'b1;
+        e1_ctl.fpc.neg_add  = 1'b1;
+      end
+      MAC_FNMS:  e1_ctl.fpc.neg_add = 1'b1;
+      MAC_FMUL_B: begin
+        e1_ctl.fpc.mul_op = 1'b1;
+        e1_ctl.fpc.bcast  = 1'b1;
+      end
+      MAC_FMA_B: e1_ctl.fpc.bcast = 1'b1;
+      MAC_FMS_B: begin
+        e1_ctl.fpc.bcast = 1'b1;
+        e1_ctl.fpc.neg_prod = 1'b1;
+      end
+      MAC_FNMA_B: begin
+        e1_ctl.fpc.bcast = 1'b1;
+        e1_ctl.fpc.neg_prod = 1'b1;
+        e1_ctl.fpc.neg_add = 1'b1;
+      end
+      MAC_FNMS_B: begin
+        e1_ctl.fpc.bcast   = 1'b1;
+        e1_ctl.fpc.neg_add = 1'b1;
+      end
+      MAC_FMIN:  e1_ctl.fpc.kind = FK_MIN;
+      MAC_FMAX:  e1_ctl.fpc.kind = FK_MAX;
+      MAC_FABS:  e1_ctl.fpc.kind = FK_ABS;
+      MAC_FNEG:  e1_ctl.fpc.kind = FK_NEG;
+      MAC_FCMP:  e1_ctl.fpc.kind = FK_CMP;
+      MAC_FTOI:  e1_ctl.fpc.kind = FK_F2I;
+      MAC_ITOF:  e1_ctl.fpc.kind = FK_I2F;
+      MAC_FTOQ: begin
+        e1_ctl.fpc.kind  = FK_F2I;
+        e1_ctl.fpc.fixed = 1'b1;
+      end
+      MAC_QTOF: begin
+        e1_ctl.fpc.kind  = FK_I2F;
+        e1_ctl.fpc.fixed = 1'b1;
+      end
+      default:   ;
+    endcase
+
+    unique case (e1_op_i.op)
+      MAC_FADD, MAC_FSUB, MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B,
+      MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B, MAC_FMIN, MAC_FMAX, MAC_FABS, MAC_FNEG, MAC_FTOI,
+      MAC_ITOF, MAC_FTOQ, MAC_QTOF: begin
+        e1_ctl.fp = 1'b1;
+        e1_ctl.rf_we = 1'b1;
+      end
+      MAC_FCMP: begin
+        e1_ctl.fp = 1'b1;
+        e1_ctl.flags_we = 1'b1;
+      end
+      default: ;
+    endcase
+
+    unique case (e1_op_i.op)
+      MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMA_B, MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B:
+      e1_ctl.fma = 1'b1;
+      default: ;
+    endcase
+
+    // complex MACs
+    unique case (e1_op_i.op)
+      MAC_CMPY, MAC_CMAC, MAC_CMSU, MAC_CMPYJ, MAC_CMACJ, MAC_CMSUJ: begin
+        e1_ctl.imac = 1'b1;
+        e1_ctl.imc.cplx = 1'b1;
+        e1_ctl.imc.conj = e1_op_i.op inside {MAC_CMPYJ, MAC_CMACJ, MAC_CMSUJ};
+        if (e1_op_i.op inside {MAC_CMAC, MAC_CMACJ}) e1_ctl.imc.amode = ACC_ADD;
+        else if (e1_op_i.op inside {MAC_CMSU, MAC_CMSUJ}) e1_ctl.imc.amode = ACC_SUB;
+        else e1_ctl.imc.amode = ACC_SET;
+      end
+      default: ;
+    endcase
+
+    // 16-bit MAC mode, format and coefficient
+    unique case (e1_op_i.op)
+      MAC_MPY_SS, MAC_MPY_UU, MAC_MPY_Q, MAC_MPYL_SS, MAC_MPYL_UU, MAC_MPYL_Q, MAC_MPYH_SS,
+      MAC_MPYH_UU, MAC_MPYH_Q: begin
+        e1_ctl.imac = 1'b1;
+        e1_ctl.imc.amode = ACC_SET;
+      end
+      MAC_MAC_SS, MAC_MAC_UU, MAC_MAC_Q, MAC_MACL_SS, MAC_MACL_UU, MAC_MACL_Q, MAC_MACH_SS,
+      MAC_MACH_UU, MAC_MACH_Q: begin
+        e1_ctl.imac = 1'b1;
+        e1_ctl.imc.amode = ACC_ADD;
+      end
+      MAC_MSU_SS, MAC_MSU_UU, MAC_MSU_Q, MAC_MSUL_SS, MAC_MSUL_UU, MAC_MSUL_Q, MAC_MSUH_SS,
+      MAC_MSUH_UU, MAC_MSUH_Q: begin
+        e1_ctl.imac = 1'b1;
+        e1_ctl.imc.amode = ACC_SUB;
+      end
+      default: ;
+    endcase
+
+    unique case (e1_op_i.op)
+      MAC_MPY_UU, MAC_MAC_UU, MAC_MSU_UU, MAC_MPYL_UU, MAC_MACL_UU, MAC_MSUL_UU, MAC_MPYH_UU,
+      MAC_MACH_UU, MAC_MSUH_UU:
+      e1_ctl.imc.pmode = PM_UU;
+      MAC_MPY_Q, MAC_MAC_Q, MAC_MSU_Q, MAC_MPYL_Q, MAC_MACL_Q, MAC_MSUL_Q, MAC_MPYH_Q, MAC_MACH_Q,
+      MAC_MSUH_Q:
+      e1_ctl.imc.pmode = PM_Q;
+      default: e1_ctl.imc.pmode = PM_SS;
+    endcase
+
+    unique case (e1_op_i.op)
+      MAC_MPYL_SS, MAC_MACL_SS, MAC_MSUL_SS, MAC_MPYL_UU, MAC_MACL_UU, MAC_MSUL_UU, MAC_MPYL_Q,
+      MAC_MACL_Q, MAC_MSUL_Q:
+      e1_ctl.imc.bsel = BS_LOW;
+      MAC_MPYH_SS, MAC_MACH_SS, MAC_MSUH_SS, MAC_MPYH_UU, MAC_MACH_UU, MAC_MSUH_UU, MAC_MPYH_Q,
+      MAC_MACH_Q, MAC_MSUH_Q:
+      e1_ctl.imc.bsel = BS_HIGH;
+      default: e1_ctl.imc.bsel = BS_LANE;
+    endcase
+
+    // accumulator reads and writes
+    unique case (e1_op_i.op)
+      MAC_EXTR_H: e1_ctl.imc.ext_kind = EX_RND;
+      MAC_EXTT_H: e1_ctl.imc.ext_kind = EX_TRUNC;
+      MAC_EXTS_W: e1_ctl.imc.ext_kind = EX_SAT32;
+      MAC_ACCRD_L: e1_ctl.imc.ext_kind = EX_LOW;
+      MAC_ACCRD_H: e1_ctl.imc.ext_kind = EX_HIGH;
+      default: ;
+    endcase
+    e1_ctl.ext = e1_op_i.op inside {MAC_EXTR_H, MAC_EXTT_H, MAC_EXTS_W, MAC_ACCRD_L, MAC_ACCRD_H};
+    e1_ctl.rf_we = e1_ctl.rf_we || e1_ctl.ext;
+    e1_ctl.imc.accwr = e1_op_i.op == MAC_ACCWR;
+
+    if (e1_ctl.imac) e1_ctl.acc_mask = acc_range(e1_op_i.rd[2:0], e1_lanes);
+    else if (e1_ctl.imc.accwr) e1_ctl.acc_mask = acc_range(e1_op_i.rd[2:0], e1_words);
+  end
+
+  // stage control
+
+  logic e2_advance;
+  logic e2_valid_q;
+  logic e3_valid_q;
+  logic e4_valid_q;
+  mac_dec_t e2_op_q;
+  mac_dec_t e3_op_q;
+  mac_dec_t e4_op_q;
+  mac_ctl_t e2_ctl_q;
+  mac_ctl_t e3_ctl_q;
+  mac_ctl_t e4_ctl_q;
+
+  assign e2_advance = !ctrl_i.freeze && !ctrl_i.e2_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_valid_q <= 1'b0;
+      e3_valid_q <= 1'b0;
+      e4_valid_q <= 1'b0;
+      e2_op_q <= '0;
+      e3_op_q <= '0;
+      e4_op_q <= '0;
+      e2_ctl_q <= '0;
+      e3_ctl_q <= '0;
+      e4_ctl_q <= '0;
+    end else begin
+      if (e2_advance) begin
+        e2_valid_q <= e1_valid_i && !ctrl_i.kill[0];
+        if (e1_valid_i) begin
+          e2_op_q  <= e1_op_i;
+          e2_ctl_q <= e1_ctl;
+        end
+      end else if (ctrl_i.kill[1]) begin
+        e2_valid_q <= 1'b0;
+      end
+
+      if (!ctrl_i.freeze) begin
+        e3_valid_q <= e2_valid_q && !ctrl_i.kill[1] && !ctrl_i.e2_wait;
+        if (e2_valid_q && !ctrl_i.e2_wait) begin
+          e3_op_q  <= e2_op_q;
+          e3_ctl_q <= e2_ctl_q;
+        end
+      end else if (ctrl_i.kill[2]) begin
+        e3_valid_q <= 1'b0;
+      end
+
+      if (!ctrl_i.freeze) begin
+        e4_valid_q <= e3_valid_q && !ctrl_i.kill[2];
+        if (e3_valid_q) begin
+          e4_op_q  <= e3_op_q;
+          e4_ctl_q <= e3_ctl_q;
+        end
+      end
+    end
+  end
+
+  logic [3:0] e3_words;
+  logic [3:0] e4_words;
+
+  assign e3_words = grp_count(e3_op_q.sz);
+  assign e4_words = grp_count(e4_op_q.sz);
+
+  // FP lanes
+
+  quad_t fp_result;
+  fp_flags_t [FP_LANES-1:0] lane_fflags;
+  fp_cmp_t [FP_LANES-1:0] lane_cmp;
+
+  if (FPU_EN) begin : g_fpu
+    logic fp_e2_load;
+    logic fp_e3_load;
+
+    assign fp_e2_load = e2_advance && e1_valid_i && e1_ctl.fp;
+    assign fp_e3_load = !ctrl_i.freeze && !ctrl_i.e2_wait && e2_valid_q && e2_ctl_q.fp;
+
+    for (genvar l = 0; l < FP_LANES; l++) begin : g_lane
+      smg_fma_lane u_lane (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .e2_load_i  (fp_e2_load),
+          .e3_load_i  (fp_e3_load),
+          .e3_valid_i (e3_valid_q && e3_ctl_q.fp && 4'(l) < e3_words),
+          .e1_ctl_i   (e1_ctl.fpc),
+          .e3_kind_i  (e3_ctl_q.fpc.kind),
+          .e3_rm_i    (e3_ctl_q.fpc.rm),
+          .e1_a_i     (e1_a_i[l]),
+          .e1_b_i     (e1_ctl.fpc.bcast ? e1_b_i[0] : e1_b_i[l]),
+          .e1_c_i     (e1_c_i[l]),
+          .e3_result_o(fp_result[l]),
+          .e3_fflags_o(lane_fflags[l]),
+          .e3_cmp_o   (lane_cmp[l])
+      );
+    end
+  end else begin : g_no_fpu
+    assign fp_result = '0;
+    assign lane_fflags = '0;
+    assign lane_cmp = '0;
+
+    logic unused_fp;
+    assign unused_fp = ^{e1_c_i, e1_rm_i};
+
+    `SMG_ASSERT(E1NoFpOp, e1_valid_i |-> !e1_ctl.fp)
+  end
+
+  // 16-bit MACs and accumulators
+
+  logic im_e2_load;
+  logic im_e3_load;
+  logic im_e4_load;
+  logic [ACC_NUM-1:0] e4_acc_we;
+  quad_t acc_result;
+  acc_t [ACC_NUM-1:0] e4_acc_data;
+
+  assign im_e2_load = e2_advance && e1_valid_i && (e1_ctl.imac || e1_ctl.imc.accwr);
+  assign im_e3_load = !ctrl_i.freeze && !ctrl_i.e2_wait && e2_valid_q &&
+                      (e2_ctl_q.imac || e2_ctl_q.imc.accwr);
+  assign im_e4_load = !ctrl_i.freeze && e3_valid_q && e3_ctl_q.acc_mask != '0;
+  assign e4_acc_we = e4_valid_q ? e4_ctl_q.acc_mask : '0;
+
+  smg_imac u_imac (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .e2_load_i     (im_e2_load),
+      .e3_load_i     (im_e3_load),
+      .e4_load_i     (im_e4_load),
+      .e1_ctl_i      (e1_ctl.imc),
+      .e2_ctl_i      (e2_ctl_q.imc),
+      .e3_ctl_i      (e3_ctl_q.imc),
+      .e2_acc_mask_i (e2_ctl_q.acc_mask),
+      .e2_acc_base_i (e2_op_q.rd[2:0]),
+      .e3_read_base_i(e3_op_q.rs1[2:0]),
+      .e1_a_i        (e1_a_i),
+      .e1_b_i        (e1_b_i),
+      .e4_acc_we_i   (e4_acc_we),
+      .commit_i      (ctrl_i.commit),
+      .dbg_acc_we_i  (dbg_acc_we_i),
+      .dbg_acc_idx_i (dbg_acc_idx_i),
+      .dbg_acc_data_i(dbg_acc_data_i),
+      .e3_result_o   (acc_result),
+      .e4_acc_data_o (e4_acc_data),
+      .acc_o         (acc_o)
+  );
+
+  // E3 merge into the E4 result
+
+  // FP rounding completes in E3, so the E4 outputs come straight from flip-flops
+
+  logic [FP_LANES-1:0] e3_lane_active;
+  fp_flags_t e3_fflags;
+  flags_t e3_flags;
+
+  always_comb begin
+    e3_fflags = '0;
+    e3_flags  = '{eq: 1'b1, lt: 1'b1, le: 1'b1, un: 1'b0};
+    for (int l = 0; l < FP_LANES; l++) begin
+      e3_lane_active[l] = 4'(l) < e3_words;
+      if (e3_lane_active[l]) begin
+        e3_fflags   = e3_fflags | lane_fflags[l];
+        e3_flags.eq = e3_flags.eq && lane_cmp[l].eq;
+        e3_flags.lt = e3_flags.lt && lane_cmp[l].lt;
+        e3_flags.le = e3_flags.le && (lane_cmp[l].lt || lane_cmp[l].eq);
+        e3_flags.un = e3_flags.un || lane_cmp[l].un;
+      end
+    end
+    if (!e3_ctl_q.fp) e3_fflags = '0;
+  end
+
+  quad_t e4_data_q;
+  fp_flags_t e4_fflags_q;
+  flags_t e4_flags_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!ctrl_i.freeze && e3_valid_q) begin
+      e4_data_q   <= e3_ctl_q.fp ? fp_result : acc_result;
+      e4_fflags_q <= e3_fflags;
+      e4_flags_q  <= e3_flags;
+    end
+  end
+
+  // E4 outputs
+
+  assign e4_rf_we_o = e4_valid_q && e4_ctl_q.rf_we;
+  assign e4_rd_o = e4_op_q.rd;
+  assign e4_sz_o = e4_op_q.sz;
+  assign e4_data_o = e4_data_q;
+  assign e4_flags_we_o = e4_valid_q && e4_ctl_q.flags_we;
+  assign e4_flags_o = e4_flags_q;
+  assign e4_fflags_o = e4_valid_q ? e4_fflags_q : '0;
+  assign e4_acc_o.mask = e4_acc_we;
+  assign e4_acc_o.data = e4_acc_data;
+
+  always_comb begin
+    e4_fma_ops_o = '0;
+    e4_mac_ops_o = '0;
+    if (e4_valid_q && e4_ctl_q.fma) e4_fma_ops_o = 3'(e4_words);
+    if (e4_valid_q && e4_ctl_q.imac)
+      e4_mac_ops_o = e4_ctl_q.imc.cplx ? e4_words << 2 : e4_words << 1;
+  end
+
+  logic unused_op;
+  assign unused_op = ^{e2_op_q, e3_op_q, e4_op_q, e4_ctl_q, ctrl_i.is_stall};
+
+  // checks
+
+  quad_t e4_data_active;
+  logic [3:0] e1_acc_span;
+  logic [3:0] e1_read_span;
+  logic [2:0] e1_acc_align;
+  logic [2:0] e1_read_align;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) e4_data_active[k] = 4'(k) < e4_words ? e4_data_q[k] : '0;
+  end
+
+  assign e1_acc_span   = e1_ctl.imac ? e1_lanes : e1_words;
+  assign e1_read_span  = e1_op_i.op inside {MAC_EXTR_H, MAC_EXTT_H} ? e1_lanes : e1_words;
+  assign e1_acc_align  = e1_op_i.rd[2:0] & 3'(e1_acc_span - 4'd1);
+  assign e1_read_align = e1_op_i.rs1[2:0] & 3'(e1_read_span - 4'd1);
+
+  `SMG_ASSERT_KNOWN(CtrlKnown, {ctrl_i, e1_valid_i, dbg_acc_we_i})
+  `SMG_ASSERT_KNOWN(ValidKnown, {e2_valid_q, e3_valid_q, e4_valid_q})
+  `SMG_ASSERT(E1OpKnown, e1_valid_i |-> !$isunknown({e1_op_i, e1_rm_i}))
+  `SMG_ASSERT(E1NoOctet, e1_valid_i |-> e1_op_i.sz != SZ_OCTET)
+  `SMG_ASSERT(E1ComplexSize,
+              e1_valid_i && e1_ctl.imc.cplx |-> e1_op_i.sz inside {SZ_SINGLE, SZ_PAIR})
+  `SMG_ASSERT(E1Decoded, e1_valid_i |-> e1_op_i.op inside {[MAC_FADD : MAC_ACCRD_L]})
+  `SMG_ASSERT(E1AccBaseAligned,
+              e1_valid_i && (e1_ctl.imac || e1_ctl.imc.accwr) |-> e1_acc_align == '0)
+  `SMG_ASSERT(E1MacRegister, e1_valid_i && e1_ctl.imac |-> e1_op_i.rd[5:3] == '0)
+  `SMG_ASSERT(E1ReadBaseAligned, e1_valid_i && e1_ctl.ext |-> e1_read_align == '0)
+  `SMG_ASSERT(CommitNotFrozen, ctrl_i.commit |-> !ctrl_i.freeze)
+  `SMG_ASSERT(
+      E4EmptyQuiet,
+      !e4_valid_q |-> !e4_rf_we_o && !e4_flags_we_o && e4_acc_o.mask == '0 && e4_fma_ops_o == '0 && e4_mac_ops_o == '0 && e4_fflags_o == '0)
+  `SMG_ASSERT(AccMaskOnlyAccOp,
+              e4_acc_o.mask != '0 |-> e4_valid_q && (e4_ctl_q.imac || e4_ctl_q.imc.accwr))
+  `SMG_ASSERT(AccOpHasMask,
+              e4_valid_q && (e4_ctl_q.imac || e4_ctl_q.imc.accwr) |-> e4_acc_o.mask != '0)
+  `SMG_ASSERT(E4DataKnown, e4_rf_we_o |-> !$isunknown({e4_rd_o, e4_sz_o, e4_data_active}))
+  `SMG_ASSERT(E4FlagsKnown, e4_valid_q |-> !$isunknown({e4_fflags_o, e4_fma_ops_o, e4_mac_ops_o}))
+  `SMG_ASSERT(E4CmpKnown, e4_flags_we_o |-> !$isunknown(e4_flags_o))
+  `SMG_ASSERT(E4SingleWriter, e4_valid_q |-> !(e4_ctl_q.rf_we && e4_ctl_q.flags_we))
+  `SMG_ASSERT(E4HoldWhileFrozen, ctrl_i.freeze && e4_valid_q |=> e4_valid_q && $stable(e4_op_q))
+  `SMG_ASSERT(E4DataHoldWhileFrozen, ctrl_i.freeze && e4_rf_we_o |=> $stable(e4_data_active))
+  `SMG_COVER(AccForwardUsed, e3_valid_q && e3_ctl_q.imac && (e4_acc_we & e3_ctl_q.acc_mask) != '0)
+  `SMG_COVER(FrozenCommitLater, ctrl_i.freeze && e4_valid_q && e4_acc_we != '0)
+
+endmodule
