@@ -49,7 +49,10 @@ younger line and enters the exception handler.
      - an external data access answered with an error
 
 When a line has several faults, the highest in the table is taken, and for
-data faults of equal rank port 0 before port 1. An AXI fault can only arise
+data faults of equal rank port 0 before port 1. A line with two external
+accesses reports ACCESS for port 1 with port 1's address. Fetch from the
+data-memory range raises FETCH. The fault address of a watchpoint, access,
+misalignment or AXI fault is the first byte of the access. An AXI fault can only arise
 on a line with no other fault, because the external access is made only
 then.
 
@@ -59,7 +62,8 @@ faults), EADDR to the fault address, and STATUS.EXC to 1, and continues at
 EVEC. RTE returns to EPC and clears STATUS.EXC. A fault in a line that
 commits while STATUS.EXC is 1 does not enter the handler again: the core
 halts for debug with reason double fault, and EPC, ECAUSE and EADDR keep the
-first fault.
+first fault. The commit record then shows the EXCEPTION event with
+``next_pc`` equal to the line's PC, followed by a HALT event.
 
 Interrupts
 ----------

@@ -158,10 +158,10 @@ ALU operations
        fields)
    * - 36
      - MOVJ
-     - rd = J[rs1[4:0]]; sz single; rs1[5] must be 0
+     - rd = J[rs1[4:0]]; sz single
    * - 37
      - MOVK
-     - rd = K[rs1[4:0]]; sz single; rs1[5] must be 0
+     - rd = K[rs1[4:0]]; sz single
    * - 38
      - MOVXY
      - rd = group rs1 of the other block's register file. As SIMD, X and Y
@@ -265,7 +265,10 @@ detected after rounding, and UF is raised for a tiny inexact result. Every
 NaN result is the default NaN 0x7FC0_0000. NV is raised for a signalling NaN
 operand and for invalid operations (inf - inf, 0 x inf, including 0 x inf
 with a quiet NaN addend). DZ is never raised, because no operation divides.
-The forms with suffix B use word 0 of b for every lane.
+The forms with suffix B use word 0 of b for every lane, and their rs2 names
+a single register at any index. FABS and FNEG are sign-bit operations and
+keep a NaN's payload. FTOI and FTOQ raise only NV, not NX, for a NaN or an
+out-of-range value.
 
 .. list-table::
    :header-rows: 1
@@ -332,8 +335,9 @@ The forms with suffix B use word 0 of b for every lane.
 
 Integer MAC operations use halfword lanes: a group of n words gives 2n lanes,
 lane j being halfword j mod 2 of word j / 2. Lane j writes accumulator
-base + j, where base = rd[2:0]. rd[5:3] must be 0 and base must be a
-multiple of 2n. Products are extended to 40 bits, and accumulators wrap
+base + j, where base = rd[2:0]. In every form that writes accumulators
+(including complex MACs and ACCWR) rd[5:3] must be 0, and base must be a
+multiple of 2n (of n for ACCWR). Accumulator reads ignore rs1[5:3]. Products are extended to 40 bits, and accumulators wrap
 modulo 2^40.
 
 .. list-table::
@@ -392,7 +396,8 @@ Accumulator reads take base = rs1[2:0], aligned as stated.
    * - 1B
      - EXTR.H
      - lane j of rd (2n halfwords) = sat16((A[base + j] + 2^15) >> 16),
-       arithmetic shift; base a multiple of 2n
+       the sum taken exactly (41 bits) and shifted arithmetically; base a
+       multiple of 2n
    * - 1C
      - EXTT.H
      - as EXTR.H without the rounding constant
@@ -456,16 +461,16 @@ are written to rd unless stated.
    * - 10-11
      - CMP, CMPU
      - compare rs1 with v into the unit's flags (EQ, LT, LE; UN cleared),
-       signed or unsigned; no register write; rd must be 0
+       signed or unsigned; no register write
    * - 12
      - MOV
      - rd = v
    * - 13
      - MOVB
-     - base register B[rd[2:0]] = v; rd[4:3] must be 0
+     - base register B[rd[2:0]] = v
    * - 14
      - MOVL
-     - length register L[rd[2:0]] = v; rd[4:3] must be 0
+     - length register L[rd[2:0]] = v
    * - 15
      - RDB
      - rd = B[rs1[2:0]]
@@ -474,10 +479,10 @@ are written to rd unless stated.
      - rd = L[rs1[2:0]]
    * - 17
      - MOVX
-     - rd = X[imm11[5:0]]; i must be 0
+     - rd = X[imm11[5:0]]
    * - 18
      - MOVY
-     - rd = Y[imm11[5:0]]; i must be 0
+     - rd = Y[imm11[5:0]]
    * - 19
      - XFER
      - rd = rs1 of the other address unit (J reads K, K reads J)
@@ -534,10 +539,10 @@ at ``reg`` is aligned to the number of words it receives or supplies.
      - broadcast: all n words to X[reg..] and to Y[reg..]
      - illegal
    * - 4
-     - J[reg..] (reg[5] = 0)
+     - J[reg[4:0]..]
      - from J[reg..]
    * - 5
-     - K[reg..] (reg[5] = 0)
+     - K[reg[4:0]..]
      - from K[reg..]
 
 Split needs n of 2 or more. A store from J must go through port 0 (u = 0)
@@ -610,7 +615,7 @@ count words from the PC of the line that holds the instruction.
      - Payload and operation
    * - 0
      - NOP
-     - payload must be 0
+     - payload must be 0 (a NOP with other payload is illegal)
    * - 1
      - JUMP
      - PC = line PC + 4 x sext(off24)
@@ -678,6 +683,17 @@ TRAP or a fault) leaves the loop counters unchanged. Loop 1 is the inner
 loop: its body must lie inside the body of loop 0 when both are active. A
 loop body runs at one line per cycle when its first line starts on a 16-byte
 boundary.
+
+A line at a loop end that also writes that loop's counter (MTS to LCn, or a
+LOOP n instruction) keeps the value the instruction writes, and no counting
+is done for that loop on that line. The loop 0 test is made whenever loop 1
+did not send the line back to LS1.
+
+Fields that an operation does not use are ignored, except the NOP payload.
+
+Accumulators are read in the third execute stage with the value of the line
+ahead, so an accumulator read or an accumulating MAC never waits for an
+earlier MAC.
 
 Immediate extension
 -------------------

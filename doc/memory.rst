@@ -43,7 +43,8 @@ that was granted before the load's own grant: stores of older lines (whether
 still in the pipeline or in the store queue) are always ahead of a load,
 because a load that overlaps one waits until it has reached memory. Stores
 reach memory only after their line commits, in program order, through a
-4-entry store queue. A DAB load returns exactly the bytes in memory, as any
+4-entry store queue. When both ports of one line store to the same bytes, the
+store of port 1 lands last. A DAB load returns exactly the bytes in memory, as any
 other load.
 
 External accesses

@@ -3,7 +3,8 @@ System registers
 
 System registers are 32 bits wide and are reached by MTS and MFS with an
 8-bit index. Reserved bits read as 0 and ignore writes. An index not listed
-reads as 0 and ignores writes. Registers marked *volatile* change without an
+reads as 0 and ignores writes. An MTS to an index that is not listed or is read only changes nothing and
+appears in no commit record. Registers marked *volatile* change without an
 instruction (counters, pending interrupts); a lockstep reference model takes
 their read values from the commit record.
 
@@ -30,7 +31,8 @@ their read values from the commit record.
      - FPSR
      - 0
      - bits 4:0 sticky flags NX, UF, OF, DZ, NV; each committed line ORs in
-       the flags of its FP lanes
+       the flags of its FP lanes, after the value of an MTS to FPSR in the
+       same line
    * - 0x03
      - EPC
      - 0
@@ -128,7 +130,8 @@ their read values from the commit record.
    * - 0x49
      - FMA_OPS
      - 0
-     - committed FP multiply-add lane operations (volatile)
+     - committed lanes of FP multiplies and multiply-adds (FMUL, FMA, FMS,
+       FNMA, FNMS and their B forms) (volatile)
    * - 0x4A
      - MAC_OPS
      - 0

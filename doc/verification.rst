@@ -86,3 +86,23 @@ is run and counted, and does not fail the build.
        cancellation); 16-bit and complex MACs, extracts and accumulator
        moves against the testbench's own model under random freeze, wait,
        kill and fault patterns; both FP and fixed-point builds
+
+Kernel checks
+-------------
+
+The FIR outputs are compared exactly with the reference model and against a
+double-precision NumPy reference within these bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kernel
+     - Bound
+   * - FP32 FIR
+     - abs(y - y_ref) <= 16 x 2^-24 x sum over k of abs(h_k x_(i+k)). The
+       longest chain of an output has 15 roundings (13 multiply-adds and two
+       additions), and 16 units in the last place bound that recursive sum.
+   * - 16-bit FIR
+     - within 0.5 LSB of sum(h x) / 2^15; the 40-bit accumulation is exact
+       and only the final rounded extract adds error

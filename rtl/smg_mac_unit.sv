@@ -120,7 +120,8 @@ module smg_mac_unit
     endcase
 
     unique case (e1_op_i.op)
-      MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMA_B, MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B:
+      MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B, MAC_FMS_B, MAC_FNMA_B,
+      MAC_FNMS_B:
       e1_ctl.fma = 1'b1;
       default: ;
     endcase

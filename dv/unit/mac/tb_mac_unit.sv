@@ -154,8 +154,8 @@ module tb_mac_unit;
       e.data = t.fp_result;
       e.fflags = t.fp_flags;
       e.flags = t.fp_cmp;
-      if (op inside {MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMA_B, MAC_FMS_B, MAC_FNMA_B,
-                     MAC_FNMS_B})
+      if (op inside {MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B,
+                     MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B})
         e.fma_ops = n;
       return e;
     end

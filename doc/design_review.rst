@@ -1,0 +1,180 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and who reported only faults they could show
+with a failing case. A second review of the plan followed. Each row below
+gives the case, its severity, the fix now in the design, and the test or run
+that covers it. A test marked *not yet run* is written into the test plan but
+has not passed on the design at this revision; such rows are also listed in
+:doc:`known_issues`.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A mispredicted branch in a loop body, or a return from interrupt,
+       restores fetch's loop counter from the committed copy while
+       loop-end lines are still in flight, so the loop runs up to four
+       extra passes.
+     - critical
+     - Three copies of both counters (fetch, E1, committed); a flush from E1
+       restores fetch from the E1 copy, a flush from E4 restores both from
+       the committed copy.
+     - test-top-loop-mispredict (not yet run)
+   * - R2
+     - A committed store starves in the store queue while both ports load
+       from its bank every line; an uncached doorbell then starts an SoC
+       DMA that reads stale data.
+     - critical
+     - Urgent queue when full, when a load or DMA access overlaps its
+       oldest entry, or after 8 cycles of waiting; uncached accesses wait
+       for an empty queue.
+     - test-sq (not yet run)
+   * - R3
+     - The accumulate forward was positional, so a stall between two MAC
+       lines lost the first line's products.
+     - major
+     - The E3 accumulate step takes the accumulator from E4 when E4 writes
+       it, else from the register.
+     - test-mac (random freeze, wait and kill between accumulating lines)
+   * - R4
+     - DMA into the program TCM had no service bound while a one-line loop
+       fetched every cycle.
+     - major
+     - The program TCM arbiter gives DMA priority after three cycles of
+       waiting.
+     - test-imem (not yet run)
+   * - R5
+     - A DAB fill in flight escaped the clear of a store drain or DMA write
+       to its row, and stale data were returned later.
+     - major
+     - A write to a row that a DAB holds or is filling clears the row or
+       cancels the fill.
+     - test-top-dab-clear (not yet run); ordering models
+   * - R6
+     - AXI transactions outstanding across a core reset were answered or
+       written after it.
+     - critical
+     - rst_ni is ARESETn of both AXI interfaces and resets their peers;
+       nothing from before a reset is answered or written.
+     - test-top-reset (not yet run)
+   * - R7
+     - Uncached loads made in E1 popped a peripheral FIFO twice when the
+       line faulted late and was re-run.
+     - major
+     - Uncached accesses are made from E4 when the line is oldest, the queue
+       is empty and no other exception can arise; two in one line fault
+       first.
+     - test-top-uncached (not yet run)
+   * - R8
+     - Debug entry as the highest interrupt never took effect in a level-7
+       handler and overwrote its return register when forced.
+     - major
+     - Debug entry is separate and unmaskable with its own saved PC and
+       level.
+     - test-top-debug-halt (not yet run)
+   * - R9
+     - Debug memory access could not reach the program TCM, and a faulting
+       debug access overwrote the program's exception state.
+     - major
+     - Debug reaches the TCM through its arbiter; a faulting debug access
+       ends with PSLVERR and changes no state.
+     - test-top-debug-mem (not yet run)
+   * - R10
+     - E1 missed 2.78 ns with bypass, pointer add, overlap check,
+       arbitration and SRAM address in series, and the same-cycle hold
+       fanned out to about 2,900 flip-flops.
+     - critical
+     - The grant is registered in E1 and the SRAM address driven in E2; a
+       lost grant or overlap is flagged in a register and the line waits in
+       E2.
+     - make synth (not yet run)
+   * - R11
+     - Interrupt latency reached 23 cycles behind a full store queue and
+       older store lines.
+     - major
+     - The interrupt goes in front of the oldest line that has neither
+       reached E3 nor been granted memory; the vector fetch starts at once.
+     - test-top-irq-latency (not yet run)
+   * - R12
+     - 32-bit write enables were required of RAM macros that have no write
+       mask.
+     - major
+     - Data memory from 32-bit-wide macros; the program TCM writes whole
+       rows and does read-modify-write for partial ones.
+     - test-dma (not yet run)
+   * - R13
+     - Branches resolved in IS saw a delay of 5 after a J-unit result
+       instead of 1.
+     - major
+     - Branches, loop tests and indirect targets resolve in E1 from bypassed
+       operands.
+     - test-top-delays (not yet run)
+   * - R14
+     - The alignment buffer was claimed to hide every taken-branch bubble,
+       which is false for short loops closed by a branch.
+     - minor
+     - One fetch cycle per BTB-predicted taken branch is stated; kernels
+       use zero-overhead loops.
+     - test-top-fir-fp32 (not yet run)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - An interrupt placed in front of a line in E2 of a one-line loop left
+       no counter copy with the committed passes: the E1 copy counts one
+       pass too many and the committed copy lags by the lines still to
+       commit.
+     - major
+     - After the older lines commit, the committed counters are copied into
+       the E1 and fetch copies before the handler's first line issues.
+     - test-top-irq-loop (not yet run)
+   * - S2
+     - An interrupt accepted while the line that disables its source was in
+       E3 was still entered after that line committed.
+     - major
+     - After the older lines commit, the entry is checked again under the
+       committed state and cancelled if it no longer qualifies.
+     - test-top-irq-disable (not yet run)
+   * - S3
+     - A one-line loop storing to one word every cycle kept a store to that
+       word in the queue, and an overlapping DMA access waited without
+       bound.
+     - major
+     - A DMA access that has waited three cycles is granted even if it
+       overlaps queued stores; the outcome follows grant order.
+     - ordering models; test-top-dma-store-loop (not yet run)
+   * - S4
+     - The asynchronous assertion of one reset changed signals crossing into
+       the other domain inside the setup window of its flip-flops.
+     - major
+     - Each reset is synchronized for its release and for the crossing
+       signals, which are forced idle from the first clock edge of the
+       reset; the port behind it refuses transfers at once.
+     - test-top-reset (not yet run)
+   * - S5
+     - A debug reset alone cleared the saved resume PC and level of a core
+       halted inside an interrupt handler.
+     - major
+     - DPC and DLEVEL are core state on rst_ni and survive a debug reset.
+     - test-top-dbg-reset (not yet run)
