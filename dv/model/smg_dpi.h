@@ -1,0 +1,93 @@
+#ifndef SMG_DPI_H
+#define SMG_DPI_H
+
+/*
+ * DPI-C interface of the reference model. The testbench imports these with
+ * the SystemVerilog types shown in the comments.
+ *
+ * Tests (the name given to smg_dpi_init):
+ *   smoke        short random program (200 lines), no interrupts
+ *   random       random program (2,000 lines), no interrupts
+ *   random_long  random program (12,000 lines), no interrupts
+ *   random_irq   random program (2,000 lines) with interrupts enabled, every
+ *                source enabled in edge mode with a random priority, and IDLE
+ *                lines; the testbench raises interrupts at random and must
+ *                raise one while idle_o is high
+ *   fir_fp32     50-tap FP32 FIR over 1,024 samples (needs FPU_EN)
+ *   fir_q15      50-tap 16-bit FIR over 1,024 samples
+ *
+ * Memory use of every program: the pass word at data address 0, program data
+ * in 0x0000_1000 to 0x0002_FFFF, and nothing in bank 3 (0x0003_0000 to
+ * 0x0003_FFFF), which DMA traffic may use freely. External data lives at
+ * 0x4000_0000 (4 KB) and external code at 0x2000_0000; every external byte
+ * reads as smg_dpi_ext_word until written. External addresses 0xE000_0000 to
+ * 0xEFFF_FFFF answer with an AXI error (SLVERR) for fetch and data.
+ *
+ * Lockstep: for every commit record call smg_dpi_rec_begin, then rec_wr for
+ * each valid wr entry, rec_acc for each block with a nonzero mask, rec_st for
+ * each valid store, then smg_dpi_rec_end. The model compares everything but
+ * the values of MFS reads of volatile registers, which it takes from the
+ * record. Loads from external addresses are compared as well; set the
+ * environment variable SMG_EXT_VOLATILE=1 to take them from the record. A
+ * mismatch prints one short case (test, seed, cycle, line PC, instruction
+ * words, expected, seen). Debug writes to registers or memory while halted
+ * are not modelled.
+ */
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* int smg_dpi_init(string test, int seed, int fpu_en, int icache_en); 0 ok */
+int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en);
+
+/* int unsigned smg_dpi_boot(); */
+unsigned int smg_dpi_boot(void);
+
+/* int unsigned smg_dpi_tcm_word(int unsigned byte_offset); initial program TCM image */
+unsigned int smg_dpi_tcm_word(unsigned int byte_offset);
+
+/* int unsigned smg_dpi_dmem_word(int unsigned byte_addr); initial data memory image */
+unsigned int smg_dpi_dmem_word(unsigned int byte_addr);
+
+/* int unsigned smg_dpi_ext_word(int unsigned byte_addr); initial external memory image */
+unsigned int smg_dpi_ext_word(unsigned int byte_addr);
+
+/* int smg_dpi_ext_error(int unsigned byte_addr); 1 in the AXI error region */
+int smg_dpi_ext_error(unsigned int byte_addr);
+
+/* void smg_dpi_rec_begin(longint cycle, int kind, int unsigned pc, int unsigned next_pc, int count,
+                          int cause, int detail, int unsigned fault_addr, int irq_src, int irq_level); */
+void smg_dpi_rec_begin(long long cycle, int kind, unsigned int pc, unsigned int next_pc, int count, int cause,
+                       int detail, unsigned int fault_addr, int irq_src, int irq_level);
+
+/* void smg_dpi_rec_wr(int file, int kbank, int index, int count, bit [255:0] data); */
+void smg_dpi_rec_wr(int file, int kbank, int index, int count, const svBitVecVal *data);
+
+/* void smg_dpi_rec_acc(int block, int mask, bit [319:0] data); accumulator i in bits 40i+39:40i */
+void smg_dpi_rec_acc(int block, int mask, const svBitVecVal *data);
+
+/* void smg_dpi_rec_st(int port, int unsigned addr, int count, bit [255:0] data, int uncached); */
+void smg_dpi_rec_st(int port, unsigned int addr, int count, const svBitVecVal *data, int uncached);
+
+/* int smg_dpi_rec_end(); 0 match, else mismatch (printed) */
+int smg_dpi_rec_end(void);
+
+/* int smg_dpi_done(); 1 program ended with the pass word, 2 it ended otherwise */
+int smg_dpi_done(void);
+
+/* int smg_dpi_result(string key, output real value); 0 when the key is known
+   keys: lines, instrs, mismatches, useful_ops (multiply-adds the kernel needs),
+         peak_per_cycle, target (fraction of peak the requirements ask for),
+         fir_max_rel_err and fir_bound (FP32: largest |y - exact| / sum |h x|),
+         fir_max_err_lsb and fir_exact_mismatches (Q15: error against the exact
+         sum in output LSBs, and outputs differing from the integer reference) */
+int smg_dpi_result(const char *key, double *value);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,212 @@
+#ifndef SMG_MODEL_H
+#define SMG_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SMG_DMEM_BASE 0x00000000u
+#define SMG_DMEM_SIZE 0x00040000u
+#define SMG_PTCM_BASE 0x00080000u
+#define SMG_PTCM_SIZE 0x00010000u
+#define SMG_ERR_LO 0xE0000000u
+#define SMG_ERR_HI 0xEFFFFFFFu
+
+#define SMG_REC_WR_MAX 32
+
+/* register files of the commit record (rf_file_e) */
+enum { SMG_RF_X, SMG_RF_Y, SMG_RF_J, SMG_RF_K, SMG_RF_JB, SMG_RF_JL, SMG_RF_FLAGS, SMG_RF_SYS };
+
+/* record kinds (rec_kind_e) */
+enum { SMG_REC_COMMIT, SMG_REC_EXCEPTION, SMG_REC_INTERRUPT, SMG_REC_HALT };
+
+/* exception causes (exc_cause_e) */
+enum {
+  SMG_EXC_NONE,
+  SMG_EXC_FETCH,
+  SMG_EXC_ILLEGAL,
+  SMG_EXC_WATCH,
+  SMG_EXC_MISALIGN,
+  SMG_EXC_ACCESS,
+  SMG_EXC_FP,
+  SMG_EXC_TRAP,
+  SMG_EXC_AXI
+};
+
+/* fp flags, FPSR order */
+#define SMG_FP_NX 0x01u
+#define SMG_FP_UF 0x02u
+#define SMG_FP_OF 0x04u
+#define SMG_FP_DZ 0x08u
+#define SMG_FP_NV 0x10u
+#define SMG_FP_DNAN 0x7FC00000u
+
+/* rounding modes */
+enum { SMG_RM_RNE, SMG_RM_RTZ, SMG_RM_RDN, SMG_RM_RUP, SMG_RM_RMM };
+
+/* system registers */
+enum {
+  SMG_SR_STATUS = 0x00,
+  SMG_SR_FPCR = 0x01,
+  SMG_SR_FPSR = 0x02,
+  SMG_SR_EPC = 0x03,
+  SMG_SR_ECAUSE = 0x04,
+  SMG_SR_EADDR = 0x05,
+  SMG_SR_EVEC = 0x06,
+  SMG_SR_IVBASE = 0x07,
+  SMG_SR_RETI0 = 0x08,
+  SMG_SR_LC0 = 0x10,
+  SMG_SR_LC1 = 0x11,
+  SMG_SR_LS0 = 0x12,
+  SMG_SR_LS1 = 0x13,
+  SMG_SR_LE0 = 0x14,
+  SMG_SR_LE1 = 0x15,
+  SMG_SR_FLAGS = 0x16,
+  SMG_SR_IEN0 = 0x20,
+  SMG_SR_IEN1 = 0x21,
+  SMG_SR_IMODE0 = 0x22,
+  SMG_SR_IMODE1 = 0x23,
+  SMG_SR_IPEND0 = 0x24,
+  SMG_SR_IPEND1 = 0x25,
+  SMG_SR_IPRIO0 = 0x28,
+  SMG_SR_CYCLE_LO = 0x40,
+  SMG_SR_CYCLE_HI = 0x41,
+  SMG_SR_LINES = 0x42,
+  SMG_SR_INSTRS = 0x43,
+  SMG_SR_STALL_IL = 0x44,
+  SMG_SR_STALL_WAIT = 0x45,
+  SMG_SR_STALL_FRZ = 0x46,
+  SMG_SR_BANK_DMA = 0x47,
+  SMG_SR_MISPRED = 0x48,
+  SMG_SR_FMA_OPS = 0x49,
+  SMG_SR_MAC_OPS = 0x4A,
+  SMG_SR_CORE_ID = 0x7F
+};
+
+#define SMG_STATUS_IE 0x1u
+#define SMG_STATUS_EXC 0x2u
+
+typedef struct {
+  uint8_t file;
+  uint8_t kbank;
+  uint8_t index;
+  uint8_t count;
+  uint32_t data[8];
+} smg_wr_t;
+
+typedef struct {
+  uint8_t mask;
+  uint64_t data[8];
+} smg_accw_t;
+
+typedef struct {
+  uint8_t valid;
+  uint8_t uncached;
+  uint8_t count;
+  uint32_t addr;
+  uint32_t data[8];
+} smg_st_t;
+
+typedef struct {
+  int kind;
+  uint32_t pc;
+  uint32_t next_pc;
+  int count;
+  int cause;
+  int detail;
+  uint32_t fault_addr;
+  int irq_src;
+  int irq_level;
+  long long cycle;
+  int nwr;
+  smg_wr_t wr[SMG_REC_WR_MAX];
+  smg_accw_t acc[2];
+  smg_st_t st[2];
+} smg_rec_t;
+
+/* sparse external memory, 4 KB pages */
+typedef struct {
+  int n;
+  int cap;
+  uint32_t *tag;
+  uint8_t **page;
+} smg_ext_t;
+
+typedef struct {
+  uint32_t cb[2][64];
+  uint32_t ag[2][32];
+  uint32_t base[2][8];
+  uint32_t len[2][8];
+  uint64_t acc[2][8];
+  uint8_t flags[4];
+  uint32_t sr[256];
+  uint32_t pc;
+  int idle;
+  int halted;
+  int fpu_en;
+  int icache_en;
+  uint64_t lines;
+  uint64_t instrs;
+  uint64_t fma_ops;
+  uint64_t mac_ops;
+  uint8_t dmem[SMG_DMEM_SIZE];
+  uint8_t ptcm[SMG_PTCM_SIZE];
+  smg_ext_t ext;
+} smg_state_t;
+
+/* what a line did, for the generator and the tests */
+typedef struct {
+  int nacc;
+  struct {
+    int port;
+    int store;
+    int ext;
+    uint32_t addr;
+    uint32_t bytes;
+  } acc[2];
+  int count;
+  uint32_t words[4];
+  int fp_flags;
+} smg_info_t;
+
+/* model */
+void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en);
+void smg_copy(smg_state_t *dst, const smg_state_t *src);
+void smg_free(smg_state_t *s);
+int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *exp, smg_info_t *info);
+int smg_irq_check(const smg_state_t *s, int src, int *level, uint32_t *vector);
+void smg_irq_enter(smg_state_t *s, int src, int level);
+int smg_compare(const smg_rec_t *exp, const smg_rec_t *seen, char *msg, size_t len);
+void smg_rec_print(const smg_rec_t *r, char *buf, size_t len);
+int smg_sr_volatile(int index);
+
+/* memory */
+uint32_t smg_ext_default(uint32_t addr);
+uint8_t smg_ext_rd8(const smg_ext_t *e, uint32_t addr);
+void smg_ext_wr8(smg_ext_t *e, uint32_t addr, uint8_t v);
+uint32_t smg_rd32(const smg_state_t *s, uint32_t addr);
+void smg_wr32(smg_state_t *s, uint32_t addr, uint32_t v);
+int smg_ext_error(uint32_t addr);
+void smg_set_ext_volatile(int on);
+
+/* fp32 */
+uint32_t smg_fp_fma(uint32_t a, uint32_t b, uint32_t c, int rm, unsigned *fl);
+uint32_t smg_fp_add(uint32_t a, uint32_t b, int rm, unsigned *fl);
+uint32_t smg_fp_mul(uint32_t a, uint32_t b, int rm, unsigned *fl);
+uint32_t smg_fp_min(uint32_t a, uint32_t b, unsigned *fl);
+uint32_t smg_fp_max(uint32_t a, uint32_t b, unsigned *fl);
+int smg_fp_cmp(uint32_t a, uint32_t b, unsigned *fl);
+uint32_t smg_fp_to_int(uint32_t a, int scale, int rm, unsigned *fl);
+uint32_t smg_fp_from_int(uint32_t a, int scale, int rm, unsigned *fl);
+
+/* fp compare results */
+enum { SMG_FCMP_UN, SMG_FCMP_LT, SMG_FCMP_EQ, SMG_FCMP_GT };
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

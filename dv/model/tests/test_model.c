@@ -1,0 +1,963 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "smg_dpi.h"
+#include "smg_gen.h"
+
+static int passed, failed;
+
+#define CHECK(name, cond)                                   \
+  do {                                                      \
+    if (cond) {                                             \
+      passed++;                                             \
+    } else {                                                \
+      failed++;                                             \
+      printf("FAIL %s (%s:%d)\n", name, __FILE__, __LINE__); \
+    }                                                       \
+  } while (0)
+
+/* small program harness */
+
+#define REC_MAX 4096
+
+static smg_state_t S;
+static smg_prog_t P;
+static smg_rec_t recs[REC_MAX];
+static uint32_t rec_pc[REC_MAX];
+static int nrec;
+
+static void prog(int fpu) {
+  smg_reset(&S, SMG_BOOT_PC, fpu, 1);
+  smg_prog_init(&P, SMG_BOOT_PC);
+  int main_label = smg_new_label(&P);
+  smg_gen_frame(&P, main_label);
+  smg_bind(&P, main_label);
+}
+
+/* appends the end sequence, loads the program and runs it; 1 when it reached the end */
+static int run(int max) {
+  smg_gen_end(&P);
+  if (smg_prog_finish(&P)) return 0;
+  smg_gen_load(&S, &P);
+  smg_prog_free(&P);
+  nrec = 0;
+  for (int n = 0; n < max; n++) {
+    smg_rec_t r;
+    smg_info_t in;
+    uint32_t pc = S.pc;
+    smg_step(&S, NULL, &r, &in);
+    if (nrec < REC_MAX) {
+      rec_pc[nrec] = pc;
+      recs[nrec++] = r;
+    }
+    if (S.halted) return 0;
+    if (r.kind == SMG_REC_COMMIT && r.next_pc == pc && in.count == 1 && (in.words[0] & 0x7FFFFFFFu) == 0x01000000u)
+      return 1;
+  }
+  return 0;
+}
+
+static const smg_rec_t *first_exc(int nth) {
+  for (int i = 0; i < nrec; i++)
+    if (recs[i].kind == SMG_REC_EXCEPTION && nth-- == 0) return &recs[i];
+  return NULL;
+}
+
+static int count_exc(void) {
+  int n = 0;
+  for (int i = 0; i < nrec; i++) n += recs[i].kind == SMG_REC_EXCEPTION;
+  return n;
+}
+
+static void kconst(int unit, int reg, uint32_t v) {
+  smg_emit_const(&P, unit, reg, v);
+  smg_endl(&P);
+}
+
+/* loads X[reg] (and Y[reg] when both) from constants through J29 */
+static void xset(int blk, int reg, uint32_t v) {
+  smg_emit(&P, smg_e_immx(v >> 12));
+  smg_emit(&P, smg_e_movi(blk, reg, (int)(v & 0xFFF), 0));
+  smg_endl(&P);
+}
+
+static void fault_line_begin(void) { smg_align16(&P); }
+static void fault_line_end(uint32_t start) { smg_pad_to(&P, start + 16u); }
+
+#define X(i) S.cb[0][i]
+#define Y(i) S.cb[1][i]
+#define J(i) S.ag[0][i]
+#define K(i) S.ag[1][i]
+
+
+static void test_alu(void) {
+  prog(1);
+  xset(1, 1, 0x7FFF8000u);
+  xset(1, 2, 0x00018001u);
+  xset(1, 3, 0x807F7F80u);
+  xset(1, 4, 0x01810101u);
+  xset(1, 5, 0x80000000u);
+  xset(1, 6, 0x7FFFFFFFu);
+  xset(1, 7, 0x0000ABCDu);
+  xset(2, 7, 0x12345678u);
+  kconst(SMG_J, 3, 0xDEADBEEFu);
+  smg_line1(&P, smg_e_alu(1, SMG_ADD_W + 1, 10, 1, 2, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_ADDS_W + 1, 11, 1, 2, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_ADDS_W + 2, 12, 3, 4, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_ADDU_W + 2, 13, 3, 4, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_SUBU_W + 2, 14, 3, 4, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_ABS_W, 15, 5, 0, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_NEG_W, 16, 5, 0, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_AVG_W, 17, 6, 6, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_MIN_W + 1, 18, 1, 2, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_MAXU_W + 1, 19, 1, 2, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_CMP_W + 1, 0, 2, 1, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_ADDSUB_W, 20, 5, 6, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_ANDN, 22, 6, 1, 0));
+  smg_line2(&P, smg_e_immx(0x1234567), smg_e_movi(3, 24, 0xABC, 1));
+  smg_line1(&P, smg_e_movi(1, 26, 0x800, 0));
+  smg_line1(&P, smg_e_alu(3, SMG_MOVXY, 7, 7, 0, 0));
+  smg_line1(&P, smg_e_alu(2, SMG_MOVJ, 30, 3, 0, 0));
+  smg_line1(&P, smg_e_alu(1, SMG_AVG_W + 2, 27, 3, 4, 0));
+  CHECK("alu program ends", run(500));
+  CHECK("add.h wraps per lane", X(10) == 0x80000001u);
+  CHECK("adds.h saturates per lane", X(11) == 0x7FFF8000u);
+  CHECK("adds.b", X(12) == 0x81007F81u);
+  CHECK("addu.b", X(13) == 0x81FF8081u);
+  CHECK("subu.b clamps at 0", X(14) == 0x7F007E7Fu);
+  CHECK("abs.w of min saturates", X(15) == 0x7FFFFFFFu);
+  CHECK("neg.w of min saturates", X(16) == 0x7FFFFFFFu);
+  CHECK("avg.w without overflow", X(17) == 0x7FFFFFFFu);
+  CHECK("min.h signed", X(18) == 0x00018000u);
+  CHECK("maxu.h", X(19) == 0x7FFF8001u);
+  CHECK("cmp.h flags: lt only in one lane", (S.flags[0] & 0xF) == 0);
+  CHECK("addsub.w", X(20) == 0xFFFFFFFFu && X(21) == 0x00000001u);
+  CHECK("andn", X(22) == (0x7FFFFFFFu & ~0x7FFF8000u));
+  CHECK("movi with immx, simd pair", X(24) == 0x34567ABCu && X(25) == 0x34567ABCu && Y(24) == 0x34567ABCu);
+  CHECK("movi sign extends", X(26) == 0xFFFFF800u);
+  CHECK("movxy simd exchanges old values", X(7) == 0x12345678u && Y(7) == 0x0000ABCDu);
+  CHECK("movj", Y(30) == 0xDEADBEEFu);
+  CHECK("avg.b signed rounding", X(27) == 0xC10040C1u);
+}
+
+static void test_shf(void) {
+  prog(1);
+  xset(1, 1, 0x80000001u);
+  xset(1, 2, 0x00000024u);
+  xset(1, 3, 0x000A0008u);
+  xset(1, 4, 0x0000F0F0u);
+  xset(1, 5, 0x00008001u);
+  xset(1, 6, 0x12345678u);
+  xset(1, 7, 0xAAAAAAAAu);
+  xset(1, 8, 0x00000408u);
+  xset(1, 0, 0);
+  smg_line1(&P, smg_e_shfi(1, SMG_SARI_W, 10, 1, 4, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_SHL_W, 11, 1, 2, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_SAR_W, 12, 1, 2, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_ROL_W, 13, 1, 2, 0));
+  smg_line1(&P, smg_e_shfi(1, SMG_SHLSI_W, 14, 6, 8, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_SHLS_W + 1, 15, 5, 3, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_EXTU, 16, 6, 8, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_EXTS, 17, 7, 8, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_DEP, 7, 4, 8, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_CLZ_W, 18, 2, 0, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_CLS_W + 1, 19, 5, 0, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_PACKS, 20, 6, 1, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_UNPKS, 22, 5, 0, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_PACKB, 24, 6, 1, 0));
+  smg_line1(&P, smg_e_shf(1, SMG_CLZ_W, 25, 0, 0, 0));
+  smg_line1(&P, smg_e_shfi(1, SMG_ROLI_W + 2, 26, 6, 4 + 8, 0));
+  CHECK("shf program ends", run(500));
+  CHECK("sari", X(10) == 0xF8000000u);
+  CHECK("shl by 36 gives 0", X(11) == 0);
+  CHECK("sar by 36 gives sign fill", X(12) == 0xFFFFFFFFu);
+  CHECK("rol uses amount mod 32", X(13) == 0x00000018u);
+  CHECK("shlsi saturates", X(14) == 0x7FFFFFFFu);
+  CHECK("shls.h per lane with saturation", X(15) == 0x00008000u);
+  CHECK("extu pos 8 len 4", X(16) == 0x6u);
+  CHECK("exts sign from field", X(17) == 0xFFFFFFFAu);
+  CHECK("dep", X(7) == 0xAAAAA0AAu);
+  CHECK("clz", X(18) == 26);
+  CHECK("cls.h", X(19) == 0x000F0000u);
+  CHECK("packs", X(20) == 0x80007FFFu);
+  CHECK("unpks", X(22) == 0xFFFF8001u && X(23) == 0);
+  CHECK("packb", X(24) == 0x00013478u);
+  CHECK("clz of zero", X(25) == 32);
+  CHECK("roli.b uses bits 2:0", X(26) == 0x21436587u);
+}
+
+static void test_mac(void) {
+  prog(1);
+  xset(1, 0, 0x7FFF8000u);
+  xset(1, 1, 0x80008000u);
+  xset(1, 2, 0x00030002u);
+  xset(1, 3, 0xFFFF0004u);
+  xset(1, 4, 0x00000001u);
+  xset(1, 5, 0x000000FFu);
+  xset(1, 6, 0x00020001u);
+  xset(1, 7, 0x00040003u);
+  smg_line1(&P, smg_e_mac(1, SMG_MPY_Q, 0, 0, 1, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_MPY_SS, 2, 2, 3, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_MAC_SS, 2, 2, 3, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_MPY_UU, 4, 1, 1, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_MPYL_SS, 6, 2, 3, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_MSU_SS + 9, 6, 2, 3, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_MSU_SS + 9, 6, 2, 3, 0));
+  CHECK("mac program ends", run(200));
+  CHECK("mpy.q lane 0: -1 x -1 x 2", S.acc[0][0] == 0x0080000000ull);
+  CHECK("mpy.q lane 1: 0x7fff x -1", S.acc[0][1] == ((uint64_t)(-2LL * 0x7FFF * 0x8000) & 0xFFFFFFFFFFull));
+ CHECK("mpy.ss then mac.ss", S.acc[0][2] == 16 && S.acc[0][3] == ((uint64_t)-6LL & 0xFFFFFFFFFFull));
+  CHECK("mpy.uu", S.acc[0][4] == 0x40000000ull && S.acc[0][5] == 0x40000000ull);
+  CHECK("msul.ss uses b.h0 for every lane", S.acc[0][6] == ((uint64_t)-8LL & 0xFFFFFFFFFFull) &&
+                                                 S.acc[0][7] == ((uint64_t)-12LL & 0xFFFFFFFFFFull));
+
+  prog(1);
+  xset(1, 0, 0x00020001u);
+  xset(1, 1, 0x00040003u);
+  xset(1, 8, 0x00000001u);
+  xset(1, 9, 0x000000FFu);
+  xset(1, 10, 0x00000080u);
+  xset(1, 11, 0x00000000u);
+  xset(1, 12, 0xFFFFFFFFu);
+  xset(1, 13, 0xFFFFFFFFu);
+  xset(1, 14, 0x000000FFu);
+  xset(1, 15, 0x000000FFu);
+  smg_line1(&P, smg_e_mac(1, SMG_CMPY, 0, 0, 1, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_CMPYJ, 2, 0, 1, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_ACCWR, 4, 8, 10, 1));
+  smg_line1(&P, smg_e_mac(1, SMG_ACCWR, 6, 12, 14, 1));
+  smg_line1(&P, smg_e_mac(1, SMG_EXTR_H, 20, 4, 0, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_EXTS_W, 21, 4, 0, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_ACCRD_H, 22, 4, 0, 1));
+  smg_line1(&P, smg_e_mac(1, SMG_ACCRD_L, 24, 5, 0, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_MAC_UU, 6, 12, 12, 0));
+  CHECK("cmac program ends", run(200));
+  CHECK("cmpy re = 2(1*3 - 2*4)", S.acc[0][0] == ((uint64_t)-10LL & 0xFFFFFFFFFFull));
+  CHECK("cmpy im = 2(1*4 + 2*3)", S.acc[0][1] == 20);
+  CHECK("cmpyj re = 2(1*3 + 2*4)", S.acc[0][2] == 22);
+  CHECK("cmpyj im = 2(2*3 - 1*4)", S.acc[0][3] == 4);
+  CHECK("accwr", S.acc[0][4] == 0x8000000001ull && S.acc[0][5] == 0x00000000FFull);
+  CHECK("extr.h saturates negative", X(20) == 0x00008000u);
+  CHECK("exts.w saturates", X(21) == 0x80000000u);
+  CHECK("accrd.h sign extends bits 39:32", X(22) == 0xFFFFFF80u && X(23) == 0);
+  CHECK("accrd.l", X(24) == 0x000000FFu);
+  CHECK("40-bit wrap of mac.uu", S.acc[0][6] == 0xFFFE0000ull && S.acc[0][7] == 0xFFFE0000ull);
+}
+
+static void test_fp_pipeline(void) {
+  prog(1);
+  xset(3, 0, 0x3F800000u);
+  xset(3, 1, 0x40000000u);
+  xset(3, 2, 0x40400000u);
+  xset(3, 3, 0x40800000u);
+  xset(3, 4, 0x3F000000u);
+  xset(3, 8, 0x7F800001u);
+  xset(3, 9, 0x3F800000u);
+  xset(1, 23, 0x7FFFFFBFu);
+  xset(1, 24, 0x00001234u);
+  for (int i = 12; i < 16; i++) xset(3, i, 0x3F800000u);
+  smg_line1(&P, smg_e_mac(3, SMG_FMA_B, 12, 0, 4, SMG_SZ_4));
+  smg_line1(&P, smg_e_mac(1, SMG_FCMP, 0, 8, 9, 0));
+  smg_line1(&P, smg_e_mac(2, SMG_FCMP, 0, 0, 1, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_FTOQ, 20, 4, 0, 0));
+  smg_line1(&P, smg_e_mac(1, SMG_FTOI, 21, 2, 0, 0));
+  kconst(SMG_J, 5, 3);
+  smg_line1(&P, smg_e_mts(SMG_SR_FPCR, 5));
+  smg_line1(&P, smg_e_mac(1, SMG_QTOF, 22, 23, 0, 0));
+  smg_line1(&P, smg_e_mfs(6, SMG_SR_FPSR));
+  kconst(SMG_J, 5, 0x80);
+  smg_line1(&P, smg_e_mts(SMG_SR_FPCR, 5));
+  fault_line_begin();
+  uint32_t at = smg_here(&P);
+  smg_line1(&P, smg_e_mac(1, SMG_FADD, 24, 8, 9, 0));
+  fault_line_end(at);
+  smg_line1(&P, smg_e_mfs(7, SMG_SR_FPSR));
+  CHECK("fp program ends", run(300));
+  CHECK("fma.b broadcast", X(12) == 0x3FC00000u && X(13) == 0x40000000u && X(15) == 0x40400000u && Y(14) == 0x40200000u);
+  CHECK("fcmp with snan: un, nv", (S.flags[0] & 0xF) == 8);
+  CHECK("fcmp 1 < 2", (S.flags[1] & 0xF) == 6);
+  CHECK("ftoq of 0.5", X(20) == 0x40000000u);
+  CHECK("ftoi of 3", X(21) == 3);
+  CHECK("qtof rounds up under fpcr.rm", X(22) == 0x3F800000u);
+  CHECK("fpsr sticky nv and nx", (J(6) & 0x1F) == 0x11);
+  const smg_rec_t *e = first_exc(0);
+  CHECK("fp trap on enabled nv", e && e->cause == SMG_EXC_FP && e->detail == 0x10 && e->pc == at);
+  CHECK("fp trap leaves the register and fpsr alone", X(24) == 0x1234u && J(7) == J(6));
+}
+
+static void test_agu(void) {
+  prog(1);
+  kconst(SMG_J, 1, 0x12345678u);
+  kconst(SMG_K, 1, 0xFFFFFFF0u);
+  smg_line2(&P, smg_e_agui(SMG_J, SMG_A_SHR, 2, 1, 4), smg_e_agui(SMG_K, SMG_A_SAR, 2, 1, 2));
+  smg_line2(&P, smg_e_agui(SMG_J, SMG_A_MIN, 3, 1, -5 & 0x7FF), smg_e_agu(SMG_K, SMG_A_XFER, 3, 1, 0));
+  smg_line2(&P, smg_e_agui(SMG_J, SMG_A_MOVB, 4, 0, 0x100), smg_e_agui(SMG_K, SMG_A_MOVL, 7, 0, 0x40));
+  smg_line2(&P, smg_e_agu(SMG_J, SMG_A_RDB, 4, 4, 0), smg_e_agu(SMG_K, SMG_A_RDL, 5, 7, 0));
+  xset(1, 9, 0xCAFEF00Du);
+  smg_line2(&P, smg_e_agu(SMG_J, SMG_A_MOVX, 6, 0, 9), smg_e_agui(SMG_K, SMG_A_CMP, 0, 1, -16 & 0x7FF));
+  smg_line1(&P, smg_e_agu(SMG_J, SMG_A_CMPU, 0, 1, 2));
+  CHECK("agu program ends", run(200));
+  CHECK("shr", J(2) == 0x01234567u);
+  CHECK("sar", K(2) == 0xFFFFFFFCu);
+  CHECK("min signed imm", J(3) == (uint32_t)-5);
+  CHECK("xfer reads the other unit", K(3) == 0x12345678u);
+  CHECK("movb/rdb", J(4) == 0x100 && S.base[0][4] == 0x100);
+  CHECK("movl/rdl", K(5) == 0x40 && S.len[1][7] == 0x40);
+  CHECK("movx", J(6) == 0xCAFEF00Du);
+  CHECK("cmp eq", (S.flags[3] & 0xF) == 0x5);
+  CHECK("cmpu gt", (S.flags[2] & 0xF) == 0);
+}
+
+static void test_mem(void) {
+  prog(1);
+  for (uint32_t i = 0; i < 80; i++) smg_wr32(&S, 0x2000u + 4u * i, 0x1000u + i);
+  kconst(SMG_J, 0, 0x2000u);
+  kconst(SMG_K, 0, 0x2004u);
+  smg_line2(&P, smg_e_ld(SMG_J, 8, SMG_RT_SPLIT, 8, 0, SMG_AM_POST, 16),
+            smg_e_ld(SMG_K, 2, SMG_RT_BCAST, 20, 0, SMG_AM_OFF, 2));
+  smg_line1(&P, smg_e_ldd(SMG_J, 2, SMG_RT_X, 30, 0, SMG_AM_OFF, 1));
+  smg_line1(&P, smg_e_ld(SMG_K, 4, SMG_RT_J, 12, 0, SMG_AM_OFF, 0));
+  // load and store of one address in one line: the load sees the old value
+  smg_line2(&P, smg_e_st(SMG_J, 1, SMG_RT_Y, 21, 0, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_X, 40, 0, SMG_AM_OFF, 14));
+  smg_line1(&P, smg_e_ld(SMG_K, 1, SMG_RT_X, 41, 0, SMG_AM_OFF, 14));
+
+  // circular buffer of 3 words at 0x2100, pointer stepping by 8 bytes
+  kconst(SMG_J, 1, 0x2108u);
+  kconst(SMG_J, 2, 0x2100u);
+  smg_line2(&P, smg_e_agu(SMG_J, SMG_A_MOVB, 1, 0, 2), smg_e_agui(SMG_K, SMG_A_MOV, 5, 0, 0));
+  smg_line1(&P, smg_e_agui(SMG_J, SMG_A_MOVL, 1, 0, 12));
+  for (int i = 0; i < 4; i++) smg_line1(&P, smg_e_ld(SMG_J, 1, SMG_RT_X, 42 + i, 1, SMG_AM_CIRC, 4));
+
+  // bit-reversed walk over 8 words at 0x2000
+  kconst(SMG_J, 3, 0x2000u);
+  kconst(SMG_J, 8, 16u);
+  for (int i = 0; i < 8; i++) smg_line1(&P, smg_e_ld(SMG_J, 1, SMG_RT_Y, 32 + i, 3, SMG_AM_BREV, 8));
+  CHECK("mem program ends", run(500));
+  CHECK("split load", X(8) == 0x1000u && X(11) == 0x1003u && Y(8) == 0x1004u && Y(11) == 0x1007u);
+  CHECK("post-modify", J(0) == 0x2020u);
+  CHECK("broadcast with offset", X(20) == 0x1002u && Y(21) == 0x1003u);
+  CHECK("dab load at a halfword", X(30) == 0x10090000u && X(31) == 0x100A0000u);
+  CHECK("load routed to j", J(12) == 0x1001u && J(15) == 0x1004u);
+  CHECK("load sees the state before its line", X(40) == 0x1008u && X(41) == 0x1003u);
+  CHECK("circular wrap", X(42) == 0x1042u && X(43) == 0x1041u && X(44) == 0x1040u && X(45) == 0x1042u);
+  uint32_t want[8] = {0, 4, 2, 6, 1, 5, 3, 7};
+  int ok = 1;
+  for (int i = 0; i < 8; i++) ok &= Y(32 + i) == 0x1000u + want[i];
+  CHECK("bit-reversed order", ok);
+  CHECK("bit-reversed carry leaves the buffer through bit 1", J(3) == 0x2002u);
+}
+
+static void test_faults(void) {
+  uint32_t at[12];
+  int n = 0;
+  prog(1);
+  smg_wr32(&S, 0x3000u, 0x55u);
+  kconst(SMG_J, 20, 0x2002u);
+  kconst(SMG_K, 20, 0x3000u);
+  kconst(SMG_J, 21, SMG_PTCM_BASE);
+  kconst(SMG_K, 21, SMG_EXT_DATA + 16u);
+  kconst(SMG_J, 22, 0xE0000040u);
+  kconst(SMG_K, 22, SMG_EXT_DATA);
+  kconst(SMG_J, 23, SMG_DMEM_SIZE - 8u);
+  xset(1, 1, 0x77u);
+
+  // store and a faulting load in one line commit nothing
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line2(&P, smg_e_st(SMG_K, 1, SMG_RT_X, 1, 20, SMG_AM_POST, 2), smg_e_ld(SMG_J, 1, SMG_RT_X, 2, 20, SMG_AM_POST, 2));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line1(&P, smg_e_ld(SMG_J, 1, SMG_RT_X, 2, 21, SMG_AM_OFF, 0));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line1(&P, smg_e_ld(SMG_K, 8, SMG_RT_X, 8, 21, SMG_AM_OFF, 0));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line2(&P, smg_e_ld(SMG_J, 1, SMG_RT_X, 2, 22, SMG_AM_OFF, 0), smg_e_st(SMG_K, 1, SMG_RT_X, 1, 22, SMG_AM_OFF, 0));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line1(&P, smg_e_st(SMG_J, 1, SMG_RT_X, 1, 22, SMG_AM_OFF, 0));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line1(&P, smg_e_ld(SMG_J, 4, SMG_RT_X, 8, 23, SMG_AM_OFF, 0));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line2(&P, smg_e_trap(0x42), smg_e_ld(SMG_J, 1, SMG_RT_X, 2, 21, SMG_AM_OFF, 0));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line3(&P, smg_e_alu(1, SMG_ADD_W, 3, 1, 1, 0), smg_e_ld(SMG_J, 1, SMG_RT_X, 2, 20, SMG_AM_OFF, 0),
+            smg_e_shf(1, SMG_SHLI_W, 3, 1, 1, 0));
+  fault_line_end(at[n - 1]);
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  for (int i = 0; i < 4; i++) smg_emit(&P, smg_e_nop());
+  P.line_start = P.n;
+  smg_line1(&P, smg_e_nop());
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line2(&P, smg_e_immx(1), smg_e_alu(1, SMG_AND, 3, 1, 1, 0));
+  fault_line_begin();
+  at[n++] = smg_here(&P);
+  smg_line1(&P, smg_e_rti());
+  fault_line_end(at[n - 1]);
+  smg_line1(&P, smg_e_ld(SMG_K, 1, SMG_RT_X, 5, 22, SMG_AM_OFF, 0));
+  CHECK("fault program ends", run(400));
+  struct {
+    int cause, detail;
+    uint32_t addr;
+    const char *name;
+  } want[] = {
+      {SMG_EXC_MISALIGN, 0, 0x2002u, "misaligned load beside a store"},
+      {SMG_EXC_ACCESS, 0, SMG_PTCM_BASE, "load from the program TCM"},
+      {SMG_EXC_ACCESS, 1, SMG_EXT_DATA + 16u, "external access across 32 bytes"},
+      {SMG_EXC_ACCESS, 1, SMG_EXT_DATA, "two external accesses"},
+      {SMG_EXC_AXI, 0, 0xE0000040u, "external store answered with an error"},
+      {SMG_EXC_ACCESS, 0, SMG_DMEM_SIZE - 8u, "access across the end of data memory"},
+      {SMG_EXC_ACCESS, 0, SMG_PTCM_BASE, "access fault ranks above trap"},
+      {SMG_EXC_ILLEGAL, 0, 0, "two writes of one register"},
+      {SMG_EXC_ILLEGAL, 0, 0, "no last bit within four"},
+      {SMG_EXC_ILLEGAL, 0, 0, "immx before an instruction without immediate"},
+      {SMG_EXC_ILLEGAL, 0, 0, "rti with no active level"},
+  };
+  for (int i = 0; i < n; i++) {
+    const smg_rec_t *e = first_exc(i);
+    CHECK(want[i].name, e && e->pc == at[i] && e->cause == want[i].cause && e->detail == want[i].detail &&
+                            e->fault_addr == want[i].addr);
+  }
+  CHECK("no extra exception", count_exc() == n);
+  CHECK("store of the faulting line did not land", smg_rd32(&S, 0x3000u) == 0x55u);
+  CHECK("external load after the faults", X(5) == smg_ext_default(SMG_EXT_DATA));
+  CHECK("status.exc clear after rte", (S.sr[SMG_SR_STATUS] & 2) == 0);
+
+  // a fault inside the handler halts the core
+  prog(1);
+  fault_line_begin();
+  uint32_t slot = smg_here(&P);
+  smg_line1(&P, smg_e_trap(1));
+  fault_line_end(slot);
+  kconst(SMG_J, 1, 2);
+  smg_line1(&P, smg_e_mts(SMG_SR_STATUS, 1));
+  smg_line1(&P, smg_e_trap(2));
+  CHECK("double fault halts", !run(200) && S.halted);
+  const smg_rec_t *e = first_exc(1);
+  CHECK("double fault record keeps the pc", e && e->next_pc == e->pc && e->cause == SMG_EXC_TRAP);
+  CHECK("first fault kept in ecause", (S.sr[SMG_SR_ECAUSE] & 0xFF0F) == (SMG_EXC_TRAP | (1u << 8)));
+}
+
+static void test_seq(void) {
+  prog(1);
+  int sub = smg_new_label(&P), over = smg_new_label(&P), skip = smg_new_label(&P), t1 = smg_new_label(&P);
+  smg_emit_jump(&P, over);
+  smg_endl(&P);
+  smg_bind(&P, sub);
+  smg_line2(&P, smg_e_agui(SMG_K, SMG_A_ADD, 10, 10, 1), smg_e_ret());
+  smg_bind(&P, over);
+  kconst(SMG_K, 10, 0);
+  kconst(SMG_K, 11, 0);
+  smg_emit_call(&P, sub);
+  smg_endl(&P);
+  uint32_t after_call = smg_here(&P);
+  smg_line1(&P, smg_e_agui(SMG_J, SMG_A_CMP, 0, 31, 0));
+  smg_emit_br(&P, SMG_C_JEQ, 0, skip);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_ADD, 11, 11, 100));
+  smg_bind(&P, skip);
+  smg_emit_br(&P, SMG_C_ALWAYS, 1, t1);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_MOV, 12, 0, 7));
+  smg_bind(&P, t1);
+  kconst(SMG_J, 5, 0x7FFFFFFFu);
+  smg_line1(&P, smg_e_mts(SMG_SR_EVEC, 5));
+  smg_line1(&P, smg_e_mts(SMG_SR_IVBASE, 5));
+  kconst(SMG_J, 5, 0xFFFFFFFFu);
+  smg_line1(&P, smg_e_mts(SMG_SR_STATUS, 5));
+  smg_line1(&P, smg_e_mfs(6, SMG_SR_STATUS));
+  smg_line1(&P, smg_e_mfs(7, SMG_SR_CORE_ID));
+  kconst(SMG_J, 5, 0);
+  smg_line1(&P, smg_e_mts(SMG_SR_STATUS, 5));
+  kconst(SMG_J, 5, 0x00080040u);
+  smg_line1(&P, smg_e_mts(SMG_SR_EVEC, 5));
+  CHECK("seq program ends", run(300));
+  CHECK("call ran the subroutine once", K(10) == 1);
+  CHECK("call link is the next line", J(31) == after_call);
+  CHECK("branch not taken on ne", K(11) == 100);
+  CHECK("inverted always never branches", K(12) == 7);
+  CHECK("ivbase low bits read 0", S.sr[SMG_SR_IVBASE] == 0x7FFFFFF0u);
+  CHECK("status reserved bits read 0", J(6) == 0xFF03u);
+  CHECK("core id", J(7) == 3);
+
+  // nested zero-overhead loops: inner 3, outer 4, plus an outer loop sharing its end line
+  prog(1);
+  int e0 = smg_new_label(&P), e1 = smg_new_label(&P), e2 = smg_new_label(&P), e3 = smg_new_label(&P);
+  kconst(SMG_K, 1, 0);
+  kconst(SMG_K, 2, 0);
+  kconst(SMG_K, 3, 0);
+  smg_align16(&P);
+  smg_line1(&P, smg_e_nop());
+  smg_line1(&P, smg_e_nop());
+  smg_line1(&P, smg_e_nop());
+  smg_emit_loop(&P, 0, 0, 4, e0);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_ADD, 2, 2, 1));
+  smg_emit_loop(&P, 1, 0, 3, e1);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_ADD, 1, 1, 1));
+  smg_bind_last(&P, e1);
+  smg_line1(&P, smg_e_nop());
+  smg_bind_last(&P, e0);
+  kconst(SMG_J, 9, 0);
+  smg_emit_loop(&P, 0, 1, 9, e2);
+  smg_endl(&P);
+  smg_emit_loop(&P, 1, 0, 2, e3);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_ADD, 3, 3, 1));
+  smg_bind_last(&P, e2);
+  smg_bind_last(&P, e3);
+  CHECK("loop program ends", run(400));
+  CHECK("inner body ran 12 times", K(1) == 12);
+  CHECK("outer body ran 4 times", K(2) == 4);
+  CHECK("count 0 from a register runs once, shared end line", K(3) == 2);
+  CHECK("loop counters end at 0", S.sr[SMG_SR_LC0] == 0 && S.sr[SMG_SR_LC1] == 0);
+}
+
+static void test_irq(void) {
+  smg_state_t *s = calloc(1, sizeof(smg_state_t));
+  int level;
+  uint32_t vec;
+  smg_reset(s, SMG_BOOT_PC, 1, 1);
+  s->pc = 0x80600u;
+  s->sr[SMG_SR_IEN0] = 1u << 5;
+  s->sr[SMG_SR_IPRIO0] = 3u << 20;
+  CHECK("irq needs ie", !smg_irq_check(s, 5, &level, &vec));
+  s->sr[SMG_SR_STATUS] = 1;
+  CHECK("irq qualifies", smg_irq_check(s, 5, &level, &vec) && level == 3 && vec == 0x80150u);
+  CHECK("disabled source does not", !smg_irq_check(s, 6, &level, &vec));
+  smg_irq_enter(s, 5, 3);
+  CHECK("entry saves reti and sets act", s->sr[SMG_SR_RETI0 + 3] == 0x80600u && s->sr[SMG_SR_STATUS] == 0x0801u &&
+                                             s->pc == 0x80150u);
+  CHECK("same priority does not nest", !smg_irq_check(s, 5, &level, &vec));
+  s->sr[SMG_SR_IEN0] |= 1u << 1;
+  s->sr[SMG_SR_IPRIO0] |= 4u << 4;
+  CHECK("higher priority nests", smg_irq_check(s, 1, &level, &vec) && level == 4);
+  s->sr[SMG_SR_STATUS] |= 2;
+  CHECK("no interrupt in the exception handler", !smg_irq_check(s, 1, &level, &vec));
+  smg_free(s);
+  free(s);
+}
+
+static void test_immx_and_loops(void) {
+  prog(1);
+  int fwd = smg_new_label(&P), e0 = smg_new_label(&P), out = smg_new_label(&P);
+  for (uint32_t i = 0; i < 16; i++) smg_wr32(&S, 0x8000u + 4u * i, 0x500u + i);
+  kconst(SMG_J, 0, 0x8000u - 0x400u);
+  smg_line2(&P, smg_e_immx(0x8), smg_e_ld(SMG_J, 1, SMG_RT_X, 1, 0, SMG_AM_OFF, 0x04));
+  smg_line2(&P, smg_e_immx(0xFFFFFFF), smg_e_agui(SMG_K, SMG_A_MOV, 4, 0, 0x7FF));
+  kconst(SMG_K, 5, 0);
+  smg_line2(&P, smg_e_immx(0), smg_e_br(SMG_C_ALWAYS, 0, 3));
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_MOV, 5, 0, 9));
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_MOV, 6, 0, 3));
+  smg_emit_jump(&P, fwd);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_MOV, 6, 0, 4));
+  smg_bind(&P, fwd);
+
+  // a loop whose end line branches out leaves the counter as it was
+  kconst(SMG_K, 7, 0);
+  smg_align16(&P);
+  smg_line1(&P, smg_e_nop());
+  smg_line1(&P, smg_e_nop());
+  smg_emit(&P, smg_e_immx(0));
+  smg_emit_loop(&P, 0, 0, 5, e0);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_ADD, 7, 7, 1));
+  smg_line1(&P, smg_e_agui(SMG_K, SMG_A_CMP, 0, 7, 2));
+  smg_emit_br(&P, SMG_C_KEQ, 0, out);
+  smg_bind_last(&P, e0);
+  smg_endl(&P);
+  smg_bind(&P, out);
+  smg_line1(&P, smg_e_mfs(10, SMG_SR_LC0));
+  kconst(SMG_J, 11, 0);
+  smg_line1(&P, smg_e_mts(SMG_SR_LC0, 11));
+
+  // callr through K, then the link
+  int sub = smg_new_label(&P), over = smg_new_label(&P);
+  smg_emit_jump(&P, over);
+  smg_endl(&P);
+  smg_bind(&P, sub);
+  smg_line2(&P, smg_e_agui(SMG_K, SMG_A_MOV, 8, 0, 77), smg_e_ret());
+  smg_bind(&P, over);
+  smg_emit_addr(&P, SMG_K, 9, sub);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_callr(1, 9));
+  CHECK("immx and loop program ends", run(300));
+  CHECK("immx extends the halfword offset of a load", X(1) == 0x502u);
+  CHECK("immx replaces the sign extension", K(4) == 0xFFFFFFFFu);
+  CHECK("immx on a branch offset", K(5) == 0);
+  CHECK("jump skips a line", K(6) == 3);
+  CHECK("loop body ran until the branch left it", K(7) == 2);
+  CHECK("taken branch at the loop end keeps lc", J(10) == 4);
+  CHECK("callr through k", K(8) == 77);
+  (void)e0;
+}
+
+static void test_builds(void) {
+  for (int icache = 0; icache < 2; icache++) {
+    smg_reset(&S, SMG_BOOT_PC, 0, icache);
+    smg_prog_init(&P, SMG_BOOT_PC);
+    int main_label = smg_new_label(&P);
+    smg_gen_frame(&P, main_label);
+    smg_bind(&P, main_label);
+    smg_line1(&P, smg_e_mfs(7, SMG_SR_CORE_ID));
+    fault_line_begin();
+    uint32_t slot = smg_here(&P);
+    smg_line1(&P, smg_e_mac(1, SMG_FADD, 0, 0, 0, 0));
+    fault_line_end(slot);
+    kconst(SMG_J, 5, icache ? 0xE0000000u : SMG_EXT_CODE);
+    smg_line1(&P, smg_e_jumpr(0, 5));
+    run(20);
+    const smg_rec_t *e0 = first_exc(0), *e1 = first_exc(1);
+    CHECK("core id of the build", J(7) == (icache ? 2u : 0u));
+    CHECK("fp opcode illegal without fp", e0 && e0->cause == SMG_EXC_ILLEGAL && e0->pc == slot);
+    CHECK(icache ? "fetch from the error region faults" : "fetch outside the tcm faults without the cache",
+          e1 && e1->cause == SMG_EXC_FETCH && e1->pc == e1->fault_addr &&
+              e1->pc == (icache ? 0xE0000000u : SMG_EXT_CODE));
+  }
+}
+
+static void test_record_rules(void) {
+  smg_rec_t seen, exp;
+  smg_info_t in;
+  char msg[512];
+  prog(1);
+  smg_line1(&P, smg_e_mfs(5, SMG_SR_CYCLE_LO));
+  kconst(SMG_J, 6, 0x2000u);
+  smg_line1(&P, smg_e_ld(SMG_J, 1, SMG_RT_X, 3, 6, SMG_AM_POST, 2));
+  smg_line1(&P, smg_e_idle());
+  smg_gen_end(&P);
+  smg_prog_finish(&P);
+  smg_gen_load(&S, &P);
+  smg_prog_free(&P);
+  while (S.pc != SMG_MAIN_PC) smg_step(&S, NULL, &exp, &in);
+
+  // mfs of a volatile register takes its value from the record
+  memset(&seen, 0, sizeof(seen));
+  seen.kind = SMG_REC_COMMIT;
+  seen.pc = S.pc;
+  seen.next_pc = S.pc + 4;
+  seen.count = 1;
+  seen.nwr = 1;
+  seen.wr[0].file = SMG_RF_J;
+  seen.wr[0].index = 5;
+  seen.wr[0].count = 1;
+  seen.wr[0].data[0] = 0x12345u;
+  smg_step(&S, &seen, &exp, &in);
+  CHECK("volatile mfs value from the record", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0 && J(5) == 0x12345u);
+  smg_step(&S, NULL, &exp, &in);
+
+  // a watchpoint fault is accepted on a matching access only
+  smg_state_t *keep = calloc(1, sizeof(smg_state_t));
+  smg_copy(keep, &S);
+  memset(&seen, 0, sizeof(seen));
+  seen.kind = SMG_REC_EXCEPTION;
+  seen.pc = S.pc;
+  seen.next_pc = SMG_EVEC_PC;
+  seen.cause = SMG_EXC_WATCH;
+  seen.detail = 0;
+  seen.fault_addr = 0x2000u;
+  smg_step(&S, &seen, &exp, &in);
+  CHECK("watch fault on the access", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0 && J(6) == 0x2000u &&
+                                         S.sr[SMG_SR_EPC] == seen.pc);
+  smg_copy(&S, keep);
+  seen.fault_addr = 0x2004u;
+  smg_step(&S, &seen, &exp, &in);
+  CHECK("watch fault at another address is refused", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  smg_copy(&S, keep);
+  smg_step(&S, NULL, &exp, &in);
+  smg_step(&S, NULL, &exp, &in);
+  CHECK("idle line commits and waits", S.idle == 1);
+
+  // a changed store or accumulator is a mismatch
+  memset(&exp, 0, sizeof(exp));
+  exp.kind = SMG_REC_COMMIT;
+  exp.st[1].valid = 1;
+  exp.st[1].count = 2;
+  exp.st[1].data[1] = 5;
+  seen = exp;
+  seen.st[1].data[1] = 6;
+  CHECK("store data compared", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  seen = exp;
+  seen.st[1].data[2] = 6;
+  CHECK("store words past count ignored", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0);
+  seen = exp;
+  seen.acc[0].mask = 1;
+  CHECK("accumulator mask compared", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  seen = exp;
+  seen.nwr = 2;
+  seen.wr[0].file = SMG_RF_SYS;
+  seen.wr[0].index = SMG_SR_FPSR;
+  seen.wr[0].count = 1;
+  seen.wr[1] = seen.wr[0];
+  CHECK("extra register write caught", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  exp.nwr = 1;
+  exp.wr[0] = seen.wr[0];
+  CHECK("a write listed twice with one value is accepted", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0);
+  seen.wr[1].data[0] = 1;
+  CHECK("a write listed twice with two values is caught", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  smg_free(keep);
+  free(keep);
+}
+
+/* replays a generated program through the DPI layer from the model's own records */
+static int replay(const char *test, int seed, int fpu, int icache, int corrupt, int irq_every) {
+  static smg_state_t ref;
+  smg_gen_stats_t gs;
+  smg_rec_t r;
+  smg_info_t in;
+  int bad = 0;
+  if (smg_dpi_init(test, seed, fpu, icache)) return -1;
+  memset(&ref, 0, sizeof(ref));
+  smg_reset(&ref, SMG_BOOT_PC, fpu, icache);
+  smg_kernel_t k;
+  if (!strncmp(test, "random", 6))
+    smg_gen_random(&ref, (uint32_t)seed, !strcmp(test, "random_long") ? 12000 : 2000, fpu, icache,
+                   !strcmp(test, "random_irq"), &gs);
+  else if (!strcmp(test, "fir_fp32"))
+    smg_fir_fp32_build(&ref, (uint32_t)seed, &k);
+  else
+    smg_fir_q15_build(&ref, (uint32_t)seed, &k);
+  for (uint32_t a = 0; a < SMG_PTCM_SIZE; a += 4)
+    if (smg_dpi_tcm_word(a) != smg_rd32(&ref, SMG_PTCM_BASE + a)) return -2;
+  for (long n = 0; n < 400000 && !smg_dpi_done(); n++) {
+    if (ref.idle || (irq_every && n % irq_every == irq_every - 1)) {
+      int taken = 0;
+      int level;
+      uint32_t vec;
+      for (int src = 0; src < 64; src++)
+        if (smg_irq_check(&ref, src, &level, &vec) && !ref.halted) {
+          smg_dpi_rec_begin(n, SMG_REC_INTERRUPT, ref.pc, vec, 0, 0, 0, 0, src, level);
+          bad += smg_dpi_rec_end() != 0;
+          smg_irq_enter(&ref, src, level);
+          taken = 1;
+          break;
+        }
+      if (ref.idle && !taken) return -3;
+    }
+    smg_step(&ref, NULL, &r, &in);
+    if (corrupt && n >= corrupt && r.kind == SMG_REC_COMMIT && r.nwr) {
+      r.wr[0].data[0] ^= 0x10;
+      corrupt = -1;
+    }
+    smg_dpi_rec_begin(n, r.kind, r.pc, r.next_pc, r.count, r.cause, r.detail, r.fault_addr, 0, 0);
+    for (int i = 0; i < r.nwr; i++) smg_dpi_rec_wr(r.wr[i].file, r.wr[i].kbank, r.wr[i].index, r.wr[i].count, r.wr[i].data);
+    for (int b = 0; b < 2; b++)
+      if (r.acc[b].mask) {
+        svBitVecVal v[10] = {0};
+        for (int i = 0; i < 8; i++)
+          for (int k = 0; k < 40; k++)
+            if ((r.acc[b].data[i] >> k) & 1) v[(40 * i + k) / 32] |= 1u << ((40 * i + k) % 32);
+        smg_dpi_rec_acc(b, r.acc[b].mask, v);
+      }
+    for (int p = 0; p < 2; p++)
+      if (r.st[p].valid) smg_dpi_rec_st(p, r.st[p].addr, r.st[p].count, r.st[p].data, r.st[p].uncached);
+    bad += smg_dpi_rec_end() != 0;
+    if (corrupt < 0 && bad) break;
+  }
+  smg_free(&ref);
+  return bad;
+}
+
+static void test_dpi(void) {
+  CHECK("replay random seed 1", replay("random", 1, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  CHECK("replay random without fpu", replay("random", 2, 0, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  CHECK("replay random without fpu and cache", replay("random", 3, 0, 0, 0, 0) == 0 && smg_dpi_done() == 1);
+  CHECK("replay random_irq with interrupts", replay("random_irq", 4, 1, 1, 0, 37) == 0 && smg_dpi_done() == 1);
+  printf("a deliberately corrupted record follows\n");
+  CHECK("a corrupted record is caught", replay("random", 5, 1, 1, 300, 0) > 0);
+  double v = 0;
+  CHECK("replay fir_q15", replay("fir_q15", 1, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  CHECK("fir_q15 exact", smg_dpi_result("fir_exact_mismatches", &v) == 0 && v == 0);
+  CHECK("fir_q15 within half an lsb", smg_dpi_result("fir_max_err_lsb", &v) == 0 && v <= 0.5);
+  CHECK("replay fir_fp32", replay("fir_fp32", 1, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  double bound = 0;
+  CHECK("fir_fp32 within its bound", smg_dpi_result("fir_max_rel_err", &v) == 0 &&
+                                         smg_dpi_result("fir_bound", &bound) == 0 && v <= bound);
+  CHECK("unknown test refused", smg_dpi_init("nonsense", 1, 1, 1) != 0);
+  CHECK("fir_fp32 refused without fpu", smg_dpi_init("fir_fp32", 1, 0, 1) != 0);
+
+  // an interrupt that does not qualify, and a line while idle, are mismatches
+  CHECK("smoke builds", smg_dpi_init("smoke", 9, 1, 1) == 0);
+  smg_dpi_rec_begin(0, SMG_REC_INTERRUPT, SMG_BOOT_PC, SMG_IVEC_PC, 0, 0, 0, 0, 0, 0);
+  CHECK("interrupt with status.ie clear is refused", smg_dpi_rec_end() != 0);
+  smg_dpi_rec_begin(0, SMG_REC_HALT, SMG_BOOT_PC, 0, 0, 0, 0, 0, 0, 0);
+  CHECK("halt at the next line accepted", smg_dpi_rec_end() == 0);
+  smg_dpi_rec_begin(0, SMG_REC_COMMIT, SMG_BOOT_PC + 4, 0, 1, 0, 0, 0, 0, 0);
+  CHECK("line at the wrong pc refused", smg_dpi_rec_end() != 0);
+}
+
+static void test_generator(void) {
+  static smg_state_t a, b, s;
+  smg_gen_stats_t st, st2, total;
+  memset(&total, 0, sizeof(total));
+  CHECK("generator builds", smg_gen_random(&a, 7, 2000, 1, 1, 0, &st) == 0);
+  CHECK("generator repeats from its seed", smg_gen_random(&b, 7, 2000, 1, 1, 0, &st2) == 0 &&
+                                               !memcmp(a.ptcm, b.ptcm, SMG_PTCM_SIZE) && !memcmp(a.dmem, b.dmem, SMG_DMEM_SIZE));
+  for (int seed = 1; seed <= 40; seed++) {
+    int fpu = seed % 3 != 0, ic = seed % 4 != 0, irq = seed % 5 == 0;
+    int rc = smg_gen_random(&a, (uint32_t)seed, 2000, fpu, ic, irq, &st);
+    smg_copy(&s, &a);
+    int ended = 0;
+    smg_rec_t r;
+    smg_info_t in;
+    for (int n = 0; n < 200000 && !ended && !s.halted; n++) {
+      uint32_t pc = s.pc;
+      smg_step(&s, NULL, &r, &in);
+      ended = r.kind == SMG_REC_COMMIT && r.next_pc == pc && in.count == 1 && (in.words[0] & 0x7FFFFFFFu) == 0x01000000u;
+    }
+    char name[64];
+    snprintf(name, sizeof(name), "random program seed %d ends with the pass word", seed);
+    CHECK(name, rc == 0 && ended && smg_rd32(&s, SMG_RESULT_ADDR) == SMG_PASS_WORD);
+    for (int i = 0; i < SMG_COV_NUM; i++) total.cov[i] += st.cov[i];
+  }
+  printf("generator coverage over 40 programs:");
+  for (int i = 0; i < SMG_COV_NUM; i++) printf("%s%s=%ld", i % 8 ? " " : "\n  ", smg_gen_cov_name(i), total.cov[i]);
+  printf("\n");
+  for (int i = 0; i < SMG_COV_NUM; i++)
+    if (i != SMG_COV_RETRY) CHECK(smg_gen_cov_name(i), total.cov[i] > 0);
+  smg_free(&a);
+  smg_free(&b);
+  smg_free(&s);
+}
+
+/* FP32 vectors written by gen_fp_vectors.py */
+static void test_fp_vectors(const char *path) {
+  FILE *f = fopen(path, "r");
+  CHECK("fp vector file opens", f != NULL);
+  if (!f) return;
+  char line[256], op[16];
+  int rm, n = 0, bad = 0;
+  unsigned a, b, c, r, fl;
+  while (fgets(line, sizeof(line), f)) {
+    if (line[0] == '#') continue;
+    if (sscanf(line, "%15s %d %x %x %x %x %x", op, &rm, &a, &b, &c, &r, &fl) != 7) continue;
+    unsigned got, gfl = 0;
+    if (!strcmp(op, "add"))
+      got = smg_fp_add(a, b, rm, &gfl);
+    else if (!strcmp(op, "sub"))
+      got = smg_fp_add(a, b ^ 0x80000000u, rm, &gfl);
+    else if (!strcmp(op, "mul"))
+      got = smg_fp_mul(a, b, rm, &gfl);
+    else if (!strcmp(op, "fma"))
+      got = smg_fp_fma(a, b, c, rm, &gfl);
+    else if (!strcmp(op, "fms"))
+      got = smg_fp_fma(a ^ 0x80000000u, b, c, rm, &gfl);
+    else if (!strcmp(op, "fnma"))
+      got = smg_fp_fma(a ^ 0x80000000u, b, c ^ 0x80000000u, rm, &gfl);
+    else if (!strcmp(op, "fnms"))
+      got = smg_fp_fma(a, b, c ^ 0x80000000u, rm, &gfl);
+    else if (!strcmp(op, "min"))
+      got = smg_fp_min(a, b, &gfl);
+    else if (!strcmp(op, "max"))
+      got = smg_fp_max(a, b, &gfl);
+    else if (!strcmp(op, "cmp"))
+      got = (unsigned)smg_fp_cmp(a, b, &gfl);
+    else if (!strcmp(op, "ftoi"))
+      got = smg_fp_to_int(a, 0, rm, &gfl);
+    else if (!strcmp(op, "ftoq"))
+      got = smg_fp_to_int(a, 31, rm, &gfl);
+    else if (!strcmp(op, "itof"))
+      got = smg_fp_from_int(a, 0, rm, &gfl);
+    else
+      got = smg_fp_from_int(a, -31, rm, &gfl);
+    n++;
+    if (got != r || gfl != fl) {
+      if (bad < 10) printf("fp vector: %s   got %08x %02x\n", line, got, gfl);
+      bad++;
+    }
+  }
+  fclose(f);
+  printf("%d fp vectors, %d wrong\n", n, bad);
+  CHECK("fp vectors present", n > 1000);
+  CHECK("fp vectors match", bad == 0);
+}
+
+/* writes samples, taps and outputs of both FIR kernels for the NumPy check */
+static void dump_kernels(const char *dir) {
+  static smg_state_t img, s;
+  smg_kernel_t k;
+  for (int q = 0; q < 2; q++) {
+    smg_reset(&img, SMG_BOOT_PC, 1, 1);
+    int rc = q ? smg_fir_q15_build(&img, 1, &k) : smg_fir_fp32_build(&img, 1, &k);
+    smg_copy(&s, &img);
+    smg_rec_t r;
+    smg_info_t in;
+    long lines = 0;
+    int ended = 0;
+    while (!ended && lines < 100000) {
+      uint32_t pc = s.pc;
+      smg_step(&s, NULL, &r, &in);
+      lines++;
+      ended = r.kind == SMG_REC_COMMIT && r.next_pc == pc && in.count == 1;
+    }
+    CHECK(q ? "fir_q15 runs" : "fir_fp32 runs", rc == 0 && ended && smg_rd32(&s, SMG_RESULT_ADDR) == SMG_PASS_WORD);
+    printf("%s: %ld lines, %ld multiply-adds, %.1f%% of peak at one line per cycle\n", q ? "fir_q15" : "fir_fp32",
+           lines, k.useful_ops, 100.0 * (double)k.useful_ops / ((double)k.peak_per_cycle * (double)lines));
+    char path[512];
+    snprintf(path, sizeof(path), "%s/%s.txt", dir, q ? "fir_q15" : "fir_fp32");
+    FILE *f = fopen(path, "w");
+    if (!f) {
+      CHECK("kernel dump opens", 0);
+      continue;
+    }
+    fprintf(f, "# generated by test_model from the reference model run\n");
+    fprintf(f, "%s %d %d\n", q ? "q15" : "fp32", k.taps, k.samples);
+    for (int t = 0; t < k.taps; t++) fprintf(f, "h %08x\n", smg_rd32(&s, k.h_addr + 4u * (uint32_t)t));
+    int word = q ? 2 : 4;
+    for (int i = 0; i < k.samples + k.taps - 1; i++) {
+      uint32_t a = k.x_addr + (uint32_t)(word * i);
+      fprintf(f, "x %08x\n", q ? (smg_rd32(&s, a & ~3u) >> (8 * (a & 2))) & 0xFFFF : smg_rd32(&s, a));
+    }
+    for (int i = 0; i < k.samples; i++) {
+      uint32_t a = k.y_addr + (uint32_t)(word * i);
+      fprintf(f, "y %08x\n", q ? (smg_rd32(&s, a & ~3u) >> (8 * (a & 2))) & 0xFFFF : smg_rd32(&s, a));
+    }
+    fclose(f);
+  }
+  smg_free(&img);
+  smg_free(&s);
+}
+
+int main(int argc, char **argv) {
+  const char *vectors = argc > 1 ? argv[1] : NULL;
+  const char *dump = argc > 2 ? argv[2] : NULL;
+  test_alu();
+  test_shf();
+  test_mac();
+  test_fp_pipeline();
+  test_agu();
+  test_mem();
+  test_faults();
+  test_seq();
+  test_irq();
+  test_immx_and_loops();
+  test_builds();
+  test_record_rules();
+  test_generator();
+  test_dpi();
+  if (vectors)
+    test_fp_vectors(vectors);
+  else
+    CHECK("fp vector file given", 0);
+  if (dump) dump_kernels(dump);
+  smg_free(&S);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
