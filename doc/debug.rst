@@ -49,6 +49,14 @@ APB addresses are byte offsets, and every access is a 32-bit word. Any access
 to an offset not listed, a write to a read-only register, a register or
 memory access while the core is not halted, and any access that needs the
 core while ``rst_ni`` is asserted ends with PSLVERR and changes nothing.
+The accesses that need the core are those of DPC, DLEVEL, REGDATA, MEMDATA
+and PERF, and a DCTRL write with HALT, RESUME or STEP set. The debug port
+sees the core's reset two clock edges after ``rst_ni`` falls and its end two
+edges after it rises.
+
+HALT written while halted is ignored, and so are RESUME and STEP written while
+running. RESUME and STEP written together step. MEMADDR bits 1:0 read as 0.
+The DSTATUS reason reads 0 while the core runs.
 
 .. list-table::
    :header-rows: 1

@@ -72,7 +72,10 @@ The interrupt controller has 64 sources, each with an enable bit, a mode
 (level or edge) and a priority from 0 to 7. Each input passes a two-flop
 synchronizer. In level mode a source is pending while its input is high. In
 edge mode a rising edge sets its pending bit, which is cleared when the
-interrupt is taken or when software writes 1 to it in IPEND.
+interrupt is taken or when software writes 1 to it in IPEND. An edge that
+arrives in the cycle of such a clear is kept, and a source leaving edge mode
+drops its pending bit. A level source that falls can still be taken for
+about three cycles, the time its input takes through the synchronizer.
 
 The current level is the highest set bit of STATUS.ACT, or none when ACT is
 0. An interrupt is taken when STATUS.IE is 1, STATUS.EXC is 0, the core is

@@ -108,8 +108,9 @@ AXI master
 The master issues single-beat reads and writes for uncached data (ID 1)
 and wrapping two-beat reads for instruction refill, critical beat first
 (ID 0). At most one transaction of each ID is outstanding. Data transfers
-use AxSIZE of the access (4 to 32 bytes) and carry the address of the first
-byte; write strobes mark the bytes written. A response other than OKAY
+carry the address of the first byte and, as AxSIZE, the smallest aligned
+block of 4 to 32 bytes that holds the access; write strobes mark the bytes
+written. A response other than OKAY
 faults the line (data) or marks the refilled blocks (fetch).
 
 AXI slave

@@ -143,5 +143,5 @@ their read values from the commit record.
      - bit 0 FPU present, bit 1 instruction cache present
 
 Counters count while the core is not halted and wrap at 2^32 (the cycle
-counter at 2^64). Writing a counter sets it. CYCLE_HI written alone takes
-effect with the next CYCLE_LO carry.
+counter at 2^64). Writing a counter sets it. A write to CYCLE_HI is held and
+becomes the high half at the next carry out of CYCLE_LO.

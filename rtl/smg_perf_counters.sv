@@ -1,0 +1,106 @@
+`include "smg_assert.svh"
+
+module smg_perf_counters
+  import smg_pkg::*;
+  import smg_sys_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       count_en_i,
+    input  logic                       ev_line_i,
+    input  logic        [         2:0] ev_instrs_i,
+    input  logic                       ev_stall_il_i,
+    input  logic                       ev_stall_wait_i,
+    input  logic                       ev_stall_frz_i,
+    input  logic                       ev_bank_dma_i,
+    input  logic                       ev_mispred_i,
+    input  logic        [         3:0] ev_fma_ops_i,
+    input  logic        [         4:0] ev_mac_ops_i,
+    input  logic                       sr_we_i,
+    input  sysreg_idx_t                sr_idx_i,
+    input  word_t                      sr_wdata_i,
+    output word_t                      sr_rdata_o,
+    output word_t       [PERF_NUM-1:0] counters_o
+);
+
+  localparam int unsigned SLOT_W = $clog2(PERF_NUM);
+
+  word_t [PERF_NUM-1:0] count_d, count_q;
+  word_t [PERF_NUM-1:0] step;
+  logic [PERF_NUM-1:0] slot_we;
+  logic cycle_carry;
+  logic hi_hold_d, hi_hold_q;
+  word_t hi_value_q;
+
+  // increments of this cycle
+  always_comb begin
+    step = '0;
+    step[PERF_CYCLE_LO] = 32'd1;
+    step[PERF_LINES] = word_t'(ev_line_i);
+    step[PERF_INSTRS] = word_t'(ev_instrs_i);
+    step[PERF_STALL_IL] = word_t'(ev_stall_il_i);
+    step[PERF_STALL_WAIT] = word_t'(ev_stall_wait_i);
+    step[PERF_STALL_FRZ] = word_t'(ev_stall_frz_i);
+    step[PERF_BANK_DMA] = word_t'(ev_bank_dma_i);
+    step[PERF_MISPRED] = word_t'(ev_mispred_i);
+    step[PERF_FMA_OPS] = word_t'(ev_fma_ops_i);
+    step[PERF_MAC_OPS] = word_t'(ev_mac_ops_i);
+  end
+
+  always_comb begin
+    slot_we = '0;
+    for (int i = 0; i < PERF_NUM; i++) begin
+      slot_we[i] = sr_we_i && sr_idx_i == SR_CYCLE_LO + sysreg_idx_t'(i);
+    end
+  end
+
+  assign cycle_carry = count_en_i && count_q[PERF_CYCLE_LO] == '1;
+
+  // A write of CYCLE_HI waits in a holding register and replaces the high half at the next
+  // carry out of CYCLE_LO, so the two halves never tear while the low half runs.
+  assign hi_hold_d   = slot_we[PERF_CYCLE_HI] || (hi_hold_q && !cycle_carry);
+
+  always_comb begin
+    for (int i = 0; i < PERF_NUM; i++) begin
+      count_d[i] = count_en_i ? count_q[i] + step[i] : count_q[i];
+    end
+    count_d[PERF_CYCLE_HI] = count_q[PERF_CYCLE_HI];
+    if (cycle_carry) begin
+      count_d[PERF_CYCLE_HI] = hi_hold_q ? hi_value_q : count_q[PERF_CYCLE_HI] + 32'd1;
+    end
+
+    // a write wins over the count of its own cycle
+    for (int i = 0; i < PERF_NUM; i++) begin
+      if (slot_we[i] && SLOT_W'(i) != SLOT_W'(PERF_CYCLE_HI)) count_d[i] = sr_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q   <= '0;
+      hi_hold_q <= 1'b0;
+    end else begin
+      count_q   <= count_d;
+      hi_hold_q <= hi_hold_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_we[PERF_CYCLE_HI]) hi_value_q <= sr_wdata_i;
+  end
+
+  always_comb begin
+    sr_rdata_o = '0;
+    for (int i = 0; i < PERF_NUM; i++) begin
+      if (sr_idx_i == SR_CYCLE_LO + sysreg_idx_t'(i)) sr_rdata_o = count_q[i];
+    end
+  end
+
+  assign counters_o = count_q;
+
+  `SMG_ASSERT_STATIC(SlotOrder_S, SR_MAC_OPS == SR_CYCLE_LO + sysreg_idx_t'(PERF_MAC_OPS))
+  `SMG_ASSERT_KNOWN(CountKnown_A, count_q)
+  `SMG_ASSERT(HaltedFrozen_A, !count_en_i && !sr_we_i |=> $stable(count_q))
+  `SMG_ASSERT(OneWrite_A, $onehot0(slot_we))
+
+endmodule
