@@ -1,0 +1,542 @@
+`include "smg_assert.svh"
+
+module smg_addr_unit
+  import smg_pkg::*;
+  import smg_exec_pkg::*;
+#(
+    parameter bit UNIT_K = 1'b0
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // is_stall and the fields of the decoded line for other units are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pipe_ctrl_t         ctrl_i,
+    input  logic               is_issue_i,
+    input  dec_line_t          is_line_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  word_t              e1_x_i,
+    input  word_t              e1_y_i,
+    input  word_t              e1_xfer_i,
+    output word_t              e1_xfer_o,
+    output word_t        [1:0] e1_cb_o,
+    output word_t              e1_seq_o,
+    output flags_t             e1_flags_o,
+    output logic               e1_addr_valid_o,
+    output word_t              e1_addr_o,
+    output vec_t               e1_st_o,
+    input  word_t              e1_link_i,
+    input  ld_data_t     [1:0] e4_ld_i,
+    input  logic               e4_mfs_valid_i,
+    input  word_t              e4_mfs_data_i,
+    output rf_wr_t       [4:0] e4_wr_o,
+    output logic               e4_flags_we_o,
+    output flags_t             e4_flags_o,
+    input  dbg_reg_req_t       dbg_req_i,
+    output word_t              dbg_rdata_o
+);
+
+  localparam int unsigned OWN = UNIT_K ? 1 : 0;
+  localparam int unsigned OTHER = UNIT_K ? 0 : 1;
+  localparam route_e OWN_ROUTE = UNIT_K ? ROUTE_K : ROUTE_J;
+  localparam rf_file_e OWN_FILE = UNIT_K ? RF_K : RF_J;
+  localparam logic [2:0] DBG_FILE = UNIT_K ? DREG_K : DREG_J;
+  // K's base and length registers answer at debug indices 16 to 31 of file BL
+  localparam logic [3:0] DBG_BL_GROUP = UNIT_K ? 4'd1 : 4'd0;
+
+  // operand words read in IS and carried through E1
+  localparam int unsigned RD_RS1 = 0;
+  localparam int unsigned RD_RS2 = 1;
+  localparam int unsigned RD_BL = 2;
+  localparam int unsigned RD_PTR = 3;
+  localparam int unsigned RD_MOD = 4;
+  localparam int unsigned RD_BASE = 5;
+  localparam int unsigned RD_LEN = 6;
+  localparam int unsigned RD_XFER = 7;
+  localparam int unsigned RD_CB = 8;
+  localparam int unsigned RD_SEQ = 10;
+  localparam int unsigned RD_ST = 11;
+  localparam int unsigned RD_WORDS = 19;
+
+  localparam int unsigned WR_AGU = 0;
+  localparam int unsigned WR_PTR = 1;
+  localparam int unsigned WR_LINK = 2;
+  localparam int unsigned WR_MFS = 3;
+  localparam int unsigned WR_LD0 = 4;
+  localparam int unsigned WR_PORTS = 6;
+
+  typedef struct packed {
+    logic line;
+    logic dead;
+    logic agu;
+    logic mem;
+    logic link;
+    logic mfs;
+  } stage_valid_t;
+
+  function automatic cb_idx_t r_idx(ag_idx_t idx);
+    return {1'b0, idx};
+  endfunction
+
+  function automatic cb_idx_t b_idx(logic [2:0] idx);
+    return AG_B_BASE | cb_idx_t'(idx);
+  endfunction
+
+  function automatic cb_idx_t l_idx(logic [2:0] idx);
+    return AG_L_BASE | cb_idx_t'(idx);
+  endfunction
+
+  function automatic word_t bit_reverse(word_t value);
+    word_t reversed;
+    for (int i = 0; i < XLEN; i++) reversed[i] = value[XLEN-1-i];
+    return reversed;
+  endfunction
+
+  logic advance;
+  assign advance = !ctrl_i.freeze && !ctrl_i.e2_wait;
+
+  // register read in IS
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  agu_dec_t                is_agu;
+  mem_dec_t                is_mem;
+  seq_dec_t                is_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    is_dead;
+  cb_idx_t  [RD_WORDS-1:0] is_idx;
+  word_t    [RD_WORDS-1:0] is_data;
+
+  assign is_agu  = is_line_i.agu[OWN];
+  assign is_mem  = is_line_i.mem[OWN];
+  assign is_seq  = is_line_i.seq;
+  assign is_dead = is_line_i.illegal || is_line_i.fetch_err;
+
+  always_comb begin
+    is_idx[RD_RS1]  = r_idx(is_agu.rs1);
+    is_idx[RD_RS2]  = r_idx(is_agu.rs2);
+    is_idx[RD_BL]   = (is_agu.op == AGU_RDL) ? l_idx(is_agu.rs1[2:0]) : b_idx(is_agu.rs1[2:0]);
+    is_idx[RD_PTR]  = r_idx(is_mem.ptr);
+    is_idx[RD_MOD]  = r_idx(is_mem.mreg);
+    is_idx[RD_BASE] = b_idx(is_mem.ptr[2:0]);
+    is_idx[RD_LEN]  = l_idx(is_mem.ptr[2:0]);
+    is_idx[RD_XFER] = r_idx(is_line_i.agu[OTHER].rs1);
+    for (int b = 0; b < 2; b++) begin
+      is_idx[RD_CB+b] = r_idx(is_line_i.alu[b].rs1[4:0]);
+    end
+    is_idx[RD_SEQ] = r_idx((is_seq.op == SEQ_RET) ? LINK_REG : is_seq.rreg);
+    for (int i = 0; i < VEC_WORDS; i++) begin
+      is_idx[RD_ST+i] = r_idx(is_mem.reg_idx[4:0] + ag_idx_t'(i));
+    end
+  end
+
+  grp_wr_t [WR_PORTS-1:0] rf_wr;
+  logic                   dbg_rf_we;
+  cb_idx_t                dbg_rf_idx;
+  word_t                  dbg_rf_rdata;
+
+  smg_exec_regfile #(
+      .REGS    (AG_FILE_REGS),
+      .RD_WORDS(RD_WORDS),
+      .WR_PORTS(WR_PORTS)
+  ) u_regfile (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_idx_i   (is_idx),
+      .rd_data_o  (is_data),
+      .wr_i       (rf_wr),
+      .dbg_we_i   (dbg_rf_we),
+      .dbg_idx_i  (dbg_rf_idx),
+      .dbg_wdata_i(dbg_req_i.wdata),
+      .dbg_rdata_o(dbg_rf_rdata)
+  );
+
+  // E1 registers and bypass
+
+  stage_valid_t                is_valid;
+  stage_valid_t                e1_valid_q;
+  stage_valid_t                e2_valid_q;
+  stage_valid_t                e3_valid_q;
+  stage_valid_t                e4_valid_q;
+  agu_op_e                     e1_op_q;
+  ag_idx_t                     e1_rd_q;
+  logic                        e1_imm_sel_q;
+  word_t                       e1_imm_q;
+  addr_mode_e                  e1_mode_q;
+  word_t                       e1_offset_q;
+  ag_idx_t                     e1_mfs_rd_q;
+  cb_idx_t      [RD_WORDS-1:0] e1_idx_q;
+  word_t        [RD_WORDS-1:0] e1_opnd_q;
+  word_t        [RD_WORDS-1:0] e1_opnd;
+
+  always_comb begin
+    logic live;
+    live          = is_issue_i && is_line_i.valid && !is_dead;
+    is_valid      = '0;
+    is_valid.line = is_issue_i && is_line_i.valid;
+    is_valid.dead = is_valid.line && is_dead;
+    is_valid.agu  = live && is_agu.valid;
+    is_valid.mem  = live && is_mem.valid;
+    is_valid.link = live && !UNIT_K && is_seq.valid && (is_seq.op inside {SEQ_CALL, SEQ_CALLR});
+    is_valid.mfs  = live && !UNIT_K && is_seq.valid && is_seq.op == SEQ_MFS;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= '0;
+      e2_valid_q <= '0;
+      e3_valid_q <= '0;
+      e4_valid_q <= '0;
+    end else begin
+      if (advance) e1_valid_q <= is_valid;
+      else if (ctrl_i.kill[0]) e1_valid_q <= '0;
+
+      if (advance) e2_valid_q <= ctrl_i.kill[0] ? '0 : e1_valid_q;
+      else if (ctrl_i.kill[1]) e2_valid_q <= '0;
+
+      if (!ctrl_i.freeze) e3_valid_q <= (advance && !ctrl_i.kill[1]) ? e2_valid_q : '0;
+      else if (ctrl_i.kill[2]) e3_valid_q <= '0;
+
+      if (!ctrl_i.freeze) e4_valid_q <= ctrl_i.kill[2] ? '0 : e3_valid_q;
+    end
+  end
+
+  // a held line keeps the values it took from the bypass in its first E1 cycle
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      e1_op_q      <= is_agu.op;
+      e1_rd_q      <= is_agu.rd;
+      e1_imm_sel_q <= is_agu.imm_sel;
+      e1_imm_q     <= is_agu.imm;
+      e1_mode_q    <= is_mem.mode;
+      e1_offset_q  <= is_mem.offset;
+      e1_mfs_rd_q  <= is_seq.rreg;
+      e1_idx_q     <= is_idx;
+      e1_opnd_q    <= is_data;
+    end else begin
+      e1_opnd_q <= e1_opnd;
+    end
+  end
+
+  flags_t flags_q;
+
+  // bypass sources: E2, E3 and E4 results, then loads in E4
+  ag_wr_t e2_agu_q, e3_agu_q, e4_agu_q;
+  ag_wr_t e2_ptr_q, e3_ptr_q, e4_ptr_q;
+  ag_wr_t e2_link_q, e3_link_q, e4_link_q;
+  ag_idx_t e2_mfs_rd_q, e3_mfs_rd_q, e4_mfs_rd_q;
+  logic e2_flags_we_q, e3_flags_we_q, e4_flags_we_q;
+  flags_t e2_flags_q, e3_flags_q, e4_flags_q;
+  grp_wr_t [1:0] e4_ld_wr;
+  grp_wr_t [2:0][4:0] bypass_src;
+
+  function automatic grp_wr_t as_grp(ag_wr_t wr, logic live);
+    grp_wr_t grp;
+    grp         = '0;
+    grp.valid   = live && wr.valid;
+    grp.base    = wr.idx;
+    grp.lsz     = 2'd0;
+    grp.data[0] = wr.data;
+    return grp;
+  endfunction
+
+  always_comb begin
+    bypass_src       = '0;
+    bypass_src[0][0] = as_grp(e2_agu_q, e2_valid_q.agu);
+    bypass_src[0][1] = as_grp(e2_ptr_q, e2_valid_q.mem);
+    bypass_src[0][2] = as_grp(e2_link_q, e2_valid_q.link);
+    bypass_src[1][0] = as_grp(e3_agu_q, e3_valid_q.agu);
+    bypass_src[1][1] = as_grp(e3_ptr_q, e3_valid_q.mem);
+    bypass_src[1][2] = as_grp(e3_link_q, e3_valid_q.link);
+    bypass_src[2][0] = as_grp(e4_agu_q, e4_valid_q.agu);
+    bypass_src[2][1] = as_grp(e4_ptr_q, e4_valid_q.mem);
+    bypass_src[2][2] = as_grp(e4_link_q, e4_valid_q.link);
+    bypass_src[2][3] = e4_ld_wr[0];
+    bypass_src[2][4] = e4_ld_wr[1];
+  end
+
+  for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
+    smg_bypass #(
+        .STAGES(3),
+        .SLOTS (5)
+    ) u_bypass (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .idx_i  (e1_idx_q[i]),
+        .value_i(e1_opnd_q[i]),
+        .src_i  (bypass_src),
+        .value_o(e1_opnd[i])
+    );
+  end
+
+  // exports
+  assign e1_xfer_o = e1_opnd[RD_XFER];
+  assign e1_cb_o   = e1_opnd[RD_CB+:2];
+  assign e1_seq_o  = e1_opnd[RD_SEQ];
+  assign e1_st_o   = vec_t'(e1_opnd[RD_ST+:VEC_WORDS]);
+
+  always_comb begin
+    if (e2_valid_q.agu && e2_flags_we_q) e1_flags_o = e2_flags_q;
+    else if (e3_valid_q.agu && e3_flags_we_q) e1_flags_o = e3_flags_q;
+    else if (e4_valid_q.agu && e4_flags_we_q) e1_flags_o = e4_flags_q;
+    else e1_flags_o = flags_q;
+  end
+
+  // address generation and pointer update in E1
+
+  word_t pointer;
+  word_t modifier;
+  word_t buf_base;
+  word_t buf_len;
+  word_t stepped;
+  word_t stepped_down;
+  word_t stepped_up;
+  word_t buf_end;
+  word_t wrapped;
+  word_t reversed;
+  word_t ptr_next;
+  logic  reg_modifier;
+
+  assign pointer      = e1_opnd[RD_PTR];
+  assign buf_base     = e1_opnd[RD_BASE];
+  assign buf_len      = e1_opnd[RD_LEN];
+  assign reg_modifier = e1_mode_q inside {AM_POST_REG, AM_CIRC_REG, AM_BITREV_REG, AM_OFFS_REG};
+  // immediate offsets count halfwords
+  assign modifier     = reg_modifier ? e1_opnd[RD_MOD] : (e1_offset_q << 1);
+
+  // the address needs one add at most; the circular candidates are formed
+  // beside it and only the pointer update waits for the compares
+  assign stepped      = pointer + modifier;
+  assign stepped_down = pointer + modifier - buf_len;
+  assign stepped_up   = pointer + modifier + buf_len;
+  assign buf_end      = buf_base + buf_len;
+  assign reversed     = bit_reverse(bit_reverse(pointer) + bit_reverse(modifier));
+
+  always_comb begin
+    if (stepped >= buf_end) wrapped = stepped_down;
+    else if (stepped < buf_base) wrapped = stepped_up;
+    else wrapped = stepped;
+  end
+
+  always_comb begin
+    unique case (e1_mode_q)
+      AM_CIRC_IMM, AM_CIRC_REG: ptr_next = wrapped;
+      AM_BITREV_REG:            ptr_next = reversed;
+      default:                  ptr_next = stepped;
+    endcase
+  end
+
+  assign e1_addr_valid_o = e1_valid_q.mem;
+  assign e1_addr_o       = (e1_mode_q inside {AM_OFFS_IMM, AM_OFFS_REG}) ? stepped : pointer;
+
+  // integer operations in E1
+
+  ag_wr_t e1_agu;
+  ag_wr_t e1_ptr;
+  ag_wr_t e1_link;
+  logic   e1_flags_we;
+  flags_t e1_flags;
+
+  always_comb begin
+    word_t a;
+    word_t v;
+    logic  lt_signed;
+    logic  lt_unsigned;
+
+    a            = e1_opnd[RD_RS1];
+    v            = e1_imm_sel_q ? e1_imm_q : e1_opnd[RD_RS2];
+    lt_signed    = $signed(a) < $signed(v);
+    lt_unsigned  = a < v;
+
+    e1_agu       = '0;
+    e1_agu.valid = 1'b1;
+    e1_agu.idx   = r_idx(e1_rd_q);
+    e1_flags_we  = 1'b0;
+    e1_flags     = '0;
+    e1_flags.eq  = a == v;
+    e1_flags.lt  = (e1_op_q == AGU_CMPU) ? lt_unsigned : lt_signed;
+    e1_flags.le  = e1_flags.lt || e1_flags.eq;
+
+    unique case (e1_op_q)
+      AGU_ADD: e1_agu.data = a + v;
+      AGU_SUB: e1_agu.data = a - v;
+      AGU_AND: e1_agu.data = a & v;
+      AGU_OR: e1_agu.data = a | v;
+      AGU_XOR: e1_agu.data = a ^ v;
+      AGU_SHL: e1_agu.data = a << v[4:0];
+      AGU_SHR: e1_agu.data = a >> v[4:0];
+      AGU_SAR: e1_agu.data = word_t'($signed(a) >>> v[4:0]);
+      AGU_MIN: e1_agu.data = lt_signed ? a : v;
+      AGU_MAX: e1_agu.data = lt_signed ? v : a;
+      AGU_CMP, AGU_CMPU: begin
+        e1_agu.valid = 1'b0;
+        e1_flags_we  = 1'b1;
+      end
+      AGU_MOV: e1_agu.data = v;
+      AGU_MOVB: begin
+        e1_agu.idx  = b_idx(e1_rd_q[2:0]);
+        e1_agu.data = v;
+      end
+      AGU_MOVL: begin
+        e1_agu.idx  = l_idx(e1_rd_q[2:0]);
+        e1_agu.data = v;
+      end
+      AGU_RDB, AGU_RDL: e1_agu.data = e1_opnd[RD_BL];
+      AGU_MOVX: e1_agu.data = e1_x_i;
+      AGU_MOVY: e1_agu.data = e1_y_i;
+      AGU_XFER: e1_agu.data = e1_xfer_i;
+      default: e1_agu.valid = 1'b0;
+    endcase
+
+    e1_ptr = '0;
+    e1_ptr.valid = e1_mode_q inside {AM_POST_IMM, AM_POST_REG, AM_CIRC_IMM, AM_CIRC_REG,
+                                     AM_BITREV_REG};
+    e1_ptr.idx = e1_idx_q[RD_PTR];
+    e1_ptr.data = ptr_next;
+
+    e1_link = '0;
+    e1_link.valid = 1'b1;
+    e1_link.idx = r_idx(LINK_REG);
+    e1_link.data = e1_link_i;
+  end
+
+  // E2 to E4 result registers
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      e2_agu_q      <= e1_agu;
+      e2_ptr_q      <= e1_ptr;
+      e2_link_q     <= e1_link;
+      e2_mfs_rd_q   <= e1_mfs_rd_q;
+      e2_flags_we_q <= e1_flags_we;
+      e2_flags_q    <= e1_flags;
+    end
+    if (!ctrl_i.freeze) begin
+      e3_agu_q      <= e2_agu_q;
+      e3_ptr_q      <= e2_ptr_q;
+      e3_link_q     <= e2_link_q;
+      e3_mfs_rd_q   <= e2_mfs_rd_q;
+      e3_flags_we_q <= e2_flags_we_q;
+      e3_flags_q    <= e2_flags_q;
+      e4_agu_q      <= e3_agu_q;
+      e4_ptr_q      <= e3_ptr_q;
+      e4_link_q     <= e3_link_q;
+      e4_mfs_rd_q   <= e3_mfs_rd_q;
+      e4_flags_we_q <= e3_flags_we_q;
+      e4_flags_q    <= e3_flags_q;
+    end
+  end
+
+  // loads of the E4 line routed to this unit
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      e4_ld_wr[p]       = '0;
+      e4_ld_wr[p].valid = e4_ld_i[p].valid && !e4_valid_q.dead && e4_ld_i[p].route == OWN_ROUTE;
+      e4_ld_wr[p].base  = r_idx(e4_ld_i[p].reg_idx[4:0]);
+      e4_ld_wr[p].lsz   = 2'(e4_ld_i[p].n);
+      e4_ld_wr[p].data  = e4_ld_i[p].data;
+    end
+  end
+
+  // commit
+
+  ag_wr_t e4_mfs;
+
+  always_comb begin
+    e4_mfs       = '0;
+    e4_mfs.valid = 1'b1;
+    e4_mfs.idx   = r_idx(e4_mfs_rd_q);
+    e4_mfs.data  = e4_mfs_data_i;
+  end
+
+  always_comb begin
+    rf_wr           = '0;
+    rf_wr[WR_AGU]   = as_grp(e4_agu_q, e4_valid_q.agu);
+    rf_wr[WR_PTR]   = as_grp(e4_ptr_q, e4_valid_q.mem);
+    rf_wr[WR_LINK]  = as_grp(e4_link_q, e4_valid_q.link);
+    rf_wr[WR_MFS]   = as_grp(e4_mfs, e4_valid_q.mfs && e4_mfs_valid_i);
+    rf_wr[WR_LD0]   = e4_ld_wr[0];
+    rf_wr[WR_LD0+1] = e4_ld_wr[1];
+    for (int p = 0; p < WR_PORTS; p++) begin
+      rf_wr[p].valid = rf_wr[p].valid && ctrl_i.commit;
+    end
+  end
+
+  assign e4_flags_we_o = e4_valid_q.agu && e4_flags_we_q;
+  assign e4_flags_o    = e4_flags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flags_q <= '0;
+    else if (ctrl_i.commit && e4_flags_we_o) flags_q <= e4_flags_o;
+  end
+
+  // commit record entries
+  function automatic rf_wr_t to_record(grp_wr_t wr);
+    rf_wr_t rec;
+    rec       = '0;
+    rec.valid = wr.valid;
+    rec.count = 4'(1) << wr.lsz;
+    rec.data  = wr.data;
+    if (wr.base >= AG_L_BASE) begin
+      rec.file  = RF_JL;
+      rec.kbank = UNIT_K;
+      rec.index = 8'(wr.base - AG_L_BASE);
+    end else if (wr.base >= AG_B_BASE) begin
+      rec.file  = RF_JB;
+      rec.kbank = UNIT_K;
+      rec.index = 8'(wr.base - AG_B_BASE);
+    end else begin
+      rec.file  = OWN_FILE;
+      rec.index = 8'(wr.base);
+    end
+    return rec;
+  endfunction
+
+  always_comb begin
+    e4_wr_o[0] = to_record(as_grp(e4_agu_q, e4_valid_q.agu));
+    e4_wr_o[1] = to_record(as_grp(e4_ptr_q, e4_valid_q.mem));
+    e4_wr_o[2] = to_record(e4_ld_wr[0]);
+    e4_wr_o[3] = to_record(e4_ld_wr[1]);
+    e4_wr_o[4] = to_record(
+        e4_valid_q.mfs ? as_grp(e4_mfs, e4_mfs_valid_i) : as_grp(e4_link_q, e4_valid_q.link));
+  end
+
+  // debug access
+
+  logic dbg_r_sel;
+  logic dbg_bl_sel;
+
+  assign dbg_r_sel = dbg_req_i.valid && dbg_req_i.file == DBG_FILE && dbg_req_i.index < 8'd32;
+  assign dbg_bl_sel = dbg_req_i.valid && dbg_req_i.file == DREG_BL &&
+                      dbg_req_i.index[7:4] == DBG_BL_GROUP;
+  assign dbg_rf_we = (dbg_r_sel || dbg_bl_sel) && dbg_req_i.write;
+  assign dbg_rf_idx = dbg_bl_sel ? (dbg_req_i.index[3] ? l_idx(
+      dbg_req_i.index[2:0]
+  ) : b_idx(
+      dbg_req_i.index[2:0]
+  )) : r_idx(
+      dbg_req_i.index[4:0]
+  );
+  assign dbg_rdata_o = (dbg_r_sel || dbg_bl_sel) ? dbg_rf_rdata : '0;
+
+  // checks
+
+  logic [5:0] e4_writes;
+  always_comb begin
+    for (int p = 0; p < WR_PORTS; p++) e4_writes[p] = rf_wr[p].valid;
+  end
+
+  `SMG_ASSERT(CommitNotFrozen_A, ctrl_i.commit |-> !ctrl_i.freeze)
+  `SMG_ASSERT(WriteNeedsLine_A, (|e4_writes) |-> e4_valid_q.line && !e4_valid_q.dead)
+  `SMG_ASSERT(LoadNeedsLine_A, e4_ld_wr[0].valid || e4_ld_wr[1].valid |-> e4_valid_q.line)
+  `SMG_ASSERT(MfsNeedsOp_A, e4_mfs_valid_i |-> e4_valid_q.mfs)
+  if (UNIT_K) begin : gen_k_check
+    `SMG_ASSERT(NoMfsInK_A, !e4_mfs_valid_i)
+  end
+  `SMG_ASSERT(
+      CircPointer_A,
+      e1_valid_q.mem && e1_mode_q inside {AM_CIRC_IMM, AM_CIRC_REG} |-> e1_idx_q[RD_PTR] < 6'd8)
+  `SMG_ASSERT(ModeLegal_A, e1_valid_q.mem |-> e1_mode_q != 3'd7)
+  `SMG_ASSERT(AddressKnown_A, e1_valid_q.mem |-> !$isunknown(e1_addr_o))
+  `SMG_ASSERT(FlagsKnown_A, ctrl_i.commit && e4_flags_we_o |-> !$isunknown(e4_flags_o))
+  `SMG_ASSERT(LoadTargetInFile_A, e4_ld_wr[0].valid |-> !e4_ld_i[0].reg_idx[5])
+
+endmodule
