@@ -1,0 +1,53 @@
+# load-store path and data memory: half-bank arbiter and store queue against their own
+# models, the load-store unit with data memory and DMA slave against byte-level memory
+# models, and the DMA slave with the program TCM port, streaming rate and resets in
+# mid-traffic, also on the tiled RAM macros
+
+MEM_UNIT_DIR := dv/unit/mem
+MEM_BUILD := $(BUILD_DIR)/mem
+MEM_PKGS := -Irtl rtl/smg_pkg.sv rtl/smg_mem_pkg.sv
+MEM_RTL := $(MEM_PKGS) rtl/smg_ram_sp.sv rtl/smg_mem_fifo.sv rtl/smg_bank_arb.sv rtl/smg_dmem.sv \
+  rtl/smg_store_queue.sv rtl/smg_dab.sv rtl/smg_lsu_port.sv rtl/smg_lsu.sv rtl/smg_dma_slave.sv
+MEM_ARB_SOURCES := $(MEM_PKGS) rtl/smg_bank_arb.sv $(MEM_UNIT_DIR)/tb_mem_arb.sv
+MEM_SQ_SOURCES := $(MEM_PKGS) rtl/smg_store_queue.sv $(MEM_UNIT_DIR)/tb_mem_sq.sv
+MEM_LSU_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu.sv
+MEM_DMA_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_dma.sv
+MEM_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_DMA_SOURCES) \
+  $(MEM_UNIT_DIR)/fakeram7_256x32.sv $(MEM_UNIT_DIR)/fakeram7_256x256.sv
+
+VERILATOR ?= verilator
+MEM_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
+  --x-assign unique --x-initial unique
+
+TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros
+
+.PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-verilator
+test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-verilator
+
+test-mem-arb:
+	$(call sim_run,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED))
+
+test-mem-sq:
+	$(call sim_run,$(MEM_SQ_SOURCES),tb_mem_sq,$(SEED))
+
+test-mem-lsu:
+	$(call sim_run,$(MEM_LSU_SOURCES),tb_mem_lsu,$(SEED))
+
+test-mem-dma:
+	$(call sim_run,$(MEM_DMA_SOURCES),tb_mem_dma,$(SEED))
+
+# the DMA testbench on the tiled macros, with the testbench's own models of them
+test-mem-macros:
+	$(call sim_run,$(MEM_MACRO_SOURCES),tb_mem_dma,$(SEED))
+
+# the same testbenches built by Verilator, unreset state random
+mem_vl_run = mkdir -p $(MEM_BUILD)/vl && \
+  $(VERILATOR) $(MEM_VL_FLAGS) $(1) --top-module $(2) -Mdir $(MEM_BUILD)/vl/$(2) -o sim \
+    > $(MEM_BUILD)/vl/$(2).build.log && \
+  $(MEM_BUILD)/vl/$(2)/sim +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+test-mem-verilator:
+	$(call mem_vl_run,$(MEM_ARB_SOURCES),tb_mem_arb)
+	$(call mem_vl_run,$(MEM_SQ_SOURCES),tb_mem_sq)
+	$(call mem_vl_run,$(MEM_LSU_SOURCES),tb_mem_lsu)
+	$(call mem_vl_run,$(MEM_DMA_SOURCES),tb_mem_dma)

@@ -1,0 +1,61 @@
+`include "smg_assert.svh"
+
+module smg_dab
+  import smg_pkg::*;
+  import smg_mem_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  row_idx_t  [           1:0] idx_i,       // rows of the load that looks up
+    output logic      [           1:0] hit_o,       // [odd]
+    input  logic      [           1:0] fill_i,      // rows of idx_i read for this DAB, granted now
+    input  logic      [           1:0] rvalid_i,
+    input  row_data_t [           1:0] rdata_i,
+    input  hb_write_t [HALF_BANKS-1:0] hb_write_i,
+    output row_data_t [           1:0] data_o
+);
+
+  logic [1:0] valid_q, fill_d1_q, fill_d2_q;
+  row_idx_t [1:0] tag_q;
+  row_data_t [1:0] data_q;
+  logic [1:0] cleared;
+  row_idx_t [1:0] want;
+
+  assign want = idx_i;
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    hb_write_t wr;
+
+    assign hit_o[s] = valid_q[s] && (tag_q[s] == want[s]);
+
+    // a write to the held row, or to the row being filled, clears it
+    assign wr = hb_write_i[hb_of(tag_q[s], s[0])];
+    assign cleared[s] = wr.valid && (wr.row == tag_q[s][HB_ROW_AW-1:0]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[s]   <= 1'b0;
+        fill_d1_q[s] <= 1'b0;
+        fill_d2_q[s] <= 1'b0;
+      end else begin
+        if (fill_i[s]) begin
+          valid_q[s] <= 1'b1;
+        end else if (cleared[s]) begin
+          valid_q[s] <= 1'b0;
+        end
+        fill_d1_q[s] <= fill_i[s];
+        fill_d2_q[s] <= fill_d1_q[s];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fill_i[s]) tag_q[s] <= want[s];
+      if (fill_d2_q[s] && rvalid_i[s]) data_q[s] <= rdata_i[s];
+    end
+
+    `SMG_ASSERT(FillDataArrive_A, fill_d2_q[s] |-> rvalid_i[s])
+  end
+
+  assign data_o = data_q;
+
+endmodule

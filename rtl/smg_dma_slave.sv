@@ -1,0 +1,428 @@
+`include "smg_assert.svh"
+
+module smg_dma_slave
+  import smg_pkg::*;
+  import smg_mem_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  axi_req_t axi_req_i,
+    output axi_rsp_t axi_rsp_o,
+    output dma_req_t dma_req_o,
+    input  logic     dma_gnt_i,
+    input  dma_rsp_t dma_rsp_i,
+    output tcm_req_t tcm_req_o,
+    input  logic     tcm_gnt_i,
+    input  tcm_rsp_t tcm_rsp_i
+);
+
+  localparam int unsigned TXN_W = $clog2(DMA_OUTSTANDING + 1);
+  localparam int unsigned R_DEPTH = 6;
+  localparam int unsigned R_CW = $clog2(R_DEPTH + 1);
+  localparam int unsigned WQ_DEPTH = 2;
+
+  typedef enum logic [1:0] {
+    TGT_DMEM,
+    TGT_TCM,
+    TGT_NONE
+  } target_e;
+
+  // one burst being cut into beats
+  typedef struct packed {
+    logic               valid;
+    logic [AXI_IDW-1:0] id;
+    word_t              addr;
+    logic [7:0]         left;
+    logic [2:0]         size;
+    axi_burst_e         burst;
+    logic [7:0]         len;
+    target_e            target;
+  } burst_t;
+
+  // one beat on its way to memory
+  typedef struct packed {
+    logic               valid;
+    logic               write;
+    target_e            target;
+    word_t              addr;
+    logic [AXI_IDW-1:0] id;
+    logic               last;
+    bmask_t             strb;
+    row_data_t          data;
+  } beat_t;
+
+  typedef struct packed {
+    logic [AXI_IDW-1:0] id;
+    logic               last;
+    logic               err;
+  } rd_tag_t;
+
+  logic active_q;
+
+  // fifo levels that only the checks read
+  logic [$clog2(DMA_OUTSTANDING+1)-1:0] aw_level, ar_level, b_level;
+  logic [R_CW-1:0] tcm_level, r_level;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  function automatic target_e target_of(word_t addr);
+    if ((addr & ~(DMEM_SIZE - 1)) == DMEM_BASE) return TGT_DMEM;
+    if ((addr & ~(PTCM_SIZE - 1)) == PTCM_BASE) return TGT_TCM;
+    return TGT_NONE;
+  endfunction
+
+  // the protection bits are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic burst_t burst_start(axi_ax_t ax);
+    burst_t b;
+    b.valid  = 1'b1;
+    b.id     = ax.id;
+    b.addr   = ax.addr;
+    b.left   = ax.len;
+    b.size   = ax.size;
+    b.burst  = ax.burst;
+    b.len    = ax.len;
+    b.target = target_of(ax.addr);
+    return b;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic word_t next_addr(word_t addr, logic [2:0] size, axi_burst_e burst,
+                                      logic [7:0] len);
+    word_t step, wrap_mask, aligned;
+    step      = word_t'(1) << size;
+    aligned   = addr & ~(step - word_t'(1));
+    wrap_mask = ((word_t'(len) + word_t'(1)) << size) - word_t'(1);
+    case (burst)
+      AXI_BURST_FIXED: return addr;
+      AXI_BURST_WRAP:  return (addr & ~wrap_mask) | ((addr + step) & wrap_mask);
+      default:         return aligned + step;
+    endcase
+  endfunction
+
+  // write address and data
+
+  logic [TXN_W-1:0] wr_txn_q, rd_txn_q;
+  logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
+  axi_ax_t aw_head, ar_head;
+  logic aw_empty, ar_empty;
+  burst_t wb_q, rb_q;
+  logic wb_load, rb_load;
+
+  assign axi_rsp_o.aw_ready = active_q && (wr_txn_q < TXN_W'(DMA_OUTSTANDING));
+  assign axi_rsp_o.ar_ready = active_q && (rd_txn_q < TXN_W'(DMA_OUTSTANDING));
+  assign aw_hs = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+  assign ar_hs = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
+
+  smg_mem_fifo #(
+      .T    (axi_ax_t),
+      .DEPTH(DMA_OUTSTANDING)
+  ) u_aw_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (aw_hs),
+      .data_i (axi_req_i.aw),
+      .pop_i  (wb_load),
+      .data_o (aw_head),
+      .empty_o(aw_empty),
+      .count_o(aw_level)
+  );
+
+  beat_t wq_head, w_beat;
+  logic wq_push, wq_pop, wq_empty;
+  logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+
+  assign axi_rsp_o.w_ready = active_q && wb_q.valid && (wq_count < 2'(WQ_DEPTH));
+  assign w_hs = axi_req_i.w_valid && axi_rsp_o.w_ready;
+
+  assign wb_load = !aw_empty && (!wb_q.valid || (w_hs && wb_q.left == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_q.valid <= 1'b0;
+    end else if (wb_load) begin
+      wb_q <= burst_start(aw_head);
+    end else if (w_hs) begin
+      wb_q.valid <= wb_q.left != '0;
+      wb_q.addr  <= next_addr(wb_q.addr, wb_q.size, wb_q.burst, wb_q.len);
+      wb_q.left  <= wb_q.left - 8'd1;
+    end
+  end
+
+  always_comb begin
+    w_beat        = '0;
+    w_beat.valid  = 1'b1;
+    w_beat.write  = 1'b1;
+    w_beat.target = wb_q.target;
+    w_beat.addr   = wb_q.addr;
+    w_beat.id     = wb_q.id;
+    w_beat.last   = wb_q.left == '0;
+    w_beat.strb   = axi_req_i.w.strb;
+    w_beat.data   = axi_req_i.w.data;
+  end
+
+  assign wq_push = w_hs;
+
+  smg_mem_fifo #(
+      .T    (beat_t),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (wq_push),
+      .data_i (w_beat),
+      .pop_i  (wq_pop),
+      .data_o (wq_head),
+      .empty_o(wq_empty),
+      .count_o(wq_count)
+  );
+
+  // read address
+
+  logic [R_CW-1:0] rd_resv_q;
+  logic rd_beat_avail;
+  beat_t r_beat;
+
+  smg_mem_fifo #(
+      .T    (axi_ax_t),
+      .DEPTH(DMA_OUTSTANDING)
+  ) u_ar_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ar_hs),
+      .data_i (axi_req_i.ar),
+      .pop_i  (rb_load),
+      .data_o (ar_head),
+      .empty_o(ar_empty),
+      .count_o(ar_level)
+  );
+
+  always_comb begin
+    r_beat        = '0;
+    r_beat.valid  = 1'b1;
+    r_beat.target = rb_q.target;
+    r_beat.addr   = rb_q.addr;
+    r_beat.id     = rb_q.id;
+    r_beat.last   = rb_q.left == '0;
+  end
+
+  // a read beat is taken only with room for its data in the R buffer
+  assign rd_beat_avail = rb_q.valid && (rd_resv_q < R_CW'(R_DEPTH));
+
+  // memory port, one beat a cycle, reads and writes taking turns when both wait
+
+  beat_t port_q;
+  logic port_done, port_load, take_read, prefer_read_q;
+  logic dmem_issue, tcm_issue;
+  logic [2:0] tcm_rd_pend_q;
+  logic [1:0] pipe_valid_q;
+  rd_tag_t [1:0] pipe_tag_q;
+  logic pipe_busy;
+
+  assign pipe_busy = |pipe_valid_q;
+
+  // reads return in order, so a read of one target waits for the other's
+  always_comb begin
+    dmem_issue = port_q.valid && port_q.target == TGT_DMEM && (port_q.write || tcm_rd_pend_q == '0);
+    tcm_issue = port_q.valid && port_q.target == TGT_TCM && (port_q.write || !pipe_busy);
+  end
+
+  assign port_done = port_q.valid && ((port_q.target == TGT_DMEM && dma_gnt_i) ||
+                                      (port_q.target == TGT_TCM && tcm_gnt_i) ||
+                                      (port_q.target == TGT_NONE && (port_q.write ||
+                                                                     tcm_rd_pend_q == '0)));
+  assign port_load = !port_q.valid || port_done;
+  assign take_read = port_load && rd_beat_avail && (wq_empty || prefer_read_q);
+  assign wq_pop = port_load && !wq_empty && !take_read;
+  assign rb_load = !ar_empty && (!rb_q.valid || (take_read && rb_q.left == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q.valid  <= 1'b0;
+      prefer_read_q <= 1'b0;
+      rb_q.valid    <= 1'b0;
+    end else begin
+      if (take_read) begin
+        port_q        <= r_beat;
+        prefer_read_q <= 1'b0;
+      end else if (wq_pop) begin
+        port_q        <= wq_head;
+        prefer_read_q <= 1'b1;
+      end else if (port_done) begin
+        port_q.valid <= 1'b0;
+      end
+
+      if (rb_load) begin
+        rb_q <= burst_start(ar_head);
+      end else if (take_read) begin
+        rb_q.valid <= rb_q.left != '0;
+        rb_q.addr  <= next_addr(rb_q.addr, rb_q.size, rb_q.burst, rb_q.len);
+        rb_q.left  <= rb_q.left - 8'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    dma_req_o       = '0;
+    dma_req_o.valid = dmem_issue;
+    dma_req_o.write = port_q.write;
+    dma_req_o.hb    = {port_q.addr[17:16], port_q.addr[5]};
+    dma_req_o.row   = port_q.addr[15:6];
+    dma_req_o.strb  = port_q.strb;
+    dma_req_o.data  = port_q.data;
+
+    tcm_req_o       = '0;
+    tcm_req_o.valid = tcm_issue;
+    tcm_req_o.write = port_q.write;
+    tcm_req_o.addr  = {port_q.addr[15:5], 5'd0};
+    tcm_req_o.strb  = port_q.strb;
+    tcm_req_o.wdata = port_q.data;
+  end
+
+  // read data, in issue order
+
+  logic rd_done, tcm_rd_issue, tcm_tag_empty;
+  rd_tag_t tcm_tag, issue_tag;
+  axi_r_t r_in;
+  logic r_push, r_empty;
+  axi_r_t r_head;
+
+  assign rd_done = port_done && !port_q.write;
+  assign tcm_rd_issue = rd_done && port_q.target == TGT_TCM;
+  assign issue_tag = '{id: port_q.id, last: port_q.last, err: port_q.target == TGT_NONE};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q  <= '0;
+      tcm_rd_pend_q <= '0;
+      rd_resv_q     <= '0;
+    end else begin
+      pipe_valid_q  <= {pipe_valid_q[0], rd_done && port_q.target != TGT_TCM};
+      tcm_rd_pend_q <= tcm_rd_pend_q + 3'(tcm_rd_issue) - 3'(tcm_rsp_i.valid);
+      rd_resv_q     <= rd_resv_q + R_CW'(take_read) - R_CW'(r_hs);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_tag_q <= {pipe_tag_q[0], issue_tag};
+  end
+
+  smg_mem_fifo #(
+      .T    (rd_tag_t),
+      .DEPTH(R_DEPTH)
+  ) u_tcm_tags (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (tcm_rd_issue),
+      .data_i (issue_tag),
+      .pop_i  (tcm_rsp_i.valid),
+      .data_o (tcm_tag),
+      .empty_o(tcm_tag_empty),
+      .count_o(tcm_level)
+  );
+
+  always_comb begin
+    r_in   = '0;
+    r_push = 1'b0;
+    if (pipe_valid_q[1]) begin
+      r_push    = 1'b1;
+      r_in.id   = pipe_tag_q[1].id;
+      r_in.last = pipe_tag_q[1].last;
+      r_in.resp = pipe_tag_q[1].err ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+      r_in.data = pipe_tag_q[1].err ? '0 : dma_rsp_i.data;
+    end else if (tcm_rsp_i.valid) begin
+      r_push    = 1'b1;
+      r_in.id   = tcm_tag.id;
+      r_in.last = tcm_tag.last;
+      r_in.resp = AXI_RESP_OKAY;
+      r_in.data = tcm_rsp_i.rdata;
+    end
+  end
+
+  smg_mem_fifo #(
+      .T    (axi_r_t),
+      .DEPTH(R_DEPTH)
+  ) u_r_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (r_push),
+      .data_i (r_in),
+      .pop_i  (r_hs),
+      .data_o (r_head),
+      .empty_o(r_empty),
+      .count_o(r_level)
+  );
+
+  assign axi_rsp_o.r_valid = active_q && !r_empty;
+  assign axi_rsp_o.r = r_head;
+  assign r_hs = axi_rsp_o.r_valid && axi_req_i.r_ready;
+
+  // write responses, once the last beat is granted
+
+  axi_b_t b_in, b_head;
+  logic b_push, b_empty;
+
+  assign b_push = port_done && port_q.write && port_q.last;
+  assign b_in = '{
+          id: port_q.id,
+          resp: (port_q.target == TGT_NONE) ? AXI_RESP_DECERR : AXI_RESP_OKAY
+      };
+
+  smg_mem_fifo #(
+      .T    (axi_b_t),
+      .DEPTH(DMA_OUTSTANDING)
+  ) u_b_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (b_push),
+      .data_i (b_in),
+      .pop_i  (b_hs),
+      .data_o (b_head),
+      .empty_o(b_empty),
+      .count_o(b_level)
+  );
+
+  assign axi_rsp_o.b_valid = active_q && !b_empty;
+  assign axi_rsp_o.b = b_head;
+  assign b_hs = axi_rsp_o.b_valid && axi_req_i.b_ready;
+
+  // outstanding transactions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_txn_q <= '0;
+      rd_txn_q <= '0;
+    end else begin
+      wr_txn_q <= wr_txn_q + TXN_W'(aw_hs) - TXN_W'(b_hs);
+      rd_txn_q <= rd_txn_q + TXN_W'(ar_hs) - TXN_W'(r_hs && axi_rsp_o.r.last);
+    end
+  end
+
+  // checks
+
+  `SMG_ASSERT(WLastMatches_A, w_hs |-> axi_req_i.w.last == (wb_q.left == '0))
+  `SMG_ASSERT(TxnBound_A,
+              wr_txn_q <= TXN_W'(DMA_OUTSTANDING) && rd_txn_q <= TXN_W'(DMA_OUTSTANDING))
+  `SMG_ASSERT(ReadRoom_A, rd_resv_q <= R_CW'(R_DEPTH))
+  `SMG_ASSERT(OneReadSource_A, !(pipe_valid_q[1] && tcm_rsp_i.valid))
+  `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
+  `SMG_ASSERT(
+      FifoLevels_A,
+      aw_level <= wr_txn_q && ar_level <= rd_txn_q && b_level <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && r_level <= rd_resv_q)
+  `SMG_ASSERT(DmaRspInPipe_A, dma_rsp_i.valid |-> pipe_valid_q[1] && !pipe_tag_q[1].err)
+  `SMG_ASSERT(DmaReqStable_A, dma_req_o.valid && !dma_gnt_i |=> dma_req_o.valid && $stable
+                              (dma_req_o))
+  `SMG_ASSERT(TcmReqStable_A, tcm_req_o.valid && !tcm_gnt_i |=> tcm_req_o.valid && $stable
+                              (tcm_req_o))
+  `SMG_ASSERT(
+      NoReadyInReset_A,
+      !active_q |-> !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready && !axi_rsp_o.ar_ready && !axi_rsp_o.b_valid && !axi_rsp_o.r_valid)
+  `SMG_ASSERT(BValidStable_A,
+              axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable(axi_rsp_o.b))
+  `SMG_ASSERT(RValidStable_A,
+              axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(axi_rsp_o.r))
+  `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready})
+
+endmodule

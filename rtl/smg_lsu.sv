@@ -1,0 +1,629 @@
+`include "smg_assert.svh"
+
+module smg_lsu
+  import smg_pkg::*;
+  import smg_mem_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  pipe_ctrl_t                          ctrl_i,
+    input  mem_dec_t     [           1:0]       e1_mem_i,
+    input  word_t        [           1:0]       e1_addr_i,
+    input  vec_t         [           1:0]       e1_st_x_i,
+    input  vec_t         [           1:0]       e1_st_y_i,
+    input  vec_t         [           1:0]       e1_st_ag_i,
+    output logic                                e2_wait_o,
+    output logic         [           1:0]       e2_uncached_o,
+    output fault_t       [           1:0]       e4_fault_o,
+    output ld_data_t     [           1:0]       e4_ld_o,
+    output st_rec_t      [           1:0]       e4_st_o,
+    input  logic                                e4_unc_go_i,
+    output logic                                freeze_o,
+    output logic                                sq_empty_o,
+    input  logic         [           1:0][31:0] wp_lo_i,
+    input  logic         [           1:0][31:0] wp_hi_i,
+    input  logic         [           1:0]       wp_en_i,
+    input  logic         [           1:0]       wp_on_load_i,
+    input  logic         [           1:0]       wp_on_store_i,
+    input  logic         [           1:0]       wp_fault_i,
+    output logic         [           1:0]       e4_wp_halt_o,
+    input  dbg_mem_req_t                        dbg_req_i,
+    output logic                                dbg_gnt_o,
+    output dbg_mem_rsp_t                        dbg_rsp_o,
+    output unc_req_t                            unc_req_o,
+    input  logic                                unc_gnt_i,
+    input  unc_rsp_t                            unc_rsp_i,
+    output logic                                perf_bank_dma_o,
+    output port_req_t    [           1:0]       dmem_port_req_o,
+    input  hb_vec_t      [           1:0]       dmem_port_gnt_i,
+    input  row_data_t    [           1:0][ 1:0] dmem_port_rdata_i,
+    input  logic         [           1:0][ 1:0] dmem_port_rvalid_i,
+    input  logic                                dmem_port_lost_dma_i,
+    output sq_req_t                             dmem_sq_req_o,
+    output logic                                dmem_sq_urgent_o,
+    input  hb_vec_t                             dmem_sq_gnt_i,
+    input  hb_write_t    [HALF_BANKS-1:0]       dmem_hb_write_i,
+    input  row_pair_t                           dma_rows_i,
+    output logic                                dma_overlap_o
+);
+
+  // e1 decode
+
+  mem_acc_t [1:0] e1_acc, e1_acc_raw;
+  row_pair_t [1:0] e1_rows;
+  vec_t [1:0] e1_st;
+  logic two_ext;
+
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    smg_lsu_port #(
+        .PORT(1'(p))
+    ) u_port (
+        .mem_i        (e1_mem_i[p]),
+        .addr_i       (e1_addr_i[p]),
+        .st_x_i       (e1_st_x_i[p]),
+        .st_y_i       (e1_st_y_i[p]),
+        .st_ag_i      (e1_st_ag_i[p]),
+        .wp_lo_i      (wp_lo_i),
+        .wp_hi_i      (wp_hi_i),
+        .wp_en_i      (wp_en_i),
+        .wp_on_load_i (wp_on_load_i),
+        .wp_on_store_i(wp_on_store_i),
+        .wp_fault_i   (wp_fault_i),
+        .acc_o        (e1_acc_raw[p]),
+        .rows_o       (e1_rows[p]),
+        .st_data_o    (e1_st[p])
+    );
+  end
+
+  // a line with two external accesses makes neither
+  assign two_ext = e1_acc_raw[0].valid && e1_acc_raw[0].ext && e1_acc_raw[1].valid &&
+                   e1_acc_raw[1].ext;
+
+  always_comb begin
+    e1_acc = e1_acc_raw;
+    for (int p = 0; p < 2; p++) begin
+      if (two_ext && !e1_acc_raw[p].fault.valid) begin
+        e1_acc[p].fault.valid = 1'b1;
+        e1_acc[p].fault.cause = EXC_ACCESS;
+      end
+    end
+  end
+
+  // stage registers
+
+  mem_acc_t [1:0] e2_acc_q, e3_acc_q, e4_acc_q;
+  row_pair_t [1:0] e2_rows_q;
+  vec_t [1:0] e2_st_q, e3_st_q;
+  logic [1:0] e2_valid_q, e3_valid_q, e4_valid_q;
+  logic [1:0] e2_done_q;
+  logic [1:0][1:0] e2_hit_q, e3_hit_q;
+  logic e2_wait_q, e2_wait_d;
+  logic e3_first_q;
+
+  logic active, from_e2;
+  logic e1_line, e2_line;
+
+  assign active  = !ctrl_i.freeze;
+  assign from_e2 = e2_wait_q;
+  assign e1_line = e1_acc[0].valid || e1_acc[1].valid;
+  assign e2_line = e2_valid_q[0] || e2_valid_q[1];
+
+  // half-bank requests of the line in E1, or of the line waiting in E2. A line in E1 asks
+  // before its overlap check is done, to keep that check off the arbitration path; a waiting
+  // line asks only once its overlap has cleared.
+
+
+  mem_acc_t  [1:0] r_acc;
+  row_pair_t [1:0] r_rows;
+  logic [1:0] r_done, r_load, r_need, r_ok, r_gnt_all, r_overlap;
+  logic [1:0][1:0] r_hit, r_read;
+  logic [1:0][1:0] dab_hit;
+  row_data_t [1:0][1:0] dab_data;
+  logic [1:0] pipe_overlap, sq_overlap;
+  port_req_t [1:0] pipe_req;
+  logic dbg_port_req;
+  port_req_t dbg_req_rows;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      r_acc[p]  = from_e2 ? e2_acc_q[p] : e1_acc[p];
+      r_rows[p] = from_e2 ? e2_rows_q[p] : e1_rows[p];
+      r_done[p] = from_e2 && e2_done_q[p];
+      r_load[p] = r_acc[p].valid && !r_acc[p].store && r_acc[p].dmem && !r_acc[p].fault.valid;
+      r_need[p] = r_load[p] && !r_done[p] && active && !(from_e2 && r_overlap[p]);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      r_hit[p] = r_acc[p].dab ? dab_hit[p] : 2'b00;
+      r_read[p] = {r_rows[p].odd && !r_hit[p][1], r_rows[p].even && !r_hit[p][0]};
+
+      pipe_req[p] = '0;
+      pipe_req[p].even_row = r_rows[p].even_idx[HB_ROW_AW-1:0];
+      pipe_req[p].odd_row = r_rows[p].odd_idx[HB_ROW_AW-1:0];
+      if (r_need[p] && r_read[p][0]) pipe_req[p].hb[hb_of(r_rows[p].even_idx, 1'b0)] = 1'b1;
+      if (r_need[p] && r_read[p][1]) pipe_req[p].hb[hb_of(r_rows[p].odd_idx, 1'b1)] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    dmem_port_req_o = pipe_req;
+    if (dbg_port_req) dmem_port_req_o[0] = dbg_req_rows;
+  end
+
+  // loads against older stores still in the pipeline
+  function automatic logic store_hits(logic valid, logic store, logic dmem, row_pair_t st_rows,
+                                      row_pair_t ld_rows);
+    return valid && store && dmem && rows_overlap(st_rows, ld_rows);
+  endfunction
+
+  row_pair_t [1:0] e3_rows_q, e4_rows_q;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      pipe_overlap[p] = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (!from_e2 && store_hits(
+                e2_valid_q[s], e2_acc_q[s].store, e2_acc_q[s].dmem, e2_rows_q[s], r_rows[p]
+            ))
+          pipe_overlap[p] = 1'b1;
+        if (store_hits(e3_valid_q[s], e3_acc_q[s].store, e3_acc_q[s].dmem, e3_rows_q[s], r_rows[p]))
+          pipe_overlap[p] = 1'b1;
+        if (store_hits(e4_valid_q[s], e4_acc_q[s].store, e4_acc_q[s].dmem, e4_rows_q[s], r_rows[p]))
+          pipe_overlap[p] = 1'b1;
+      end
+      r_overlap[p] = pipe_overlap[p] || sq_overlap[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      r_gnt_all[p] = (dmem_port_gnt_i[p] & pipe_req[p].hb) == pipe_req[p].hb;
+      r_ok[p] = !r_load[p] || r_done[p] || (active && r_gnt_all[p] && !r_overlap[p]);
+    end
+  end
+
+  always_comb begin
+    e2_wait_d = e2_wait_q;
+    if (active) begin
+      if (from_e2) begin
+        e2_wait_d = e2_line && !ctrl_i.kill[1] && !(&r_ok);
+      end else begin
+        e2_wait_d = e1_line && !ctrl_i.kill[0] && !(&r_ok);
+      end
+    end
+  end
+
+  // alignment buffers
+
+  for (genvar p = 0; p < 2; p++) begin : g_dab
+    logic [1:0] fill;
+    assign fill = (r_acc[p].dab && r_need[p]) ? (r_read[p] & {dmem_port_gnt_i[p][hb_of(
+        r_rows[p].odd_idx, 1'b1
+    )], dmem_port_gnt_i[p][hb_of(
+        r_rows[p].even_idx, 1'b0
+    )]}) : 2'b00;
+
+    smg_dab u_dab (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .idx_i     ({r_rows[p].odd_idx, r_rows[p].even_idx}),
+        .hit_o     (dab_hit[p]),
+        .fill_i    (fill),
+        .rvalid_i  (dmem_port_rvalid_i[p]),
+        .rdata_i   (dmem_port_rdata_i[p]),
+        .hb_write_i(dmem_hb_write_i),
+        .data_o    (dab_data[p])
+    );
+  end
+
+  // e2, e3 and e4 registers
+
+  logic [1:0] e4_valid_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_wait_q  <= 1'b0;
+      e3_first_q <= 1'b0;
+      e2_done_q  <= '0;
+      e2_valid_q <= '0;
+      e3_valid_q <= '0;
+      e4_valid_q <= '0;
+    end else begin
+      e2_wait_q  <= e2_wait_d;
+      e3_first_q <= 1'b0;
+      if (active) begin
+        for (int p = 0; p < 2; p++) begin
+          if (from_e2) begin
+            if (ctrl_i.kill[1]) e2_valid_q[p] <= 1'b0;
+            e2_done_q[p] <= r_ok[p] && !ctrl_i.kill[1];
+          end else begin
+            e2_valid_q[p] <= e1_acc[p].valid && !ctrl_i.kill[0];
+            e2_done_q[p]  <= r_ok[p];
+          end
+          e3_valid_q[p] <= e2_valid_q[p] && !from_e2 && !ctrl_i.kill[1];
+          e4_valid_q[p] <= e4_valid_next[p];
+        end
+        e3_first_q <= !from_e2 && !ctrl_i.kill[1] && e2_line;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_stage
+    assign e4_valid_next[p] = e3_valid_q[p] && !ctrl_i.kill[2];
+
+    always_ff @(posedge clk_i) begin
+      if (active) begin
+        if (!from_e2) begin
+          e2_acc_q[p]  <= e1_acc[p];
+          e2_rows_q[p] <= e1_rows[p];
+          e2_st_q[p]   <= e1_st[p];
+          e2_hit_q[p]  <= r_hit[p];
+        end else if (r_ok[p] && !e2_done_q[p]) begin
+          e2_hit_q[p] <= r_hit[p];
+        end
+        if (!from_e2) begin
+          e3_acc_q[p]  <= e2_acc_q[p];
+          e3_rows_q[p] <= e2_rows_q[p];
+          e3_st_q[p]   <= e2_st_q[p];
+          e3_hit_q[p]  <= e2_hit_q[p];
+        end
+        e4_acc_q[p]  <= e3_acc_q[p];
+        e4_rows_q[p] <= e3_rows_q[p];
+      end
+    end
+  end
+
+  // e3 load data
+
+  row_data_t [1:0][1:0] rows_q;
+  vec_t [1:0] e3_result, e3_hold_q, e3_data;
+
+  for (genvar p = 0; p < 2; p++) begin : g_align
+    row_data_t [1:0] row;
+    row_data_t first, second;
+
+    for (genvar s = 0; s < 2; s++) begin : g_half
+      assign row[s] = e3_hit_q[p][s] ? dab_data[p][s] :
+                      dmem_port_rvalid_i[p][s] ? dmem_port_rdata_i[p][s] : rows_q[p][s];
+
+      // read data that arrive while their line still waits in E2
+      always_ff @(posedge clk_i) begin
+        if (dmem_port_rvalid_i[p][s]) rows_q[p][s] <= dmem_port_rdata_i[p][s];
+      end
+    end
+
+    assign first = e3_acc_q[p].addr[5] ? row[1] : row[0];
+    assign second = e3_acc_q[p].addr[5] ? row[0] : row[1];
+    assign e3_result[p] = align_rows(first, second, e3_acc_q[p].addr[4:1]);
+    assign e3_data[p] = e3_first_q ? e3_result[p] : e3_hold_q[p];
+
+    // a frozen line keeps its data, because the RAM outputs move on
+    always_ff @(posedge clk_i) begin
+      e3_hold_q[p] <= e3_data[p];
+    end
+  end
+
+  // e4
+
+  typedef enum logic [1:0] {
+    UNC_IDLE,
+    UNC_REQ,
+    UNC_RSP,
+    UNC_DONE
+  } unc_state_e;
+
+  unc_state_e unc_state_q, unc_state_d;
+  logic unc_dbg_q;
+  logic unc_err_q;
+  row_data_t unc_rdata_q;
+  unc_req_t unc_req_d, unc_req_q;
+
+  vec_t [1:0] e4_data_q, e4_st_q;
+  logic [1:0] e4_ext, e4_dmem_st;
+  logic e4_ext_need, e4_unc_port;
+  logic [SQ_AW:0] sq_count;
+  logic sq_empty;
+  logic [2:0] sq_free;
+  logic freeze_sq, freeze_unc;
+
+  for (genvar p = 0; p < 2; p++) begin : g_e4
+    assign e4_ext[p] = e4_valid_q[p] && e4_acc_q[p].ext && !e4_acc_q[p].fault.valid;
+    assign e4_dmem_st[p] = e4_valid_q[p] && e4_acc_q[p].store && e4_acc_q[p].dmem &&
+                           !e4_acc_q[p].fault.valid;
+
+    always_ff @(posedge clk_i) begin
+      if (active) begin
+        e4_data_q[p] <= e3_data[p];
+        e4_st_q[p]   <= e3_st_q[p];
+      end else if (unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid && !unc_dbg_q &&
+                   e4_unc_port == 1'(p)) begin
+        e4_data_q[p] <= align_rows(unc_rsp_i.rdata, unc_rsp_i.rdata, e4_acc_q[p].addr[4:1]);
+      end
+    end
+
+    always_comb begin
+      e4_fault_o[p] = '0;
+      if (e4_valid_q[p]) begin
+        e4_fault_o[p] = e4_acc_q[p].fault;
+        if (e4_ext[p] && unc_state_q == UNC_DONE && !unc_dbg_q && unc_err_q) begin
+          e4_fault_o[p].valid = 1'b1;
+          e4_fault_o[p].cause = EXC_AXI;
+        end
+      end
+
+      e4_ld_o[p]          = '0;
+      e4_ld_o[p].valid    = e4_valid_q[p] && !e4_acc_q[p].store;
+      e4_ld_o[p].route    = e4_acc_q[p].route;
+      e4_ld_o[p].reg_idx  = e4_acc_q[p].reg_idx;
+      e4_ld_o[p].n        = e4_acc_q[p].n;
+      e4_ld_o[p].data     = e4_data_q[p];
+
+      e4_st_o[p]          = '0;
+      e4_st_o[p].valid    = e4_valid_q[p] && e4_acc_q[p].store;
+      e4_st_o[p].addr     = e4_acc_q[p].addr;
+      e4_st_o[p].count    = grp_count(e4_acc_q[p].n);
+      e4_st_o[p].data     = e4_st_q[p];
+      e4_st_o[p].uncached = e4_acc_q[p].ext;
+    end
+  end
+
+  assign e4_unc_port = !e4_ext[0];
+  assign e4_ext_need = |e4_ext;
+  assign e4_wp_halt_o = (e4_valid_q[0] ? e4_acc_q[0].wp_halt : '0) |
+                        (e4_valid_q[1] ? e4_acc_q[1].wp_halt : '0);
+
+  // room in the store queue for the line's stores
+  assign sq_free = 3'(SQ_DEPTH) - sq_count;
+  assign freeze_sq = (3'(e4_dmem_st[0]) + 3'(e4_dmem_st[1])) > sq_free;
+
+  assign freeze_unc = e4_ext_need && unc_state_q != UNC_DONE &&
+                      (e4_unc_go_i || unc_state_q != UNC_IDLE);
+  assign freeze_o = freeze_sq || freeze_unc;
+
+  // external accesses, from E4 or from debug
+
+  typedef enum logic [2:0] {
+    DBG_IDLE,
+    DBG_RD,
+    DBG_RD_WAIT,
+    DBG_RD_DATA,
+    DBG_EXT,
+    DBG_RSP
+  } dbg_state_e;
+
+  dbg_state_e dbg_state_q, dbg_state_d;
+  word_t dbg_addr_q;
+  logic  dbg_err_q;
+  logic dbg_accept, dbg_err, dbg_dmem, dbg_ext, dbg_unc_start, pipe_empty;
+  dbg_mem_rsp_t dbg_rsp_d;
+
+  function automatic unc_req_t unc_of(logic write, word_t addr, logic [3:0] count, vec_t data);
+    unc_req_t req;
+    wmask_t   span;
+    span = 8'((9'(1) << count) - 9'(1)) << addr[4:2];
+    req.valid = 1'b1;
+    req.write = write;
+    req.addr = addr;
+    req.count = count;
+    req.strb = words_to_bytes(span);
+    req.wdata = rotate_to_row(data, addr[4:2]);
+    return req;
+  endfunction
+
+  always_comb begin
+    unc_state_d = unc_state_q;
+    unc_req_d   = unc_req_q;
+    case (unc_state_q)
+      UNC_IDLE: begin
+        if (dbg_unc_start) begin
+          unc_state_d = UNC_REQ;
+          unc_req_d   = unc_of(dbg_req_i.write, dbg_req_i.addr, 4'd1, vec_t'(dbg_req_i.wdata));
+        end else if (e4_ext_need && e4_unc_go_i && sq_empty) begin
+          unc_state_d = UNC_REQ;
+          unc_req_d = unc_of(
+            e4_acc_q[e4_unc_port].store,
+            e4_acc_q[e4_unc_port].addr,
+            grp_count(
+              e4_acc_q[e4_unc_port].n
+            ),
+            e4_st_q[e4_unc_port]
+          );
+        end
+      end
+      UNC_REQ: begin
+        if (unc_gnt_i) begin
+          unc_state_d     = unc_rsp_i.valid ? UNC_DONE : UNC_RSP;
+          unc_req_d.valid = 1'b0;
+        end
+      end
+      UNC_RSP: begin
+        if (unc_rsp_i.valid) unc_state_d = UNC_DONE;
+      end
+      UNC_DONE: begin
+        if (unc_dbg_q || active) unc_state_d = UNC_IDLE;
+      end
+      default: unc_state_d = UNC_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unc_state_q     <= UNC_IDLE;
+      unc_req_q.valid <= 1'b0;
+      unc_dbg_q       <= 1'b0;
+      unc_err_q       <= 1'b0;
+    end else begin
+      unc_state_q <= unc_state_d;
+      unc_req_q   <= unc_req_d;
+      if (unc_state_q == UNC_IDLE && unc_state_d == UNC_REQ) unc_dbg_q <= dbg_unc_start;
+      if ((unc_state_q == UNC_REQ || unc_state_q == UNC_RSP) && unc_rsp_i.valid) begin
+        unc_err_q <= unc_rsp_i.err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((unc_state_q == UNC_REQ || unc_state_q == UNC_RSP) && unc_rsp_i.valid) begin
+      unc_rdata_q <= unc_rsp_i.rdata;
+    end
+  end
+
+  assign unc_req_o = unc_req_q;
+
+  // debug word accesses through port 0, only with the pipeline empty
+
+  assign pipe_empty = !e1_line && !e2_line && !(|{e3_valid_q[0], e3_valid_q[1],
+                                                  e4_valid_q[0], e4_valid_q[1]});
+  assign dbg_dmem = (dbg_req_i.addr & ~(DMEM_SIZE - 1)) == DMEM_BASE;
+  assign dbg_ext = !dbg_dmem && ((dbg_req_i.addr & ~(PTCM_SIZE - 1)) != PTCM_BASE);
+  assign dbg_err = |dbg_req_i.addr[1:0] || (!dbg_dmem && !dbg_ext);
+  assign dbg_accept = dbg_req_i.valid && dbg_state_q == DBG_IDLE && pipe_empty && sq_empty &&
+                      unc_state_q == UNC_IDLE && active;
+  assign dbg_unc_start = dbg_accept && !dbg_err && dbg_ext;
+  assign dbg_gnt_o = dbg_accept;
+
+  always_comb begin
+    dbg_req_rows = '0;
+    dbg_req_rows.even_row = dbg_addr_q[6+:HB_ROW_AW];
+    dbg_req_rows.odd_row = dbg_req_rows.even_row;
+    dbg_req_rows.hb[{dbg_addr_q[17:16], dbg_addr_q[5]}] = 1'b1;
+  end
+
+  assign dbg_port_req = dbg_state_q == DBG_RD;
+
+  always_comb begin
+    dbg_state_d = dbg_state_q;
+    dbg_rsp_d   = '0;
+    case (dbg_state_q)
+      DBG_IDLE: begin
+        if (dbg_accept) begin
+          if (dbg_err || (dbg_dmem && dbg_req_i.write)) begin
+            dbg_state_d = DBG_RSP;
+          end else if (dbg_dmem) begin
+            dbg_state_d = DBG_RD;
+          end else begin
+            dbg_state_d = DBG_EXT;
+          end
+        end
+      end
+      DBG_RD: begin
+        if (|dmem_port_gnt_i[0]) dbg_state_d = DBG_RD_WAIT;
+      end
+      DBG_RD_WAIT: dbg_state_d = DBG_RD_DATA;
+      DBG_RD_DATA: begin
+        dbg_state_d     = DBG_IDLE;
+        dbg_rsp_d.valid = 1'b1;
+        dbg_rsp_d.rdata = dmem_port_rdata_i[0][dbg_addr_q[5]][dbg_addr_q[4:2]*XLEN+:XLEN];
+      end
+      DBG_EXT: begin
+        if (unc_state_q == UNC_DONE) begin
+          dbg_state_d     = DBG_IDLE;
+          dbg_rsp_d.valid = 1'b1;
+          dbg_rsp_d.err   = unc_err_q;
+          dbg_rsp_d.rdata = unc_rdata_q[dbg_addr_q[4:2]*XLEN+:XLEN];
+        end
+      end
+      DBG_RSP: begin
+        dbg_state_d     = DBG_IDLE;
+        dbg_rsp_d.valid = 1'b1;
+        dbg_rsp_d.err   = dbg_err_q;
+      end
+      default:     dbg_state_d = DBG_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_state_q <= DBG_IDLE;
+      dbg_addr_q  <= '0;
+      dbg_err_q   <= 1'b0;
+      dbg_rsp_o   <= '0;
+    end else begin
+      dbg_state_q <= dbg_state_d;
+      dbg_rsp_o   <= dbg_rsp_d;
+      if (dbg_accept) begin
+        dbg_addr_q <= dbg_req_i.addr;
+        dbg_err_q  <= dbg_err;
+      end
+    end
+  end
+
+  // store queue
+
+  logic [1:0] enq;
+  word_t [1:0] enq_addr;
+  logic [1:0][3:0] enq_count;
+  vec_t [1:0] enq_data;
+  logic [1:0] load_probe;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      enq[p]        = ctrl_i.commit && e4_dmem_st[p];
+      enq_addr[p]   = e4_acc_q[p].addr;
+      enq_count[p]  = grp_count(e4_acc_q[p].n);
+      enq_data[p]   = e4_st_q[p];
+      load_probe[p] = r_load[p] && !r_done[p] && active;
+    end
+    if (dbg_accept && dbg_dmem && dbg_req_i.write && !dbg_err) begin
+      enq[0]       = 1'b1;
+      enq_addr[0]  = dbg_req_i.addr;
+      enq_count[0] = 4'd1;
+      enq_data[0]  = vec_t'(dbg_req_i.wdata);
+    end
+  end
+
+  smg_store_queue u_sq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enq_i         (enq),
+      .enq_addr_i    (enq_addr),
+      .enq_count_i   (enq_count),
+      .enq_data_i    (enq_data),
+      .count_o       (sq_count),
+      .empty_o       (sq_empty),
+      .req_o         (dmem_sq_req_o),
+      .gnt_i         (dmem_sq_gnt_i),
+      .urgent_o      (dmem_sq_urgent_o),
+      .load_probe_i  (load_probe),
+      .load_rows_i   (r_rows),
+      .load_overlap_o(sq_overlap),
+      .dma_probe_i   (dma_rows_i.even || dma_rows_i.odd),
+      .dma_rows_i    (dma_rows_i),
+      .dma_overlap_o (dma_overlap_o)
+  );
+
+  // fields this unit does not use
+  logic unused_inputs;
+  assign unused_inputs   = ^{ctrl_i.is_stall, dbg_addr_q[31:18], dbg_addr_q[1:0]};
+
+  assign sq_empty_o      = sq_empty;
+  assign e2_wait_o       = e2_wait_q;
+  assign perf_bank_dma_o = dmem_port_lost_dma_i;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      e2_uncached_o[p] = e2_valid_q[p] && e2_acc_q[p].ext;
+    end
+  end
+
+  // checks
+
+  `SMG_ASSERT(NoRequestFrozen_A,
+              ctrl_i.freeze |-> (dmem_port_req_o[0].hb == '0) && (dmem_port_req_o[1].hb == '0))
+  `SMG_ASSERT(WaitMatchesCtrl_A, ctrl_i.e2_wait == e2_wait_q)
+  `SMG_ASSERT(NoCommitFrozen_A, !(ctrl_i.commit && freeze_o))
+  `SMG_ASSERT(UncReqStable_A, unc_req_o.valid && !unc_gnt_i |=> unc_req_o.valid && $stable
+                              (unc_req_o))
+  `SMG_ASSERT(UncRspExpected_A, unc_rsp_i.valid |-> unc_state_q inside {UNC_REQ, UNC_RSP})
+  `SMG_ASSERT(UncHoldsE4_A, unc_state_q inside {UNC_REQ, UNC_RSP} && !unc_dbg_q |-> freeze_o)
+  `SMG_ASSERT(OneExternal_A, !(e4_ext[0] && e4_ext[1]))
+  `SMG_ASSERT(DbgPortFree_A, dbg_port_req |-> pipe_req[0].hb == '0)
+  `SMG_ASSERT(DbgReadData_A, dbg_state_q == DBG_RD_DATA |-> dmem_port_rvalid_i[0][dbg_addr_q[5]])
+  `SMG_ASSERT(DbgEnqAlone_A, dbg_accept && dbg_req_i.write |-> !(ctrl_i.commit && |e4_dmem_st))
+  `SMG_ASSERT(NoWaitWhileFrozenChange_A, ctrl_i.freeze |=> e2_wait_q == $past(e2_wait_q))
+  `SMG_ASSERT_KNOWN(FreezeKnown_A, freeze_o)
+  `SMG_ASSERT_KNOWN(WaitKnown_A, e2_wait_o)
+
+endmodule
