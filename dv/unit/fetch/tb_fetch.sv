@@ -1,0 +1,932 @@
+`timescale 1ns / 1ps
+
+// front end and program memory against a line-level model of the sequencer: every line that
+// reaches E1 must be the line the program runs next, the mispredict penalty is exact, and
+// zero-overhead loop bodies run at one line per cycle
+module tb_fetch #(
+    parameter bit ICACHE = 1'b1
+);
+  import smg_pkg::*;
+
+  localparam int unsigned WORDS = PTCM_SIZE / 4;
+  localparam int unsigned CODE_WORDS = WORDS / 2;
+  localparam int unsigned MAX_LINES = 1024;
+  localparam word_t EXT_BASE = 32'h0100_0000;
+  localparam word_t EXT_CODE = 32'h0040_0000;
+  localparam int unsigned EXT_WORDS = 16384;
+  localparam int unsigned FUNCS = 8;
+  localparam int unsigned ALL_WORDS = WORDS + EXT_WORDS;
+
+  typedef enum int {
+    L_FILL,
+    L_BAD,
+    L_JUMP,
+    L_BR,
+    L_CALL,
+    L_RET,
+    L_LOOP,
+    L_EXT
+  } line_kind_e;
+
+  typedef struct {
+    line_kind_e kind;
+    int         len;
+    int         target;
+    int         loop_idx;
+    int         loop_end;
+    int         count;
+    logic       count_reg;
+    logic       immx;
+    int         bias;
+    word_t      pc;
+  } line_t;
+
+  // architectural state seen by E1 and by commit
+  typedef struct packed {
+    word_t      pc;
+    word_t      j31;
+    loop_regs_t loop;
+  } arch_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 20) $display("FAIL %0t: %s", $time, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // program
+
+  line_t lines[MAX_LINES];
+  int num_lines;
+  int line_at[ALL_WORDS];
+  word_t prog[ALL_WORDS];
+  int func_first;
+  int ext_split;
+
+  // program words live in the program memory and, with the cache, in external memory
+  function automatic int widx(word_t addr);
+    if (addr[31:16] == PTCM_BASE[31:16]) return int'((addr - PTCM_BASE) >> 2);
+    if (ICACHE && addr >= EXT_CODE && addr < EXT_CODE + 4 * EXT_WORDS) begin
+      return WORDS + int'((addr - EXT_CODE) >> 2);
+    end
+    return -1;
+  endfunction
+  int unsigned lfsr = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    lfsr = lfsr ^ (lfsr << 13);
+    lfsr = lfsr ^ (lfsr >> 17);
+    lfsr = lfsr ^ (lfsr << 5);
+    return lfsr;
+  endfunction
+
+  function automatic int rnd_range(int lo, int hi);
+    return lo + int'(rnd() % unsigned'(hi - lo + 1));
+  endfunction
+
+  function automatic word_t filler(bit last);
+    return {last, 3'(CLS_ALU), 28'(rnd())};
+  endfunction
+
+  function automatic void new_line(line_kind_e kind, int len);
+    lines[num_lines] = '{
+        kind: kind,
+        len: len,
+        target: 0,
+        loop_idx: 0,
+        loop_end: 0,
+        count: 0,
+        count_reg: 1'b0,
+        immx: 1'b0,
+        bias: 50,
+        pc: '0
+    };
+    num_lines++;
+  endfunction
+
+  // random program: loops (nested, shared ends, register counts), branches, jumps forward,
+  // calls to leaf functions, illegal four-word lines and optional jumps to external memory
+  function automatic void gen_program(bit with_ext);
+    int main_lines;
+    int funcs[FUNCS];
+    num_lines  = 0;
+    main_lines = 150;
+    ext_split  = -1;
+    while (num_lines < main_lines - 12) begin
+      int r;
+      r = rnd_range(0, 99);
+      // with the cache the second half of the main program runs from external memory
+      if (ICACHE && ext_split < 0 && num_lines >= main_lines / 2) begin
+        new_line(L_JUMP, rnd_range(1, 4));
+        lines[num_lines-1].target = num_lines;
+        ext_split = num_lines;
+        continue;
+      end
+      if (r < 10) begin
+        int loop_line, body_end, inner_line, inner_end;
+        loop_line = num_lines;
+        new_line(L_LOOP, rnd_range(1, 4));
+        lines[loop_line].loop_idx = 0;
+        lines[loop_line].count = rnd_range(0, 5);
+        body_end = loop_line + rnd_range(2, 8);
+        inner_line = -1;
+        inner_end = -1;
+        if (rnd_range(0, 1) == 1) begin
+          inner_line = loop_line + 1;
+          inner_end  = rnd_range(inner_line + 1, body_end);
+        end
+        while (num_lines <= body_end) begin
+          int k;
+          k = num_lines;
+          if (k == inner_line) begin
+            new_line(L_LOOP, rnd_range(1, 4));
+            lines[k].loop_idx = 1;
+            lines[k].count = rnd_range(1, 6);
+            lines[k].loop_end = inner_end;
+          end else if (k == body_end || k == inner_end || rnd_range(0, 3) != 0) begin
+            new_line(L_FILL, rnd_range(1, 4));
+          end else begin
+            new_line(L_BR, rnd_range(1, 4));
+            lines[k].target = rnd_range(k + 1, body_end);
+            lines[k].bias   = rnd_range(10, 90);
+          end
+        end
+        lines[loop_line].loop_end = body_end;
+      end else if (r < 18) begin
+        int loop_line, body_end;
+        loop_line = num_lines;
+        new_line(L_LOOP, rnd_range(1, 4));
+        lines[loop_line].loop_idx = 1;
+        lines[loop_line].count = rnd_range(1, 7);
+        lines[loop_line].count_reg = rnd_range(0, 3) == 0;
+        lines[loop_line].immx = !lines[loop_line].count_reg && lines[loop_line].len > 1 &&
+            rnd_range(0, 3) == 0;
+        body_end = loop_line + rnd_range(1, 4);
+        while (num_lines <= body_end) new_line(L_FILL, rnd_range(1, 4));
+        lines[loop_line].loop_end = body_end;
+      end else if (r < 30) begin
+        new_line(L_BR, rnd_range(1, 4));
+        lines[num_lines-1].target = rnd_range(0, main_lines - 1);
+        lines[num_lines-1].bias   = rnd_range(5, 95);
+      end else if (r < 35) begin
+        new_line(L_JUMP, rnd_range(1, 4));
+        lines[num_lines-1].target = rnd_range(num_lines, main_lines - 1);
+      end else if (r < 43) begin
+        new_line(L_CALL, rnd_range(1, 4));
+        lines[num_lines-1].target = -rnd_range(1, FUNCS);
+      end else if (r < 45) begin
+        new_line(L_BAD, 4);
+      end else if (r < 47 && with_ext) begin
+        new_line(L_EXT, rnd_range(1, 4));
+      end else begin
+        new_line(L_FILL, rnd_range(1, 4));
+      end
+    end
+    while (num_lines < main_lines - 1) new_line(L_FILL, rnd_range(1, 4));
+    new_line(L_JUMP, rnd_range(1, 4));
+    lines[num_lines-1].target = 0;
+
+    // leaf functions
+    for (int f = 0; f < FUNCS; f++) begin
+      int n;
+      funcs[f] = num_lines;
+      if (f == 0) func_first = num_lines;
+      n = rnd_range(1, 4);
+      for (int k = 0; k < n; k++) new_line(L_FILL, rnd_range(1, 4));
+      new_line(L_RET, rnd_range(1, 4));
+    end
+    for (int k = 0; k < num_lines; k++) begin
+      if (lines[k].kind == L_CALL) lines[k].target = funcs[-lines[k].target-1];
+    end
+  endfunction
+
+  // place the lines, a LOOP line is sized so that its body often starts a fetch block
+  function automatic void layout(word_t base);
+    word_t addr;
+    int func_num;
+    func_num = 0;
+    addr = base;
+    for (int k = 0; k < num_lines; k++) begin
+      // functions 8 KB apart share cache sets and evict each other
+      if (ICACHE && k == ext_split) addr = EXT_CODE + 32'h1000 + 4 * rnd_range(0, 15);
+      if (ICACHE && k >= func_first && (k == func_first || lines[k-1].kind == L_RET)) begin
+        addr = EXT_CODE + 32'h2000 * func_num + 4 * rnd_range(0, 15);
+        func_num++;
+      end
+      if (lines[k].kind == L_LOOP && rnd_range(0, 1) == 1) begin
+        lines[k].len  = 4 - int'(addr[3:2]);
+        lines[k].immx = lines[k].immx && lines[k].len > 1;
+      end
+      lines[k].pc = addr;
+      addr += 4 * lines[k].len;
+    end
+  endfunction
+
+  function automatic word_t last_word(int k);
+    return lines[k].pc + 4 * (lines[k].len - 1);
+  endfunction
+
+  function automatic void encode();
+    for (int w = 0; w < ALL_WORDS; w++) begin
+      prog[w] = filler(1'b1);
+      line_at[w] = -1;
+    end
+    for (int k = 0; k < num_lines; k++) begin
+      int w0;
+      word_t seq;
+      w0 = widx(lines[k].pc);
+      line_at[w0] = k;
+      for (int i = 0; i < lines[k].len; i++) prog[w0+i] = filler(i == lines[k].len - 1);
+      seq = '0;
+      case (lines[k].kind)
+        L_JUMP, L_CALL: begin
+          word_t off;
+          off = (lines[lines[k].target].pc - lines[k].pc) >> 2;
+          seq = {
+            1'b0, 3'(CLS_SEQ), (lines[k].kind == L_JUMP) ? 4'(SEQ_JUMP) : 4'(SEQ_CALL), off[23:0]
+          };
+        end
+        L_EXT: begin
+          word_t off;
+          off = (EXT_BASE - lines[k].pc) >> 2;
+          seq = {1'b0, 3'(CLS_SEQ), 4'(SEQ_JUMP), off[23:0]};
+        end
+        L_BR: begin
+          word_t off;
+          off = (lines[lines[k].target].pc - lines[k].pc) >> 2;
+          seq = {1'b0, 3'(CLS_SEQ), 4'(SEQ_BR), 5'(COND_ALWAYS), off[18:0]};
+        end
+        L_RET:   seq = {1'b0, 3'(CLS_SEQ), 4'(SEQ_RET), 24'd0};
+        L_LOOP: begin
+          word_t e;
+          e = (last_word(lines[k].loop_end) - lines[k].pc) >> 2;
+          seq = {
+            1'b0,
+            3'(CLS_SEQ),
+            4'(SEQ_LOOP),
+            1'(lines[k].loop_idx),
+            lines[k].count_reg,
+            lines[k].count_reg ? 10'(5 << 5) : 10'(lines[k].count),
+            e[11:0]
+          };
+          if (lines[k].immx) prog[w0+lines[k].len-2] = {1'b0, 3'(CLS_IMMX), 28'd0};
+        end
+        default: ;
+      endcase
+      if (lines[k].kind == L_BAD) prog[w0+3][31] = 1'b0;
+      if (lines[k].kind != L_FILL && lines[k].kind != L_BAD) begin
+        prog[w0+lines[k].len-1] = seq | {1'b1, 31'd0};
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // device under test
+
+  logic imem_req, imem_gnt, imem_rvalid, imem_err, imem_flush;
+  word_t imem_addr;
+  logic [127:0] imem_rdata;
+  fetch_line_t line;
+  logic line_ready;
+  redirect_t e1_redirect, e4_redirect;
+  btb_update_t btb_upd;
+  logic e1_leave, commit, loop_wr;
+  logic [2:0] loop_wr_idx;
+  word_t loop_wr_data;
+  loop_fx_t e1_fx, commit_fx;
+  loop_regs_t e1_loop, commit_loop;
+  tcm_req_t dma_req, dbg_req;
+  logic dma_gnt, dbg_gnt;
+  tcm_rsp_t dma_rsp, dbg_rsp;
+  refill_req_t refill_req;
+  logic refill_gnt;
+  refill_beat_t refill_beat;
+  word_t boot_addr;
+
+  smg_fetch #(
+      .ICACHE_EN(ICACHE)
+  ) u_fetch (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .boot_addr_i     (boot_addr),
+      .imem_req_o      (imem_req),
+      .imem_addr_o     (imem_addr),
+      .imem_gnt_i      (imem_gnt),
+      .imem_rvalid_i   (imem_rvalid),
+      .imem_rdata_i    (imem_rdata),
+      .imem_err_i      (imem_err),
+      .imem_flush_o    (imem_flush),
+      .line_o          (line),
+      .line_ready_i    (line_ready),
+      .e1_redirect_i   (e1_redirect),
+      .e1_btb_upd_i    (btb_upd),
+      .e4_redirect_i   (e4_redirect),
+      .e1_leave_i      (e1_leave),
+      .e1_loop_fx_i    (e1_fx),
+      .e1_loop_o       (e1_loop),
+      .commit_i        (commit),
+      .commit_loop_fx_i(commit_fx),
+      .loop_wr_i       (loop_wr),
+      .loop_wr_idx_i   (loop_wr_idx),
+      .loop_wr_data_i  (loop_wr_data),
+      .commit_loop_o   (commit_loop)
+  );
+
+  smg_imem #(
+      .ICACHE_EN(ICACHE)
+  ) u_imem (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .fetch_req_i   (imem_req),
+      .fetch_addr_i  (imem_addr),
+      .fetch_gnt_o   (imem_gnt),
+      .fetch_rvalid_o(imem_rvalid),
+      .fetch_rdata_o (imem_rdata),
+      .fetch_err_o   (imem_err),
+      .fetch_flush_i (imem_flush),
+      .dma_req_i     (dma_req),
+      .dma_gnt_o     (dma_gnt),
+      .dma_rsp_o     (dma_rsp),
+      .dbg_req_i     (dbg_req),
+      .dbg_gnt_o     (dbg_gnt),
+      .dbg_rsp_o     (dbg_rsp),
+      .refill_req_o  (refill_req),
+      .refill_gnt_i  (refill_gnt),
+      .refill_beat_i (refill_beat)
+  );
+
+  task automatic load_program();
+    for (int r = 0; r < PTCM_ROWS; r++) begin
+      logic [ROW_W-1:0] row;
+      for (int w = 0; w < 8; w++) row[w*32+:32] = prog[r*8+w];
+      u_imem.u_ptcm.u_ram.mem_q[r] = row;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // pipeline model: DE is the front end's output register, then IS, E1, and E2 to E4
+
+  typedef struct packed {
+    logic     valid;
+    logic     err;
+    logic     refetch;
+    word_t    pc;
+    word_t    next_pc;
+    loop_fx_t fx;
+    arch_t    post;
+  } late_t;
+
+  fetch_line_t is_q, e1_q;
+
+  // event counts, printed so that a run shows what it exercised
+  int count_loop_pred, count_taken_pred, count_align_redirect, count_f2_correct, count_err_lines;
+  int count_gap_checks;
+  int count_cache_straddles;
+  int count_refills;
+  int count_hit_under_refill;
+  int count_taken_straddles;
+  bit prev_taken;
+
+  if (ICACHE) begin : g_cache_events
+    always @(posedge clk) begin
+      if (rst_n && u_imem.g_cache.u_icache.rvalid_o && u_imem.g_cache.u_icache.refill_active_q &&
+          !u_imem.g_cache.u_icache.forward) begin
+        count_hit_under_refill++;
+      end
+    end
+  end
+  int count_loop_mispredicts;
+  bit [1:0] reg_count_loop;
+  late_t late_q[3];
+  arch_t st;
+  arch_t committed;
+  logic [1:0][31:0] dummy;
+
+  int unsigned cycle;
+  int e1_lines;
+  int mispredicts;
+  int last_redirect_cycle;
+  int expect_gap;
+  int last_e1_cycle;
+  bit strict_timing;
+  bit backpressure;
+  bit late_flushes;
+  bit dma_on;
+  int loop_body_lo, loop_body_hi, loop_iter_seen;
+  int body_gaps, body_pairs;
+  int last_body_line;
+
+  function automatic loop_fx_t loop_step(input arch_t prior, input int k, input bit transfer,
+                                         inout word_t next_pc, output arch_t after);
+    loop_fx_t fx;
+    word_t end_addr;
+    fx = '0;
+    after = prior;
+    end_addr = last_word(k);
+    if (!transfer) begin
+      bit redirected;
+      redirected = 1'b0;
+      for (int n = 1; n >= 0; n--) begin
+        if (!redirected && after.loop.lc[n] != 0 && after.loop.le[n] == end_addr) begin
+          if (after.loop.lc[n] > 1) begin
+            fx.dec[n] = 1'b1;
+            after.loop.lc[n] = after.loop.lc[n] - 1;
+            next_pc = after.loop.ls[n];
+            redirected = 1'b1;
+          end else begin
+            fx.exit[n] = 1'b1;
+            after.loop.lc[n] = 0;
+          end
+        end
+      end
+    end
+    if (lines[k].kind == L_LOOP) begin
+      word_t cnt;
+      cnt = lines[k].count_reg ? word_t'(lines[k].count + 2) :
+          lines[k].immx ? word_t'(lines[k].count) : word_t'(lines[k].count);
+      if (cnt == 0) cnt = 1;
+      fx.setup = 1'b1;
+      fx.setup_idx = 1'(lines[k].loop_idx);
+      fx.setup_lc = cnt;
+      fx.setup_ls = lines[k].pc + 4 * lines[k].len;
+      fx.setup_le = last_word(lines[k].loop_end);
+      after.loop.lc[fx.setup_idx] = fx.setup_lc;
+      after.loop.ls[fx.setup_idx] = fx.setup_ls;
+      after.loop.le[fx.setup_idx] = fx.setup_le;
+    end
+    return fx;
+  endfunction
+
+  task automatic drive_idle();
+    e1_redirect = '0;
+    e4_redirect = '0;
+    btb_upd = '0;
+    e1_leave = 1'b0;
+    e1_fx = '0;
+    commit = 1'b0;
+    commit_fx = '0;
+    loop_wr = 1'b0;
+    loop_wr_idx = '0;
+    loop_wr_data = '0;
+  endtask
+
+  // DMA traffic on the upper half of the program memory, which holds no code
+  // external memory answering refills: one wrapping two-beat burst, critical beat first, after
+  // a random latency, and an error for the region that holds no memory
+  bit refill_busy;
+  word_t refill_addr;
+  int refill_delay;
+  int refill_beats;
+
+  always @(negedge clk) begin
+    refill_beat = '0;
+    refill_gnt  = 1'b0;
+    if (!rst_n) begin
+      refill_busy = 1'b0;
+    end else if (refill_busy) begin
+      if (refill_delay > 0) begin
+        refill_delay--;
+      end else if (rnd_range(0, 3) != 0) begin
+        word_t row_addr;
+        row_addr = {refill_addr[31:6], refill_addr[5] ^ refill_beats[0], 5'd0};
+        refill_beat.valid = 1'b1;
+        refill_beat.last = refill_beats == 1;
+        refill_beat.err = widx(row_addr) < 0;
+        for (int w = 0; w < 8; w++) begin
+          refill_beat.data[w*32+:32] = refill_beat.err ? 32'hDEAD_BEEF : prog[widx(row_addr)+w];
+        end
+        refill_beats++;
+        if (refill_beats == 2) refill_busy = 1'b0;
+      end
+    end else if (refill_req.valid && rnd_range(0, 2) != 0) begin
+      refill_gnt   = 1'b1;
+      refill_busy  = 1'b1;
+      refill_addr  = refill_req.addr;
+      refill_delay = rnd_range(0, 5);
+      refill_beats = 0;
+      count_refills++;
+    end
+  end
+
+  int   dma_wait;
+  logic dma_accepted;
+  always @(posedge clk) dma_accepted <= dma_req.valid && dma_gnt;
+
+  always @(negedge clk) begin
+    if (dma_req.valid && !dma_gnt) dma_wait++;
+    else dma_wait = 0;
+    if (rst_n && dma_wait > 3) check(0, "DMA waited more than three cycles");
+    if (!rst_n) begin
+      dma_req <= '0;
+    end else if (!dma_req.valid || dma_accepted) begin
+      tcm_req_t req;
+      req = '0;
+      if (dma_on && rnd_range(0, 2) != 0) begin
+        req.valid = 1'b1;
+        req.write = rnd_range(0, 1);
+        req.addr  = {1'b1, 15'(rnd())};
+        req.strb  = (rnd_range(0, 1) == 1) ? '1 : {rnd(), rnd()};
+        req.wdata = {8{rnd()}};
+      end
+      dma_req <= req;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      is_q = '0;
+      e1_q = '0;
+      for (int s = 0; s < 3; s++) late_q[s] = '0;
+      drive_idle();
+      line_ready = 1'b0;
+      cycle = 0;
+    end else begin
+      bit e4_flush;
+      bit e1_flush;
+      bit is_move;
+      late_t e2_in;
+      word_t next_pc;
+      arch_t after;
+      cycle++;
+      if (cycle > 2) begin
+        check(commit_loop == committed.loop, "committed loop registers differ from the model");
+        check(e1_loop == st.loop, "E1 loop registers differ from the model");
+      end
+      drive_idle();
+      e2_in = '0;
+
+      // E4: commit, or a flush for a fetch fault or a serialising refetch
+      e4_flush = 1'b0;
+      if (late_q[2].valid) begin
+        if (late_q[2].err) begin
+          e4_flush = 1'b1;
+          e4_redirect = '{valid: 1'b1, pc: lines[0].pc};
+          st = committed;
+          st.pc = lines[0].pc;
+        end else begin
+          commit = 1'b1;
+          commit_fx = late_q[2].fx;
+          committed = late_q[2].post;
+          if (late_q[2].refetch) begin
+            // a serialising line may write loop 0 (as MTS does), sometimes with an end that is
+            // not the last word of a line, which must never be predicted
+            if (rnd_range(0, 2) == 0) begin
+              int k;
+              k = rnd_range(0, num_lines - 1);
+              loop_wr = 1'b1;
+              case (rnd_range(
+                  0, 2
+              ))
+                0: begin
+                  loop_wr_idx = 3'd0;
+                  loop_wr_data = rnd_range(2, 6);
+                  committed.loop.lc[0] = loop_wr_data;
+                end
+                1: begin
+                  loop_wr_idx = 3'd2;
+                  loop_wr_data = lines[k].pc;
+                  committed.loop.ls[0] = loop_wr_data;
+                end
+                default: begin
+                  loop_wr_idx = 3'd4;
+                  loop_wr_data = lines[k].pc + 4 * rnd_range(0, lines[k].len - 1);
+                  committed.loop.le[0] = loop_wr_data;
+                end
+              endcase
+            end
+            e4_flush = 1'b1;
+            e4_redirect = '{valid: 1'b1, pc: late_q[2].next_pc};
+            st = committed;
+            st.pc = late_q[2].next_pc;
+          end
+        end
+      end
+
+      // E1: the line must be the next line of the program
+      e1_flush = 1'b0;
+      if (e1_q.valid && !e4_flush) begin
+        int k;
+        bit ext;
+        bit transfer;
+        e1_lines++;
+        ext = widx(e1_q.pc) < 0;
+        check(e1_q.pc == st.pc, $sformatf("E1 line at %h, program at %h", e1_q.pc, st.pc));
+        if (e1_q.pred_loop != 2'b00) count_loop_pred++;
+        if (e1_q.pred_taken) count_taken_pred++;
+        if (e1_q.fetch_err) count_err_lines++;
+        if (strict_timing && expect_gap > 0) begin
+          count_gap_checks++;
+          check(int'(cycle) - last_redirect_cycle == expect_gap, $sformatf(
+                "line at %h entered E1 %0d cycles after the redirect, expected %0d",
+                e1_q.pc,
+                int'(cycle) - last_redirect_cycle,
+                expect_gap
+                ));
+        end
+        expect_gap = 0;
+        if (ext) begin
+          check(e1_q.fetch_err && e1_q.count == 3'd1, "external fetch not marked as an error");
+          e2_in = '{
+              valid: 1'b1,
+              err: 1'b1,
+              refetch: 1'b0,
+              pc: e1_q.pc,
+              next_pc: '0,
+              fx: '0,
+              post: '0
+          };
+          st.pc = e1_q.pred_npc;
+        end else begin
+          k = line_at[widx(e1_q.pc)];
+          check(k >= 0, $sformatf("E1 line at %h is not a line start", e1_q.pc));
+          if (k >= 0) begin
+            bit ok;
+            ok = !e1_q.fetch_err && (int'(e1_q.count) == lines[k].len);
+            for (int i = 0; i < lines[k].len; i++) begin
+              ok &= (e1_q.instr[i] == prog[widx(e1_q.pc)+i]);
+            end
+            check(ok, $sformatf("E1 line at %h has the wrong words", e1_q.pc));
+            if (e1_q.pc[31:16] != PTCM_BASE[31:16] && (e1_q.pc[5:2] + e1_q.count > 16)) begin
+              count_cache_straddles++;
+              if (prev_taken) count_taken_straddles++;
+            end
+
+            // control transfer
+            next_pc = lines[k].pc + 4 * lines[k].len;
+            transfer = 1'b0;
+            after = st;
+            case (lines[k].kind)
+              L_JUMP, L_CALL: begin
+                transfer = 1'b1;
+                next_pc  = lines[lines[k].target].pc;
+                if (lines[k].kind == L_CALL) after.j31 = lines[k].pc + 4 * lines[k].len;
+              end
+              L_EXT: begin
+                transfer = 1'b1;
+                next_pc  = EXT_BASE;
+              end
+              L_RET: begin
+                transfer = 1'b1;
+                next_pc  = st.j31;
+              end
+              L_BR: begin
+                transfer = rnd_range(0, 99) < lines[k].bias;
+                if (transfer) next_pc = lines[lines[k].target].pc;
+              end
+              default: ;
+            endcase
+            if (lines[k].kind inside {L_JUMP, L_CALL, L_RET, L_BR, L_EXT}) begin
+              btb_upd = '{
+                  valid: 1'b1,
+                  pc: last_word(k),
+                  target: (lines[k].kind == L_BR) ? lines[lines[k].target].pc : next_pc,
+                  taken: transfer,
+                  is_call: lines[k].kind == L_CALL,
+                  is_ret: lines[k].kind == L_RET
+              };
+            end
+            e1_fx = loop_step(after, k, transfer, next_pc, after);
+            e1_leave = 1'b1;
+            after.pc = next_pc;
+            st = after;
+
+            // loop body timing
+            if (k >= loop_body_lo && k <= loop_body_hi) begin
+              if (k == loop_body_lo) loop_iter_seen++;
+              if (last_body_line >= 0 && loop_iter_seen >= 2 &&
+                  !(k == loop_body_lo && loop_iter_seen == 2)) begin
+                body_pairs++;
+                if (int'(cycle) != last_e1_cycle + 1) body_gaps++;
+              end
+              last_body_line = k;
+            end else begin
+              last_body_line = -1;
+            end
+
+            if (lines[k].kind == L_LOOP) reg_count_loop[lines[k].loop_idx] = lines[k].count_reg;
+            if (next_pc != e1_q.pred_npc &&
+                ((e1_fx.dec | e1_fx.exit | e1_q.pred_loop) != 2'b00)) begin
+              count_loop_mispredicts++;
+              if (strict_timing) begin
+                check((e1_fx.dec | e1_fx.exit | e1_q.pred_loop) == reg_count_loop, $sformatf(
+                      "loop end at %h mispredicted (dec %b exit %b predicted %b)",
+                      e1_q.pc,
+                      e1_fx.dec,
+                      e1_fx.exit,
+                      e1_q.pred_loop
+                      ));
+              end
+            end
+            if (next_pc != e1_q.pred_npc) begin
+              e1_flush = 1'b1;
+              e1_redirect = '{valid: 1'b1, pc: next_pc};
+              mispredicts++;
+              last_redirect_cycle = int'(cycle);
+              // a target in external memory may wait for a refill, so only the program memory
+              // has a fixed penalty
+              if (next_pc[31:16] == PTCM_BASE[31:16] && line_at[widx(next_pc)] >= 0) begin
+                int t;
+                t = line_at[widx(next_pc)];
+                expect_gap = (int'(next_pc[3:2]) + lines[t].len > 4) ? 7 : 6;
+              end
+            end
+            e2_in = '{
+                valid: 1'b1,
+                err: 1'b0,
+                refetch: late_flushes && rnd_range(0, 40) == 0,
+                pc: e1_q.pc,
+                next_pc: next_pc,
+                fx: e1_fx,
+                post: st
+            };
+          end
+        end
+        last_e1_cycle = int'(cycle);
+        prev_taken = e1_q.pred_taken && !e1_flush;
+      end
+
+      // advance E1 to E4
+      late_q[2] = late_q[1];
+      late_q[1] = late_q[0];
+      late_q[0] = e2_in;
+      if (e4_flush) begin
+        late_q[0] = '0;
+        late_q[1] = '0;
+        late_q[2] = '0;
+      end
+
+      // IS to E1 with random interlocks, DE to IS
+      is_move = !(backpressure && rnd_range(0, 4) == 0);
+      if (e4_flush || e1_flush) begin
+        e1_q = '0;
+        is_q = '0;
+        line_ready = 1'b1;
+      end else begin
+        e1_q = is_move ? is_q : '0;
+        if (is_move || !is_q.valid) begin
+          line_ready = 1'b1;
+          is_q = line.valid ? line : '0;
+        end else begin
+          line_ready = 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic loop_regs_t apply(loop_regs_t regs, loop_fx_t fx);
+    loop_regs_t next = regs;
+    for (int n = 0; n < 2; n++) begin
+      if (fx.exit[n]) next.lc[n] = '0;
+      else if (fx.dec[n]) next.lc[n] = regs.lc[n] - 1;
+    end
+    if (fx.setup) begin
+      next.lc[fx.setup_idx] = fx.setup_lc;
+      next.ls[fx.setup_idx] = fx.setup_ls;
+      next.le[fx.setup_idx] = fx.setup_le;
+    end
+    return next;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_fetch.al_redirect) count_align_redirect++;
+      if (u_fetch.f2_correct) count_f2_correct++;
+    end
+  end
+
+  task automatic run(input int unsigned lines_to_run);
+    int start;
+    start = e1_lines;
+    while (e1_lines - start < int'(lines_to_run)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic report(string phase);
+    $display(
+        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d align redirects, %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets)",
+        phase, e1_lines, mispredicts, count_gap_checks, count_loop_pred, count_taken_pred,
+        count_align_redirect, count_f2_correct, count_err_lines, count_loop_mispredicts,
+        count_refills, count_hit_under_refill, count_cache_straddles, count_taken_straddles);
+  endtask
+
+  task automatic restart(word_t boot);
+    rst_n = 1'b0;
+    boot_addr = boot;
+    st = '0;
+    st.pc = boot;
+    committed = st;
+    expect_gap = 0;
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int seed;
+    int mp;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    lfsr = 32'h9E37_79B9 ^ seed;
+    e1_lines = 0;
+    mispredicts = 0;
+    loop_body_lo = -1;
+    loop_body_hi = -1;
+    last_body_line = -1;
+    dma_req = '0;
+    dbg_req = '0;
+
+    // random program, no stalls: every line in order and the exact mispredict penalty
+    gen_program(1'b0);
+    layout(PTCM_BASE);
+    encode();
+    load_program();
+    strict_timing = 1'b1;
+    backpressure = 1'b0;
+    late_flushes = 1'b0;
+    dma_on = 1'b0;
+    restart(PTCM_BASE);
+    run(4000);
+    report("random program");
+    check(mispredicts < e1_lines / 2, "more redirects than expected");
+
+    // the same under stalls, DMA, serialising refetches and reset in mid-run
+    strict_timing = 1'b0;
+    backpressure = 1'b1;
+    late_flushes = 1'b1;
+    dma_on = 1'b1;
+    run(4000);
+    restart(lines[10].pc);
+    run(4000);
+
+    // jumps to external memory fault and restart at the first line
+    gen_program(1'b1);
+    layout(PTCM_BASE + 32'h40);
+    encode();
+    load_program();
+    restart(lines[0].pc);
+    run(6000);
+    report("with stalls, DMA, refetches and external fetches");
+
+    // zero-overhead loop bodies that start a fetch block run at one line per cycle
+    strict_timing = 1'b1;
+    backpressure = 1'b0;
+    late_flushes = 1'b0;
+    dma_on = 1'b0;
+    for (int shape = 0; shape < 4; shape++) begin
+      int body_len[4][3];
+      int body_lines;
+      body_len   = '{'{2, 3, 3}, '{4, 0, 0}, '{1, 0, 0}, '{3, 2, 4}};
+      body_lines = (shape == 1 || shape == 2) ? 1 : 3;
+      num_lines  = 0;
+      func_first = MAX_LINES;
+      new_line(L_FILL, 3);
+      new_line(L_LOOP, 1);
+      lines[1].loop_idx = shape % 2;
+      lines[1].count = 40;
+      for (int b = 0; b < body_lines; b++) new_line(L_FILL, body_len[shape][b]);
+      lines[1].loop_end = 1 + body_lines;
+      new_line(L_JUMP, 2);
+      lines[num_lines-1].target = 0;
+      layout(PTCM_BASE + 32'h100);
+      lines[1].len = 1;
+      for (int k = 0; k < num_lines; k++) begin
+        lines[k].pc = (k == 0) ? PTCM_BASE + 32'h100 : lines[k-1].pc + 4 * lines[k-1].len;
+      end
+      encode();
+      load_program();
+      loop_body_lo = 2;
+      loop_body_hi = 1 + body_lines;
+      loop_iter_seen = 0;
+      body_gaps = 0;
+      body_pairs = 0;
+      restart(lines[0].pc);
+      run(40 * body_lines + 4);
+      $display("loop body shape %0d: %0d consecutive line pairs checked, %0d bubbles", shape,
+               body_pairs, body_gaps);
+      check(body_pairs > 30 * body_lines - 2 && body_gaps == 0, $sformatf(
+            "loop body shape %0d: %0d bubbles in %0d line pairs", shape, body_gaps, body_pairs));
+    end
+    loop_body_lo = -1;
+    loop_body_hi = -1;
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_fetch failed");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_fetch timed out");
+  end
+
+endmodule

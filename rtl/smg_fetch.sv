@@ -1,0 +1,314 @@
+`include "smg_assert.svh"
+
+module smg_fetch
+  import smg_pkg::*;
+  import smg_fetch_pkg::*;
+#(
+    // the cache sits behind the imem handshake, so fetch itself does not depend on it
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit ICACHE_EN = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  word_t               boot_addr_i,
+    output logic                imem_req_o,
+    output word_t               imem_addr_o,
+    input  logic                imem_gnt_i,
+    input  logic                imem_rvalid_i,
+    input  logic        [127:0] imem_rdata_i,
+    input  logic                imem_err_i,
+    output logic                imem_flush_o,
+    output fetch_line_t         line_o,
+    input  logic                line_ready_i,
+    input  redirect_t           e1_redirect_i,
+    input  btb_update_t         e1_btb_upd_i,
+    input  redirect_t           e4_redirect_i,
+    input  logic                e1_leave_i,
+    input  loop_fx_t            e1_loop_fx_i,
+    output loop_regs_t          e1_loop_o,
+    input  logic                commit_i,
+    input  loop_fx_t            commit_loop_fx_i,
+    input  logic                loop_wr_i,
+    input  logic        [  2:0] loop_wr_idx_i,
+    input  word_t               loop_wr_data_i,
+    output loop_regs_t          commit_loop_o
+);
+
+  // redirects, E4 over E1 over AL over F2
+  logic flush_all;
+  logic al_redirect;
+  word_t al_redirect_pc;
+  loop_setup_t al_setup;
+  logic f2_correct;
+  waddr_t f2_correct_pc;
+  logic f1_kill;
+
+  assign flush_all = e4_redirect_i.valid || e1_redirect_i.valid;
+
+  // F1
+  logic boot_q;
+  waddr_t f1_pc_q, f1_pc_d;
+  blk_addr_t f1_blk;
+  word_off_t f1_off;
+  logic f1_accept;
+  logic f1_apply;
+  logic f1_killed_q;
+  blk_addr_t last_blk_q;
+  loop_pred_t f1_loop;
+  loop_count_t f1_snap;
+  logic [AB_CNT_W-1:0] ab_count;
+  logic f2_valid_q;
+
+  assign f1_blk = boot_q ? boot_addr_i[XLEN-1:4] : f1_pc_q[XLEN-3:2];
+  assign f1_off = boot_q ? boot_addr_i[3:2] : f1_pc_q[1:0];
+
+  // one request in flight, and room in the buffer for every block in flight
+  assign imem_req_o = (!f2_valid_q || imem_rvalid_i) &&
+      ({1'b0, ab_count} + (AB_CNT_W + 1)'(f2_valid_q) < (AB_CNT_W + 1)'(AB_DEPTH));
+  assign imem_addr_o = {f1_blk, 4'b0000};
+  assign f1_accept = imem_req_o && imem_gnt_i;
+  assign f1_kill = flush_all || al_redirect || f2_correct;
+  assign f1_apply = f1_accept && !f1_kill;
+
+  always_comb begin
+    if (e4_redirect_i.valid) f1_pc_d = e4_redirect_i.pc[XLEN-1:2];
+    else if (e1_redirect_i.valid) f1_pc_d = e1_redirect_i.pc[XLEN-1:2];
+    else if (al_redirect) f1_pc_d = al_redirect_pc[XLEN-1:2];
+    else if (f2_correct) f1_pc_d = f2_correct_pc;
+    else if (f1_accept)
+      f1_pc_d = f1_loop.redir ? f1_loop.target[XLEN-1:2] : {f1_blk + blk_addr_t'(1), 2'b00};
+    else f1_pc_d = {f1_blk, f1_off};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q      <= 1'b1;
+      f1_pc_q     <= '0;
+      f1_killed_q <= 1'b0;
+      last_blk_q  <= '0;
+    end else begin
+      boot_q      <= 1'b0;
+      f1_pc_q     <= f1_pc_d;
+      f1_killed_q <= f1_accept && f1_kill;
+      if (f1_accept) last_blk_q <= f1_blk;
+    end
+  end
+
+  assign imem_flush_o = flush_all || al_redirect || f1_killed_q;
+
+  // F2
+  blk_addr_t f2_blk_q;
+  word_off_t f2_off_q;
+  loop_pred_t f2_loop_q;
+  loop_count_t f2_snap_q;
+  logic f2_fire;
+  logic f2_push;
+  logic [BLK_WORDS-1:0][XLEN-1:0] f2_words;
+  logic [BLK_WORDS-1:0] f2_last;
+  btb_pred_t btb_pred;
+  logic btb_maybe;
+  waddr_t ras_top;
+
+  assign f2_fire = f2_valid_q && imem_rvalid_i;
+
+  // snapshot of the loop counts before the block's own decisions, with any later setup
+  loop_count_t f2_snap_d;
+
+  always_comb begin
+    f2_snap_d = f1_apply ? f1_snap : f2_snap_q;
+    if (al_setup.valid) f2_snap_d[al_setup.idx] = al_setup.lc;
+  end
+  assign f2_push = f2_fire && !flush_all && !al_redirect;
+
+  // a failed fetch turns into one-word lines that carry the error
+  always_comb begin
+    for (int i = 0; i < BLK_WORDS; i++) begin
+      f2_words[i] = imem_err_i ? {1'b1, {(XLEN - 1) {1'b0}}} : imem_rdata_i[i*XLEN+:XLEN];
+      f2_last[i]  = f2_words[i][INSTR_LAST_BIT];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_valid_q <= 1'b0;
+      f2_blk_q   <= '0;
+      f2_off_q   <= '0;
+      f2_loop_q  <= '0;
+      f2_snap_q  <= '0;
+    end else begin
+      f2_valid_q <= f1_apply || (f2_valid_q && !imem_rvalid_i && !flush_all && !al_redirect);
+      if (f1_apply) begin
+        f2_blk_q  <= f1_blk;
+        f2_off_q  <= f1_off;
+        f2_loop_q <= f1_loop;
+      end
+      if (f1_apply || al_setup.valid) f2_snap_q <= f2_snap_d;
+    end
+  end
+
+  // final prediction for the block: the btb wins over a loop end at or after its own end, and a
+  // predicted end without an end bit is dropped so that a line never mixes two paths
+  logic btb_win;
+  logic loop_ok;
+  logic [2:0] cut;
+  logic [1:0] undo_mask;
+  fblock_t f2_blk_out;
+
+  assign btb_win = btb_pred.hit && !imem_err_i && (!f2_loop_q.redir || (btb_pred.off <= f2_loop_q.off));
+  assign loop_ok = f2_loop_q.redir && f2_last[f2_loop_q.off];
+
+  always_comb begin
+    f2_blk_out = '0;
+    f2_blk_out.blk = f2_blk_q;
+    f2_blk_out.first = f2_off_q;
+    f2_blk_out.last = 2'd3;
+    f2_blk_out.words = f2_words;
+    f2_blk_out.err = imem_err_i;
+    f2_blk_out.snap = f2_snap_q;
+    f2_correct_pc = {f2_blk_q + blk_addr_t'(1), 2'b00};
+    cut = NO_OFFSET;
+
+    if (btb_win) begin
+      f2_blk_out.last = btb_pred.off;
+      f2_blk_out.redir = 1'b1;
+      f2_blk_out.taken = 1'b1;
+      f2_blk_out.target = btb_pred.ret ? {ras_top, 2'b00} : btb_pred.target;
+      f2_correct_pc = f2_blk_out.target[XLEN-1:2];
+      cut = {1'b0, btb_pred.off};
+    end else if (loop_ok) begin
+      f2_blk_out.last   = f2_loop_q.off;
+      f2_blk_out.redir  = 1'b1;
+      f2_blk_out.loop   = f2_loop_q.loop;
+      f2_blk_out.target = f2_loop_q.target;
+    end else if (f2_loop_q.redir) begin
+      cut = {1'b0, f2_loop_q.off};
+    end
+
+    f2_blk_out.change_off = NO_OFFSET;
+    for (int n = 1; n >= 0; n--) begin
+      undo_mask[n] = f2_loop_q.changed[n] && ({1'b0, f2_loop_q.change_off[n]} >= cut);
+      if (f2_loop_q.changed[n] && !undo_mask[n] &&
+          ({1'b0, f2_loop_q.change_off[n]} < f2_blk_out.change_off)) begin
+        f2_blk_out.change_off = {1'b0, f2_loop_q.change_off[n]};
+      end
+    end
+  end
+
+  assign f2_correct = f2_push && (cut != NO_OFFSET);
+
+  // branch target buffer and return stack
+  smg_btb u_btb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_en_i    (f1_apply),
+      .rd_idx_i   (f1_blk[BTB_IDX_W-1:0]),
+      .cmp_tag_i  (f2_blk_q[BLK_W-1:BTB_IDX_W]),
+      .cmp_first_i(f2_off_q),
+      .cmp_last_i (f2_last),
+      .pred_o     (btb_pred),
+      .maybe_o    (btb_maybe),
+      .upd_i      (e1_btb_upd_i)
+  );
+
+  logic ras_push;
+  logic ras_pop;
+  logic e1_call;
+  logic e1_ret;
+
+  assign ras_push = f2_push && btb_win && btb_pred.call;
+  assign ras_pop  = f2_push && btb_win && btb_pred.ret;
+  assign e1_call  = e1_btb_upd_i.valid && e1_btb_upd_i.taken && e1_btb_upd_i.is_call;
+  assign e1_ret   = e1_btb_upd_i.valid && e1_btb_upd_i.taken && e1_btb_upd_i.is_ret;
+
+  smg_ras u_ras (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (ras_push),
+      .push_addr_i   ({f2_blk_q, btb_pred.off} + waddr_t'(1)),
+      .pop_i         (ras_pop),
+      .top_o         (ras_top),
+      .e1_push_i     (e1_call),
+      .e1_push_addr_i(e1_btb_upd_i.pc[XLEN-1:2] + waddr_t'(1)),
+      .e1_pop_i      (e1_ret),
+      .restore_i     (flush_all)
+  );
+
+  // zero-overhead loops
+  logic al_restore;
+  loop_count_t al_restore_lc;
+  logic undo;
+  logic [1:0] undo_sel;
+  loop_count_t undo_lc;
+
+  assign undo = al_restore || (f2_push && (|undo_mask));
+  assign undo_sel = al_restore ? 2'b11 : undo_mask;
+  assign undo_lc = al_restore ? al_restore_lc : f2_snap_q;
+
+  smg_loop_ctrl u_loop_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .f1_blk_i      (f1_blk),
+      .f1_off_i      (f1_off),
+      .f1_pred_o     (f1_loop),
+      .f1_snap_o     (f1_snap),
+      .f1_apply_i    (f1_apply),
+      .undo_i        (undo),
+      .undo_mask_i   (undo_sel),
+      .undo_lc_i     (undo_lc),
+      .setup_i       (al_setup),
+      .e1_leave_i    (e1_leave_i),
+      .e1_fx_i       (e1_loop_fx_i),
+      .e1_restore_i  (e1_redirect_i.valid),
+      .e1_loop_o     (e1_loop_o),
+      .commit_i      (commit_i),
+      .commit_fx_i   (commit_loop_fx_i),
+      .loop_wr_i     (loop_wr_i),
+      .loop_wr_idx_i (loop_wr_idx_i),
+      .loop_wr_data_i(loop_wr_data_i),
+      .e4_restore_i  (e4_redirect_i.valid),
+      .commit_loop_o (commit_loop_o)
+  );
+
+  // alignment buffer
+  //
+  // Whether F1 or F2 may leave the sequential path is taken from registered predictions rather
+  // than from the fetched data, to keep the memory data off this path.
+  logic fetch_redir;
+  assign fetch_redir = (f1_accept && f1_loop.redir) || (f2_valid_q && (f2_loop_q.redir || btb_maybe));
+
+  smg_fetch_align u_align (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (f2_push),
+      .push_blk_i     (f2_blk_out),
+      .count_o        (ab_count),
+      .flush_i        (flush_all),
+      .fetched_blk_i  (f1_accept ? f1_blk : last_blk_q),
+      .fetch_redir_i  (fetch_redir),
+      .f2_snap_valid_i(f2_valid_q),
+      .f2_snap_i      (f2_snap_q),
+      .line_o         (line_o),
+      .line_ready_i   (line_ready_i),
+      .setup_o        (al_setup),
+      .redirect_o     (al_redirect),
+      .redirect_pc_o  (al_redirect_pc),
+      .restore_o      (al_restore),
+      .restore_lc_o   (al_restore_lc)
+  );
+
+  `SMG_ASSERT(BootAligned_A, boot_q |-> boot_addr_i[1:0] == 2'b00)
+  `SMG_ASSERT(E1Aligned_A, e1_redirect_i.valid |-> e1_redirect_i.pc[1:0] == 2'b00)
+
+  `SMG_ASSERT(AlignRedirectAligned_A, al_redirect |-> al_redirect_pc[1:0] == 2'b00)
+  `SMG_ASSERT_KNOWN(ReqKnown_A, imem_req_o)
+  `SMG_ASSERT(AddrKnown_A, imem_req_o |-> !$isunknown(imem_addr_o))
+  `SMG_ASSERT(GntOnReq_A, imem_gnt_i |-> imem_req_o)
+  `SMG_ASSERT_KNOWN(RvalidKnown_A, imem_rvalid_i)
+  `SMG_ASSERT(DataKnown_A, f2_fire |-> !$isunknown(imem_err_i) && (imem_err_i || !$isunknown
+                           (imem_rdata_i)))
+  `SMG_ASSERT(RedirectKnown_A, !$isunknown(e1_redirect_i.valid) && !$isunknown(e4_redirect_i.valid))
+  `SMG_ASSERT(OneUndo_A, !(al_restore && f2_push))
+  `SMG_ASSERT(SetupOnlyOnLine_A, al_setup.valid |-> !flush_all)
+
+endmodule

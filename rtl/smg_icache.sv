@@ -1,0 +1,273 @@
+`include "smg_assert.svh"
+
+module smg_icache
+  import smg_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       req_i,
+    input  word_t                      addr_i,
+    output logic                       gnt_o,
+    output logic                       rvalid_o,
+    output logic         [FETCH_W-1:0] rdata_o,
+    output logic                       err_o,
+    input  logic                       flush_i,
+    output refill_req_t                refill_req_o,
+    input  logic                       refill_gnt_i,
+    input  refill_beat_t               refill_beat_i
+);
+
+  localparam int unsigned WAYS = 4;
+  localparam int unsigned SETS = 128;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned ROW_AW = SET_W + 1;
+  localparam int unsigned TAG_W = XLEN - SET_W - 6;
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [WAYS-1:0] way_vec_t;
+  typedef logic [$clog2(WAYS)-1:0] way_t;
+
+  // tags in flip-flops, read in the request cycle and compared in the next
+  tag_t tag_q[SETS][WAYS];
+  way_vec_t valid_q[SETS];
+
+  // lookup pipeline
+  logic lookup;
+  word_t lookup_addr;
+  logic look_valid_q;
+  word_t look_addr_q;
+  tag_t [WAYS-1:0] look_tag_q;
+  way_vec_t look_valid_way_q;
+
+  // refill
+  logic refill_active_q;
+  logic refill_req_q;
+  word_t refill_addr_q;
+  way_t refill_way_q;
+  logic [1:0] rows_done_q;
+  logic [1:0] rows_err_q;
+  logic refill_err_q;
+  way_t victim_q;
+
+  // request waiting for a refill beat or for the refill to finish
+  logic wait_beat_q;
+  logic wait_replay_q;
+  word_t wait_addr_q;
+
+  // a beat writes its row while no lookup reads, so requests wait in a beat cycle
+  logic beat;
+  logic replay;
+
+  assign beat = refill_beat_i.valid && refill_active_q;
+  assign replay = wait_replay_q && !refill_active_q && !flush_i;
+  assign gnt_o = !wait_beat_q && !wait_replay_q && !beat;
+  assign lookup = (req_i && gnt_o) || replay;
+  assign lookup_addr = replay ? wait_addr_q : addr_i;
+
+
+
+  // data RAMs, one per way, one row per half line
+  logic [WAYS-1:0] ram_req;
+  logic [WAYS-1:0] ram_we;
+  logic [ROW_AW-1:0] ram_addr;
+  logic [WAYS-1:0][ROW_W-1:0] ram_rdata;
+  logic beat_row;
+
+  assign beat_row = refill_addr_q[5] ^ rows_done_q[0];
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      ram_we[w]  = beat && (refill_way_q == way_t'(w));
+      ram_req[w] = lookup || ram_we[w];
+    end
+    ram_addr = beat ? {refill_addr_q[12:6], beat_row} : lookup_addr[12:5];
+  end
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    smg_ram_sp #(
+        .DEPTH (SETS * 2),
+        .WIDTH (ROW_W),
+        .WORD_W(ROW_W)
+    ) u_data (
+        .clk_i  (clk_i),
+        .en_i   (ram_req[w]),
+        .we_i   (ram_we[w]),
+        .addr_i (ram_addr),
+        .wmask_i(1'b1),
+        .wdata_i(refill_beat_i.data),
+        .rdata_o(ram_rdata[w])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q <= 1'b0;
+      look_addr_q <= '0;
+      look_tag_q <= '0;
+      look_valid_way_q <= '0;
+    end else begin
+      look_valid_q <= lookup;
+      if (lookup) begin
+        look_addr_q <= lookup_addr;
+        for (int w = 0; w < WAYS; w++) look_tag_q[w] <= tag_q[lookup_addr[12:6]][w];
+        look_valid_way_q <= valid_q[lookup_addr[12:6]];
+      end
+    end
+  end
+
+  // compare
+  tag_t look_tag;
+  set_t look_set;
+  logic look_row;
+  way_vec_t hit_way;
+  logic hit;
+  logic on_refill;
+  logic row_ready;
+  logic row_err;
+  logic [ROW_W-1:0] hit_row;
+
+  assign look_tag  = look_addr_q[XLEN-1:SET_W+6];
+  assign look_set  = look_addr_q[12:6];
+  assign look_row  = look_addr_q[5];
+  assign on_refill = refill_active_q && (refill_addr_q[XLEN-1:6] == look_addr_q[XLEN-1:6]);
+  assign row_ready = (look_row == refill_addr_q[5]) ? rows_done_q[0] : rows_done_q[1];
+  assign row_err   = (look_row == refill_addr_q[5]) ? rows_err_q[0] : rows_err_q[1];
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      hit_way[w] = look_valid_way_q[w] && (look_tag_q[w] == look_tag);
+    end
+    hit = |hit_way || (on_refill && row_ready);
+    hit_row = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (hit_way[w] || (on_refill && row_ready && refill_way_q == way_t'(w))) begin
+        hit_row = ram_rdata[w];
+      end
+    end
+  end
+
+  logic look_live;
+  logic start_refill;
+  way_t alloc_way;
+  logic forward;
+  logic [ROW_W-1:0] forward_row;
+
+  assign look_live = look_valid_q && !flush_i;
+  assign start_refill = look_live && !hit && !on_refill && !refill_active_q;
+
+  // the beat a waiting request needs is passed on as it arrives, critical beat first. Data are
+  // answered in a flush cycle too, where fetch drops them, to keep the flush off this path.
+  logic wait_row;
+  logic beat_is_wait_row;
+
+  assign wait_row = (look_valid_q && on_refill && !row_ready) ? look_row : wait_addr_q[5];
+  assign beat_is_wait_row = beat && (beat_row == wait_row);
+  assign forward = beat_is_wait_row && (wait_beat_q || (look_valid_q && on_refill && !row_ready));
+  assign forward_row = refill_beat_i.data;
+
+  logic forward_addr4;
+  assign forward_addr4 = wait_beat_q ? wait_addr_q[4] : look_addr_q[4];
+
+  always_comb begin
+    rvalid_o = 1'b0;
+    rdata_o  = '0;
+    err_o    = 1'b0;
+    if (forward) begin
+      rvalid_o = 1'b1;
+      rdata_o  = forward_addr4 ? forward_row[ROW_W-1:FETCH_W] : forward_row[FETCH_W-1:0];
+      err_o    = refill_beat_i.err;
+    end else if (look_valid_q && hit) begin
+      rvalid_o = 1'b1;
+      rdata_o  = look_addr_q[4] ? hit_row[ROW_W-1:FETCH_W] : hit_row[FETCH_W-1:0];
+      err_o    = !(|hit_way) && row_err;
+    end
+  end
+
+  // waiting requests
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_beat_q   <= 1'b0;
+      wait_replay_q <= 1'b0;
+      wait_addr_q   <= '0;
+    end else begin
+      if (flush_i || forward) wait_beat_q <= 1'b0;
+      if (flush_i || replay) wait_replay_q <= 1'b0;
+      if (look_live && !hit && !forward) begin
+        wait_addr_q <= look_addr_q;
+        if (start_refill || on_refill) wait_beat_q <= 1'b1;
+        else wait_replay_q <= 1'b1;
+      end
+    end
+  end
+
+  // refill of one line in two beats, critical beat first. A line with an error stays invalid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_active_q <= 1'b0;
+      refill_req_q <= 1'b0;
+      refill_addr_q <= '0;
+      refill_way_q <= '0;
+      rows_done_q <= '0;
+      rows_err_q <= '0;
+      refill_err_q <= 1'b0;
+      victim_q <= '0;
+    end else begin
+      if (refill_req_q && refill_gnt_i) refill_req_q <= 1'b0;
+      if (start_refill) begin
+        refill_active_q <= 1'b1;
+        refill_req_q <= 1'b1;
+        refill_addr_q <= {look_addr_q[XLEN-1:5], 5'd0};
+        refill_way_q <= alloc_way;
+        rows_done_q <= '0;
+        rows_err_q <= '0;
+        refill_err_q <= 1'b0;
+        victim_q <= victim_q + way_t'(1);
+      end else if (beat) begin
+        rows_done_q  <= {rows_done_q[0], 1'b1};
+        rows_err_q   <= {rows_err_q[0], refill_beat_i.err};
+        refill_err_q <= refill_err_q || refill_beat_i.err;
+        if (refill_beat_i.last) refill_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_way = victim_q;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (!look_valid_way_q[w]) alloc_way = way_t'(w);
+    end
+  end
+
+  // tags: the victim is invalid while it fills and valid once both beats are in
+  always_ff @(posedge clk_i) begin
+    if (start_refill) tag_q[look_set][alloc_way] <= look_tag;
+  end
+
+  logic refill_done;
+  assign refill_done = beat && refill_beat_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < SETS; s++) valid_q[s] <= '0;
+    end else begin
+      if (start_refill) valid_q[look_set][alloc_way] <= 1'b0;
+      if (refill_done) begin
+        valid_q[refill_addr_q[12:6]][refill_way_q] <= !(refill_err_q || refill_beat_i.err);
+      end
+    end
+  end
+
+  assign refill_req_o.valid = refill_req_q;
+  assign refill_req_o.addr  = refill_addr_q;
+
+  `SMG_ASSERT(OneHit_A, look_valid_q |-> $onehot0(hit_way))
+  `SMG_ASSERT(BeatExpected_A, refill_beat_i.valid |-> refill_active_q && !refill_req_q)
+  `SMG_ASSERT(RefillHeld_A, refill_req_q && !refill_gnt_i |=> refill_req_q)
+  `SMG_ASSERT(OneRefill_A, start_refill |-> !refill_active_q)
+  `SMG_ASSERT(OneWait_A, !(wait_beat_q && wait_replay_q))
+  `SMG_ASSERT(NoLookupInBeat_A, beat |-> !(req_i && gnt_o))
+  `SMG_ASSERT(DataKnown_A, rvalid_o |-> !$isunknown(rdata_o))
+  `SMG_ASSERT(AddrKnown_A, req_i |-> !$isunknown(addr_i))
+
+endmodule

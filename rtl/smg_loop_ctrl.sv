@@ -1,0 +1,177 @@
+`include "smg_assert.svh"
+
+module smg_loop_ctrl
+  import smg_pkg::*;
+  import smg_fetch_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  blk_addr_t         f1_blk_i,
+    input  word_off_t         f1_off_i,
+    output loop_pred_t        f1_pred_o,
+    output loop_count_t       f1_snap_o,
+    input  logic              f1_apply_i,
+    input  logic              undo_i,
+    input  logic        [1:0] undo_mask_i,
+    input  loop_count_t       undo_lc_i,
+    input  loop_setup_t       setup_i,
+    input  logic              e1_leave_i,
+    input  loop_fx_t          e1_fx_i,
+    input  logic              e1_restore_i,
+    output loop_regs_t        e1_loop_o,
+    input  logic              commit_i,
+    input  loop_fx_t          commit_fx_i,
+    input  logic              loop_wr_i,
+    input  logic        [2:0] loop_wr_idx_i,
+    input  word_t             loop_wr_data_i,
+    input  logic              e4_restore_i,
+    output loop_regs_t        commit_loop_o
+);
+
+  // a setup overrides a count change of the same loop on the same line
+  function automatic loop_regs_t apply_fx(loop_regs_t regs, loop_fx_t fx);
+    loop_regs_t next = regs;
+    for (int n = 0; n < 2; n++) begin
+      if (fx.exit[n]) next.lc[n] = '0;
+      else if (fx.dec[n]) next.lc[n] = regs.lc[n] - word_t'(1);
+    end
+    if (fx.setup) begin
+      next.lc[fx.setup_idx] = fx.setup_lc;
+      next.ls[fx.setup_idx] = fx.setup_ls;
+      next.le[fx.setup_idx] = fx.setup_le;
+    end
+    return next;
+  endfunction
+
+  loop_regs_t fetch_q, fetch_d;
+  loop_regs_t e1_q, e1_d;
+  loop_regs_t commit_q, commit_d;
+
+  // committed copy
+  always_comb begin
+    commit_d = commit_q;
+    if (commit_i) commit_d = apply_fx(commit_q, commit_fx_i);
+    if (loop_wr_i) begin
+      case (loop_wr_idx_i)
+        3'd0: commit_d.lc[0] = loop_wr_data_i;
+        3'd1: commit_d.lc[1] = loop_wr_data_i;
+        3'd2: commit_d.ls[0] = loop_wr_data_i;
+        3'd3: commit_d.ls[1] = loop_wr_data_i;
+        3'd4: commit_d.le[0] = loop_wr_data_i;
+        3'd5: commit_d.le[1] = loop_wr_data_i;
+        default: ;
+      endcase
+    end
+  end
+
+  // E1 copy
+  always_comb begin
+    if (e4_restore_i) e1_d = commit_d;
+    else if (e1_leave_i) e1_d = apply_fx(e1_q, e1_fx_i);
+    else e1_d = e1_q;
+  end
+
+  // loop ends in the F1 block, the earlier end first and loop 1 on a tie
+  blk_addr_t f1_blk;
+  word_off_t f1_off;
+  logic [1:0] end_hit;
+  logic [1:0] many;
+  logic first;
+
+  assign f1_blk = f1_blk_i;
+  assign f1_off = f1_off_i;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      end_hit[n] = (fetch_q.lc[n] != '0) && (fetch_q.le[n][XLEN-1:4] == f1_blk) &&
+          (fetch_q.le[n][3:2] >= f1_off);
+      many[n] = |fetch_q.lc[n][XLEN-1:1];
+    end
+    first = end_hit[1] && (!end_hit[0] || (fetch_q.le[1][3:2] <= fetch_q.le[0][3:2]));
+  end
+
+  loop_count_t f1_lc;
+
+  always_comb begin
+    logic second;
+    second = !first;
+    f1_pred_o = '0;
+    f1_lc = fetch_q.lc;
+
+    if (end_hit[first]) begin
+      f1_pred_o.changed[first] = 1'b1;
+      f1_pred_o.change_off[first] = fetch_q.le[first][3:2];
+      if (many[first]) begin
+        f1_pred_o.redir = 1'b1;
+        f1_pred_o.loop[first] = 1'b1;
+        f1_pred_o.target = {fetch_q.ls[first][XLEN-1:2], 2'b00};
+        f1_pred_o.off = fetch_q.le[first][3:2];
+        f1_lc[first] = fetch_q.lc[first] - word_t'(1);
+      end else begin
+        f1_lc[first] = '0;
+      end
+    end
+
+    if (end_hit[second] && !f1_pred_o.redir) begin
+      f1_pred_o.changed[second] = 1'b1;
+      f1_pred_o.change_off[second] = fetch_q.le[second][3:2];
+      if (many[second]) begin
+        f1_pred_o.redir = 1'b1;
+        f1_pred_o.loop[second] = 1'b1;
+        f1_pred_o.target = {fetch_q.ls[second][XLEN-1:2], 2'b00};
+        f1_pred_o.off = fetch_q.le[second][3:2];
+        f1_lc[second] = fetch_q.lc[second] - word_t'(1);
+      end else begin
+        f1_lc[second] = '0;
+      end
+    end
+  end
+
+  assign f1_snap_o = fetch_q.lc;
+
+  // fetch copy
+  always_comb begin
+    if (e4_restore_i) begin
+      fetch_d = commit_d;
+    end else if (e1_restore_i) begin
+      fetch_d = e1_d;
+    end else begin
+      fetch_d = fetch_q;
+      if (undo_i) begin
+        for (int n = 0; n < 2; n++) begin
+          if (undo_mask_i[n]) fetch_d.lc[n] = undo_lc_i[n];
+        end
+      end
+      if (f1_apply_i) fetch_d.lc = f1_lc;
+      if (setup_i.valid) begin
+        fetch_d.lc[setup_i.idx] = setup_i.lc;
+        fetch_d.ls[setup_i.idx] = setup_i.ls;
+        fetch_d.le[setup_i.idx] = setup_i.le;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q  <= '0;
+      e1_q     <= '0;
+      commit_q <= '0;
+    end else begin
+      fetch_q  <= fetch_d;
+      e1_q     <= e1_d;
+      commit_q <= commit_d;
+    end
+  end
+
+  assign e1_loop_o = e1_q;
+  assign commit_loop_o = commit_q;
+
+
+  `SMG_ASSERT(UndoKillsF1_A, undo_i |-> !f1_apply_i)
+  `SMG_ASSERT(RedirOnEnd_A, f1_pred_o.redir |-> (f1_pred_o.off >= f1_off))
+  `SMG_ASSERT_ONEHOT0(OneLoopRedir_A, f1_pred_o.loop)
+  `SMG_ASSERT(E1FxKnown_A, e1_leave_i |-> !$isunknown(e1_fx_i))
+  `SMG_ASSERT(CommitFxKnown_A, commit_i |-> !$isunknown(commit_fx_i))
+  `SMG_ASSERT_KNOWN(FetchKnown_A, fetch_q)
+
+endmodule
