@@ -7,7 +7,8 @@ PYTHON ?= python3
 include tools/tools.mk
 
 RTL_BUILDS := full nofpu noicache min
-core_flist = rtl/smg_core$(if $(filter full,$(1)),,_$(1)).f
+# shell snippet: file list of build $$b
+FLIST = f=rtl/smg_core.f; [ $$b = full ] || f=rtl/smg_core_$$b.f
 
 .PHONY: all lint lint-verilator lint-slang elab test model format clean
 
@@ -18,14 +19,14 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@set -e; for b in $(RTL_BUILDS); do \
-	  echo "lint (verilator) $$b"; \
-	  verilator --lint-only -Wall --top-module smg_core lint/verilator.vlt -F $(call core_flist,$$b); \
+	  echo "lint (verilator) $$b"; $(FLIST); \
+	  verilator --lint-only -Wall --top-module smg_core lint/verilator.vlt -F $$f; \
 	done
 
 lint-slang:
 	@set -e; for b in $(RTL_BUILDS); do \
-	  echo "lint (slang) $$b"; \
-	  slang --quiet --top smg_core $(SLANG_FLAGS) -F $(call core_flist,$$b); \
+	  echo "lint (slang) $$b"; $(FLIST); \
+	  slang --quiet --top smg_core $(SLANG_FLAGS) -F $$f; \
 	done
 
 SLANG_FLAGS := --error-limit=50
@@ -33,8 +34,8 @@ SLANG_FLAGS := --error-limit=50
 # elab: the whole design read by synthesis, no latch, loop, undriven or multiply driven net
 elab:
 	@set -e; for b in $(RTL_BUILDS); do \
-	  echo "elab $$b"; \
-	  $(call elab_run,-F $(call core_flist,$$b),smg_core); \
+	  echo "elab $$b"; $(FLIST); \
+	  $(call elab_run,-F $$f,smg_core); \
 	done
 
 # test: unit and top-level tests, plain summary line at the end

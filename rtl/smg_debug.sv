@@ -47,6 +47,11 @@ module smg_debug
   localparam int unsigned TCM_OFFSET_W = $clog2(PTCM_SIZE);
   localparam int unsigned PERF_SEL_W = $clog2(PERF_NUM);
 
+  // counters padded to a power of two, so the read index stays in range
+  word_t [2**PERF_SEL_W-1:0] perf_padded;
+
+  assign perf_padded = {{(2 ** PERF_SEL_W - PERF_NUM) {32'h0}}, perf_i};
+
   logic dbg_rst_n, dbg_early_n, core_early_n;
   logic core_live, core_halted, stopped;
   word_t status_word;
@@ -166,7 +171,7 @@ module smg_debug
             apb_req_i.paddr[1:0] == 2'b00) begin
           dec_read_only = 1'b1;
           dec_core      = 1'b1;
-          dec_rdata     = perf_i[PERF_SEL_W'(apb_req_i.paddr[2+:PERF_SEL_W])];
+          dec_rdata     = perf_padded[PERF_SEL_W'(apb_req_i.paddr[2+:PERF_SEL_W])];
         end else begin
           dec_known = 1'b0;
         end

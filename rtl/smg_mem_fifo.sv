@@ -40,7 +40,8 @@ module smg_mem_fifo #(
     if (push_i) entry_q[wr_q] <= data_i;
   end
 
-  assign data_o  = entry_q[rd_q];
+  // read pointers past DEPTH never occur; the guard keeps the read in range
+  assign data_o  = (32'(rd_q) < DEPTH) ? entry_q[rd_q] : entry_q[0];
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
 

@@ -1,0 +1,1 @@
+-F smg_files.f

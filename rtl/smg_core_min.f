@@ -1,0 +1,3 @@
+-F smg_files.f
+-GFPU_EN=0
+-GICACHE_EN=0

@@ -1,0 +1,2 @@
+-F smg_files.f
+-GICACHE_EN=0
