@@ -595,9 +595,10 @@ register M of the same unit, which holds a byte offset.
 
 Circular modes need ptr < 8 and use B[ptr] and L[ptr] of the unit:
 circ(q) is q - L when q >= B + L, q + L when q < B, and q otherwise, in 32-bit
-unsigned arithmetic; the modifier must not exceed L in magnitude. A line in
-which the same register is the pointer and a load target is illegal (it
-writes the register twice). Alignment, range and external-access rules are
+unsigned arithmetic; the modifier must not exceed L in magnitude. In a
+post-modify mode (0 to 4) a load whose target group includes its own pointer
+is illegal, because it writes the register twice; in the offset modes it is
+legal. Alignment, range and external-access rules are
 in :doc:`memory`.
 
 SEQ format
