@@ -1,0 +1,580 @@
+module tb_decode #(
+    parameter bit FPU_EN = 1'b1
+);
+  import smg_pkg::*;
+  import smg_ctrl_pkg::*;
+
+  localparam int unsigned LINES = 60000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  fetch_line_t line;
+  dec_line_t dec;
+  sb_mask_t src;
+
+  smg_decode #(
+      .FPU_EN(FPU_EN)
+  ) dut (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .line_i(line),
+      .dec_o (dec),
+      .src_o (src)
+  );
+
+  int passed, failed;
+  int legal_lines, illegal_lines;
+
+  // reference
+
+  // registers written by the line, counted per register
+  int wr_x[64], wr_y[64], wr_j[32], wr_k[32], wr_b[2][8], wr_l[2][8], wr_f[4];
+  int unit_count[9];
+
+  function automatic bit al(int idx, int words);
+    return (idx % words) == 0;
+  endfunction
+
+  function automatic void write_cb(int blk, int base, int words);
+    for (int i = 0; i < words; i++) begin
+      if (base + i < 64) begin
+        if (blk == 0) wr_x[base+i]++;
+        else wr_y[base+i]++;
+      end
+    end
+  endfunction
+
+  function automatic void write_ag(int unit, int base, int words);
+    for (int i = 0; i < words; i++) begin
+      if (base + i < 32) begin
+        if (unit == 0) wr_j[base+i]++;
+        else wr_k[base+i]++;
+      end
+    end
+  endfunction
+
+  function automatic logic [31:0] extend(bit ext, logic [27:0] hi, logic [31:0] short_field,
+                                         int width, bit signed_field);
+    logic [63:0] v;
+    if (ext) begin
+      v = ({36'd0, hi} << width) | (short_field & ((64'd1 << width) - 1));
+      return v[31:0];
+    end
+    if (signed_field && short_field[width-1]) return short_field | ~((32'd1 << width) - 1);
+    return short_field & ((32'd1 << width) - 1);
+  endfunction
+
+  // decode one instruction; fills exp, returns its illegality and whether it has an immediate
+  function automatic void ref_instr(input logic [31:0] w, input bit ext, input logic [27:0] hi,
+                                    input logic [31:0] pc, ref dec_line_t exp, output bit bad,
+                                    output bit has_imm, output bit is_immx);
+    int cls, blk, op, rd, rs1, rs2, sz, n;
+    cls = w[30:28];
+    bad = 0;
+    has_imm = 0;
+    is_immx = 0;
+    blk = w[27:26];
+    op = w[25:20];
+    rd = w[19:14];
+    rs1 = w[13:8];
+    rs2 = w[7:2];
+    sz = w[1:0];
+    n = 1 << sz;
+    case (cls)
+      1, 2, 3: begin
+        int unit_base;
+        unit_base = (cls == 1) ? 0 : (cls == 2) ? 2 : 4;
+        if (blk == 0 || sz == 3) bad = 1;
+        if (blk[0]) unit_count[unit_base]++;
+        if (blk[1]) unit_count[unit_base+1]++;
+        for (int b = 0; b < 2; b++) begin
+          if (!blk[b]) continue;
+          if (cls == 1) begin
+            exp.alu[b] = '{
+                valid: 1'b1,
+                op: alu_op_e'(op),
+                sz: grp_size_e'(sz),
+                rd: 6'(rd),
+                rs1: 6'(rs1),
+                rs2: 6'(rs2),
+                imm: extend(ext, hi, {20'd0, w[13:2]}, 12, 1)
+            };
+          end else if (cls == 2) begin
+            exp.shf[b] = '{
+                valid: 1'b1,
+                op: shf_op_e'(op),
+                sz: grp_size_e'(sz),
+                rd: 6'(rd),
+                rs1: 6'(rs1),
+                rs2: 6'(rs2)
+            };
+          end else begin
+            exp.mac[b] = '{
+                valid: 1'b1,
+                op: mac_op_e'(op),
+                sz: grp_size_e'(sz),
+                rd: 6'(rd),
+                rs1: 6'(rs1),
+                rs2: 6'(rs2)
+            };
+          end
+        end
+        if (cls == 1) begin
+          if (op > 'h38) bad = 1;
+          else if (op == 'h35) begin
+            has_imm = 1;
+            if (!al(rd, n)) bad = 1;
+          end else if (op == 'h36 || op == 'h37) begin
+            if (sz != 0 || rs1 >= 32) bad = 1;
+          end else if (op == 'h2D || op == 'h2E) begin
+            if (sz == 2 || !al(rd, 2 * n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
+          end else if (op >= 'h27 && op <= 'h2C) begin
+            if (!al(rs1, n) || !al(rs2, n)) bad = 1;
+          end else if (op == 'h38) begin
+            if (!al(rd, n) || !al(rs1, n)) bad = 1;
+          end else if ((op >= 'h12 && op <= 'h17) || op == 'h33 || op == 'h34) begin
+            if (!al(rd, n) || !al(rs1, n)) bad = 1;
+          end else begin
+            if (!al(rd, n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
+          end
+          for (int b = 0; b < 2; b++) begin
+            if (!blk[b]) continue;
+            if (op >= 'h27 && op <= 'h2C) wr_f[b]++;
+            else if (op == 'h2D || op == 'h2E) write_cb(b, rd, 2 * n);
+            else write_cb(b, rd, n);
+          end
+        end else if (cls == 2) begin
+          if (op > 'h29) bad = 1;
+          else if (op == 'h26 || op == 'h27) begin
+            if (sz == 2 || !al(rd, 2 * n) || !al(rs1, n)) bad = 1;
+          end else if (op <= 'h0B || op == 'h18 || op == 'h19 || (op >= 'h1F && op <= 'h22)) begin
+            if (!al(rd, n) || !al(rs1, n)) bad = 1;
+          end else begin
+            if (!al(rd, n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
+          end
+          for (int b = 0; b < 2; b++) begin
+            if (!blk[b]) continue;
+            write_cb(b, rd, (op == 'h26 || op == 'h27) ? 2 * n : n);
+          end
+        end else begin
+          if (op > 'h3B) bad = 1;
+          else if (op <= 'h14) begin
+            if (!FPU_EN) bad = 1;
+            if (op != 'h10 && !al(rd, n)) bad = 1;
+            if (!al(rs1, n)) bad = 1;
+            if (!(op >= 'h07 && op <= 'h0B) && !(op == 'h0E || op == 'h0F || op >= 'h11) && !al(
+                    rs2, n
+                ))
+              bad = 1;
+            for (int b = 0; b < 2; b++) begin
+              if (!blk[b]) continue;
+              if (op == 'h10) wr_f[b]++;
+              else write_cb(b, rd, n);
+            end
+          end else if (op <= 'h1A) begin
+            if (sz == 2 || !al(rd % 8, 2 * n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
+          end else if (op == 'h1B || op == 'h1C) begin
+            if (!al(rs1 % 8, 2 * n) || !al(rd, n)) bad = 1;
+          end else if (op == 'h1D || op == 'h1E || op == 'h3B) begin
+            if (!al(rs1 % 8, n) || !al(rd, n)) bad = 1;
+          end else if (op == 'h1F) begin
+            if (!al(rd % 8, n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
+          end else begin
+            if (rd >= 8 || !al(rd, 2 * n) || !al(rs1, n)) bad = 1;
+            if (op <= 'h28 && !al(rs2, n)) bad = 1;
+          end
+          if ((op >= 'h1B && op <= 'h1E) || op == 'h3B) begin
+            for (int b = 0; b < 2; b++) if (blk[b]) write_cb(b, rd, n);
+          end
+        end
+      end
+
+      4: begin
+        int u, aop, ard, ars1, i;
+        u = w[27];
+        aop = w[26:22];
+        ard = w[21:17];
+        ars1 = w[16:12];
+        i = w[11];
+        unit_count[6+u]++;
+        has_imm = i;
+        exp.agu[u] = '0;
+        exp.agu[u].valid = 1'b1;
+        exp.agu[u].op = agu_op_e'(aop);
+        exp.agu[u].rd = 5'(ard);
+        exp.agu[u].rs1 = 5'(ars1);
+        exp.agu[u].rs2 = w[4:0];
+        exp.agu[u].xreg = w[5:0];
+        exp.agu[u].imm_sel = 1'(i);
+        exp.agu[u].imm = i ? extend(ext, hi, {21'd0, w[10:0]}, 11, 1) : 32'd0;
+        if (aop > 19) bad = 1;
+        if ((aop == 10 || aop == 11) && ard != 0) bad = 1;
+        if ((aop == 13 || aop == 14) && ard >= 8) bad = 1;
+        if ((aop == 17 || aop == 18) && i) bad = 1;
+        if (aop == 10 || aop == 11) wr_f[2+u]++;
+        else if (aop == 13) wr_b[u][ard%8]++;
+        else if (aop == 14) wr_l[u][ard%8]++;
+        else write_ag(u, ard, 1);
+      end
+
+      5: begin
+        int p, st, nw, route, dab, rg, ptr, mode;
+        p = w[27];
+        st = w[26];
+        nw = 1 << w[25:24];
+        route = w[23:21];
+        dab = w[20];
+        rg = w[19:14];
+        ptr = w[13:9];
+        mode = w[8:6];
+        unit_count[6+p]++;
+        has_imm = (mode == 0 || mode == 2 || mode == 5);
+        exp.mem[p] = '0;
+        exp.mem[p].valid = 1'b1;
+        exp.mem[p].store = 1'(st);
+        exp.mem[p].n = grp_size_e'(w[25:24]);
+        exp.mem[p].route = route_e'(route);
+        exp.mem[p].dab = 1'(dab);
+        exp.mem[p].reg_idx = 6'(rg);
+        exp.mem[p].ptr = 5'(ptr);
+        exp.mem[p].mode = addr_mode_e'(mode);
+        exp.mem[p].mreg = w[4:0];
+        exp.mem[p].offset = has_imm ? extend(ext, hi, {26'd0, w[5:0]}, 6, 1) : 32'd0;
+        if (mode == 7 || route > 5) bad = 1;
+        if (st && route == 3) bad = 1;
+        if (route == 2 && nw == 1) bad = 1;
+        if (dab && (st || route >= 4)) bad = 1;
+        if (route >= 4 && rg >= 32) bad = 1;
+        if ((mode == 2 || mode == 3) && ptr >= 8) bad = 1;
+        if (!al(rg, (route == 2) ? ((nw > 1) ? nw / 2 : 1) : nw)) bad = 1;
+        if (mode <= 4) write_ag(p, ptr, 1);
+        if (!st) begin
+          case (route)
+            0: write_cb(0, rg, nw);
+            1: write_cb(1, rg, nw);
+            2: begin
+              write_cb(0, rg, nw / 2);
+              write_cb(1, rg, nw / 2);
+            end
+            3: begin
+              write_cb(0, rg, nw);
+              write_cb(1, rg, nw);
+            end
+            4: write_ag(0, rg % 32, nw);
+            5: write_ag(1, rg % 32, nw);
+            default: ;
+          endcase
+        end
+      end
+
+      0: begin
+        int sop;
+        logic [23:0] pl;
+        sop = w[27:24];
+        pl  = w[23:0];
+        unit_count[8]++;
+        exp.seq = '0;
+        exp.seq.valid = 1'b1;
+        exp.seq.op = seq_op_e'(sop);
+        exp.seq.cond_neg = pl[23];
+        exp.seq.cond = cond_e'(pl[22:19]);
+        exp.seq.trap_code = pl[7:0];
+        exp.seq.sysreg = pl[23:16];
+        exp.seq.loop_idx = pl[23];
+        exp.seq.loop_count_reg = pl[22];
+        exp.seq.loop_count = extend(ext, hi, {22'd0, pl[21:12]}, 10, 0);
+        exp.seq.loop_end = pc + 4 * pl[11:0];
+        case (sop)
+          0: if (pl != 0) bad = 1;
+          1, 2: begin
+            has_imm = 1;
+            exp.seq.target = pc + 4 * extend(ext, hi, {8'd0, pl}, 24, 1);
+            if (sop == 2) write_ag(0, 31, 1);
+          end
+          3, 4: begin
+            exp.seq.rreg = pl[4:0];
+            exp.seq.reg_file = pl[5];
+            if (sop == 4) write_ag(0, 31, 1);
+          end
+          5: exp.seq.rreg = 5'd31;
+          6: begin
+            has_imm = 1;
+            exp.seq.target = pc + 4 * extend(ext, hi, {13'd0, pl[18:0]}, 19, 1);
+            if (pl[22:19] == 15) bad = 1;
+          end
+          7: begin
+            has_imm = !pl[22];
+            exp.seq.rreg = pl[21:17];
+          end
+          8: exp.seq.rreg = pl[4:0];
+          9: begin
+            exp.seq.rreg = pl[4:0];
+            write_ag(0, pl[4:0], 1);
+          end
+          14, 15: bad = 1;
+          default: ;
+        endcase
+      end
+
+      7: is_immx = 1;
+
+      default: bad = 1;
+    endcase
+  endfunction
+
+  function automatic bit ref_line(input fetch_line_t l, ref dec_line_t exp);
+    bit bad, any_bad;
+    bit has_imm[4], immx[4];
+    foreach (wr_x[i]) wr_x[i] = 0;
+    foreach (wr_y[i]) wr_y[i] = 0;
+    foreach (wr_j[i]) wr_j[i] = 0;
+    foreach (wr_k[i]) wr_k[i] = 0;
+    foreach (wr_f[i]) wr_f[i] = 0;
+    foreach (unit_count[i]) unit_count[i] = 0;
+    for (int u = 0; u < 2; u++) begin
+      for (int i = 0; i < 8; i++) begin
+        wr_b[u][i] = 0;
+        wr_l[u][i] = 0;
+      end
+    end
+    exp = '0;
+    any_bad = !l.instr[l.count-1][31];
+    for (int i = 0; i < l.count; i++) begin
+      bit ext;
+      ext = (i > 0) && immx[i-1];
+      ref_instr(l.instr[i], ext, (i > 0) ? l.instr[i-1][27:0] : 28'd0, l.pc, exp, bad, has_imm[i],
+                immx[i]);
+      any_bad |= bad;
+      if (ext && !has_imm[i]) any_bad = 1;
+    end
+    if (immx[l.count-1]) any_bad = 1;
+    foreach (unit_count[u]) if (unit_count[u] > 1) any_bad = 1;
+    foreach (wr_x[i]) if (wr_x[i] > 1 || wr_y[i] > 1) any_bad = 1;
+    foreach (wr_j[i]) if (wr_j[i] > 1 || wr_k[i] > 1) any_bad = 1;
+    foreach (wr_f[i]) if (wr_f[i] > 1) any_bad = 1;
+    for (int u = 0; u < 2; u++)
+    for (int i = 0; i < 8; i++) if (wr_b[u][i] > 1 || wr_l[u][i] > 1) any_bad = 1;
+    return any_bad;
+  endfunction
+
+  // stimulus, biased towards legal encodings
+
+  function automatic int small_reg(int words, int limit);
+    int r;
+    r = $urandom_range(0, 7) * words;
+    if ($urandom_range(0, 9) == 0) r = $urandom_range(0, limit - 1);
+    return r % limit;
+  endfunction
+
+  function automatic logic [31:0] rand_instr();
+    logic [31:0] w;
+    int cls, sz;
+    w   = $urandom();
+    cls = $urandom_range(0, 99);
+    if (cls < 15) cls = 1;
+    else if (cls < 25) cls = 2;
+    else if (cls < 40) cls = 3;
+    else if (cls < 55) cls = 4;
+    else if (cls < 75) cls = 5;
+    else if (cls < 88) cls = 0;
+    else if (cls < 98) cls = 7;
+    else cls = 6;
+    w[30:28] = 3'(cls);
+    case (cls)
+      1, 2, 3: begin
+        sz = ($urandom_range(0, 19) == 0) ? 3 : $urandom_range(0, 2);
+        w[1:0] = 2'(sz);
+        if ($urandom_range(0, 19) != 0) w[27:26] = 2'($urandom_range(1, 3));
+        if (cls == 1 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h38));
+        if (cls == 2 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h29));
+        if (cls == 3 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h3B));
+        if ($urandom_range(0, 4) != 0) begin
+          w[19:14] = 6'(small_reg(1 << (sz + 1), 64));
+          w[13:8]  = 6'(small_reg(1 << sz, 64));
+          w[7:2]   = 6'(small_reg(1 << sz, 64));
+        end
+        if (cls == 3 && $urandom_range(0, 2) == 0) w[19:14] = 6'($urandom_range(0, 7));
+        if (cls == 3 && $urandom_range(0, 2) == 0) w[13:8] = 6'($urandom_range(0, 7));
+      end
+      4: begin
+        if ($urandom_range(0, 9) != 0) w[26:22] = 5'($urandom_range(0, 19));
+        w[21:17] = 5'(small_reg(1, 32));
+        w[16:12] = 5'(small_reg(1, 32));
+        if ($urandom_range(0, 1) == 0) w[4:0] = 5'(small_reg(1, 32));
+        if (w[26:22] == 10 || w[26:22] == 11) if ($urandom_range(0, 4) != 0) w[21:17] = 0;
+      end
+      5: begin
+        if ($urandom_range(0, 9) != 0) w[23:21] = 3'($urandom_range(0, 5));
+        if ($urandom_range(0, 9) != 0) w[8:6] = 3'($urandom_range(0, 6));
+        if ($urandom_range(0, 4) != 0) w[20] = 1'b0;
+        w[19:14] = 6'(small_reg(1 << w[25:24], 64));
+        w[13:9]  = 5'(small_reg(1, 16));
+        if ($urandom_range(0, 1) == 0) w[4:0] = 5'(small_reg(1, 16));
+      end
+      0: begin
+        if ($urandom_range(0, 9) != 0) w[27:24] = 4'($urandom_range(0, 13));
+        if (w[27:24] == 0 && $urandom_range(0, 4) != 0) w[23:0] = '0;
+        if (w[27:24] == 9 || w[27:24] == 8) w[4:0] = 5'(small_reg(1, 32));
+      end
+      default: ;
+    endcase
+    return w;
+  endfunction
+
+  function automatic fetch_line_t rand_line();
+    fetch_line_t l;
+    l = '0;
+    l.valid = 1'b1;
+    l.pc = {$urandom(), 2'b00};
+    l.pred_npc = $urandom();
+    l.count = 3'($urandom_range(1, 4));
+    for (int i = 0; i < 4; i++) begin
+      l.instr[i] = rand_instr();
+      l.instr[i][31] = (i == l.count - 1);
+    end
+    if ($urandom_range(0, 49) == 0) begin
+      l.count = 3'd4;
+      l.instr[3][31] = 1'b0;
+    end
+    if ($urandom_range(0, 99) == 0) l.fetch_err = 1'b1;
+    return l;
+  endfunction
+
+  // checks
+
+  task automatic fail(string what, fetch_line_t l);
+    failed++;
+    if (failed <= 20) begin
+      $display("FAIL %s: pc %h count %0d instr %h %h %h %h", what, l.pc, l.count, l.instr[0],
+               l.instr[1], l.instr[2], l.instr[3]);
+    end
+  endtask
+
+  task automatic compare(fetch_line_t l, dec_line_t exp, bit exp_bad);
+    bit ok;
+    ok = 1;
+    if (dec.npc_seq !== l.pc + 4 * l.count) begin
+      fail("npc_seq", l);
+      ok = 0;
+    end
+    if (l.fetch_err) begin
+      if (dec.fetch_err !== 1'b1 || dec.illegal !== 1'b0) begin
+        fail("fetch error flag", l);
+        ok = 0;
+      end
+    end else if (dec.illegal !== exp_bad) begin
+      fail(exp_bad ? "illegal line accepted" : "legal line refused", l);
+      ok = 0;
+    end
+    if (exp_bad || l.fetch_err) begin
+      if (dec.seq.valid || dec.alu[0].valid || dec.alu[1].valid || dec.mem[0].valid ||
+          dec.mem[1].valid || dec.agu[0].valid || dec.agu[1].valid || dec.mac[0].valid ||
+          dec.mac[1].valid || dec.shf[0].valid || dec.shf[1].valid) begin
+        fail("faulting line carries operations", l);
+        ok = 0;
+      end
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (dec.alu[b] !== exp.alu[b]) begin
+          fail($sformatf("alu %0d fields", b), l);
+          ok = 0;
+        end
+        if (dec.shf[b] !== exp.shf[b]) begin
+          fail($sformatf("shifter %0d fields", b), l);
+          ok = 0;
+        end
+        if (dec.mac[b] !== exp.mac[b]) begin
+          fail($sformatf("mac %0d fields", b), l);
+          ok = 0;
+        end
+        if (dec.agu[b] !== exp.agu[b]) begin
+          fail($sformatf("agu %0d fields", b), l);
+          ok = 0;
+        end
+        if (dec.mem[b] !== exp.mem[b]) begin
+          fail($sformatf("mem %0d fields", b), l);
+          ok = 0;
+        end
+      end
+      if (dec.seq !== exp.seq) begin
+        fail("sequencer fields", l);
+        ok = 0;
+      end
+    end
+    if (ok) passed++;
+  endtask
+
+  // directed lines for the slot rules
+  function automatic logic [31:0] alu_w(int blk, int op, int rd, int rs1, int rs2, int sz);
+    return {1'b0, 3'd1, 2'(blk), 6'(op), 6'(rd), 6'(rs1), 6'(rs2), 2'(sz)};
+  endfunction
+
+  function automatic logic [31:0] mem_w(int p, int st, int n, int route, int rg, int ptr, int mode,
+                                        int imm);
+    return {1'b0, 3'd5, 1'(p), 1'(st), 2'(n), 3'(route), 1'b0, 6'(rg), 5'(ptr), 3'(mode), 6'(imm)};
+  endfunction
+
+  task automatic directed(string what, logic [31:0] i0, logic [31:0] i1, int count, bit exp_bad);
+    fetch_line_t l;
+    l = '0;
+    l.valid = 1'b1;
+    l.pc = 32'h0008_0100;
+    l.count = 3'(count);
+    l.instr[0] = i0;
+    l.instr[1] = i1;
+    l.instr[count-1][31] = 1'b1;
+    line = l;
+    #1;
+    if (dec.illegal === exp_bad) passed++;
+    else fail(what, l);
+  endtask
+
+  initial begin
+    fetch_line_t l;
+    dec_line_t exp;
+    bit exp_bad;
+    passed = 0;
+    failed = 0;
+    legal_lines = 0;
+    illegal_lines = 0;
+    line = '0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+
+    directed("two ALU X", alu_w(1, 0, 0, 1, 2, 0), alu_w(1, 0, 4, 1, 2, 0), 2, 1);
+    directed("ALU X and ALU Y", alu_w(1, 0, 0, 1, 2, 0), alu_w(2, 0, 0, 1, 2, 0), 2, 0);
+    directed("SIMD and ALU Y", alu_w(3, 0, 0, 1, 2, 0), alu_w(2, 0, 4, 1, 2, 0), 2, 1);
+    directed("same X written by ALU and load", alu_w(1, 0, 4, 1, 2, 0), mem_w(0, 0, 2, 0, 4, 1, 0, 1
+             ), 2, 1);
+    directed("pointer is load target", mem_w(0, 0, 0, 4, 3, 3, 0, 1), 32'd0, 1, 1);
+    directed("pointer is load target, offset mode", mem_w(0, 0, 0, 4, 3, 3, 5, 1), 32'd0, 1, 0);
+    directed("two loads on port 0", mem_w(0, 0, 0, 0, 0, 1, 5, 1), mem_w(0, 0, 0, 1, 0, 2, 5, 1), 2,
+             1);
+    directed("split of one word", mem_w(0, 0, 0, 2, 0, 1, 0, 1), 32'd0, 1, 1);
+    directed("misaligned quad", alu_w(1, 0, 2, 0, 0, 2), 32'd0, 1, 1);
+    directed("compare flags twice", alu_w(1, 'h27, 0, 0, 0, 0), {
+             1'b0, 3'd3, 2'd1, 6'h10, 6'd0, 6'd0, 6'd0, 2'd0}, 2, 1);
+    directed("IMMX at end", {1'b0, 3'd7, 28'h1234567}, 32'd0, 1, 1);
+    directed("IMMX before MOVI", {1'b0, 3'd7, 28'h1234567}, alu_w(1, 'h35, 0, 0, 0, 0), 2, 0);
+    directed("IMMX before ADD", {1'b0, 3'd7, 28'h1234567}, alu_w(1, 0, 0, 0, 0, 0), 2, 1);
+
+    for (int n = 0; n < LINES; n++) begin
+      l = rand_line();
+      exp_bad = ref_line(l, exp);
+      line = l;
+      #1;
+      compare(l, exp, exp_bad);
+      if (exp_bad) illegal_lines++;
+      else legal_lines++;
+      @(negedge clk);
+    end
+
+    $display("lines: %0d legal, %0d illegal", legal_lines, illegal_lines);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "decode test failed");
+    $finish;
+  end
+
+endmodule

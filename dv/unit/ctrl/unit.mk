@@ -1,0 +1,37 @@
+# dispatch and commit control
+#   test-scoreboard   readiness against a model of the result-delay table under random freeze,
+#                     E2 wait, kills and external loads, and the delay of every producer class
+#   test-decode       line decode against a reference of the encodings and slot rules, random
+#                     legal and illegal lines, with and without FP
+#   test-core-*       hand-encoded programs through the whole core, checked on the commit record:
+#                     smoke (interlocks, loop, branch, store and load, mispredict penalty), events
+#                     (trap, MFS, MTS, RTE, interrupt in a loop, IDLE, latency), debug (halt, step,
+#                     breakpoints, register access, double fault, halt on reset), ext (uncached
+#                     accesses and an AXI error), fp (FPSR, FP trap, FP without FP), stall (the
+#                     same records under DMA, external delays and random interrupts in nested loops)
+
+CTRL_UNIT_DIR := dv/unit/ctrl
+CTRL_PKGS := -Irtl rtl/smg_pkg.sv rtl/smg_ctrl_pkg.sv
+CTRL_SB_SOURCES := $(CTRL_PKGS) rtl/smg_scoreboard.sv $(CTRL_UNIT_DIR)/tb_scoreboard.sv
+CTRL_DEC_SOURCES := $(CTRL_PKGS) rtl/smg_decode_slot.sv rtl/smg_decode.sv $(CTRL_UNIT_DIR)/tb_decode.sv
+CTRL_CORE_SOURCES := -F rtl/smg_core.f $(CTRL_UNIT_DIR)/tb_enc_pkg.sv
+CTRL_CORE_TESTS := smoke events debug ext fp stall
+
+TESTS += test-ctrl
+
+.PHONY: test-ctrl test-scoreboard test-decode $(addprefix test-core-,$(CTRL_CORE_TESTS))
+test-ctrl: test-scoreboard test-decode $(addprefix test-core-,$(CTRL_CORE_TESTS))
+
+test-scoreboard:
+	$(call sim_run,$(CTRL_SB_SOURCES),tb_scoreboard,$(SEED))
+
+test-decode:
+	$(call sim_run,$(CTRL_DEC_SOURCES),tb_decode,$(SEED))
+	$(call sim_run,$(CTRL_DEC_SOURCES) -GFPU_EN=0,tb_decode,$(SEED))
+
+$(addprefix test-core-,$(filter-out fp,$(CTRL_CORE_TESTS))): test-core-%:
+	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_$*.sv,tb_core_$*,$(SEED))
+
+test-core-fp:
+	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_fp.sv,tb_core_fp,$(SEED))
+	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_fp.sv -GFPU_EN=0,tb_core_fp,$(SEED))

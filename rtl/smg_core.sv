@@ -1,0 +1,686 @@
+`include "smg_assert.svh"
+
+module smg_core
+  import smg_pkg::*;
+  import smg_ctrl_pkg::*;
+  import smg_mem_pkg::*;
+#(
+    parameter bit          FPU_EN    = 1'b1,
+    parameter bit          ICACHE_EN = 1'b1,
+    // the build parameters keep the names of the package defaults they override
+    /* verilator lint_off VARHIDDEN */
+    parameter logic [31:0] DMEM_BASE = smg_pkg::DMEM_BASE,
+    parameter logic [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   dbg_rst_ni,
+    input  logic     [       31:0] boot_addr_i,
+    input  logic     [IRQ_NUM-1:0] irq_i,
+    output axi_req_t               axi_m_req_o,
+    input  axi_rsp_t               axi_m_rsp_i,
+    input  axi_req_t               axi_s_req_i,
+    output axi_rsp_t               axi_s_rsp_o,
+    input  apb_req_t               apb_req_i,
+    output apb_rsp_t               apb_rsp_o,
+    output logic                   halted_o,
+    output logic                   idle_o
+);
+
+  logic       core_rst_n;
+
+  // pipeline control
+
+  pipe_ctrl_t ctrl_base;
+  pipe_ctrl_t ctrl;
+  logic       is_issue;
+  logic       is_stall;
+  logic       stall_il;
+  logic       flush;
+  logic       hold;
+
+  always_comb begin
+    ctrl = ctrl_base;
+    ctrl.is_stall = is_stall;
+  end
+
+  // front end
+
+  logic                 imem_req;
+  word_t                imem_addr;
+  logic                 imem_gnt;
+  logic                 imem_rvalid;
+  logic         [127:0] imem_rdata;
+  logic                 imem_err;
+  logic                 imem_flush;
+  fetch_line_t          de_line;
+  logic                 de_ready;
+  redirect_t            e1_redirect;
+  redirect_t            e4_redirect;
+  btb_update_t          btb_upd;
+  logic                 e1_leave;
+  loop_fx_t             e1_loop_fx;
+  loop_regs_t           e1_loop;
+  logic                 commit_line;
+  loop_fx_t             commit_loop_fx;
+  logic                 loop_wr;
+  logic         [  2:0] loop_wr_idx;
+  word_t                loop_wr_data;
+  loop_regs_t           commit_loop;
+  tcm_req_t             dma_tcm_req;
+  logic                 dma_tcm_gnt;
+  tcm_rsp_t             dma_tcm_rsp;
+  tcm_req_t             dbg_tcm_req;
+  logic                 dbg_tcm_gnt;
+  tcm_rsp_t             dbg_tcm_rsp;
+  refill_req_t          refill_req;
+  logic                 refill_gnt;
+  refill_beat_t         refill_beat;
+
+  smg_fetch #(
+      .ICACHE_EN(ICACHE_EN)
+  ) u_fetch (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .boot_addr_i     (boot_addr_i),
+      .imem_req_o      (imem_req),
+      .imem_addr_o     (imem_addr),
+      .imem_gnt_i      (imem_gnt),
+      .imem_rvalid_i   (imem_rvalid),
+      .imem_rdata_i    (imem_rdata),
+      .imem_err_i      (imem_err),
+      .imem_flush_o    (imem_flush),
+      .line_o          (de_line),
+      .line_ready_i    (de_ready),
+      .e1_redirect_i   (e1_redirect),
+      .e1_btb_upd_i    (btb_upd),
+      .e4_redirect_i   (e4_redirect),
+      .e1_leave_i      (e1_leave),
+      .e1_loop_fx_i    (e1_loop_fx),
+      .e1_loop_o       (e1_loop),
+      .commit_i        (commit_line),
+      .commit_loop_fx_i(commit_loop_fx),
+      .loop_wr_i       (loop_wr),
+      .loop_wr_idx_i   (loop_wr_idx),
+      .loop_wr_data_i  (loop_wr_data),
+      .commit_loop_o   (commit_loop)
+  );
+
+  smg_imem #(
+      .ICACHE_EN(ICACHE_EN),
+      .PTCM_BASE(PTCM_BASE)
+  ) u_imem (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .fetch_req_i   (imem_req),
+      .fetch_addr_i  (imem_addr),
+      .fetch_gnt_o   (imem_gnt),
+      .fetch_rdata_o (imem_rdata),
+      .fetch_rvalid_o(imem_rvalid),
+      .fetch_err_o   (imem_err),
+      .fetch_flush_i (imem_flush),
+      .dma_req_i     (dma_tcm_req),
+      .dma_gnt_o     (dma_tcm_gnt),
+      .dma_rsp_o     (dma_tcm_rsp),
+      .dbg_req_i     (dbg_tcm_req),
+      .dbg_gnt_o     (dbg_tcm_gnt),
+      .dbg_rsp_o     (dbg_tcm_rsp),
+      .refill_req_o  (refill_req),
+      .refill_gnt_i  (refill_gnt),
+      .refill_beat_i (refill_beat)
+  );
+
+  // decode, issue and sequencer
+
+  dec_line_t de_dec;
+  sb_mask_t  de_src;
+  dec_line_t is_line;
+
+  smg_decode #(
+      .FPU_EN(FPU_EN)
+  ) u_decode (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_n),
+      .line_i(de_line),
+      .dec_o (de_dec),
+      .src_o (de_src)
+  );
+
+  logic [1:0] e2_uncached;
+
+  smg_dispatch u_dispatch (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .ctrl_i       (ctrl_base),
+      .de_valid_i   (de_line.valid),
+      .de_line_i    (de_dec),
+      .de_src_i     (de_src),
+      .de_ready_o   (de_ready),
+      .flush_i      (flush),
+      .hold_i       (hold),
+      .e2_uncached_i(e2_uncached),
+      .is_line_o    (is_line),
+      .is_issue_o   (is_issue),
+      .is_stall_o   (is_stall),
+      .stall_il_o   (stall_il)
+  );
+
+  flags_t     [3:0] e1_flags;
+  word_t            e1_seq_j;
+  word_t            e1_seq_k;
+  word_t            e1_link;
+  logic             mispred;
+  mem_dec_t   [1:0] e1_mem;
+  ctrl_line_t       e1_line;
+
+  smg_sequencer u_sequencer (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .ctrl_i       (ctrl),
+      .is_issue_i   (is_issue),
+      .is_line_i    (is_line),
+      .e1_flags_i   (e1_flags),
+      .e1_seq_j_i   (e1_seq_j),
+      .e1_seq_k_i   (e1_seq_k),
+      .e1_loop_i    (e1_loop),
+      .e1_redirect_o(e1_redirect),
+      .e1_btb_upd_o (btb_upd),
+      .e1_leave_o   (e1_leave),
+      .e1_loop_fx_o (e1_loop_fx),
+      .e1_link_o    (e1_link),
+      .e1_mispred_o (mispred),
+      .e1_mem_o     (e1_mem),
+      .e1_line_o    (e1_line)
+  );
+
+  // compute blocks and address units
+
+  fp_rm_e                  rm;
+  dbg_reg_req_t            dbg_reg_req;
+  quad_t        [1:0]      e1_xy;
+  vec_t         [1:0][1:0] e1_cb_st;
+  word_t        [1:0][1:0] e1_cb_ag;
+  word_t        [1:0][1:0] e1_ag_cb;
+  word_t        [1:0]      e1_xfer;
+  word_t        [1:0]      e1_addr;
+  logic         [1:0]      e1_addr_valid;
+  vec_t         [1:0]      e1_ag_st;
+  ld_data_t     [1:0]      e4_ld;
+  rf_wr_t       [1:0][3:0] e4_wr_cb;
+  rf_wr_t       [1:0][4:0] e4_wr_ag;
+  logic         [3:0]      e4_flags_we;
+  flags_t       [3:0]      e4_flags;
+  fp_flags_t    [1:0]      e4_fflags;
+  acc_wr_t      [1:0]      e4_acc;
+  logic         [1:0][2:0] e4_fma_ops;
+  logic         [1:0][3:0] e4_mac_ops;
+  word_t        [3:0]      dbg_unit_rdata;
+  logic                    e4_mfs_valid;
+  word_t                   e4_mfs_data;
+
+  smg_cblock #(
+      .BLOCK_Y(1'b0),
+      .FPU_EN (FPU_EN)
+  ) u_cblock_x (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .ctrl_i       (ctrl),
+      .is_issue_i   (is_issue),
+      .is_line_i    (is_line),
+      .rm_i         (rm),
+      .e1_xy_i      (e1_xy[1]),
+      .e1_j_i       (e1_ag_cb[0][0]),
+      .e1_k_i       (e1_ag_cb[1][0]),
+      .e1_xy_o      (e1_xy[0]),
+      .e1_st_o      (e1_cb_st[0]),
+      .e1_ag_o      (e1_cb_ag[0]),
+      .e1_flags_o   (e1_flags[FLAG_X]),
+      .e4_ld_i      (e4_ld),
+      .e4_wr_o      (e4_wr_cb[0]),
+      .e4_flags_we_o(e4_flags_we[FLAG_X]),
+      .e4_flags_o   (e4_flags[FLAG_X]),
+      .e4_fflags_o  (e4_fflags[0]),
+      .e4_acc_o     (e4_acc[0]),
+      .e4_fma_ops_o (e4_fma_ops[0]),
+      .e4_mac_ops_o (e4_mac_ops[0]),
+      .dbg_req_i    (dbg_reg_req),
+      .dbg_rdata_o  (dbg_unit_rdata[0])
+  );
+
+  smg_cblock #(
+      .BLOCK_Y(1'b1),
+      .FPU_EN (FPU_EN)
+  ) u_cblock_y (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .ctrl_i       (ctrl),
+      .is_issue_i   (is_issue),
+      .is_line_i    (is_line),
+      .rm_i         (rm),
+      .e1_xy_i      (e1_xy[0]),
+      .e1_j_i       (e1_ag_cb[0][1]),
+      .e1_k_i       (e1_ag_cb[1][1]),
+      .e1_xy_o      (e1_xy[1]),
+      .e1_st_o      (e1_cb_st[1]),
+      .e1_ag_o      (e1_cb_ag[1]),
+      .e1_flags_o   (e1_flags[FLAG_Y]),
+      .e4_ld_i      (e4_ld),
+      .e4_wr_o      (e4_wr_cb[1]),
+      .e4_flags_we_o(e4_flags_we[FLAG_Y]),
+      .e4_flags_o   (e4_flags[FLAG_Y]),
+      .e4_fflags_o  (e4_fflags[1]),
+      .e4_acc_o     (e4_acc[1]),
+      .e4_fma_ops_o (e4_fma_ops[1]),
+      .e4_mac_ops_o (e4_mac_ops[1]),
+      .dbg_req_i    (dbg_reg_req),
+      .dbg_rdata_o  (dbg_unit_rdata[1])
+  );
+
+  smg_addr_unit #(
+      .UNIT_K(1'b0)
+  ) u_agu_j (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .ctrl_i         (ctrl),
+      .is_issue_i     (is_issue),
+      .is_line_i      (is_line),
+      .e1_x_i         (e1_cb_ag[0][0]),
+      .e1_y_i         (e1_cb_ag[1][0]),
+      .e1_xfer_i      (e1_xfer[1]),
+      .e1_xfer_o      (e1_xfer[0]),
+      .e1_cb_o        (e1_ag_cb[0]),
+      .e1_seq_o       (e1_seq_j),
+      .e1_flags_o     (e1_flags[FLAG_J]),
+      .e1_addr_valid_o(e1_addr_valid[0]),
+      .e1_addr_o      (e1_addr[0]),
+      .e1_st_o        (e1_ag_st[0]),
+      .e1_link_i      (e1_link),
+      .e4_ld_i        (e4_ld),
+      .e4_mfs_valid_i (e4_mfs_valid),
+      .e4_mfs_data_i  (e4_mfs_data),
+      .e4_wr_o        (e4_wr_ag[0]),
+      .e4_flags_we_o  (e4_flags_we[FLAG_J]),
+      .e4_flags_o     (e4_flags[FLAG_J]),
+      .dbg_req_i      (dbg_reg_req),
+      .dbg_rdata_o    (dbg_unit_rdata[2])
+  );
+
+  smg_addr_unit #(
+      .UNIT_K(1'b1)
+  ) u_agu_k (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .ctrl_i         (ctrl),
+      .is_issue_i     (is_issue),
+      .is_line_i      (is_line),
+      .e1_x_i         (e1_cb_ag[0][1]),
+      .e1_y_i         (e1_cb_ag[1][1]),
+      .e1_xfer_i      (e1_xfer[0]),
+      .e1_xfer_o      (e1_xfer[1]),
+      .e1_cb_o        (e1_ag_cb[1]),
+      .e1_seq_o       (e1_seq_k),
+      .e1_flags_o     (e1_flags[FLAG_K]),
+      .e1_addr_valid_o(e1_addr_valid[1]),
+      .e1_addr_o      (e1_addr[1]),
+      .e1_st_o        (e1_ag_st[1]),
+      .e1_link_i      (e1_link),
+      .e4_ld_i        (e4_ld),
+      .e4_mfs_valid_i (1'b0),
+      .e4_mfs_data_i  ('0),
+      .e4_wr_o        (e4_wr_ag[1]),
+      .e4_flags_we_o  (e4_flags_we[FLAG_K]),
+      .e4_flags_o     (e4_flags[FLAG_K]),
+      .dbg_req_i      (dbg_reg_req),
+      .dbg_rdata_o    (dbg_unit_rdata[3])
+  );
+
+  // load-store unit and data memory
+
+  logic                                lsu_e2_wait;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                sq_empty;  // the store queue drains on its own while halted
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                lsu_freeze;
+  fault_t       [           1:0]       e4_fault;
+  st_rec_t      [           1:0]       e4_st;
+  logic                                e4_unc_go;
+  logic         [    WP_NUM-1:0][31:0] wp_lo;
+  logic         [    WP_NUM-1:0][31:0] wp_hi;
+  logic         [    WP_NUM-1:0]       wp_en;
+  logic         [    WP_NUM-1:0]       wp_on_load;
+  logic         [    WP_NUM-1:0]       wp_on_store;
+  logic         [    WP_NUM-1:0]       wp_fault;
+  logic         [           1:0]       e4_wp_halt;
+  dbg_mem_req_t                        dbg_mem_req;
+  logic                                dbg_mem_gnt;
+  dbg_mem_rsp_t                        dbg_mem_rsp;
+  unc_req_t                            unc_req;
+  logic                                unc_gnt;
+  unc_rsp_t                            unc_rsp;
+  logic                                bank_dma;
+  port_req_t    [           1:0]       dmem_port_req;
+  hb_vec_t      [           1:0]       dmem_port_gnt;
+  row_data_t    [           1:0][ 1:0] dmem_port_rdata;
+  logic         [           1:0][ 1:0] dmem_port_rvalid;
+  logic                                dmem_port_lost_dma;
+  sq_req_t                             dmem_sq_req;
+  logic                                dmem_sq_urgent;
+  hb_vec_t                             dmem_sq_gnt;
+  hb_write_t    [HALF_BANKS-1:0]       dmem_hb_write;
+  row_pair_t                           dma_rows;
+  logic                                dma_overlap;
+  dma_req_t                            dma_req;
+  logic                                dma_gnt;
+  dma_rsp_t                            dma_rsp;
+
+  smg_lsu u_lsu (
+      .clk_i               (clk_i),
+      .rst_ni              (core_rst_n),
+      .ctrl_i              (ctrl),
+      .e1_mem_i            (e1_mem),
+      .e1_addr_i           (e1_addr),
+      .e1_st_x_i           (e1_cb_st[0]),
+      .e1_st_y_i           (e1_cb_st[1]),
+      .e1_st_ag_i          (e1_ag_st),
+      .e2_wait_o           (lsu_e2_wait),
+      .e2_uncached_o       (e2_uncached),
+      .e4_fault_o          (e4_fault),
+      .e4_ld_o             (e4_ld),
+      .e4_st_o             (e4_st),
+      .e4_unc_go_i         (e4_unc_go),
+      .freeze_o            (lsu_freeze),
+      .sq_empty_o          (sq_empty),
+      .wp_lo_i             (wp_lo),
+      .wp_hi_i             (wp_hi),
+      .wp_en_i             (wp_en),
+      .wp_on_load_i        (wp_on_load),
+      .wp_on_store_i       (wp_on_store),
+      .wp_fault_i          (wp_fault),
+      .e4_wp_halt_o        (e4_wp_halt),
+      .dbg_req_i           (dbg_mem_req),
+      .dbg_gnt_o           (dbg_mem_gnt),
+      .dbg_rsp_o           (dbg_mem_rsp),
+      .unc_req_o           (unc_req),
+      .unc_gnt_i           (unc_gnt),
+      .unc_rsp_i           (unc_rsp),
+      .perf_bank_dma_o     (bank_dma),
+      .dmem_port_req_o     (dmem_port_req),
+      .dmem_port_gnt_i     (dmem_port_gnt),
+      .dmem_port_rdata_i   (dmem_port_rdata),
+      .dmem_port_rvalid_i  (dmem_port_rvalid),
+      .dmem_port_lost_dma_i(dmem_port_lost_dma),
+      .dmem_sq_req_o       (dmem_sq_req),
+      .dmem_sq_urgent_o    (dmem_sq_urgent),
+      .dmem_sq_gnt_i       (dmem_sq_gnt),
+      .dmem_hb_write_i     (dmem_hb_write),
+      .dma_rows_i          (dma_rows),
+      .dma_overlap_o       (dma_overlap)
+  );
+
+  smg_dmem u_dmem (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .port_req_i     (dmem_port_req),
+      .port_gnt_o     (dmem_port_gnt),
+      .port_rdata_o   (dmem_port_rdata),
+      .port_rvalid_o  (dmem_port_rvalid),
+      .port_lost_dma_o(dmem_port_lost_dma),
+      .sq_req_i       (dmem_sq_req),
+      .sq_urgent_i    (dmem_sq_urgent),
+      .sq_gnt_o       (dmem_sq_gnt),
+      .dma_req_i      (dma_req),
+      .dma_overlap_i  (dma_overlap),
+      .dma_rows_o     (dma_rows),
+      .dma_gnt_o      (dma_gnt),
+      .dma_rsp_o      (dma_rsp),
+      .hb_write_o     (dmem_hb_write)
+  );
+
+  smg_dma_slave u_dma (
+      .clk_i    (clk_i),
+      .rst_ni   (core_rst_n),
+      .axi_req_i(axi_s_req_i),
+      .axi_rsp_o(axi_s_rsp_o),
+      .dma_req_o(dma_req),
+      .dma_gnt_i(dma_gnt),
+      .dma_rsp_i(dma_rsp),
+      .tcm_req_o(dma_tcm_req),
+      .tcm_gnt_i(dma_tcm_gnt),
+      .tcm_rsp_i(dma_tcm_rsp)
+  );
+
+  smg_axi_master u_axi (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .unc_req_i    (unc_req),
+      .unc_gnt_o    (unc_gnt),
+      .unc_rsp_o    (unc_rsp),
+      .refill_req_i (refill_req),
+      .refill_gnt_o (refill_gnt),
+      .refill_beat_o(refill_beat),
+      .axi_req_o    (axi_m_req_o),
+      .axi_rsp_i    (axi_m_rsp_i)
+  );
+
+  // commit, interrupts, debug and counters
+
+  logic                        irq_req;
+  logic         [         5:0] irq_src;
+  logic         [         2:0] irq_prio;
+  logic                        irq_ack;
+  logic         [         5:0] irq_ack_src;
+  status_t                     status;
+  logic                        sr_we;
+  sysreg_idx_t                 sr_idx;
+  word_t                       sr_wdata;
+  word_t                       intc_rdata;
+  word_t                       perf_rdata;
+  logic                        halt_req;
+  logic                        resume_req;
+  logic                        step_req;
+  logic                        halt_on_reset;
+  logic         [  BP_NUM-1:0] bp_en;
+  word_t        [  BP_NUM-1:0] bp_addr;
+  logic                        dpc_we;
+  word_t                       dpc_wdata;
+  logic                        halted;
+  halt_reason_e                halt_reason;
+  word_t                       dpc;
+  logic         [         7:0] dlevel;
+  word_t                       dbg_sys_rdata;
+  word_t                       dbg_reg_rdata;
+  logic                        idle;
+  logic                        ev_line;
+  logic         [         2:0] ev_instrs;
+  logic                        ev_stall_wait;
+  logic                        ev_stall_frz;
+  logic         [         3:0] ev_fma_ops;
+  logic         [         4:0] ev_mac_ops;
+  word_t        [PERF_NUM-1:0] perf_counters;
+  // the commit record is read by the testbench monitor only
+  /* verilator lint_off UNUSEDSIGNAL */
+  commit_rec_t                 rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  smg_commit #(
+      .FPU_EN   (FPU_EN),
+      .ICACHE_EN(ICACHE_EN),
+      .PTCM_BASE(PTCM_BASE)
+  ) u_commit (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .boot_addr_i     (boot_addr_i),
+      .lsu_freeze_i    (lsu_freeze),
+      .lsu_e2_wait_i   (lsu_e2_wait),
+      .ctrl_o          (ctrl_base),
+      .flush_o         (flush),
+      .hold_o          (hold),
+      .e1_line_i       (e1_line),
+      .e1_redirect_i   (e1_redirect.valid),
+      .e2_uncached_i   (e2_uncached),
+      .e4_fault_i      (e4_fault),
+      .e4_st_i         (e4_st),
+      .e4_wp_halt_i    (e4_wp_halt),
+      .e4_unc_go_o     (e4_unc_go),
+      .e4_fflags_i     (e4_fflags),
+      .e4_flags_we_i   (e4_flags_we),
+      .e4_flags_i      (e4_flags),
+      .e4_wr_cb_i      (e4_wr_cb),
+      .e4_wr_ag_i      (e4_wr_ag),
+      .e4_acc_i        (e4_acc),
+      .e4_fma_ops_i    (e4_fma_ops),
+      .e4_mac_ops_i    (e4_mac_ops),
+      .e4_mfs_valid_o  (e4_mfs_valid),
+      .e4_mfs_data_o   (e4_mfs_data),
+      .rm_o            (rm),
+      .e4_redirect_o   (e4_redirect),
+      .commit_o        (commit_line),
+      .commit_loop_fx_o(commit_loop_fx),
+      .loop_wr_o       (loop_wr),
+      .loop_wr_idx_o   (loop_wr_idx),
+      .loop_wr_data_o  (loop_wr_data),
+      .commit_loop_i   (commit_loop),
+      .irq_req_i       (irq_req),
+      .irq_src_i       (irq_src),
+      .irq_prio_i      (irq_prio),
+      .irq_ack_o       (irq_ack),
+      .irq_ack_src_o   (irq_ack_src),
+      .status_o        (status),
+      .sr_we_o         (sr_we),
+      .sr_idx_o        (sr_idx),
+      .sr_wdata_o      (sr_wdata),
+      .intc_rdata_i    (intc_rdata),
+      .perf_rdata_i    (perf_rdata),
+      .halt_req_i      (halt_req),
+      .resume_req_i    (resume_req),
+      .step_req_i      (step_req),
+      .halt_on_reset_i (halt_on_reset),
+      .bp_en_i         (bp_en),
+      .bp_addr_i       (bp_addr),
+      .dpc_we_i        (dpc_we),
+      .dpc_wdata_i     (dpc_wdata),
+      .halted_o        (halted),
+      .halt_reason_o   (halt_reason),
+      .dpc_o           (dpc),
+      .dlevel_o        (dlevel),
+      .dbg_req_i       (dbg_reg_req),
+      .dbg_sys_rdata_o (dbg_sys_rdata),
+      .idle_o          (idle),
+      .ev_line_o       (ev_line),
+      .ev_instrs_o     (ev_instrs),
+      .ev_stall_wait_o (ev_stall_wait),
+      .ev_stall_frz_o  (ev_stall_frz),
+      .ev_fma_ops_o    (ev_fma_ops),
+      .ev_mac_ops_o    (ev_mac_ops),
+      .rec_o           (rec)
+  );
+
+  smg_intc u_intc (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .irq_i        (irq_i),
+      .sr_we_i      (sr_we),
+      .sr_idx_i     (sr_idx),
+      .sr_wdata_i   (sr_wdata),
+      .sr_rdata_o   (intc_rdata),
+      .status_i     (status),
+      .halted_i     (halted),
+      .irq_req_o    (irq_req),
+      .irq_src_o    (irq_src),
+      .irq_prio_o   (irq_prio),
+      .irq_ack_i    (irq_ack),
+      .irq_ack_src_i(irq_ack_src)
+  );
+
+  smg_perf_counters u_perf (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .count_en_i     (!halted),
+      .ev_line_i      (ev_line),
+      .ev_instrs_i    (ev_instrs),
+      .ev_stall_il_i  (stall_il),
+      .ev_stall_wait_i(ev_stall_wait),
+      .ev_stall_frz_i (ev_stall_frz),
+      .ev_bank_dma_i  (bank_dma),
+      .ev_mispred_i   (mispred),
+      .ev_fma_ops_i   (ev_fma_ops),
+      .ev_mac_ops_i   (ev_mac_ops),
+      .sr_we_i        (sr_we),
+      .sr_idx_i       (sr_idx),
+      .sr_wdata_i     (sr_wdata),
+      .sr_rdata_o     (perf_rdata),
+      .counters_o     (perf_counters)
+  );
+
+  // register reads while halted, answered the cycle after the request
+  word_t dbg_reg_rdata_d;
+
+  always_comb begin
+    unique case (dbg_reg_req.file)
+      DREG_X, DREG_XA: dbg_reg_rdata_d = dbg_unit_rdata[0];
+      DREG_Y, DREG_YA: dbg_reg_rdata_d = dbg_unit_rdata[1];
+      DREG_J: dbg_reg_rdata_d = dbg_unit_rdata[2];
+      DREG_K: dbg_reg_rdata_d = dbg_unit_rdata[3];
+      DREG_BL: dbg_reg_rdata_d = dbg_unit_rdata[2] | dbg_unit_rdata[3];
+      default: dbg_reg_rdata_d = dbg_sys_rdata;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dbg_reg_rdata <= '0;
+    end else if (dbg_reg_req.valid) begin
+      dbg_reg_rdata <= dbg_reg_rdata_d;
+    end
+  end
+
+  smg_debug #(
+      .PTCM_ADDR(PTCM_BASE)
+  ) u_debug (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dbg_rst_ni     (dbg_rst_ni),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .halt_req_o     (halt_req),
+      .resume_req_o   (resume_req),
+      .step_req_o     (step_req),
+      .halt_on_reset_o(halt_on_reset),
+      .halted_i       (halted),
+      .halt_reason_i  (halt_reason),
+      .core_idle_i    (idle),
+      .dpc_i          (dpc),
+      .dlevel_i       (dlevel),
+      .dpc_we_o       (dpc_we),
+      .dpc_wdata_o    (dpc_wdata),
+      .bp_en_o        (bp_en),
+      .bp_addr_o      (bp_addr),
+      .wp_lo_o        (wp_lo),
+      .wp_hi_o        (wp_hi),
+      .wp_en_o        (wp_en),
+      .wp_on_load_o   (wp_on_load),
+      .wp_on_store_o  (wp_on_store),
+      .wp_fault_o     (wp_fault),
+      .reg_req_o      (dbg_reg_req),
+      .reg_rdata_i    (dbg_reg_rdata),
+      .mem_req_o      (dbg_mem_req),
+      .mem_gnt_i      (dbg_mem_gnt),
+      .mem_rsp_i      (dbg_mem_rsp),
+      .tcm_req_o      (dbg_tcm_req),
+      .tcm_gnt_i      (dbg_tcm_gnt),
+      .tcm_rsp_i      (dbg_tcm_rsp),
+      .perf_i         (perf_counters),
+      .core_rst_no    (core_rst_n)
+  );
+
+  assign halted_o = halted;
+  assign idle_o   = idle;
+
+  `SMG_ASSERT(addr_with_access_0, e1_mem[0].valid |-> e1_addr_valid[0], clk_i, core_rst_n)
+  `SMG_ASSERT(addr_with_access_1, e1_mem[1].valid |-> e1_addr_valid[1], clk_i, core_rst_n)
+  `SMG_ASSERT(record_known, !$isunknown(rec.valid), clk_i, core_rst_n)
+  `SMG_ASSERT_STATIC(dmem_aligned, DMEM_BASE[17:0] == '0)
+  `SMG_ASSERT_STATIC(ptcm_aligned, PTCM_BASE[15:0] == '0)
+
+endmodule
