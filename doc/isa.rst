@@ -158,10 +158,10 @@ ALU operations
        fields)
    * - 36
      - MOVJ
-     - rd = J[rs1[4:0]]; sz single
+     - rd = J[rs1[4:0]]; sz single; rs1[5] must be 0
    * - 37
      - MOVK
-     - rd = K[rs1[4:0]]; sz single
+     - rd = K[rs1[4:0]]; sz single; rs1[5] must be 0
    * - 38
      - MOVXY
      - rd = group rs1 of the other block's register file. As SIMD, X and Y
@@ -461,16 +461,16 @@ are written to rd unless stated.
    * - 10-11
      - CMP, CMPU
      - compare rs1 with v into the unit's flags (EQ, LT, LE; UN cleared),
-       signed or unsigned; no register write
+       signed or unsigned; no register write; rd must be 0
    * - 12
      - MOV
      - rd = v
    * - 13
      - MOVB
-     - base register B[rd[2:0]] = v
+     - base register B[rd[2:0]] = v; rd[4:3] must be 0
    * - 14
      - MOVL
-     - length register L[rd[2:0]] = v
+     - length register L[rd[2:0]] = v; rd[4:3] must be 0
    * - 15
      - RDB
      - rd = B[rs1[2:0]]
@@ -479,10 +479,10 @@ are written to rd unless stated.
      - rd = L[rs1[2:0]]
    * - 17
      - MOVX
-     - rd = X[imm11[5:0]]
+     - rd = X[imm11[5:0]]; i must be 0
    * - 18
      - MOVY
-     - rd = Y[imm11[5:0]]
+     - rd = Y[imm11[5:0]]; i must be 0
    * - 19
      - XFER
      - rd = rs1 of the other address unit (J reads K, K reads J)
@@ -539,10 +539,10 @@ at ``reg`` is aligned to the number of words it receives or supplies.
      - broadcast: all n words to X[reg..] and to Y[reg..]
      - illegal
    * - 4
-     - J[reg[4:0]..]
+     - J[reg..] (reg[5] = 0)
      - from J[reg..]
    * - 5
-     - K[reg[4:0]..]
+     - K[reg..] (reg[5] = 0)
      - from K[reg..]
 
 Split needs n of 2 or more. A store from J must go through port 0 (u = 0)
@@ -690,7 +690,8 @@ LOOP n instruction) keeps the value the instruction writes, and no counting
 is done for that loop on that line. The loop 0 test is made whenever loop 1
 did not send the line back to LS1.
 
-Fields that an operation does not use are ignored, except the NOP payload.
+A field stated above as 0 makes the instruction illegal when it is not 0.
+Other fields that an operation does not use are ignored.
 
 Accumulators are read in the third execute stage with the value of the line
 ahead, so an accumulator read or an accumulating MAC never waits for an

@@ -151,15 +151,15 @@ module smg_decode_slot
             s.illegal |= !aligned6(cmp.rs1, lg);
             if (!mac_a_only(mac_op) && !mac_b_single(mac_op)) s.illegal |= !aligned6(cmp.rs2, lg);
           end else if (mac_op >= MAC_CMPY && mac_op <= MAC_CMSUJ) begin
-            s.illegal |= (cmp.sz == SZ_QUAD) || !aligned3(cmp.rd[2:0], lg + 2'd1) ||
-                !aligned6(cmp.rs1, lg) || !aligned6(cmp.rs2, lg);
+            s.illegal |= (cmp.sz == SZ_QUAD) || (cmp.rd[5:3] != 3'd0) || !aligned3(
+                cmp.rd[2:0], lg + 2'd1) || !aligned6(cmp.rs1, lg) || !aligned6(cmp.rs2, lg);
           end else if (mac_op == MAC_EXTR_H || mac_op == MAC_EXTT_H) begin
             s.illegal |= !aligned3(cmp.rs1[2:0], lg + 2'd1) || !aligned6(cmp.rd, lg);
           end else if (mac_acc_read(mac_op)) begin
             s.illegal |= !aligned3(cmp.rs1[2:0], lg) || !aligned6(cmp.rd, lg);
           end else if (mac_op == MAC_ACCWR) begin
-            s.illegal |= !aligned3(cmp.rd[2:0], lg) || !aligned6(cmp.rs1, lg) ||
-                !aligned6(cmp.rs2, lg);
+            s.illegal |= (cmp.rd[5:3] != 3'd0) || !aligned3(cmp.rd[2:0], lg) ||
+                !aligned6(cmp.rs1, lg) || !aligned6(cmp.rs2, lg);
           end else begin
             // 16-bit MACs, one accumulator per halfword lane
             s.illegal |= (cmp.rd[5:3] != 3'd0) || !aligned3(
@@ -219,6 +219,8 @@ module smg_decode_slot
         data_lg = (mem.route == 3'(ROUTE_SPLIT) && mem.n != SZ_SINGLE) ? 2'(mem.n) - 2'd1 : 2'(mem.n);
         s.illegal = (mem.mode == 3'd7) || (mem.route > 3'(ROUTE_K)) ||
             (mem.store && mem.route == 3'(ROUTE_BCAST)) ||
+            (mem.store && mem.route == 3'(ROUTE_J) && mem.port) ||
+            (mem.store && mem.route == 3'(ROUTE_K) && !mem.port) ||
             (mem.route == 3'(ROUTE_SPLIT) && mem.n == SZ_SINGLE) ||
             (mem.dab && (mem.store || mem.route == 3'(ROUTE_J) || mem.route == 3'(ROUTE_K))) ||
             ((mem.route == 3'(ROUTE_J) || mem.route == 3'(ROUTE_K)) && mem.reg_idx[5]) ||

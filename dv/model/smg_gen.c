@@ -300,6 +300,7 @@ static int gen_mem(gen_t *g, int u, int room) {
   int st = chance(g, 35), wc = rnd(g, 4), n = 1 << wc;
   int route = rnd(g, 6), dab = 0, reg = 0;
   if (st && route == 3) route = rnd(g, 3);
+  if (st && route >= 4) route = 4 + u;
   if (route == 2 && n < 2) n = 2, wc = 1;
   if (!st && route < 4 && chance(g, 25)) dab = 1;
   int ptr = rnd(g, 8);
@@ -854,9 +855,9 @@ void smg_gen_frame(smg_prog_t *p, int main_label) {
 
 void smg_gen_end(smg_prog_t *p) {
   smg_emit_const(p, SMG_K, R_TMP, SMG_PASS_WORD);
-  smg_emit(p, smg_e_agui(SMG_J, SMG_A_MOV, R_TMP, 0, (int)SMG_RESULT_ADDR));
   smg_endl(p);
-  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_K, R_TMP, R_TMP, SMG_AM_OFF, 0));
+  smg_line1(p, smg_e_agui(SMG_K, SMG_A_MOV, R_SINK, 0, (int)SMG_RESULT_ADDR));
+  smg_line1(p, smg_e_st(SMG_K, 1, SMG_RT_K, R_TMP, R_SINK, SMG_AM_OFF, 0));
   smg_line1(p, smg_e_jump(0));
 }
 

@@ -805,6 +805,7 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
             (dab && (st || route > 3)) || ((mode == 2 || mode == 3) && ptr >= 8);
   int half = route == 2 ? n / 2 : n;
   if (route >= 4 && (reg & 0x20)) bad = 1;
+  if (st && route >= 4 && route - 4 != u) bad = 1;
   if (!bad && !grp_ok(reg, half)) bad = 1;
   if (bad) {
     l->illegal = 1;

@@ -174,13 +174,13 @@ module tb_decode #(
               else write_cb(b, rd, n);
             end
           end else if (op <= 'h1A) begin
-            if (sz == 2 || !al(rd % 8, 2 * n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
+            if (sz == 2 || rd >= 8 || !al(rd % 8, 2 * n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
           end else if (op == 'h1B || op == 'h1C) begin
             if (!al(rs1 % 8, 2 * n) || !al(rd, n)) bad = 1;
           end else if (op == 'h1D || op == 'h1E || op == 'h3B) begin
             if (!al(rs1 % 8, n) || !al(rd, n)) bad = 1;
           end else if (op == 'h1F) begin
-            if (!al(rd % 8, n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
+            if (rd >= 8 || !al(rd % 8, n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
           end else begin
             if (rd >= 8 || !al(rd, 2 * n) || !al(rs1, n)) bad = 1;
             if (op <= 'h28 && !al(rs2, n)) bad = 1;
@@ -244,6 +244,7 @@ module tb_decode #(
         exp.mem[p].offset = has_imm ? extend(ext, hi, {26'd0, w[5:0]}, 6, 1) : 32'd0;
         if (mode == 7 || route > 5) bad = 1;
         if (st && route == 3) bad = 1;
+        if (st && ((route == 4 && p == 1) || (route == 5 && p == 0))) bad = 1;
         if (route == 2 && nw == 1) bad = 1;
         if (dab && (st || route >= 4)) bad = 1;
         if (route >= 4 && rg >= 32) bad = 1;
