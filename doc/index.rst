@@ -12,6 +12,7 @@ Siamang-DSP reference manual
    debug
    interface
    microarchitecture
+   ordering_model
    verification
    design_review
    known_issues

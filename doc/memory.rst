@@ -68,3 +68,6 @@ already waited three cycles, in which case it is granted and the store lands
 after it. Software that must order its stores before a DMA transfer it
 starts does so with an uncached access (for example a doorbell write), which
 is made only after the store queue has drained.
+
+The detailed rules of the half-bank arbiters, the store queue and the data
+alignment buffers, as model-checked, are in :doc:`ordering_model`.

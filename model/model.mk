@@ -1,0 +1,49 @@
+MURPHI_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+MURPHI_BUILD ?= $(BUILD_DIR)/murphi
+MURPHI_THREADS ?= 2
+RUMUR ?= rumur
+MURPHI_CC ?= cc
+MURPHI_CFLAGS ?= -O2 -mcx16
+
+# $(1) model name, $(2) sed script for the variant, $(3) expected failure, empty when it must pass
+define model_run
+	@mkdir -p $(MURPHI_BUILD)
+	sed -e '$(2)' $(MURPHI_DIR)/$(1).m > $(MURPHI_BUILD)/$@.m
+	$(RUMUR) --quiet --threads $(MURPHI_THREADS) --pack-state off $(MURPHI_BUILD)/$@.m --output $(MURPHI_BUILD)/$@.c
+	$(MURPHI_CC) $(MURPHI_CFLAGS) -o $(MURPHI_BUILD)/$@ $(MURPHI_BUILD)/$@.c -lpthread
+	@if [ -z '$(3)' ]; then \
+	  /usr/bin/time -f '$@: %e s' $(MURPHI_BUILD)/$@ > $(MURPHI_BUILD)/$@.log 2>&1 || { tail -n 40 $(MURPHI_BUILD)/$@.log; exit 1; }; \
+	  grep -A 2 'State Space Explored' $(MURPHI_BUILD)/$@.log | tail -n 1; tail -n 1 $(MURPHI_BUILD)/$@.log; \
+	else \
+	  if $(MURPHI_BUILD)/$@ > $(MURPHI_BUILD)/$@.log 2>&1; then echo '$@: expected counterexample not found'; exit 1; fi; \
+	  grep -q '$(3)' $(MURPHI_BUILD)/$@.log || { echo '$@: failed for another reason'; grep -A 2 'error trace for' $(MURPHI_BUILD)/$@.log; exit 1; }; \
+	  echo '$@: counterexample found ($(3))'; \
+	fi
+endef
+
+.PHONY: model model-tools model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
+
+model: model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
+
+model-tools:
+	@command -v $(RUMUR) > /dev/null || { apt-get update && apt-get install -y rumur; }
+	@command -v $(RUMUR) > /dev/null || { echo 'rumur is missing'; exit 1; }
+	@command -v $(MURPHI_CC) > /dev/null || { echo '$(MURPHI_CC) is missing'; exit 1; }
+	@test -x /usr/bin/time || { apt-get update && apt-get install -y time; }
+
+model-messages: model-tools
+	$(call model_run,dmem_messages,,)
+
+model-pipeline: model-tools
+	$(call model_run,dmem_pipeline,,)
+
+# the plan's rule: DMA waits for every overlapping queued store
+model-messages-plan-rule: model-tools
+	$(call model_run,dmem_messages,s/DmaOverlapGrant: true;/DmaOverlapGrant: false;/;s/DmaWaitLimit: 3;/DmaWaitLimit: 8;/;s/DmaWaitMax: 4;/DmaWaitMax: 9;/,DMA waits within its bound)
+
+model-pipeline-plan-rule: model-tools
+	$(call model_run,dmem_pipeline,s/DmaOverlapGrant: true;/DmaOverlapGrant: false;/,DMA waits within its bound)
+
+# DAB clear taken from the RAM write one cycle after the grant
+model-messages-late-clear: model-tools
+	$(call model_run,dmem_messages,s/ClearAtGrant: true;/ClearAtGrant: false;/,DAB hit on a fill that is stale or gone)
