@@ -162,7 +162,9 @@ of the entries means nothing. A line lists every register it changes,
 including FPSR when it holds an FP instruction, the loop registers it sets
 or counts, and the link register. Exception and interrupt entries change
 only the registers stated in :doc:`exceptions`, which the record does not
-list. MFS reads of volatile registers return their values in ``wr``.
+list. An MTS is listed with the value the register holds after the write,
+reserved bits cleared. MFS reads of volatile registers return their values
+in ``wr``.
 
 Where requests meet
 -------------------

@@ -56,6 +56,8 @@ module smg_commit_sysregs
   status_t status_q;
   fpcr_t fpcr_q;
   fp_flags_t fpsr_q;
+  localparam word_t ECAUSE_MASK = 32'h0000_FF0F;
+
   word_t epc_q, ecause_q, eaddr_q, evec_q, ivbase_q;
   word_t [IRQ_LEVELS-1:0] reti_q;
   flags_t [3:0] flags_q;
@@ -80,10 +82,12 @@ module smg_commit_sysregs
       SR_STATUS: wr_rec_data_o = wr_data_i & STATUS_MASK;
       SR_FPCR: wr_rec_data_o = {24'd0, wr_data_i[7:0]};
       SR_FPSR: wr_rec_data_o = {27'd0, wr_data_i[4:0]};
+      SR_ECAUSE: wr_rec_data_o = wr_data_i & ECAUSE_MASK;
       SR_EVEC: wr_rec_data_o = {wr_data_i[31:2], 2'b00};
       SR_IVBASE: wr_rec_data_o = {wr_data_i[31:4], 4'h0};
-      [SR_LC0 : SR_LE1], [SR_EPC : SR_EADDR], [SR_RETI0 : SR_RETI0 + 8'd7]: ;
-      [SR_IEN0 : SR_IPEND1], [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: ;
+      [SR_LC0 : SR_LE1], SR_EPC, SR_EADDR, [SR_RETI0 : SR_RETI0 + 8'd7]: ;
+      [SR_IEN0 : SR_IPEND1]: ;
+      [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: wr_rec_data_o = wr_data_i & 32'h7777_7777;
       [SR_CYCLE_LO : SR_MAC_OPS]: ;
       default: wr_rec_o = 1'b0;
     endcase
@@ -109,7 +113,7 @@ module smg_commit_sysregs
           SR_FPCR: fpcr_q <= fpcr_t'(wr_data_i[7:0]);
           SR_FPSR: fpsr_q <= fp_flags_t'(wr_data_i[4:0]);
           SR_EPC: epc_q <= wr_data_i;
-          SR_ECAUSE: ecause_q <= wr_data_i;
+          SR_ECAUSE: ecause_q <= wr_data_i & ECAUSE_MASK;
           SR_EADDR: eaddr_q <= wr_data_i;
           SR_EVEC: evec_q <= {wr_data_i[31:2], 2'b00};
           SR_IVBASE: ivbase_q <= {wr_data_i[31:4], 4'h0};

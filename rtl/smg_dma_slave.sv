@@ -76,8 +76,13 @@ module smg_dma_slave
 
   // the protection bits are not used
   /* verilator lint_off UNUSEDSIGNAL */
+  // an INCR burst whose last byte lies in another target answers DECERR whole
   function automatic burst_t burst_start(axi_ax_t ax);
     burst_t b;
+    word_t  step;
+    word_t  last;
+    step     = word_t'(1) << ax.size;
+    last     = (ax.addr & ~(step - word_t'(1))) + (word_t'(ax.len) << ax.size) + step - word_t'(1);
     b.valid  = 1'b1;
     b.id     = ax.id;
     b.addr   = ax.addr;
@@ -86,6 +91,7 @@ module smg_dma_slave
     b.burst  = ax.burst;
     b.len    = ax.len;
     b.target = target_of(ax.addr);
+    if (ax.burst == AXI_BURST_INCR && target_of(last) != b.target) b.target = TGT_NONE;
     return b;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -238,7 +238,8 @@ module smg_imem #(
     dbg_rsp_o = '0;
     dma_rsp_o = '0;
     dbg_rsp_o.valid = dbg_rsp_q || (rmw_ack_q && rmw_ack_dbg_q);
-    dma_rsp_o.valid = dma_rsp_q || (rmw_ack_q && !rmw_ack_dbg_q);
+    // the DMA port answers reads only; its writes complete at the grant
+    dma_rsp_o.valid = dma_rsp_q && rsp_read_q;
     if (dbg_rsp_q && rsp_read_q) dbg_rsp_o.rdata = ram_rdata;
     if (dma_rsp_q && rsp_read_q) dma_rsp_o.rdata = ram_rdata;
   end

@@ -75,17 +75,15 @@ module smg_lsu
     );
   end
 
-  // a line with two external accesses makes neither
+  // a line with two external accesses makes neither, and port 1 reports it
   assign two_ext = e1_acc_raw[0].valid && e1_acc_raw[0].ext && e1_acc_raw[1].valid &&
                    e1_acc_raw[1].ext;
 
   always_comb begin
     e1_acc = e1_acc_raw;
-    for (int p = 0; p < 2; p++) begin
-      if (two_ext && !e1_acc_raw[p].fault.valid) begin
-        e1_acc[p].fault.valid = 1'b1;
-        e1_acc[p].fault.cause = EXC_ACCESS;
-      end
+    if (two_ext && !e1_acc_raw[1].fault.valid) begin
+      e1_acc[1].fault.valid = 1'b1;
+      e1_acc[1].fault.cause = EXC_ACCESS;
     end
   end
 

@@ -111,7 +111,7 @@ module tb_imem;
     return row;
   endfunction
 
-  task automatic grant_port(tcm_req_t r, ref rsp_t q[$], input string name);
+  task automatic grant_port(tcm_req_t r, ref rsp_t q[$], input string name, input bit ack_writes);
     rsp_t e;
     bit   partial;
     partial = r.write && (r.strb != '1);
@@ -120,7 +120,7 @@ module tb_imem;
     e.data  = model[r.addr[15:5]];
     if (r.write) model[r.addr[15:5]] = merge(model[r.addr[15:5]], r);
     if (partial) rmw_count++;
-    q.push_back(e);
+    if (ack_writes || !r.write) q.push_back(e);
   endtask
 
   task automatic check_rsp(tcm_rsp_t rsp, ref rsp_t q[$], input string name);
@@ -168,11 +168,11 @@ module tb_imem;
       dbg_accepted   = dbg_req.valid && dbg_gnt;
       fetch_accepted = fetch_req && fetch_gnt;
       if (dma_accepted) begin
-        grant_port(dma_req, dma_exp, "DMA");
+        grant_port(dma_req, dma_exp, "DMA", 1'b0);
         dma_grants++;
       end
       if (dbg_accepted) begin
-        grant_port(dbg_req, dbg_exp, "debug");
+        grant_port(dbg_req, dbg_exp, "debug", 1'b1);
         dbg_grants++;
       end
       if (fetch_accepted) begin

@@ -306,7 +306,7 @@ module tb_mem_lsu;
       end
     end
     if (l.mem[0].valid && l.mem[1].valid && l.ext[0] && l.ext[1]) begin
-      for (int p = 0; p < 2; p++) if (l.cause[p] == EXC_NONE) l.cause[p] = EXC_ACCESS;
+      if (l.cause[1] == EXC_NONE) l.cause[1] = EXC_ACCESS;
     end
     return l;
   endfunction
