@@ -121,7 +121,7 @@ The DSTATUS reason reads 0 while the core runs.
    * - 0x060
      - MEMADDR
      - RW
-     - word address of a debug memory access
+     - byte address of the word of a debug memory access
    * - 0x064
      - MEMDATA
      - RW
@@ -137,7 +137,8 @@ The DSTATUS reason reads 0 while the core runs.
 Resets
 ------
 
-``rst_ni`` alone resets the core and both AXI interfaces. The debug
+``rst_ni`` alone resets the core and both AXI interfaces. A core that halts on
+reset has DPC equal to the boot address and DLEVEL 0. The debug
 registers keep their values, and APB accesses that need the core end with
 PSLVERR while it is asserted. DPC and DLEVEL are core state: they are reset
 by ``rst_ni`` and kept across ``dbg_rst_ni``.

@@ -118,7 +118,8 @@ AXI slave
 
 The slave accepts INCR and WRAP bursts, narrow or full width, into the data
 memory and the program TCM, with up to eight transactions outstanding. Reads
-and writes are answered in the order accepted within each direction. A
+and writes are answered in the order accepted within each direction, across
+IDs. A
 burst any byte of which falls outside those two ranges is answered with
 DECERR for every beat and writes nothing. One full beat is moved per cycle
 into a half-bank that the core leaves free. A write beat whose strobes cover
@@ -179,7 +180,9 @@ Where requests meet
      - port 0 first, port 1 one cycle later; the line waits one cycle
    * - core port and DMA on one half-bank
      - the core wins unless the DMA beat has waited three cycles; DMA is
-       served at least once in every four cycles
+       served at least once in every four cycles. The bound holds for the
+       DMA port as a whole: its reads and writes share one path into the
+       data memory and take turns, so one beat may wait behind the other
    * - store queue and core ports on one half-bank
      - ports first, unless the queue is urgent (full, its oldest entry
        overlapped by a load or DMA access, or waiting eight cycles)

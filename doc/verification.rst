@@ -61,7 +61,7 @@ in bits 32i + 31 to 32i.
      - Contents
    * - ``u_imem.u_ptcm.u_ram``
      - program TCM, 2048 rows; row r holds TCM bytes 32r to 32r + 31
-   * - ``u_dmem.gen_hb[h].u_ram``
+   * - ``u_dmem.g_hb[h].u_ram``
      - data-memory half-bank h = 2 x bank + odd, 1024 rows; row r holds
        bytes bank x 0x10000 + 64r + 32 x odd onwards
 

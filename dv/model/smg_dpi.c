@@ -5,6 +5,18 @@
 #include <string.h>
 
 #include "smg_gen.h"
+
+/* directed programs of the top-level testbench; linked in when the testbench is, and
+   otherwise no case name is known */
+__attribute__((weak)) int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en,
+                                         int icache_en) {
+  (void)test;
+  (void)img;
+  (void)seed;
+  (void)fpu_en;
+  (void)icache_en;
+  return 1;
+}
 #include "smg_model.h"
 
 enum { T_RANDOM, T_FIR_FP32, T_FIR_Q15 };
@@ -61,14 +73,17 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     rc = smg_gen_random(D.img, (uint32_t)seed, 12000, fpu_en, icache_en, 0, &gs);
   else if (!strcmp(test, "random_irq"))
     rc = smg_gen_random(D.img, (uint32_t)seed, 2000, fpu_en, icache_en, 1, &gs);
-  else if (!strcmp(test, "fir_fp32") && fpu_en) {
+  else if ((!strcmp(test, "fir_fp32") || !strcmp(test, "fir_fp32_dma")) && fpu_en) {
     D.kind = T_FIR_FP32;
     smg_reset(D.img, SMG_BOOT_PC, fpu_en, icache_en);
     rc = smg_fir_fp32_build(D.img, (uint32_t)seed, &D.kern);
-  } else if (!strcmp(test, "fir_q15")) {
+  } else if (!strcmp(test, "fir_q15") || !strcmp(test, "fir_q15_dma")) {
     D.kind = T_FIR_Q15;
     smg_reset(D.img, SMG_BOOT_PC, fpu_en, icache_en);
     rc = smg_fir_q15_build(D.img, (uint32_t)seed, &D.kern);
+  } else if (!strncmp(test, "case_", 5)) {
+    rc = smg_case_build(test, D.img, (uint32_t)seed, fpu_en, icache_en);
+    if (rc == 1) rc = -1;
   }
   if (rc) {
     fprintf(stderr, "smg_dpi_init: cannot build test %s (seed %d, fpu %d, icache %d)\n", test, seed, fpu_en,
@@ -271,6 +286,16 @@ int smg_dpi_result(const char *key, double *value) {
     *value = D.bound;
   else if (!strcmp(key, "fir_exact_mismatches") && D.kind == T_FIR_Q15 && D.checked)
     *value = D.exact_mismatches;
+  else if (!strcmp(key, "taps") && D.kind != T_RANDOM)
+    *value = D.kern.taps;
+  else if (!strcmp(key, "samples") && D.kind != T_RANDOM)
+    *value = D.kern.samples;
+  else if (!strcmp(key, "x_addr") && D.kind != T_RANDOM)
+    *value = D.kern.x_addr;
+  else if (!strcmp(key, "h_addr") && D.kind != T_RANDOM)
+    *value = D.kern.h_addr;
+  else if (!strcmp(key, "y_addr") && D.kind != T_RANDOM)
+    *value = D.kern.y_addr;
   else
     return 1;
   return 0;

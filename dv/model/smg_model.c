@@ -806,6 +806,8 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
   int half = route == 2 ? n / 2 : n;
   if (route >= 4 && (reg & 0x20)) bad = 1;
   if (st && route >= 4 && route - 4 != u) bad = 1;
+  /* a post-modified pointer that is also a load target is written twice */
+  if (!st && mode <= 4 && route - 4 == u && ptr >= (reg & 31) && ptr < (reg & 31) + n) bad = 1;
   if (!bad && !grp_ok(reg, half)) bad = 1;
   if (bad) {
     l->illegal = 1;
