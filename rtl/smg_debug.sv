@@ -407,19 +407,20 @@ module smg_debug
   `SMG_ASSERT_KNOWN(ApbReadyKnown_A, apb_rsp_o.pready, clk_i, dbg_rst_n)
 
   // requests toward the core
-  `SMG_ASSERT(RegReqOneCycle_A, reg_req_o.valid |=> !reg_req_o.valid, clk_i, dbg_early_n === 1'b1)
+  `SMG_ASSERT(RegReqOneCycle_A, reg_req_o.valid |=> !reg_req_o.valid, clk_i,
+              dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(MemReqHeld_A,
               mem_req_o.valid && !mem_gnt_i && core_live |=> mem_req_o.valid || !core_live, clk_i,
-              dbg_early_n === 1'b1)
+              dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(TcmReqHeld_A,
               tcm_req_o.valid && !tcm_gnt_i && core_live |=> tcm_req_o.valid || !core_live, clk_i,
-              dbg_early_n === 1'b1)
+              dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(AccessOnlyHalted_A,
               reg_req_o.valid || mem_req_o.valid || tcm_req_o.valid |-> core_halted, clk_i,
-              dbg_early_n === 1'b1)
-  `SMG_ASSERT(ResumeOrStep_A, !(resume_q && step_q), clk_i, dbg_early_n === 1'b1)
+              dbg_rst_ni && dbg_early_n === 1'b1)
+  `SMG_ASSERT(ResumeOrStep_A, !(resume_q && step_q), clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(RunControlKnown_A, !$isunknown({halt_req_o, resume_req_o, step_req_o, dpc_we_o}),
-              clk_i, dbg_early_n === 1'b1)
+              clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_COVER(DebugResetWhileHalted_C, $fell(dbg_early_n) && core_halted, clk_i, 1'b1)
 
 endmodule
