@@ -1,0 +1,630 @@
+module smg_tb_dma
+  import smg_pkg::*;
+  import smg_tb_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    output axi_req_t req_o,
+    input  axi_rsp_t rsp_i
+);
+
+  typedef struct {
+    bit write;
+    bit word;
+    bit expect_err;
+    axi_ax_t ax;
+    int beats_done;
+    longint start;
+    logic [255:0] data[$];
+    logic [31:0] strb[$];
+  } txn_t;
+
+  // traffic shape, set by the test
+  dma_mode_e mode = DMA_OFF;
+  int max_outstanding = 8;
+  int issue_pct = 30;
+  int ready_pct = 80;
+  int w_gap_pct = 10;
+  int err_pct = 5;
+  int partial_pct = 20;
+  word_t win_lo = DMA_WIN_LO;
+  word_t win_hi = DMA_WIN_HI;
+  bit tcm_on = 1'b0;
+  word_t stream_lo = DMA_WIN_LO;
+  word_t stream_hi = DMA_WIN_HI;
+  bit probe_reset = 1'b0;
+  bit read_at_release = 1'b0;
+  bit full_strobes_only = 1'b0;
+  word_t word_addr = DMA_WIN_LO;
+  bit allowed[word_t];
+  int word_seq = 0;
+
+  bit trace = 1'b0;
+
+  // results
+  longint reads_done = 0;
+  longint writes_done = 0;
+  longint beats_checked = 0;
+  longint w_beats = 0;
+  longint errors_seen = 0;
+  int max_w_stall = 0;
+  int w_stall = 0;
+  int max_ar_stall = 0;
+  int ar_stall = 0;
+  bit release_read_ok = 1'b0;
+  bit release_read_seen = 1'b0;
+
+  axi_req_t req_q;
+  assign req_o = req_q;
+
+  byte unsigned sh[int unsigned];
+  bit unknown[int unsigned];
+  int rows_rd[int unsigned];
+  int rows_wr[int unsigned];
+  txn_t rd_q[$];
+  txn_t wr_q[$];
+  txn_t ar_txn;
+  txn_t aw_txn;
+  logic [255:0] wq_data[$];
+  logic [31:0] wq_strb[$];
+  logic wq_last[$];
+  int in_flight = 0;
+  word_t stream_next;
+  bit was_reset = 1'b0;
+  word_t sweep_next;
+  word_t sweep_hi;
+
+  function automatic byte unsigned initial_byte(int unsigned a);
+    if (in_ptcm(a)) return 8'(smg_dpi_tcm_word((a - PTCM_BASE) & ~32'h3) >> (8 * (a & 3)));
+    return 8'(smg_dpi_dmem_word(a & ~32'h3) >> (8 * (a & 3)));
+  endfunction
+
+  function automatic byte unsigned expect_byte(int unsigned a);
+    if (sh.exists(a)) return sh[a];
+    return initial_byte(a);
+  endfunction
+
+  // memory was loaded again from the image
+  function automatic void forget();
+    sh.delete();
+    unknown.delete();
+  endfunction
+
+  function automatic word_t beat_addr(axi_ax_t ax, int beat);
+    int unsigned bytes;
+    int unsigned wrap;
+    word_t start;
+    bytes = 1 << ax.size;
+    start = (ax.addr / bytes) * bytes;
+    if (ax.burst == AXI_BURST_WRAP) begin
+      wrap = bytes * (int'(ax.len) + 1);
+      return (start / wrap) * wrap + ((start + beat * bytes) % wrap);
+    end
+    if (beat == 0) return ax.addr;
+    return start + beat * bytes;
+  endfunction
+
+  // byte lanes of one beat
+  function automatic logic [31:0] lanes(axi_ax_t ax, int beat);
+    word_t a;
+    int unsigned lo;
+    int unsigned hi;
+    logic [31:0] m;
+    a  = beat_addr(ax, beat);
+    lo = a % 32;
+    hi = ((a / (1 << ax.size)) * (1 << ax.size)) % 32 + (1 << ax.size);
+    m  = '0;
+    for (int i = 0; i < 32; i++) m[i] = i >= lo && i < hi;
+    return m;
+  endfunction
+
+  function automatic word_t txn_lo(axi_ax_t ax);
+    word_t lo;
+    lo = ax.addr;
+    for (int b = 0; b <= int'(ax.len); b++) if (beat_addr(ax, b) < lo) lo = beat_addr(ax, b);
+    return {lo[31:5], 5'd0};
+  endfunction
+
+  function automatic word_t txn_hi(axi_ax_t ax);
+    word_t hi;
+    hi = ax.addr;
+    for (int b = 0; b <= int'(ax.len); b++) if (beat_addr(ax, b) > hi) hi = beat_addr(ax, b);
+    return {hi[31:5], 5'd0} + 32;
+  endfunction
+
+  function automatic bit in_range(word_t a);
+    return in_dmem(a) || in_ptcm(a);
+  endfunction
+
+  function automatic bit whole_in_range(axi_ax_t ax);
+    for (int b = 0; b <= int'(ax.len); b++) begin
+      word_t a;
+      logic [31:0] m;
+      a = {beat_addr(ax, b) [31:5], 5'd0};
+      m = lanes(ax, b);
+      for (int i = 0; i < 32; i++) if (m[i] && !in_range(a + i)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit conflicts(bit write, axi_ax_t ax);
+    for (word_t r = txn_lo(ax); r < txn_hi(ax); r += 32) begin
+      if (rows_wr.exists(r) && rows_wr[r] != 0) return 1'b1;
+      if (write && rows_rd.exists(r) && rows_rd[r] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void mark_rows(bit write, axi_ax_t ax, int delta);
+    for (word_t r = txn_lo(ax); r < txn_hi(ax); r += 32) begin
+      if (write) begin
+        if (!rows_wr.exists(r)) rows_wr[r] = 0;
+        rows_wr[r] += delta;
+      end else begin
+        if (!rows_rd.exists(r)) rows_rd[r] = 0;
+        rows_rd[r] += delta;
+      end
+    end
+  endfunction
+
+  function automatic axi_ax_t random_ax(bit write);
+    axi_ax_t ax;
+    int unsigned bytes;
+    word_t lo;
+    word_t hi;
+    int kind;
+    ax = '0;
+    ax.id = 4'($urandom_range(15));
+    ax.size = $urandom_range(99) < 60 ? 3'd5 : 3'($urandom_range(4, 2));
+    bytes = 1 << ax.size;
+    if ($urandom_range(99) < 25) begin
+      ax.burst = AXI_BURST_WRAP;
+      ax.len   = 8'((2 << $urandom_range(3)) - 1);
+    end else begin
+      ax.burst = AXI_BURST_INCR;
+      ax.len   = 8'($urandom_range(15));
+    end
+    lo = win_lo;
+    hi = win_hi;
+    if (tcm_on && $urandom_range(3) == 0) begin
+      lo = DMA_TCM_LO;
+      hi = DMA_TCM_HI;
+    end
+    kind = $urandom_range(99) < err_pct ? 1 + $urandom_range(2) : 0;
+    if (kind == 2 && hi != DMEM_BASE + DMEM_SIZE && hi != PTCM_BASE + PTCM_SIZE) kind = 1;
+    case (kind)
+      1: ax.addr = 32'h0005_0000 + ($urandom_range(32'h7FFF) & ~32'h3);
+      2: ax.addr = hi - 32 * (1 + $urandom_range(3)) + 4 * $urandom_range(7);
+      3: ax.addr = 32'h1000_0000 + ($urandom_range(32'hFFFF) & ~32'h3);
+      default: ax.addr = lo + ($urandom_range(hi - lo - 1) & ~32'h3);
+    endcase
+    if (ax.burst == AXI_BURST_WRAP || $urandom_range(3) == 0) ax.addr = (ax.addr / bytes) * bytes;
+
+    // stay inside the window and one 4 KB page, unless this burst is meant to leave the ranges
+    if (kind == 0) begin
+      while (ax.len != 0 && (txn_hi(
+          ax
+      ) > hi || (ax.burst == AXI_BURST_INCR &&
+                 ((ax.addr / bytes) * bytes + bytes * (int'(ax.len) + 1) - 1) / 4096 !=
+                 ax.addr / 4096))) begin
+        ax.len = (ax.burst == AXI_BURST_WRAP) ? 8'((int'(ax.len) + 1) / 2 - 1) : ax.len - 1;
+      end
+      if (ax.burst == AXI_BURST_WRAP && ax.len == 0) ax.burst = AXI_BURST_INCR;
+    end else if (kind == 2) begin
+      ax.burst = AXI_BURST_INCR;
+      ax.size  = 3'd5;
+      ax.addr  = {ax.addr[31:5], 5'd0};
+      ax.len   = 8'(7);
+    end
+    return ax;
+  endfunction
+
+  function automatic txn_t make_txn(bit write, axi_ax_t ax);
+    txn_t t;
+    t.write = write;
+    t.word = 1'b0;
+    t.ax = ax;
+    t.expect_err = !whole_in_range(ax);
+    t.beats_done = 0;
+    t.start = cycle;
+    if (write) begin
+      for (int b = 0; b <= int'(ax.len); b++) begin
+        logic [255:0] d;
+        logic [ 31:0] s;
+        for (int i = 0; i < 8; i++) d[32*i+:32] = $urandom();
+        s = lanes(ax, b);
+        if (!full_strobes_only && $urandom_range(99) < partial_pct) s &= $urandom();
+        t.data.push_back(d);
+        t.strb.push_back(s);
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic void apply_write(txn_t t);
+    for (int b = 0; b <= int'(t.ax.len); b++) begin
+      word_t row;
+      row = {beat_addr(t.ax, b) [31:5], 5'd0};
+      for (int i = 0; i < 32; i++) begin
+        if (t.strb[b][i]) begin
+          sh[row+i] = t.data[b][8*i+:8];
+          if (unknown.exists(row + i)) unknown.delete(row + i);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_r(axi_r_t r);
+    txn_t t;
+    word_t a;
+    word_t row;
+    logic [31:0] m;
+    if (rd_q.size() == 0) begin
+      note_fail($sformatf("DMA: read beat with id %0d and no read outstanding", r.id));
+      return;
+    end
+    t = rd_q[0];
+    if (r.id != t.ax.id)
+      note_fail($sformatf("DMA: read beat id %0d, oldest read has id %0d", r.id, t.ax.id));
+    a   = beat_addr(t.ax, t.beats_done);
+    row = {a[31:5], 5'd0};
+    if (t.expect_err) begin
+      if (r.resp != AXI_RESP_DECERR) begin
+        note_fail($sformatf(
+                  "DMA: read of %08h outside the ranges answered %0d, expected DECERR", a, r.resp));
+      end else errors_seen++;
+    end else if (r.resp != AXI_RESP_OKAY) begin
+      note_fail($sformatf("DMA: read of %08h answered %0d", a, r.resp));
+    end else if (t.word) begin
+      word_t value;
+      value = r.data[8*a[4:0]+:32];
+      if (!allowed.exists(value)) begin
+        note_fail($sformatf(
+                  "DMA: read of %08h returned %08h, which no store or DMA write put there", a, value
+                  ));
+      end
+      beats_checked++;
+    end else begin
+      m = lanes(t.ax, t.beats_done);
+      for (int i = 0; i < 32; i++) begin
+        if (m[i] && !unknown.exists(row + i) && r.data[8*i+:8] !== expect_byte(row + i)) begin
+          note_fail($sformatf(
+                    "DMA: read of byte %08h returned %02h, expected %02h",
+                    row + i,
+                    r.data[8*i+:8],
+                    expect_byte(
+                        row + i
+                    )
+                    ));
+          break;
+        end
+      end
+      beats_checked++;
+    end
+    if (r.last !== (t.beats_done == int'(t.ax.len))) begin
+      note_fail($sformatf(
+                "DMA: RLAST %0b on beat %0d of %0d", r.last, t.beats_done, int'(t.ax.len) + 1));
+    end
+    rd_q[0].beats_done++;
+    if (rd_q[0].beats_done > int'(t.ax.len) || r.last) begin
+      if (was_reset && rd_q.size() == 1 && !release_read_seen) begin
+        release_read_seen = 1'b1;
+        release_read_ok   = !t.expect_err && r.resp == AXI_RESP_OKAY;
+      end
+      if (!t.word) mark_rows(1'b0, t.ax, -1);
+      void'(rd_q.pop_front());
+      in_flight--;
+      reads_done++;
+    end
+  endfunction
+
+  function automatic void check_b(axi_b_t b);
+    txn_t t;
+    if (wr_q.size() == 0) begin
+      note_fail($sformatf("DMA: write response id %0d with no write outstanding", b.id));
+      return;
+    end
+    t = wr_q.pop_front();
+    if (b.id != t.ax.id)
+      note_fail($sformatf("DMA: write response id %0d, oldest write has id %0d", b.id, t.ax.id));
+    if (t.expect_err) begin
+      if (b.resp != AXI_RESP_DECERR) begin
+        note_fail($sformatf("DMA: write to %08h outside the ranges answered %0d", t.ax.addr, b.resp
+                  ));
+      end else errors_seen++;
+    end else if (b.resp != AXI_RESP_OKAY) begin
+      note_fail($sformatf("DMA: write to %08h answered %0d", t.ax.addr, b.resp));
+    end else if (!t.word) begin
+      apply_write(t);
+    end
+    if (!t.word) mark_rows(1'b1, t.ax, -1);
+    in_flight--;
+    writes_done++;
+  endfunction
+
+  // outstanding writes at a reset may or may not have landed
+  function automatic void on_reset();
+    foreach (wr_q[k]) begin
+      for (word_t r = txn_lo(wr_q[k].ax); r < txn_hi(wr_q[k].ax); r += 32)
+      for (int i = 0; i < 32; i++) unknown[r+i] = 1'b1;
+    end
+    if (req_q.aw_valid) begin
+      for (word_t r = txn_lo(aw_txn.ax); r < txn_hi(aw_txn.ax); r += 32)
+      for (int i = 0; i < 32; i++) unknown[r+i] = 1'b1;
+    end
+    rd_q.delete();
+    wr_q.delete();
+    wq_data.delete();
+    wq_strb.delete();
+    wq_last.delete();
+    rows_rd.delete();
+    rows_wr.delete();
+    in_flight = 0;
+  endfunction
+
+  function automatic bit idle();
+    return in_flight == 0 && !req_q.ar_valid && !req_q.aw_valid && wq_data.size() == 0;
+  endfunction
+
+  function automatic int outstanding();
+    return in_flight;
+  endfunction
+
+  // the first access after a reset: a full-row read of the window
+  function automatic axi_ax_t release_ax();
+    axi_ax_t ax;
+    ax = '0;
+    ax.id = 4'd3;
+    ax.addr = win_lo + 32'h40;
+    ax.size = 3'd5;
+    ax.burst = AXI_BURST_INCR;
+    ax.len = 8'd1;
+    return ax;
+  endfunction
+
+  initial begin
+    req_q = '0;
+    stream_next = stream_lo;
+    trace = $test$plusargs("dma_trace");
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_reset();
+      was_reset = 1'b1;
+      release_read_seen = 1'b0;
+      req_q <= '0;
+      if (probe_reset) begin
+        ar_txn = make_txn(1'b0, release_ax());
+        mark_rows(1'b0, ar_txn.ax, 1);
+        in_flight = 1;
+        req_q.ar_valid <= 1'b1;
+        req_q.ar <= release_ax();
+        req_q.r_ready <= 1'b1;
+        req_q.b_ready <= 1'b1;
+      end
+    end else begin
+      axi_req_t next;
+      next = req_q;
+
+      // handshakes at this edge
+      if (trace && req_q.ar_valid && rsp_i.ar_ready) begin
+        $display("dma %0d: AR id %0d addr %08h len %0d size %0d burst %0d", cycle, req_q.ar.id,
+                 req_q.ar.addr, req_q.ar.len, req_q.ar.size, req_q.ar.burst);
+      end
+      if (trace && req_q.aw_valid && rsp_i.aw_ready) begin
+        $display("dma %0d: AW id %0d addr %08h len %0d size %0d burst %0d", cycle, req_q.aw.id,
+                 req_q.aw.addr, req_q.aw.len, req_q.aw.size, req_q.aw.burst);
+      end
+      if (trace && rsp_i.r_valid && req_q.r_ready) begin
+        $display("dma %0d: R id %0d resp %0d last %0b", cycle, rsp_i.r.id, rsp_i.r.resp,
+                 rsp_i.r.last);
+      end
+      if (trace && rsp_i.b_valid && req_q.b_ready)
+        $display("dma %0d: B id %0d resp %0d", cycle, rsp_i.b.id, rsp_i.b.resp);
+      if (req_q.ar_valid && rsp_i.ar_ready) begin
+        rd_q.push_back(ar_txn);
+        next.ar_valid = 1'b0;
+      end
+      if (req_q.aw_valid && rsp_i.aw_ready) begin
+        wr_q.push_back(aw_txn);
+        next.aw_valid = 1'b0;
+      end
+      if (req_q.w_valid && rsp_i.w_ready) begin
+        w_beats++;
+        next.w_valid = 1'b0;
+        w_stall = 0;
+      end else if (req_q.w_valid) begin
+        w_stall++;
+        if (w_stall > max_w_stall) max_w_stall = w_stall;
+      end
+      if (req_q.ar_valid && !rsp_i.ar_ready) begin
+        ar_stall++;
+        if (ar_stall > max_ar_stall) max_ar_stall = ar_stall;
+      end else ar_stall = 0;
+      if (rsp_i.r_valid && req_q.r_ready) check_r(rsp_i.r);
+      if (rsp_i.b_valid && req_q.b_ready) check_b(rsp_i.b);
+
+      // first access after a reset
+      if (read_at_release && was_reset && !next.ar_valid && in_flight == 0 && !release_read_seen) begin
+        ar_txn = make_txn(1'b0, release_ax());
+        next.ar_valid = 1'b1;
+        next.ar = ar_txn.ax;
+        mark_rows(1'b0, ar_txn.ax, 1);
+        in_flight++;
+      end
+
+      // new transactions
+      case (mode)
+        DMA_RANDOM: begin
+          if (in_flight < max_outstanding && $urandom_range(99) < issue_pct) begin
+            bit write;
+            axi_ax_t ax;
+            write = 1'($urandom_range(1));
+            ax = random_ax(write);
+            if (!conflicts(write, ax)) begin
+              if (write && !next.aw_valid) begin
+                aw_txn = make_txn(1'b1, ax);
+                next.aw_valid = 1'b1;
+                next.aw = ax;
+                foreach (aw_txn.data[b]) begin
+                  wq_data.push_back(aw_txn.data[b]);
+                  wq_strb.push_back(aw_txn.strb[b]);
+                  wq_last.push_back(b == int'(ax.len));
+                end
+                mark_rows(1'b1, ax, 1);
+                in_flight++;
+              end else if (!write && !next.ar_valid) begin
+                ar_txn = make_txn(1'b0, ax);
+                next.ar_valid = 1'b1;
+                next.ar = ax;
+                mark_rows(1'b0, ax, 1);
+                in_flight++;
+              end
+            end
+          end
+        end
+        DMA_STREAM: begin
+          if (in_flight < max_outstanding && !next.aw_valid) begin
+            axi_ax_t ax;
+            ax = '0;
+            ax.id = 4'd5;
+            ax.addr = stream_next;
+            ax.size = 3'd5;
+            ax.burst = AXI_BURST_INCR;
+            ax.len = 8'd15;
+            stream_next = stream_next + 512 >= stream_hi ? stream_lo : stream_next + 512;
+            aw_txn = make_txn(1'b1, ax);
+            for (int b = 0; b < 16; b++) aw_txn.strb[b] = '1;
+            next.aw_valid = 1'b1;
+            next.aw = ax;
+            foreach (aw_txn.data[b]) begin
+              wq_data.push_back(aw_txn.data[b]);
+              wq_strb.push_back(aw_txn.strb[b]);
+              wq_last.push_back(b == 15);
+            end
+            mark_rows(1'b1, ax, 1);
+            in_flight++;
+          end
+        end
+        DMA_SWEEP: begin
+          if (in_flight < max_outstanding && !next.ar_valid && sweep_next < sweep_hi) begin
+            axi_ax_t ax;
+            ax = '0;
+            ax.id = 4'd7;
+            ax.addr = sweep_next;
+            ax.size = 3'd5;
+            ax.burst = AXI_BURST_INCR;
+            ax.len = 8'd15;
+            sweep_next += 512;
+            if (!conflicts(1'b0, ax)) begin
+              ar_txn = make_txn(1'b0, ax);
+              next.ar_valid = 1'b1;
+              next.ar = ax;
+              mark_rows(1'b0, ax, 1);
+              in_flight++;
+            end else sweep_next -= 512;
+          end
+        end
+        DMA_WORD: begin
+          // alternate writes and reads of one word, several outstanding
+          if (in_flight < max_outstanding) begin
+            axi_ax_t ax;
+            ax = '0;
+            ax.id = 4'd9;
+            ax.addr = word_addr;
+            ax.size = 3'd2;
+            ax.burst = AXI_BURST_INCR;
+            if (word_seq % 2 == 0 && !next.aw_valid) begin
+              word_t value;
+              value = 32'hDA00_0000 + word_t'(word_seq);
+              allowed[value] = 1'b1;
+              aw_txn = make_txn(1'b1, ax);
+              aw_txn.word = 1'b1;
+              aw_txn.data[0] = '0;
+              aw_txn.data[0][8*word_addr[4:0]+:32] = value;
+              aw_txn.strb[0] = 32'hF << word_addr[4:0];
+              next.aw_valid = 1'b1;
+              next.aw = ax;
+              wq_data.push_back(aw_txn.data[0]);
+              wq_strb.push_back(aw_txn.strb[0]);
+              wq_last.push_back(1'b1);
+              in_flight++;
+              word_seq++;
+            end else if (word_seq % 2 == 1 && !next.ar_valid) begin
+              ar_txn = make_txn(1'b0, ax);
+              ar_txn.word = 1'b1;
+              next.ar_valid = 1'b1;
+              next.ar = ax;
+              in_flight++;
+              word_seq++;
+            end
+          end
+        end
+        default: ;
+      endcase
+
+      // write data in address order
+      if (!next.w_valid && wq_data.size() != 0 &&
+          (mode == DMA_STREAM || mode == DMA_WORD || $urandom_range(
+              99
+          ) >= w_gap_pct)) begin
+        next.w_valid = 1'b1;
+        next.w.data  = wq_data.pop_front();
+        next.w.strb  = wq_strb.pop_front();
+        next.w.last  = wq_last.pop_front();
+      end
+
+      next.r_ready = mode == DMA_STREAM || mode == DMA_WORD || $urandom_range(99) < ready_pct;
+      next.b_ready = mode == DMA_STREAM || mode == DMA_WORD || $urandom_range(99) < ready_pct;
+      req_q <= next;
+    end
+  end
+
+  // nothing answers while the slave is in reset; the first edge of the run is skipped because a
+  // flip-flop behind an internal reset net that starts low sees no falling edge in simulation
+  always @(posedge clk_i) begin
+    if (!rst_ni && cycle > 0 && (rsp_i.ar_ready || rsp_i.aw_ready || rsp_i.w_ready || rsp_i.r_valid || rsp_i.b_valid)) begin
+      note_fail($sformatf(
+                "DMA slave: AR/AW/W ready %0b%0b%0b, R/B valid %0b%0b while rst_ni is low",
+                rsp_i.ar_ready,
+                rsp_i.aw_ready,
+                rsp_i.w_ready,
+                rsp_i.r_valid,
+                rsp_i.b_valid
+                ));
+    end
+  end
+
+  // lost transactions
+  always @(posedge clk_i) begin
+    if (rst_ni && rd_q.size() != 0 && cycle - rd_q[0].start > 4000) begin
+      note_fail($sformatf("DMA: read of %08h unanswered after 4000 cycles", rd_q[0].ax.addr));
+      rd_q[0].start = cycle;
+    end
+    if (rst_ni && wr_q.size() != 0 && cycle - wr_q[0].start > 4000) begin
+      note_fail($sformatf("DMA: write to %08h unanswered after 4000 cycles", wr_q[0].ax.addr));
+      wr_q[0].start = cycle;
+    end
+  end
+
+  // reads back every row of the windows that random traffic used
+  task automatic sweep();
+    mode = DMA_SWEEP;
+    sweep_next = win_lo;
+    sweep_hi = win_hi;
+    while (!(sweep_next >= sweep_hi && idle())) @(posedge clk_i);
+    if (tcm_on) begin
+      sweep_next = DMA_TCM_LO;
+      sweep_hi   = DMA_TCM_HI;
+      while (!(sweep_next >= sweep_hi && idle())) @(posedge clk_i);
+    end
+    mode = DMA_OFF;
+  endtask
+
+  task automatic drain();
+    mode = DMA_OFF;
+    while (!idle()) @(posedge clk_i);
+  endtask
+
+endmodule

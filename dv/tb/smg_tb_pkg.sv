@@ -1,0 +1,155 @@
+package smg_tb_pkg;
+
+  import smg_pkg::*;
+
+  // reference model
+  import "DPI-C" function int smg_dpi_init(
+    input string test,
+    input int seed,
+    input int fpu_en,
+    input int icache_en
+  );
+  import "DPI-C" function int unsigned smg_dpi_boot();
+  import "DPI-C" function int unsigned smg_dpi_tcm_word(input int unsigned byte_offset);
+  import "DPI-C" function int unsigned smg_dpi_dmem_word(input int unsigned byte_addr);
+  import "DPI-C" function int unsigned smg_dpi_ext_word(input int unsigned byte_addr);
+  import "DPI-C" function int smg_dpi_ext_error(input int unsigned byte_addr);
+  import "DPI-C" function void smg_dpi_rec_begin(
+    input longint cycle,
+    input int kind,
+    input int unsigned pc,
+    input int unsigned next_pc,
+    input int count,
+    input int cause,
+    input int detail,
+    input int unsigned fault_addr,
+    input int irq_src,
+    input int irq_level
+  );
+  import "DPI-C" function void smg_dpi_rec_wr(
+    input int file,
+    input int kbank,
+    input int index,
+    input int count,
+    input bit [255:0] data
+  );
+  import "DPI-C" function void smg_dpi_rec_acc(
+    input int block,
+    input int mask,
+    input bit [319:0] data
+  );
+  import "DPI-C" function void smg_dpi_rec_st(
+    input int port,
+    input int unsigned addr,
+    input int count,
+    input bit [255:0] data,
+    input int uncached
+  );
+  import "DPI-C" function int smg_dpi_rec_end();
+  import "DPI-C" function int smg_dpi_done();
+  import "DPI-C" function int smg_dpi_result(
+    input  string key,
+    output real   value
+  );
+
+  // directed programs write their marks and results here
+  localparam word_t MARK_ADDR = 32'h0000_0080;
+  localparam word_t RESULT_BASE = 32'h0000_0100;
+
+  // data-memory window of DMA traffic (bank 3) and the top of the program TCM
+  localparam word_t DMA_WIN_LO = 32'h0003_0000;
+  localparam word_t DMA_WIN_HI = 32'h0004_0000;
+  localparam word_t DMA_TCM_LO = 32'h0008_FC00;
+  localparam word_t DMA_TCM_HI = 32'h0009_0000;
+
+  // DMA traffic kinds
+  typedef enum int {
+    DMA_OFF,
+    DMA_RANDOM,
+    DMA_STREAM,
+    DMA_SWEEP,
+    DMA_WORD
+  } dma_mode_e;
+
+  // run state
+  string test_name = "";
+  int seed = 1;
+  longint cycle = 0;
+  int passed = 0;
+  int failed = 0;
+  bit lockstep_on = 1'b0;
+  bit stop_request = 1'b0;
+  longint records = 0;
+  longint commits = 0;
+  longint interrupts = 0;
+  longint exceptions = 0;
+  longint halts = 0;
+
+  // last record, for directed checks
+  typedef struct {
+    longint cycle;
+    int kind;
+    word_t pc;
+    word_t next_pc;
+    int irq_src;
+    int irq_level;
+    int cause;
+  } rec_note_t;
+
+  rec_note_t last_rec;
+  realtime last_rec_time = 0;
+  event rec_event;
+  word_t mark = '0;
+  longint mark_cycle = 0;
+  event mark_event;
+
+  // committed data memory: bytes written by record stores over the initial image
+  byte unsigned shadow[int unsigned];
+
+  // uncached writes seen on the AXI master, matched against record stores
+  typedef struct {
+    word_t addr;
+    logic [31:0] strb;
+    logic [255:0] data;
+  } bus_write_t;
+
+  bus_write_t bus_writes[$];
+
+  function automatic void note_fail(string what);
+    failed++;
+    $display("FAIL %s seed %0d cycle %0d: %s", test_name, seed, cycle, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else note_fail(what);
+  endfunction
+
+  function automatic byte unsigned dmem_expected(int unsigned addr);
+    if (shadow.exists(addr)) return shadow[addr];
+    return 8'(smg_dpi_dmem_word(addr & ~32'h3) >> (8 * (addr & 3)));
+  endfunction
+
+  function automatic word_t dmem_expected_word(int unsigned addr);
+    word_t w;
+    for (int i = 0; i < 4; i++) w[8*i+:8] = dmem_expected(addr + i);
+    return w;
+  endfunction
+
+  // cleared at every model start
+  function automatic void run_clear();
+    shadow.delete();
+    bus_writes.delete();
+    stop_request = 1'b0;
+    mark = '0;
+  endfunction
+
+  function automatic bit in_dmem(word_t addr);
+    return addr < DMEM_BASE + DMEM_SIZE && addr >= DMEM_BASE;
+  endfunction
+
+  function automatic bit in_ptcm(word_t addr);
+    return addr >= PTCM_BASE && addr < PTCM_BASE + PTCM_SIZE;
+  endfunction
+
+endpackage

@@ -1,0 +1,56 @@
+# top-level testbench: the core in lockstep with the reference model
+
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD_DIR)/tb
+TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
+  $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv
+TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c
+TB_MAX_CYCLES ?= 400000
+
+# sources of one build (full, nofpu, noicache or min); the build's file list sets FPU_EN and ICACHE_EN
+tb_flist = rtl/smg_core$(if $(filter full,$(1)),,_$(1)).f
+tb_sources = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(TB_SV) $(TB_C)
+
+# $(call tb_run,BUILD,TEST,SEED,EXTRA)
+tb_run = $(call sim_run_rand,$(call tb_sources,$(1)) +test=$(2) +seed=$(3) +max_cycles=$(TB_MAX_CYCLES) $(4),tb_top,$(3))
+
+TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_irq store_fault \
+  dab_circ bank_contend dma_word mispredict delays refill_straddle irq_level dbg_step
+TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
+
+TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
+  $(addprefix tb-case-,$(TB_CASES))
+
+.PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
+  $(addprefix tb-case-,$(TB_CASES)) tb-verilator
+
+tb-fir-fp32 tb-fir-q15: tb-fir-%:
+	@mkdir -p $(TB_BUILD)
+	$(call tb_run,full,fir_$*,1,+fir_dump=$(TB_BUILD)/fir_$*_core.txt)
+	$(PYTHON) dv/model/tests/check_fir.py $(TB_BUILD)/fir_$*_core.txt
+
+tb-fir-dma:
+	$(call tb_run,full,fir_fp32_dma,1)
+	$(call tb_run,full,fir_q15_dma,1)
+
+$(TB_RANDOM): tb-random-%:
+	$(call tb_run,$*,random,1)
+	$(call tb_run,$*,random_irq,2)
+
+tb-reset-core:
+	$(call tb_run,noicache,reset_core,3)
+
+tb-reset-dbg:
+	$(call tb_run,noicache,reset_dbg,4)
+
+$(addprefix tb-case-,$(TB_CASES)): tb-case-%:
+	$(call tb_run,full,case_$*,1)
+
+# the same testbench under Verilator, for line and branch coverage
+TB_VL_DIR := $(TB_BUILD)/verilator
+tb-verilator:
+	@mkdir -p $(TB_VL_DIR)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY --top-module tb_top \
+	  --Mdir $(TB_VL_DIR) -o tb_top -Irtl -F $(call tb_flist,full) $(TB_SV) $(abspath $(TB_C)) \
+	  -CFLAGS "-I$(abspath dv/model) -O1"
+	$(TB_VL_DIR)/tb_top +test=smoke +seed=1 +max_cycles=$(TB_MAX_CYCLES)

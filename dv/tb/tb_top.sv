@@ -1,0 +1,1001 @@
+module tb_top
+  import smg_pkg::*;
+  import smg_tb_pkg::*;
+#(
+    parameter bit FPU_EN = 1'b1,
+    parameter bit ICACHE_EN = 1'b1
+);
+
+  localparam realtime Period = 2.778ns;
+
+  // requirement figures
+  localparam real FirFp32Target = 0.85;
+  localparam real FirQ15Target = 0.80;
+  localparam real DmaSlowdownMax = 0.03;
+  localparam int IrqLatencyMax = 20;
+  localparam int MispredictMax = 6;
+
+  localparam word_t IvBase = 32'h0008_0100;
+  localparam word_t PassAddr = 32'h0000_0000;
+  localparam word_t EndWord = 32'h8100_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic dbg_rst_n = 1'b1;
+  word_t boot_addr = PTCM_BASE;
+  logic [IRQ_NUM-1:0] irq;
+  axi_req_t axi_m_req;
+  axi_rsp_t axi_m_rsp;
+  axi_req_t axi_s_req;
+  axi_rsp_t axi_s_rsp;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic halted;
+  logic idle;
+
+  always #(Period / 2) clk = ~clk;
+  always @(negedge clk) cycle++;
+
+  smg_core #(
+      .FPU_EN   (FPU_EN),
+      .ICACHE_EN(ICACHE_EN)
+  ) u_core (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .dbg_rst_ni (dbg_rst_n),
+      .boot_addr_i(boot_addr),
+      .irq_i      (irq),
+      .axi_m_req_o(axi_m_req),
+      .axi_m_rsp_i(axi_m_rsp),
+      .axi_s_req_i(axi_s_req),
+      .axi_s_rsp_o(axi_s_rsp),
+      .apb_req_i  (apb_req),
+      .apb_rsp_o  (apb_rsp),
+      .halted_o   (halted),
+      .idle_o     (idle)
+  );
+
+  bind smg_commit smg_tb_monitor u_mon (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rec_i (rec_o)
+  );
+
+  smg_tb_axi_mem u_axi_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_m_req),
+      .rsp_o (axi_m_rsp)
+  );
+
+  smg_tb_dma u_dma (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (axi_s_req),
+      .rsp_i (axi_s_rsp)
+  );
+
+  smg_tb_irq #(
+      .Period(Period)
+  ) u_irq (
+      .clk_i (clk),
+      .idle_i(idle),
+      .irq_o (irq)
+  );
+
+  smg_tb_apb u_apb (
+      .clk_i (clk),
+      .rst_ni(dbg_rst_n),
+      .req_o (apb_req),
+      .rsp_i (apb_rsp)
+  );
+
+  // memory preload and inspection through the RAM arrays
+
+  for (genvar h = 0; h < HALF_BANKS; h++) begin : g_hb
+    function automatic logic [ROW_W-1:0] peek(int row);
+      return u_core.u_dmem.g_hb[h].u_ram.mem_q[row];
+    endfunction
+
+    function automatic void poke(int row, logic [ROW_W-1:0] value);
+      u_core.u_dmem.g_hb[h].u_ram.mem_q[row] = value;
+    endfunction
+  end
+
+  function automatic void hb_poke(int h, int row, logic [ROW_W-1:0] value);
+    case (h)
+      0: g_hb[0].poke(row, value);
+      1: g_hb[1].poke(row, value);
+      2: g_hb[2].poke(row, value);
+      3: g_hb[3].poke(row, value);
+      4: g_hb[4].poke(row, value);
+      5: g_hb[5].poke(row, value);
+      6: g_hb[6].poke(row, value);
+      default: g_hb[7].poke(row, value);
+    endcase
+  endfunction
+
+  function automatic logic [ROW_W-1:0] hb_peek(int h, int row);
+    case (h)
+      0: return g_hb[0].peek(row);
+      1: return g_hb[1].peek(row);
+      2: return g_hb[2].peek(row);
+      3: return g_hb[3].peek(row);
+      4: return g_hb[4].peek(row);
+      5: return g_hb[5].peek(row);
+      6: return g_hb[6].peek(row);
+      default: return g_hb[7].peek(row);
+    endcase
+  endfunction
+
+  // half-bank 2 * bank + odd, row r holds bytes bank * 0x10000 + r * 64 + odd * 32 .. + 31
+  function automatic word_t dmem_peek(word_t addr);
+    logic [ROW_W-1:0] row;
+    row = hb_peek(2 * int'(addr[17:16]) + int'(addr[5]), int'(addr[15:6]));
+    return row[32*addr[4:2]+:32];
+  endfunction
+
+  function automatic void preload();
+    for (int r = 0; r < PTCM_ROWS; r++) begin
+      logic [ROW_W-1:0] row;
+      for (int i = 0; i < VEC_WORDS; i++) row[32*i+:32] = smg_dpi_tcm_word(32 * r + 4 * i);
+      u_core.u_imem.u_ptcm.u_ram.mem_q[r] = row;
+    end
+    for (int h = 0; h < HALF_BANKS; h++) begin
+      for (int r = 0; r < HB_ROWS; r++) begin
+        logic [ROW_W-1:0] row;
+        for (int i = 0; i < VEC_WORDS; i++) begin
+          row[32*i+:32] = smg_dpi_dmem_word((h / 2) * 32'h1_0000 + r * 64 + (h % 2) * 32 + 4 * i);
+        end
+        hb_poke(h, r, row);
+      end
+    end
+  endfunction
+
+  // the jump-to-self line that ends every program
+  function automatic word_t end_pc();
+    for (int unsigned off = 4; off < PTCM_SIZE; off += 4) begin
+      if (smg_dpi_tcm_word(off) == EndWord && smg_dpi_tcm_word(off - 4) [31])
+        return PTCM_BASE + off;
+    end
+    return '0;
+  endfunction
+
+  function automatic bit tcm_window_free();
+    for (int unsigned a = DMA_TCM_LO; a < DMA_TCM_HI; a += 4) begin
+      if (smg_dpi_tcm_word(a - PTCM_BASE) != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // run control
+
+  string  program_name;
+  longint max_cycles = 400000;
+  word_t  skip_lo = DMA_WIN_LO;
+  word_t  skip_hi = DMA_WIN_HI;
+
+  task automatic finish();
+    real lines;
+    $display("%s: %0d records (%0d lines, %0d exceptions, %0d interrupts, %0d halts)", test_name,
+             records, commits, exceptions, interrupts, halts);
+    $display(
+        "%s: DMA %0d reads, %0d writes, %0d beats checked, %0d error responses; AXI master %0d reads, %0d writes, %0d error responses",
+        test_name, u_dma.reads_done, u_dma.writes_done, u_dma.beats_checked, u_dma.errors_seen,
+        u_axi_mem.reads_done, u_axi_mem.writes_done, u_axi_mem.errors_sent);
+    if (failed == 0) $display("%s PASS", test_name);
+    else $display("%s FAIL", test_name);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  endtask
+
+  task automatic at_random_phase();
+    #($urandom_range(int'(Period / 1ps) - 1) * 1ps);
+  endtask
+
+  // builds the program in the model and loads it; the core must be in reset
+  task automatic load_program();
+    int rc;
+    rc = smg_dpi_init(program_name, seed, int'(FPU_EN), int'(ICACHE_EN));
+    check(rc == 0, $sformatf("the model builds program %s", program_name));
+    if (rc != 0) finish();
+    boot_addr = smg_dpi_boot();
+    run_clear();
+    preload();
+    u_dma.forget();
+    u_axi_mem.mem.delete();
+  endtask
+
+  // Both resets fall after time 0, so that every flip-flop with an asynchronous reset sees the edge.
+  // Memories are loaded after this, because a flip-flop behind an internal reset net that starts low
+  // sees no falling edge in simulation and can write a RAM at the first clock edge.
+  task automatic power_on();
+    #1ps;
+    rst_n = 1'b0;
+    dbg_rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    at_random_phase();
+    dbg_rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic release_core();
+    lockstep_on = 1'b1;
+    at_random_phase();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_done(output int done);
+    done = 0;
+    while (done == 0 && !stop_request) begin
+      @(posedge clk);
+      done = smg_dpi_done();
+    end
+  endtask
+
+  task automatic wait_halted(int timeout, output bit ok);
+    ok = 1'b0;
+    for (int i = 0; i < timeout && !ok && !stop_request; i++) begin
+      @(posedge clk);
+      ok = halted;
+    end
+  endtask
+
+  task automatic resume_core();
+    u_apb.resume();
+    for (int i = 0; i < 100 && halted; i++) @(posedge clk);
+    check(!halted, "the core resumes");
+  endtask
+
+  task automatic expect_reason(halt_reason_e reason);
+    word_t status;
+    u_apb.status(status);
+    check(status[0] && status[3:1] == 3'(reason), $sformatf(
+          "DSTATUS %08h, expected halted with reason %0d", status, reason));
+  endtask
+
+  function automatic int memory_differences(bit show);
+    int bad;
+    bad = 0;
+    for (word_t a = DMEM_BASE; a < DMEM_BASE + DMEM_SIZE; a += 4) begin
+      if (a >= skip_lo && a < skip_hi) continue;
+      if (dmem_peek(a) !== dmem_expected_word(a)) begin
+        if (show && bad < 5) begin
+          $display("  data memory %08h: %08h, expected %08h", a, dmem_peek(a), dmem_expected_word(a
+                   ));
+        end
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
+  // data memory against the initial image and every committed store, with the core halted so the
+  // store queue has drained
+  task automatic compare_memory();
+    int bad;
+    word_t value;
+    bad = memory_differences(1'b1);
+    check(bad == 0, $sformatf("data memory holds the committed stores (%0d words differ)", bad));
+    u_apb.mem_read(PassAddr, value);
+    check(value == dmem_expected_word(PassAddr), $sformatf(
+          "debug read of %08h gives %08h, expected %08h",
+          PassAddr,
+          value,
+          dmem_expected_word(
+              PassAddr
+          )
+          ));
+  endtask
+
+  // ends a program run: halted, memory compared, AXI writes all matched
+  task automatic end_of_program(int done);
+    bit ok;
+    check(done == 1, $sformatf("program %s ends with the pass word (done %0d)", program_name, done
+          ));
+    if (stop_request) begin
+      $display("%s: memory and bus checks skipped, the core left the model's path", test_name);
+      return;
+    end
+    u_apb.halt(ok);
+    if (ok) compare_memory();
+    check(bus_writes.size() == 0, $sformatf(
+          "%0d AXI master writes belong to no committed store", bus_writes.size()));
+  endtask
+
+  // directed programs leave checks as triples: kind (1 equal, 2 at most), expected or limit, measured
+  task automatic check_results();
+    int n;
+    n = int'(dmem_expected_word(RESULT_BASE));
+    check(n > 0 && n < 200, $sformatf("directed program left %0d results", n));
+    for (int i = 0; i < n && i < 200; i++) begin
+      word_t kind;
+      word_t want;
+      word_t seen;
+      kind = dmem_expected_word(RESULT_BASE + 4 + 12 * i);
+      want = dmem_expected_word(RESULT_BASE + 8 + 12 * i);
+      seen = dmem_expected_word(RESULT_BASE + 12 + 12 * i);
+      if (kind == 1) begin
+        check(seen == want, $sformatf(
+              "result %0d: measured %0d cycles, the specification gives %0d",
+              i,
+              $signed(
+                  seen
+              ),
+              $signed(
+                  want
+              )
+              ));
+      end else begin
+        check($signed(seen) <= $signed(want), $sformatf(
+              "result %0d: measured %0d, limit %0d", i, $signed(seen), $signed(want)));
+      end
+      $display("  result %0d: %s %0d, measured %0d", i, kind == 1 ? "expected" : "limit",
+               $signed(want), $signed(seen));
+    end
+  endtask
+
+  // tests
+
+  task automatic run_random();
+    int done;
+    bit irq_on;
+    irq_on = program_name == "random_irq";
+    power_on();
+    load_program();
+    u_dma.mode   = $test$plusargs("dma_off") ? DMA_OFF : DMA_RANDOM;
+    u_dma.tcm_on = tcm_window_free() && !$test$plusargs("no_dma_tcm");
+    void'($value$plusargs("dma_err=%d", u_dma.err_pct));
+    u_axi_mem.ready_pct = 70;
+    u_axi_mem.latency_max = 6;
+    u_irq.random_on = irq_on;
+    release_core();
+    wait_done(done);
+    u_irq.random_on = 1'b0;
+    u_dma.drain();
+    if (!stop_request) u_dma.sweep();
+    end_of_program(done);
+    check(u_dma.beats_checked > 0, "DMA traffic ran alongside the program");
+    if (irq_on) check(interrupts > 0, "interrupts were taken");
+  endtask
+
+  // one FIR run between a halt on reset and a breakpoint at the end line
+  task automatic fir_run(input bit fp32, output longint unsigned cycles,
+                         output longint unsigned ops);
+    bit ok;
+    word_t ops0;
+    word_t ops1;
+    longint unsigned c0;
+    longint unsigned c1;
+    word_t stop_pc;
+    stop_pc = end_pc();
+    check(stop_pc != 0, "the program has an end line");
+    u_apb.set_halt_on_reset(1'b1);
+    release_core();
+    wait_halted(200, ok);
+    check(ok, "core halts on reset");
+    expect_reason(HALT_RESET);
+    u_apb.write(DBG_BPADDR0, stop_pc);
+    u_apb.write(DBG_BPCTRL, 32'h1);
+    u_apb.cycles(c0);
+    u_apb.perf(fp32 ? 9 : 10, ops0);
+    resume_core();
+    wait_halted(int'(max_cycles), ok);
+    check(ok, "core halts at the end line");
+    expect_reason(HALT_BREAK);
+    u_apb.cycles(c1);
+    u_apb.perf(fp32 ? 9 : 10, ops1);
+    cycles = c1 - c0;
+    ops = longint'(ops1 - ops0);
+    compare_memory();
+    dump_fir(fp32);
+    u_apb.write(DBG_BPCTRL, 32'h0);
+    u_apb.set_halt_on_reset(1'b0);
+  endtask
+
+  // inputs and outputs as the core left them, for the NumPy check
+  task automatic dump_fir(bit fp32);
+    string path;
+    real taps;
+    real samples;
+    real x_addr;
+    real h_addr;
+    real y_addr;
+    int fd;
+    int step;
+    if (!$value$plusargs("fir_dump=%s", path)) return;
+    if (smg_dpi_result(
+            "taps", taps
+        ) != 0 || smg_dpi_result(
+            "samples", samples
+        ) != 0 || smg_dpi_result(
+            "x_addr", x_addr
+        ) != 0 || smg_dpi_result(
+            "h_addr", h_addr
+        ) != 0 || smg_dpi_result(
+            "y_addr", y_addr
+        ) != 0) begin
+      note_fail("the model does not report the FIR layout (taps, samples, x_addr, h_addr, y_addr)");
+      return;
+    end
+    fd = $fopen(path, "w");
+    check(fd != 0, $sformatf("%s opens", path));
+    if (fd == 0) return;
+    step = fp32 ? 4 : 2;
+    $fdisplay(fd, "# generated by tb_top from the core's data memory");
+    $fdisplay(fd, "%s %0d %0d", fp32 ? "fp32" : "q15", int'(taps), int'(samples));
+    for (int t = 0; t < int'(taps); t++)
+      $fdisplay(fd, "h %08h", dmem_peek(word_t'(h_addr) + 4 * t));
+    for (int i = 0; i < int'(samples) + int'(taps) - 1; i++)
+      $fdisplay(fd, "x %08h", dmem_half(word_t'(x_addr), step, i));
+    for (int i = 0; i < int'(samples); i++)
+      $fdisplay(fd, "y %08h", dmem_half(word_t'(y_addr), step, i));
+    $fclose(fd);
+  endtask
+
+  function automatic word_t dmem_half(word_t base, int step, int i);
+    word_t a;
+    a = base + step * i;
+    if (step == 4) return dmem_peek(a);
+    return (dmem_peek({a[31:2], 2'b00}) >> (8 * a[1:0])) & 32'hFFFF;
+  endfunction
+
+  task automatic report_fir(bit fp32, longint unsigned cycles, longint unsigned ops);
+    real eff;
+    real target;
+    real value;
+    int  peak;
+    peak = fp32 ? 8 : 16;
+    target = fp32 ? FirFp32Target : FirQ15Target;
+    eff = cycles == 0 ? 0.0 : real'(ops) / (real'(peak) * real'(cycles));
+    if (smg_dpi_result("useful_ops", value) == 0) begin
+      $display("%s: kernel useful operations %0d, counted by the core %0d", test_name,
+               longint'(value), ops);
+    end
+    $display(
+        "%s: %0d cycles, %0d %s lane operations, efficiency %0.2f%% of %0d a cycle, target %0.0f%% %s",
+        test_name, cycles, ops, fp32 ? "FMA" : "MAC", 100.0 * eff, peak, 100.0 * target,
+        eff >= target ? "MET" : "MISSED");
+    check(ops > 0, "the core counted lane operations");
+  endtask
+
+  task automatic fir_model_checks(bit fp32);
+    real err;
+    real bound;
+    real exact;
+    bit  known;
+    if (fp32) begin
+      known = smg_dpi_result("fir_max_rel_err", err) == 0 &&
+          smg_dpi_result("fir_bound", bound) == 0;
+      if (known) begin
+        $display("%s: largest relative error %g against the double-precision reference, bound %g",
+                 test_name, err, bound);
+      end
+      check(known && err <= bound, "the model reports the FIR output within the stated bound");
+    end else begin
+      known = smg_dpi_result("fir_exact_mismatches", exact) == 0;
+      if (known)
+        $display("%s: %0d outputs differ from the exact reference", test_name, int'(exact));
+      check(known && exact == 0, "the model reports the 16-bit FIR output exact");
+    end
+  endtask
+
+  task automatic run_fir(bit fp32, bit with_dma);
+    longint unsigned cycles_quiet;
+    longint unsigned cycles_dma;
+    longint unsigned ops;
+    word_t bank_dma;
+    longint beats;
+    int done;
+    power_on();
+    load_program();
+    fir_run(fp32, cycles_quiet, ops);
+    report_fir(fp32, cycles_quiet, ops);
+    resume_core();
+    wait_done(done);
+    end_of_program(done);
+    fir_model_checks(fp32);
+    if (!with_dma) return;
+
+    // again from reset, with DMA writing 32 bytes a cycle into bank 3
+    at_random_phase();
+    rst_n = 1'b0;
+    lockstep_on = 1'b0;
+    repeat (4) @(posedge clk);
+    load_program();
+    u_dma.mode = DMA_STREAM;
+    u_dma.stream_lo = DMA_WIN_LO;
+    u_dma.stream_hi = DMA_WIN_HI;
+    beats = u_dma.w_beats;
+    fir_run(fp32, cycles_dma, ops);
+    beats = u_dma.w_beats - beats;
+    u_apb.perf(7, bank_dma);
+    resume_core();
+    wait_done(done);
+    u_dma.drain();
+    end_of_program(done);
+    begin
+      real slowdown;
+      slowdown = real'(cycles_dma) / real'(cycles_quiet) - 1.0;
+      $display("%s: %0d cycles with DMA streaming, %0d without, slowdown %0.2f%%, limit %0.0f%% %s",
+               test_name, cycles_dma, cycles_quiet, 100.0 * slowdown, 100.0 * DmaSlowdownMax,
+               slowdown <= DmaSlowdownMax ? "MET" : "MISSED");
+      $display(
+          "%s: DMA moved %0d beats of 32 bytes in those %0d cycles (%0.2f a cycle), BANK_DMA %0d",
+          test_name, beats, cycles_dma, real'(beats) / real'(cycles_dma), bank_dma);
+    end
+    check(beats >= cycles_dma * 9 / 10,
+          "DMA streamed at least 0.9 beats of 32 bytes a cycle during the FIR");
+  endtask
+
+  // rst_ni alone, in mid-traffic, at chosen points of the clock period
+  task automatic run_reset_core();
+    int done;
+    int busy_hits;
+    realtime phases[5];
+    word_t value;
+    bit ok;
+    phases = '{0.0ns, 0.001ns, Period / 2, Period - 0.001ns, -1.0ns};
+    busy_hits = 0;
+    program_name = "random_irq";
+    power_on();
+    load_program();
+    u_dma.mode = DMA_RANDOM;
+    u_dma.probe_reset = 1'b1;
+    u_dma.read_at_release = 1'b1;
+    u_axi_mem.ready_pct = 60;
+    u_axi_mem.slow = 1'b1;
+    u_irq.random_on = 1'b1;
+    u_apb.write(DBG_BPADDR0 + 12'h4, 32'h0008_FFF4);
+    release_core();
+    u_apb.background_on = 1'b1;
+    for (int k = 0; k < 5; k++) begin
+      repeat ($urandom_range(1500, 200)) @(posedge clk);
+      for (int i = 0; i < 4000; i++) begin
+        if (u_axi_mem.busy && u_dma.outstanding() > 0 && u_apb.in_access) break;
+        @(posedge clk);
+      end
+      if (u_axi_mem.busy && u_dma.outstanding() > 0 && u_apb.in_access) busy_hits++;
+      @(posedge clk);
+      if (phases[k] >= 0.0ns) #(phases[k]);
+      else at_random_phase();
+      rst_n = 1'b0;
+      lockstep_on = 1'b0;
+      u_apb.background_on = 1'b0;
+
+      // the debug port answers; what needs the core is refused
+      repeat (4) @(posedge clk);
+      u_apb.status(value);
+      check(value[8], $sformatf("DSTATUS %08h shows the core in reset", value));
+      u_apb.write(DBG_REGSEL, 32'(DREG_J) | 32'h100);
+      u_apb.read(DBG_REGDATA, value, 1'b1);
+      u_apb.read(DBG_MEMDATA, value, 1'b1);
+      u_apb.read(DBG_BPADDR0 + 12'h4, value);
+      check(value == 32'h0008_FFF4, "BPADDR1 keeps its value across a core reset");
+      if (k == 3) u_apb.set_halt_on_reset(1'b1);
+      load_program();
+      repeat ($urandom_range(8, 2)) @(posedge clk);
+      release_core();
+      u_apb.background_on = 1'b1;
+      if (k == 3) begin
+        u_apb.background_on = 1'b0;
+        wait_halted(400, ok);
+        check(ok, "core halts on reset with HALT_ON_RESET");
+        expect_reason(HALT_RESET);
+        u_apb.read(DBG_DPC, value);
+        check(value == boot_addr, $sformatf(
+              "DPC %08h after a reset, expected the boot address", value));
+        u_apb.set_halt_on_reset(1'b0);
+        resume_core();
+        u_apb.background_on = 1'b1;
+      end
+    end
+    wait_done(done);
+    u_apb.background_on = 1'b0;
+    u_irq.random_on = 1'b0;
+    u_dma.drain();
+    if (!stop_request) u_dma.sweep();
+    end_of_program(done);
+    check(busy_hits > 0, $sformatf(
+          "a reset met both AXI ports and an APB access busy (%0d of 5)", busy_hits));
+    check(u_dma.release_read_seen && u_dma.release_read_ok,
+          "the DMA read presented in the first cycle after reset is answered with its data");
+  endtask
+
+  // dbg_rst_ni alone: a running core goes on, a halted one resumes at DPC
+  task automatic run_reset_dbg();
+    int done;
+    word_t value;
+    word_t dpc;
+    word_t dlevel;
+    bit ok;
+    longint halts_before;
+    realtime phases[4];
+    phases = '{0.0ns, 0.001ns, Period / 2, -1.0ns};
+    program_name = "random";
+    power_on();
+    load_program();
+    u_dma.mode = DMA_RANDOM;
+    u_axi_mem.ready_pct = 70;
+    release_core();
+    for (int k = 0; k < 4; k++) begin
+      repeat ($urandom_range(800, 100)) @(posedge clk);
+      u_apb.write(DBG_BPADDR0 + 12'hC, 32'h0008_FFF0);
+      u_apb.write(DBG_BPCTRL, 32'h8);
+      u_apb.set_halt_on_reset(1'b1);
+      halts_before = halts;
+      fork
+        u_apb.read(DBG_STATUS, value);
+      join_none
+      wait (u_apb.in_access);
+      if (phases[k] >= 0.0ns) #(phases[k]);
+      else at_random_phase();
+      dbg_rst_n = 1'b0;
+      wait fork;
+
+      // an access phase held through the reset is never completed
+      u_apb.req_q = '{psel: 1'b1, penable: 1'b1, pwrite: 1'b0, paddr: DBG_STATUS, pwdata: '0};
+      for (int i = 0; i < 5; i++) begin
+        @(posedge clk);
+        check(apb_rsp.pready !== 1'b1, "APB refuses transfers during the debug reset");
+      end
+      u_apb.req_q = '0;
+      at_random_phase();
+      dbg_rst_n = 1'b1;
+      u_apb.halt_on_reset = 1'b0;
+      u_apb.read(DBG_BPCTRL, value);
+      check(value == 0, "debug reset clears the breakpoint enables");
+      u_apb.read(DBG_CTRL, value);
+      check(value[3] == 1'b0, "debug reset clears HALT_ON_RESET");
+      check(halts == halts_before && !halted,
+            "a debug reset alone leaves the running core undisturbed");
+    end
+
+    // halted, then a debug reset alone resumes at DPC
+    u_apb.halt(ok);
+    u_apb.read(DBG_DPC, dpc);
+    u_apb.read(DBG_DLEVEL, dlevel);
+    at_random_phase();
+    dbg_rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    at_random_phase();
+    dbg_rst_n = 1'b1;
+    @(rec_event);
+    check(last_rec.pc == dpc, $sformatf(
+          "after the debug reset the core resumes at %08h, DPC %08h", last_rec.pc, dpc));
+    wait_done(done);
+    u_dma.drain();
+    if (!stop_request) u_dma.sweep();
+    end_of_program(done);
+  endtask
+
+  // directed cases
+
+  function automatic word_t vector(int src);
+    return IvBase + 16 * src;
+  endfunction
+
+  // first handler line issues four cycles before it commits
+  task automatic measure_irq(int src, output real latency);
+    forever begin
+      @(rec_event);
+      if (last_rec.kind == REC_COMMIT && last_rec.pc == vector(src)) break;
+    end
+    latency = (last_rec_time - u_irq.change_time) / Period - 4.0;
+  endtask
+
+  task automatic case_irq_latency();
+    real latency;
+    wait (mark == 1);
+    repeat ($urandom_range(20, 5)) @(posedge clk);
+    fork
+      u_irq.drive(5, 1'b1);
+      measure_irq(5, latency);
+    join
+    $display(
+        "%s: first handler line issued %0.1f cycles after the input rose (running), limit %0d %s",
+        test_name, latency, IrqLatencyMax, latency <= IrqLatencyMax ? "MET" : "MISSED");
+    check(latency <= IrqLatencyMax, "interrupt latency while running");
+    u_irq.drive(5, 1'b0);
+    wait (mark == 2);
+    wait (idle);
+    repeat (10) @(posedge clk);
+    fork
+      u_irq.drive(6, 1'b1);
+      measure_irq(6, latency);
+    join
+    $display("%s: first handler line issued %0.1f cycles after the input rose (IDLE), limit %0d %s",
+             test_name, latency, IrqLatencyMax, latency <= IrqLatencyMax ? "MET" : "MISSED");
+    check(latency <= IrqLatencyMax, "interrupt latency from IDLE");
+    u_irq.drive(6, 1'b0);
+  endtask
+
+  // an interrupt at a swept offset after each mark
+  task automatic case_irq_sweep(int src, int reps, int base, int step);
+    longint taken;
+    for (int r = 1; r <= reps; r++) begin
+      wait (mark == r);
+      taken = interrupts;
+      repeat (base + step * (r - 1)) @(posedge clk);
+      u_irq.pulse(src, 3);
+      wait (interrupts > taken || stop_request);
+    end
+  endtask
+
+  task automatic case_dbg_halt_irq();
+    bit ok;
+    word_t dpc;
+    word_t dlevel;
+    wait (mark == 1);
+    u_apb.write(DBG_BPADDR0, vector(9) + 4);
+    u_apb.write(DBG_BPCTRL, 32'h1);
+    u_irq.pulse(9, 3);
+    wait_halted(2000, ok);
+    check(ok, "core halts at the breakpoint inside the handler");
+    expect_reason(HALT_BREAK);
+    u_apb.read(DBG_DPC, dpc);
+    u_apb.read(DBG_DLEVEL, dlevel);
+    check(dpc == vector(9) + 4, $sformatf("DPC %08h, expected %08h", dpc, vector(9) + 4));
+    check(dlevel == 32'h10, $sformatf("DLEVEL %08h, expected level 4 active", dlevel));
+    at_random_phase();
+    dbg_rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    at_random_phase();
+    dbg_rst_n = 1'b1;
+    for (int i = 0; i < 100 && halted; i++) @(posedge clk);
+    check(!halted, "a debug reset resumes the halted core");
+    @(rec_event);
+    check(last_rec.kind == REC_COMMIT && last_rec.pc == dpc, $sformatf(
+          "first record after the debug reset: kind %0d pc %08h, expected a commit at DPC %08h",
+          last_rec.kind,
+          last_rec.pc,
+          dpc
+          ));
+  endtask
+
+  // a level source stays pending while high: entered again after each RTI until it falls
+  task automatic case_irq_level();
+    longint taken;
+    wait (mark == 1);
+    taken = interrupts;
+    repeat (10) @(posedge clk);
+    u_irq.drive(12, 1'b1);
+    repeat (60) @(posedge clk);
+    u_irq.drive(12, 1'b0);
+    repeat (20) @(posedge clk);
+    taken = interrupts - taken;
+    $display("%s: %0d entries while the level source was high", test_name, taken);
+    check(taken >= 2, "a level source held high is entered again after RTI");
+    taken = interrupts;
+    repeat (60) @(posedge clk);
+    check(interrupts == taken, "no entry after the level source fell");
+  endtask
+
+  // the next record, skipping none
+  task automatic next_record(output rec_note_t rec);
+    @(rec_event);
+    rec = last_rec;
+  endtask
+
+  task automatic case_dbg_step();
+    bit ok;
+    word_t dpc;
+    word_t value;
+    word_t original;
+    longint unsigned c0;
+    longint unsigned c1;
+    rec_note_t rec;
+    rec_note_t store_line;
+    wait (mark == 1);
+
+    // halt request
+    u_apb.halt(ok);
+    expect_reason(HALT_REQ);
+    u_apb.read(DBG_DPC, dpc);
+    check(last_rec.kind == REC_HALT && last_rec.pc == dpc, $sformatf(
+          "HALT record pc %08h, DPC %08h", last_rec.pc, dpc));
+
+    // counters stop while halted
+    u_apb.cycles(c0);
+    repeat (20) @(posedge clk);
+    u_apb.cycles(c1);
+    check(c0 == c1, $sformatf("CYCLE moved from %0d to %0d while halted", c0, c1));
+
+    // registers and memory while halted
+    u_apb.reg_read(DREG_X, 63, original);
+    check(original == 32'd61, $sformatf("X63 reads %08h, the program set 61", original));
+    u_apb.reg_write(DREG_X, 63, 32'hC0FF_EE00);
+    u_apb.reg_read(DREG_X, 63, value);
+    check(value == 32'hC0FF_EE00, $sformatf("X63 reads %08h after a debug write", value));
+    u_apb.reg_write(DREG_X, 63, original);
+    u_apb.reg_read(DREG_J, 28, value);
+    check(value == 0, $sformatf("J28 reads %08h, the program set 0", value));
+    u_apb.mem_read(MARK_ADDR, value);
+    check(value == 1, $sformatf("debug read of the mark word gives %08h", value));
+    original = dmem_expected_word(32'h200);
+    u_apb.mem_write(32'h200, 32'h1234_5678);
+    u_apb.mem_read(32'h200, value);
+    check(value == 32'h1234_5678, $sformatf("debug write and read of data memory gives %08h", value
+          ));
+    u_apb.mem_write(32'h200, original);
+    u_apb.mem_read(vector(0), value);
+    check(value == smg_dpi_tcm_word(vector(0) - PTCM_BASE), $sformatf(
+          "debug read of the program TCM at %08h gives %08h", vector(0), value));
+    u_apb.mem_read(32'hE000_0000, value, 1'b1);
+
+    // three steps, one line each
+    for (int i = 0; i < 3; i++) begin
+      fork
+        u_apb.step();
+        begin
+          next_record(rec);
+          check(rec.kind == REC_COMMIT && rec.pc == dpc, $sformatf(
+                "step %0d committed kind %0d pc %08h, expected the line at DPC %08h",
+                i,
+                rec.kind,
+                rec.pc,
+                dpc
+                ));
+          next_record(rec);
+          check(rec.kind == REC_HALT, "the core halts again after one line");
+        end
+      join
+      wait_halted(100, ok);
+      expect_reason(HALT_STEP);
+      u_apb.read(DBG_DPC, dpc);
+      check(dpc == rec.pc, "DPC holds the next line after a step");
+    end
+
+    // a store watchpoint in halt mode stops after the line that matched
+    u_apb.write(DBG_WP0LO, 32'h2000);
+    u_apb.write(DBG_WP0HI, 32'h2FFF);
+    u_apb.write(DBG_WPCTRL, 32'hD);
+    fork
+      resume_core();
+      forever begin
+        next_record(rec);
+        if (rec.kind == REC_HALT) break;
+        store_line = rec;
+      end
+    join
+    wait_halted(200, ok);
+    expect_reason(HALT_WATCH);
+    u_apb.read(DBG_DPC, dpc);
+    check(dpc == store_line.next_pc, $sformatf(
+          "watchpoint halt at %08h, after the store line %08h", dpc, store_line.pc));
+    u_apb.write(DBG_WPCTRL, 32'h0);
+
+    // a breakpoint on the line after the store
+    u_apb.write(DBG_BPADDR0 + 12'h4, dpc);
+    u_apb.write(DBG_BPCTRL, 32'h2);
+    resume_core();
+    wait_halted(200, ok);
+    expect_reason(HALT_BREAK);
+    u_apb.read(DBG_DPC, value);
+    check(value == dpc, $sformatf("breakpoint halt with DPC %08h, BPADDR1 %08h", value, dpc));
+    u_apb.write(DBG_BPCTRL, 32'h0);
+    resume_core();
+  endtask
+
+  task automatic case_dma_word();
+    longint start;
+    longint beats;
+    u_dma.word_addr = 32'h0003_0100;
+    for (int r = 0; r < 64; r++) u_dma.allowed[32'h5000_0000+r] = 1'b1;
+    u_dma.allowed[dmem_expected_word(32'h0003_0100)] = 1'b1;
+    wait (mark == 1);
+    start = cycle;
+    beats = u_dma.reads_done + u_dma.writes_done;
+    u_dma.mode = DMA_WORD;
+    wait (mark == 2);
+    u_dma.mode = DMA_OFF;
+    beats = u_dma.reads_done + u_dma.writes_done - beats;
+    $display("%s: %0d DMA accesses to the stored word in %0d cycles; longest W stall %0d cycles",
+             test_name, beats, cycle - start, u_dma.max_w_stall);
+    check(beats * 4 + 32 >= cycle - start,
+          "DMA served at least once in every 4 cycles against a store loop");
+  endtask
+
+  task automatic run_case();
+    int done;
+    power_on();
+    load_program();
+    u_axi_mem.ready_pct = 60;
+    case (test_name)
+      "case_bank_contend": begin
+        u_dma.mode = DMA_RANDOM;
+        u_dma.win_lo = 32'h0003_8000;
+        u_dma.win_hi = 32'h0004_0000;
+        u_dma.err_pct = 0;
+        u_dma.ready_pct = 50;
+        u_dma.issue_pct = 80;
+        u_axi_mem.ready_pct = 30;
+        skip_lo = 32'h0003_8000;
+      end
+      "case_dma_word": skip_lo = 32'h0003_0100;
+      "case_refill_straddle": u_axi_mem.slow = 1'b1;
+      default: ;
+    endcase
+    if (test_name == "case_dma_word") skip_hi = 32'h0003_0104;
+    release_core();
+    fork
+      case (test_name)
+        "case_irq_latency": case_irq_latency();
+        "case_irq_nested_loop": case_irq_sweep(5, 12, 6, 2);
+        "case_irq_one_line_loop": case_irq_sweep(5, 16, 2, 1);
+        "case_irq_disable": case_irq_sweep(7, 12, 0, 1);
+        "case_dbg_halt_irq": case_dbg_halt_irq();
+        "case_dma_word": case_dma_word();
+        "case_irq_level": case_irq_level();
+        "case_dbg_step": case_dbg_step();
+        default: ;
+      endcase
+    join_none
+    wait_done(done);
+    u_dma.drain();
+    if (test_name == "case_bank_contend") u_dma.sweep();
+    end_of_program(done);
+    if (test_name == "case_bank_contend") begin
+      $display("%s: DMA longest W stall %0d cycles, longest AR stall %0d cycles", test_name,
+               u_dma.max_w_stall, u_dma.max_ar_stall);
+      check(u_dma.beats_checked > 0, "DMA read back its writes beside the core's loads");
+    end
+    if (test_name inside {"case_delays", "case_mispredict"}) check_results();
+    if (test_name inside {"case_irq_nested_loop", "case_irq_one_line_loop", "case_irq_disable"}) begin
+      check(interrupts > 0, "the swept interrupts were taken");
+    end
+    if (test_name == "case_refill_straddle") begin
+      check(u_axi_mem.refills.exists(32'h2000_0080) && u_axi_mem.refills[32'h2000_0080] >= 3,
+            "the line after the jump target was refilled in each of the three passes");
+    end
+    if (test_name == "case_store_fault")
+      check(exceptions >= 4, "the faulting lines raised exceptions");
+  endtask
+
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    program_name = test_name;
+    $display("%s: seed %0d, FPU_EN %0d, ICACHE_EN %0d", test_name, seed, FPU_EN, ICACHE_EN);
+    case (test_name)
+      "fir_fp32": run_fir(1'b1, 1'b0);
+      "fir_q15": run_fir(1'b0, 1'b0);
+      "fir_fp32_dma": begin
+        program_name = "fir_fp32";
+        run_fir(1'b1, 1'b1);
+      end
+      "fir_q15_dma": begin
+        program_name = "fir_q15";
+        run_fir(1'b0, 1'b1);
+      end
+      "reset_core": run_reset_core();
+      "reset_dbg": run_reset_dbg();
+      "smoke", "random", "random_irq", "random_long": run_random();
+      default: run_case();
+    endcase
+    check(records > 0, "the core committed lines");
+    finish();
+  end
+
+  // watchdog, also after the lockstep stopped
+  initial begin
+    longint stopped;
+    stopped = 0;
+    forever begin
+      @(posedge clk);
+      if (cycle > max_cycles) begin
+        note_fail($sformatf("time-out after %0d cycles (last record pc %08h)", cycle, last_rec.pc));
+        finish();
+      end
+      if (stop_request && stopped == 0) stopped = cycle;
+      if (stopped != 0 && cycle - stopped > 20000) begin
+        note_fail("no end after the lockstep stopped");
+        finish();
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,478 @@
+#include <string.h>
+
+#include "smg_enc.h"
+#include "smg_gen.h"
+#include "smg_model.h"
+
+/* data memory words that the testbench reads */
+#define MARK_ADDR 0x00000080u
+#define RESULT_ADDR 0x00000100u
+#define RESULT_EQUAL 1
+#define RESULT_AT_MOST 2
+
+/* register roles (J28 to J31 belong to the frame, the end and calls) */
+#define R_MARK 20
+#define R_MARK_PTR 21
+#define R_RES_PTR 22
+#define R_RES_COUNT 23
+#define R_T0 24
+#define R_T1 25
+#define R_T2 26
+#define R_ZERO 27
+#define R_IRQ_COUNT 28
+
+#define MFS_T0 10
+#define MFS_T1 11
+#define DIFF 12
+
+typedef struct {
+  smg_prog_t *p;
+  smg_state_t *img;
+  int fpu_en;
+} case_t;
+
+static void line_const(smg_prog_t *p, int unit, int reg, uint32_t v) {
+  smg_emit_const(p, unit, reg, v);
+  smg_endl(p);
+}
+
+static void store_j(smg_prog_t *p, int reg, int ptr, int post_bytes) {
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, reg, ptr, post_bytes ? SMG_AM_POST : SMG_AM_OFF, post_bytes / 2));
+}
+
+static void mark(smg_prog_t *p, uint32_t v) {
+  line_const(p, SMG_J, R_MARK, v);
+  store_j(p, R_MARK, R_MARK_PTR, 0);
+}
+
+static void nops(smg_prog_t *p, int n) {
+  for (int i = 0; i < n; i++) smg_line1(p, smg_e_nop());
+}
+
+static void set_sysreg(smg_prog_t *p, int sysreg, uint32_t v) {
+  line_const(p, SMG_J, R_T2, v);
+  smg_line1(p, smg_e_mts(sysreg, R_T2));
+}
+
+/* a LOOP line placed so that the body starts on a 16-byte boundary */
+static void loop_begin(smg_prog_t *p, int num, int count, int end_label) {
+  while ((smg_here(p) + 4u) & 15u) smg_line1(p, smg_e_nop());
+  smg_emit_loop(p, num, 0, count, end_label);
+  smg_endl(p);
+}
+
+static void setup(case_t *c) {
+  smg_prog_t *p = c->p;
+  line_const(p, SMG_J, R_MARK_PTR, MARK_ADDR);
+  line_const(p, SMG_J, R_RES_PTR, RESULT_ADDR + 4u);
+  line_const(p, SMG_J, R_RES_COUNT, 0);
+  line_const(p, SMG_J, R_ZERO, 0);
+  line_const(p, SMG_J, R_IRQ_COUNT, 0);
+  for (int r = 0; r < 64; r += 4) smg_line1(p, smg_e_movi(SMG_BLK_XY, r, r + 1, SMG_SZ_4));
+}
+
+/* one result triple: kind, expected or limit, measured (a J register) */
+static void result(smg_prog_t *p, int kind, uint32_t want, int measured) {
+  line_const(p, SMG_J, R_T0, (uint32_t)kind);
+  line_const(p, SMG_J, R_T1, want);
+  store_j(p, R_T0, R_RES_PTR, 4);
+  store_j(p, R_T1, R_RES_PTR, 4);
+  store_j(p, measured, R_RES_PTR, 4);
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, R_RES_COUNT, R_RES_COUNT, 1));
+}
+
+static void finish(case_t *c) {
+  smg_prog_t *p = c->p;
+  line_const(p, SMG_J, R_T0, RESULT_ADDR);
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, R_RES_COUNT, R_T0, SMG_AM_OFF, 0));
+  smg_gen_end(p);
+}
+
+/* edge-mode sources with their priorities, all enabled, then STATUS.IE */
+static void irq_setup(smg_prog_t *p, const int *src, const int *prio, int n) {
+  uint32_t mode = 0, prio_reg[8] = {0};
+  for (int i = 0; i < n; i++) {
+    mode |= 1u << src[i];
+    prio_reg[src[i] / 8] |= (uint32_t)prio[i] << (4 * (src[i] % 8));
+  }
+  set_sysreg(p, SMG_SR_IMODE0, mode);
+  for (int i = 0; i < 8; i++)
+    if (prio_reg[i]) set_sysreg(p, SMG_SR_IPRIO0 + i, prio_reg[i]);
+  set_sysreg(p, SMG_SR_IEN0, mode);
+  set_sysreg(p, SMG_SR_STATUS, SMG_STATUS_IE);
+}
+
+static void alu_pair(smg_prog_t *p) {
+  smg_line2(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 40, 1, SMG_SZ_1), smg_e_alu(SMG_BLK_Y, SMG_XOR, 41, 41, 2, SMG_SZ_1));
+}
+
+
+static void case_irq_latency(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const int src[2] = {5, 6}, prio[2] = {3, 3};
+  int end = smg_new_label(p);
+  irq_setup(p, src, prio, 2);
+  mark(p, 1);
+  loop_begin(p, 0, 300, end);
+  alu_pair(p);
+  smg_line1(p, smg_e_alu(SMG_BLK_XY, SMG_ADD_W, 42, 42, 3, SMG_SZ_1));
+  smg_bind_last(p, end);
+  mark(p, 2);
+  smg_line1(p, smg_e_idle());
+  nops(p, 4);
+}
+
+static void case_irq_nested_loop(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const int src[1] = {5}, prio[1] = {2};
+  irq_setup(p, src, prio, 1);
+  line_const(p, SMG_J, 5, 0);
+  for (uint32_t r = 1; r <= 12; r++) {
+    int outer = smg_new_label(p), inner = smg_new_label(p);
+    mark(p, r);
+    loop_begin(p, 0, 3, outer);
+    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 44, 44, 5, SMG_SZ_1));
+    loop_begin(p, 1, 4, inner);
+    smg_line2(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 45, 45, 5, SMG_SZ_1), smg_e_agui(SMG_J, SMG_A_ADD, 5, 5, 1));
+    smg_bind_last(p, inner);
+    smg_line1(p, smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 46, 46, 5, SMG_SZ_1));
+    smg_bind_last(p, outer);
+    nops(p, 2);
+  }
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 5, R_RES_PTR, SMG_AM_OFF, 0));
+}
+
+static void case_irq_one_line_loop(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const int src[1] = {5}, prio[1] = {2};
+  irq_setup(p, src, prio, 1);
+  line_const(p, SMG_J, 5, 0);
+  for (uint32_t r = 1; r <= 16; r++) {
+    int end = smg_new_label(p);
+    mark(p, r);
+    loop_begin(p, 1, 40, end);
+    smg_line2(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 45, 45, 5, SMG_SZ_1), smg_e_agui(SMG_J, SMG_A_ADD, 5, 5, 1));
+    smg_bind_last(p, end);
+  }
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 5, R_RES_PTR, SMG_AM_OFF, 0));
+}
+
+/* the source fires around a line that disables it, ahead of a critical section */
+static void case_irq_disable(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const int src[1] = {7}, prio[1] = {2};
+  irq_setup(p, src, prio, 1);
+  line_const(p, SMG_J, R_T0, 1u << 7);
+  line_const(p, SMG_J, R_T1, SMG_STATUS_IE);
+  for (uint32_t r = 1; r <= 12; r++) {
+    mark(p, r);
+    for (int i = 0; i < 6; i++) alu_pair(p);
+    smg_line1(p, smg_e_mts((r & 1) ? SMG_SR_IEN0 : SMG_SR_STATUS, R_ZERO));
+    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 47, 47, 5, SMG_SZ_1));
+    smg_line1(p, smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 47, 47, 5, SMG_SZ_1));
+    smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, R_IRQ_COUNT, R_RES_PTR, SMG_AM_OFF, 0));
+    smg_line1(p, smg_e_mts((r & 1) ? SMG_SR_IEN0 : SMG_SR_STATUS, (r & 1) ? R_T0 : R_T1));
+    nops(p, 8);
+  }
+}
+
+/* halted by a breakpoint inside the handler of source 9 */
+static void case_dbg_halt_irq(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const int src[1] = {9}, prio[1] = {4};
+  int end = smg_new_label(p);
+  irq_setup(p, src, prio, 1);
+  mark(p, 1);
+  loop_begin(p, 0, 600, end);
+  alu_pair(p);
+  smg_line1(p, smg_e_alu(SMG_BLK_XY, SMG_ADD_W, 42, 42, 3, SMG_SZ_1));
+  smg_bind_last(p, end);
+}
+
+/* a level-mode source held high: pending while high, so the handler is entered again after RTI */
+static void case_irq_level(case_t *c) {
+  smg_prog_t *p = c->p;
+  int end = smg_new_label(p);
+  set_sysreg(p, SMG_SR_IPRIO0 + 1, 1u << 16);
+  set_sysreg(p, SMG_SR_IEN0, 1u << 12);
+  set_sysreg(p, SMG_SR_STATUS, SMG_STATUS_IE);
+  mark(p, 1);
+  loop_begin(p, 0, 400, end);
+  alu_pair(p);
+  smg_bind_last(p, end);
+}
+
+/* halts, steps, breakpoints and a store watchpoint in halt mode */
+static void case_dbg_step(case_t *c) {
+  smg_prog_t *p = c->p;
+  int end = smg_new_label(p);
+  line_const(p, SMG_J, 4, 0x2000);
+  line_const(p, SMG_J, 5, 0x11110000u);
+  line_const(p, SMG_K, 5, 0);
+  mark(p, 1);
+  loop_begin(p, 0, 300, end);
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 5, 4, SMG_AM_POST, 2));
+  smg_line2(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 40, 1, SMG_SZ_1), smg_e_agui(SMG_K, SMG_A_ADD, 5, 5, 1));
+  smg_bind_last(p, end);
+}
+
+/* a faulting load beside a store: the store, the pointer updates and every write are dropped */
+static void fault_line(smg_prog_t *p, uint32_t a, uint32_t b) {
+  smg_align16(p);
+  uint32_t start = smg_here(p);
+  smg_line2(p, a, b);
+  smg_pad_to(p, start + 16u);
+}
+
+static void case_store_fault(case_t *c) {
+  smg_prog_t *p = c->p;
+  smg_emit_const(p, SMG_J, 1, 0x2000);
+  smg_emit_const(p, SMG_K, 1, 0x2003);
+  smg_endl(p);
+  smg_emit_const(p, SMG_J, 2, 0x2102);
+  smg_emit_const(p, SMG_K, 2, SMG_PTCM_BASE + 0x100u);
+  smg_endl(p);
+  smg_emit_const(p, SMG_J, 3, 0x2200);
+  smg_emit_const(p, SMG_K, 3, 0x2300);
+  smg_endl(p);
+  smg_emit_const(p, SMG_K, 4, 0xE0000040u);
+  smg_emit_const(p, SMG_J, 4, 0x2400);
+  smg_endl(p);
+  smg_emit_const(p, SMG_K, 5, 0x0003FFF0u);
+  smg_endl(p);
+
+  /* store port 0, misaligned load port 1, both post-modified */
+  fault_line(p, smg_e_st(SMG_J, 8, SMG_RT_X, 0, 1, SMG_AM_POST, 16), smg_e_ld(SMG_K, 1, SMG_RT_Y, 8, 1, SMG_AM_POST, 2));
+  /* misaligned load port 0, store port 1 */
+  fault_line(p, smg_e_ld(SMG_J, 2, SMG_RT_X, 8, 2, SMG_AM_POST, 4), smg_e_st(SMG_K, 4, SMG_RT_Y, 4, 3, SMG_AM_POST, 8));
+  /* store port 0, load of the program TCM on port 1 */
+  fault_line(p, smg_e_st(SMG_J, 4, SMG_RT_Y, 0, 3, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 4, SMG_RT_X, 16, 2, SMG_AM_OFF, 0));
+  /* store port 0, external load answered with an error on port 1 */
+  fault_line(p, smg_e_st(SMG_J, 2, SMG_RT_X, 2, 4, SMG_AM_POST, 4), smg_e_ld(SMG_K, 1, SMG_RT_X, 20, 4, SMG_AM_OFF, 0));
+  /* store port 0, load leaving the data memory on port 1 */
+  fault_line(p, smg_e_st(SMG_J, 1, SMG_RT_Y, 6, 1, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 24, 5, SMG_AM_OFF, 0));
+  /* store port 1, misaligned store port 0 */
+  fault_line(p, smg_e_st(SMG_J, 1, SMG_RT_X, 0, 2, SMG_AM_OFF, 0), smg_e_st(SMG_K, 2, SMG_RT_Y, 8, 3, SMG_AM_OFF, 0));
+
+  /* the words the faulting lines would have written */
+  smg_line2(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 32, 1, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 32, 3, SMG_AM_OFF, 0));
+  smg_line2(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 40, 4, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 40, 3, SMG_AM_OFF, -16));
+}
+
+/* unaligned octet DAB loads, split to both blocks, as the circular pointer wraps */
+static void case_dab_circ(case_t *c) {
+  smg_prog_t *p = c->p;
+  int end = smg_new_label(p);
+  line_const(p, SMG_J, 0, 0x3002);
+  line_const(p, SMG_J, R_T0, 0x3000);
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_MOVB, 0, 0, R_T0));
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_MOVL, 0, 0, 72));
+  line_const(p, SMG_K, 0, 0x4456);
+  line_const(p, SMG_K, R_T0, 0x4440);
+  smg_line1(p, smg_e_agu(SMG_K, SMG_A_MOVB, 0, 0, R_T0));
+  smg_line1(p, smg_e_agui(SMG_K, SMG_A_MOVL, 0, 0, 100));
+  smg_line1(p, smg_e_agui(SMG_K, SMG_A_MOV, 8, 0, 26));
+  loop_begin(p, 0, 24, end);
+  smg_line2(p, smg_e_ldd(SMG_J, 8, SMG_RT_SPLIT, 8, 0, SMG_AM_CIRC, 10),
+            smg_e_ldd(SMG_K, 8, SMG_RT_SPLIT, 16, 0, SMG_AM_CIRCR, 8));
+  smg_line2(p, smg_e_alu(SMG_BLK_XY, SMG_ADD_W, 24, 8, 16, SMG_SZ_4), smg_e_ldd(SMG_J, 4, SMG_RT_BCAST, 28, 0, SMG_AM_CIRC, 3));
+  smg_bind_last(p, end);
+}
+
+/* both ports on the even half-bank of bank 3 every line, with DMA in the same bank */
+static void case_bank_contend(case_t *c) {
+  smg_prog_t *p = c->p;
+  int outer = smg_new_label(p), inner = smg_new_label(p);
+  line_const(p, SMG_J, 1, 0x30000);
+  line_const(p, SMG_K, 1, 0x30040);
+  line_const(p, SMG_J, 2, 0x33000);
+  line_const(p, SMG_K, 2, 0x40000000u);
+  loop_begin(p, 0, 20, outer);
+  smg_line1(p, smg_e_ld(SMG_K, 1, SMG_RT_X, 60, 2, SMG_AM_POST, 2));
+  loop_begin(p, 1, 10, inner);
+  smg_line2(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 1, SMG_AM_POST, 16), smg_e_ld(SMG_K, 8, SMG_RT_Y, 0, 1, SMG_AM_POST, 16));
+  smg_line3(p, smg_e_st(SMG_J, 8, SMG_RT_X, 0, 2, SMG_AM_POST, 16), smg_e_ld(SMG_K, 4, SMG_RT_X, 8, 1, SMG_AM_OFF, 0),
+            smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 16, 16, 0, SMG_SZ_4));
+  smg_bind_last(p, inner);
+  smg_bind_last(p, outer);
+}
+
+/* a one-line loop stores one word every cycle while DMA reads and writes it */
+static void case_dma_word(case_t *c) {
+  smg_prog_t *p = c->p;
+  line_const(p, SMG_J, 4, 0x30100);
+  mark(p, 1);
+  for (uint32_t r = 0; r < 4; r++) {
+    int end = smg_new_label(p);
+    line_const(p, SMG_J, R_T0, 0x50000000u + r);
+    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_MOVJ, 5, R_T0, 0, SMG_SZ_1));
+    nops(p, 2);
+    loop_begin(p, 1, 200, end);
+    smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_X, 5, 4, SMG_AM_OFF, 0));
+    smg_bind_last(p, end);
+  }
+  mark(p, 2);
+}
+
+/* taken branches that miss the BTB, against a line that falls through */
+static void case_mispredict(case_t *c) {
+  smg_prog_t *p = c->p;
+  for (int kind = 0; kind < 3; kind++) {
+    int target = smg_new_label(p);
+    nops(p, 6);
+    smg_align16(p);
+    smg_line1(p, smg_e_mfs(MFS_T0, SMG_SR_CYCLE_LO));
+    if (kind == 0) {
+      smg_line1(p, smg_e_nop());
+    } else {
+      smg_emit_br(p, SMG_C_ALWAYS, 0, target);
+      smg_endl(p);
+      nops(p, 5);
+      smg_align16(p);
+      if (kind == 2) nops(p, 3);
+    }
+    smg_bind(p, target);
+    if (kind == 2) {
+      smg_line2(p, smg_e_mfs(MFS_T1, SMG_SR_CYCLE_LO), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 40, 1, SMG_SZ_1));
+    } else {
+      smg_line1(p, smg_e_mfs(MFS_T1, SMG_SR_CYCLE_LO));
+    }
+    smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, DIFF, MFS_T1, MFS_T0));
+    if (kind == 0) {
+      result(p, RESULT_EQUAL, 2, DIFF);
+    } else {
+      smg_line1(p, smg_e_agui(SMG_J, SMG_A_SUB, DIFF, DIFF, 2));
+      result(p, RESULT_AT_MOST, 6, DIFF);
+    }
+  }
+}
+
+/* a dependent line k lines after its producer waits exactly for the result delay */
+typedef struct {
+  int delay;
+  uint32_t producer;
+  uint32_t consumer;
+  int fp;
+} dep_t;
+
+static void case_delays(case_t *c) {
+  smg_prog_t *p = c->p;
+  const dep_t deps[] = {
+    {1, smg_e_agui(SMG_J, SMG_A_ADD, 1, 1, 1), smg_e_agui(SMG_J, SMG_A_ADD, 2, 1, 0), 0},
+    {1, smg_e_ld(SMG_J, 1, SMG_RT_X, 20, 3, SMG_AM_POST, 2), smg_e_agui(SMG_J, SMG_A_ADD, 4, 3, 0), 0},
+    {2, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 1, 2, 3, SMG_SZ_1), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 4, 1, 3, SMG_SZ_1), 0},
+    {2, smg_e_shfi(SMG_BLK_Y, SMG_SHLI_W, 5, 2, 1, SMG_SZ_1), smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 6, 5, 3, SMG_SZ_1), 0},
+    {3, smg_e_ld(SMG_J, 1, SMG_RT_X, 7, 5, SMG_AM_OFF, 0), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 8, 7, 3, SMG_SZ_1), 0},
+    {4, smg_e_mac(SMG_BLK_X, SMG_EXTS_W, 9, 0, 0, SMG_SZ_1), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 10, 9, 3, SMG_SZ_1), 0},
+    {4, smg_e_mac(SMG_BLK_Y, SMG_FADD, 11, 2, 3, SMG_SZ_1), smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 12, 11, 3, SMG_SZ_1), 1},
+    {4, smg_e_mfs(6, SMG_SR_FPCR), smg_e_agui(SMG_J, SMG_A_ADD, 7, 6, 0), 0},
+  };
+  line_const(p, SMG_J, 1, 0);
+  line_const(p, SMG_J, 3, 0x2000);
+  line_const(p, SMG_J, 5, 0x2100);
+  smg_line1(p, smg_e_mac(SMG_BLK_XY, SMG_ACCWR, 0, 2, 3, SMG_SZ_1));
+  for (size_t d = 0; d < sizeof(deps) / sizeof(deps[0]); d++) {
+    if (deps[d].fp && !c->fpu_en) continue;
+    for (int k = 0; k <= deps[d].delay; k++) {
+      int stall = deps[d].delay - 1 - k;
+      nops(p, 6);
+      smg_line1(p, smg_e_mfs(MFS_T0, SMG_SR_CYCLE_LO));
+      smg_line1(p, deps[d].producer);
+      nops(p, k);
+      smg_line1(p, deps[d].consumer);
+      smg_line1(p, smg_e_mfs(MFS_T1, SMG_SR_CYCLE_LO));
+      smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, DIFF, MFS_T1, MFS_T0));
+      result(p, RESULT_EQUAL, (uint32_t)(k + 3 + (stall > 0 ? stall : 0)), DIFF);
+    }
+  }
+}
+
+/* a predicted jump in external code whose target line straddles two cache lines, the second of
+   which was evicted, so that the jump is fetched while that line refills */
+#define EXT_T 0x2000007Cu
+#define EXT_WAY 0x2000u
+
+static void case_refill_straddle(case_t *c) {
+  smg_prog_t *p = c->p;
+  smg_prog_t x, ev;
+  smg_prog_init(&x, SMG_EXT_CODE);
+  smg_line1(&x, smg_e_agui(SMG_J, SMG_A_MOV, 6, 0, 4));
+  uint32_t top = smg_here(&x);
+  smg_line1(&x, smg_e_agui(SMG_J, SMG_A_CMP, 0, 6, 0));
+  smg_line1(&x, smg_e_br(SMG_C_JEQ, 0, (int32_t)((EXT_T + 12u - smg_here(&x)) / 4u)));
+  smg_line1(&x, smg_e_jump((int32_t)((EXT_T - smg_here(&x)) / 4u)));
+  smg_pad_to(&x, EXT_T);
+  smg_line2(&x, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 48, 48, 1, SMG_SZ_1), smg_e_agui(SMG_J, SMG_A_SUB, 6, 6, 1));
+  smg_line1(&x, smg_e_jump((int32_t)(top - smg_here(&x)) / 4));
+  smg_line1(&x, smg_e_ret());
+  if (smg_prog_finish(&x) == 0) smg_gen_load(c->img, &x);
+  else p->error = 1;
+  smg_prog_free(&x);
+
+  /* one RET line in every way of the set of the line after the target */
+  for (uint32_t k = 1; k <= 16; k++) {
+    smg_prog_init(&ev, (EXT_T + 4u) + EXT_WAY * k);
+    smg_line1(&ev, smg_e_ret());
+    smg_gen_load(c->img, &ev);
+    smg_prog_free(&ev);
+  }
+
+  for (int pass = 0; pass < 3; pass++) {
+    line_const(p, SMG_J, 7, SMG_EXT_CODE);
+    smg_line1(p, smg_e_callr(0, 7));
+    for (uint32_t k = 1; k <= 16; k++) {
+      line_const(p, SMG_J, 7, (EXT_T + 4u) + EXT_WAY * k);
+      smg_line1(p, smg_e_callr(0, 7));
+    }
+  }
+}
+
+
+typedef struct {
+  const char *name;
+  void (*build)(case_t *c);
+} case_entry_t;
+
+static const case_entry_t cases[] = {
+  {"case_irq_latency", case_irq_latency},
+  {"case_irq_nested_loop", case_irq_nested_loop},
+  {"case_irq_one_line_loop", case_irq_one_line_loop},
+  {"case_irq_disable", case_irq_disable},
+  {"case_dbg_halt_irq", case_dbg_halt_irq},
+  {"case_store_fault", case_store_fault},
+  {"case_dab_circ", case_dab_circ},
+  {"case_bank_contend", case_bank_contend},
+  {"case_dma_word", case_dma_word},
+  {"case_mispredict", case_mispredict},
+  {"case_delays", case_delays},
+  {"case_refill_straddle", case_refill_straddle},
+  {"case_irq_level", case_irq_level},
+  {"case_dbg_step", case_dbg_step},
+};
+
+/* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
+int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en) {
+  (void)seed;
+  for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    if (strcmp(test, cases[i].name)) continue;
+    smg_prog_t p;
+    case_t c = {&p, img, fpu_en};
+    int main_label;
+    if (!strcmp(test, "case_refill_straddle") && !icache_en) return -1;
+    smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
+    for (uint32_t a = 0; a < SMG_DMEM_SIZE; a += 4) smg_wr32(img, a, a * 0x9E3779B1u + 0x7F4A7C15u);
+    smg_wr32(img, SMG_RESULT_ADDR, 0);
+    smg_prog_init(&p, SMG_BOOT_PC);
+    main_label = smg_new_label(&p);
+    smg_gen_frame(&p, main_label);
+    smg_bind(&p, main_label);
+    setup(&c);
+    cases[i].build(&c);
+    finish(&c);
+    int rc = smg_prog_finish(&p);
+    smg_gen_load(img, &p);
+    smg_prog_free(&p);
+    return rc;
+  }
+  return 1;
+}
