@@ -109,7 +109,8 @@ module smg_core
 
   smg_imem #(
       .ICACHE_EN(ICACHE_EN),
-      .PTCM_BASE(PTCM_BASE)
+      .PTCM_BASE(PTCM_BASE),
+      .DMEM_BASE(DMEM_BASE)
   ) u_imem (
       .clk_i         (clk_i),
       .rst_ni        (core_rst_n),
@@ -374,7 +375,10 @@ module smg_core
   logic                                dma_gnt;
   dma_rsp_t                            dma_rsp;
 
-  smg_lsu u_lsu (
+  smg_lsu #(
+      .DMEM_ADDR(DMEM_BASE),
+      .PTCM_ADDR(PTCM_BASE)
+  ) u_lsu (
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
       .ctrl_i              (ctrl),
@@ -437,7 +441,10 @@ module smg_core
       .hb_write_o     (dmem_hb_write)
   );
 
-  smg_dma_slave u_dma (
+  smg_dma_slave #(
+      .DMEM_ADDR(DMEM_BASE),
+      .PTCM_ADDR(PTCM_BASE)
+  ) u_dma (
       .clk_i    (clk_i),
       .rst_ni   (core_rst_n),
       .axi_req_i(axi_s_req_i),

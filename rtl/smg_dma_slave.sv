@@ -3,7 +3,10 @@
 module smg_dma_slave
   import smg_pkg::*;
   import smg_mem_pkg::*;
-(
+#(
+    parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
+    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  axi_req_t axi_req_i,
@@ -69,8 +72,8 @@ module smg_dma_slave
   end
 
   function automatic target_e target_of(word_t addr);
-    if ((addr & ~(DMEM_SIZE - 1)) == DMEM_BASE) return TGT_DMEM;
-    if ((addr & ~(PTCM_SIZE - 1)) == PTCM_BASE) return TGT_TCM;
+    if ((addr & ~(DMEM_SIZE - 1)) == DMEM_ADDR) return TGT_DMEM;
+    if ((addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR) return TGT_TCM;
     return TGT_NONE;
   endfunction
 

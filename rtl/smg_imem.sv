@@ -2,7 +2,8 @@
 
 module smg_imem #(
     parameter bit ICACHE_EN = 1'b1,
-    parameter smg_pkg::word_t PTCM_BASE = smg_pkg::PTCM_BASE
+    parameter smg_pkg::word_t PTCM_BASE = smg_pkg::PTCM_BASE,
+    parameter smg_pkg::word_t DMEM_BASE = smg_pkg::DMEM_BASE
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -33,6 +34,7 @@ module smg_imem #(
   import smg_pkg::ROW_W;
   import smg_pkg::FETCH_W;
   import smg_pkg::PTCM_ROW_AW;
+  import smg_pkg::DMEM_SIZE;
 
   localparam int unsigned STRB_W = ROW_W / 8;
   localparam int unsigned DMA_WAIT_MAX = 3;
@@ -43,6 +45,7 @@ module smg_imem #(
 
   // requests
   logic  fetch_tcm;
+  logic  fetch_dmem;
   logic  fetch_ext;
   logic  dma_partial;
   logic  dbg_partial;
@@ -51,7 +54,8 @@ module smg_imem #(
   logic  rmw_q;
 
   assign fetch_tcm   = fetch_req_i && (fetch_addr_i[XLEN-1:16] == PTCM_BASE[XLEN-1:16]);
-  assign fetch_ext   = fetch_req_i && !fetch_tcm;
+  assign fetch_dmem  = fetch_req_i && ((fetch_addr_i & ~(DMEM_SIZE - 1)) == DMEM_BASE);
+  assign fetch_ext   = fetch_req_i && !fetch_tcm && !fetch_dmem;
   assign dma_partial = dma_req_i.write && (dma_req_i.strb != '1);
   assign dbg_partial = dbg_req_i.write && (dbg_req_i.strb != '1);
   assign dma_urgent  = dma_req_i.valid && (dma_wait_q == wait_t'(DMA_WAIT_MAX));
@@ -85,9 +89,18 @@ module smg_imem #(
   end
 
   logic cache_gnt;
-  assign fetch_gnt_o = grant_fetch || (active_q && fetch_ext && cache_gnt);
-  assign dbg_gnt_o   = grant_dbg;
-  assign dma_gnt_o   = grant_dma;
+  assign fetch_gnt_o = grant_fetch || (active_q && fetch_ext && cache_gnt) ||
+      (active_q && fetch_dmem);
+
+  // fetch from the data memory answers an error one cycle later
+  logic fetch_dmem_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fetch_dmem_q <= 1'b0;
+    else fetch_dmem_q <= active_q && fetch_dmem;
+  end
+  assign dbg_gnt_o = grant_dbg;
+  assign dma_gnt_o = grant_dma;
 
   // RAM port
   logic port_write;
@@ -229,8 +242,8 @@ module smg_imem #(
     assign refill_req_o = '0;
   end
 
-  assign fetch_rvalid_o = fetch_tcm_q || cache_rvalid;
-  assign fetch_err_o = !fetch_tcm_q && cache_err;
+  assign fetch_rvalid_o = fetch_tcm_q || cache_rvalid || fetch_dmem_q;
+  assign fetch_err_o = fetch_dmem_q || (!fetch_tcm_q && cache_err);
   assign fetch_rdata_o = !fetch_tcm_q ? cache_rdata : fetch_half_q ?
       ram_rdata[ROW_W-1:FETCH_W] : ram_rdata[FETCH_W-1:0];
 

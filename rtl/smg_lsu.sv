@@ -3,7 +3,10 @@
 module smg_lsu
   import smg_pkg::*;
   import smg_mem_pkg::*;
-(
+#(
+    parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
+    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
+) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  pipe_ctrl_t                          ctrl_i,
@@ -56,7 +59,9 @@ module smg_lsu
 
   for (genvar p = 0; p < 2; p++) begin : g_port
     smg_lsu_port #(
-        .PORT(1'(p))
+        .PORT     (1'(p)),
+        .DMEM_ADDR(DMEM_ADDR),
+        .PTCM_ADDR(PTCM_ADDR)
     ) u_port (
         .mem_i        (e1_mem_i[p]),
         .addr_i       (e1_addr_i[p]),
@@ -474,8 +479,8 @@ module smg_lsu
 
   assign pipe_empty = !e1_line && !e2_line && !(|{e3_valid_q[0], e3_valid_q[1],
                                                   e4_valid_q[0], e4_valid_q[1]});
-  assign dbg_dmem = (dbg_req_i.addr & ~(DMEM_SIZE - 1)) == DMEM_BASE;
-  assign dbg_ext = !dbg_dmem && ((dbg_req_i.addr & ~(PTCM_SIZE - 1)) != PTCM_BASE);
+  assign dbg_dmem = (dbg_req_i.addr & ~(DMEM_SIZE - 1)) == DMEM_ADDR;
+  assign dbg_ext = !dbg_dmem && ((dbg_req_i.addr & ~(PTCM_SIZE - 1)) != PTCM_ADDR);
   assign dbg_err = |dbg_req_i.addr[1:0] || (!dbg_dmem && !dbg_ext);
   assign dbg_accept = dbg_req_i.valid && dbg_state_q == DBG_IDLE && pipe_empty && sq_empty &&
                       unc_state_q == UNC_IDLE && active;

@@ -4,7 +4,9 @@ module smg_lsu_port
   import smg_pkg::*;
   import smg_mem_pkg::*;
 #(
-    parameter logic PORT = 1'b0
+    parameter logic  PORT      = 1'b0,
+    parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
+    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
 ) (
     input  mem_dec_t                     mem_i,
     input  word_t                        addr_i,
@@ -36,8 +38,8 @@ module smg_lsu_port
   // alignment and range
   assign misalign = dab_load ? addr_i[0] : |addr_i[1:0];
   assign crosses_row = ({1'b0, addr_i[4:0]} + bytes) > 6'd32;
-  assign start_dmem = (addr_i & ~(DMEM_SIZE - 1)) == DMEM_BASE;
-  assign start_ptcm = (addr_i & ~(PTCM_SIZE - 1)) == PTCM_BASE;
+  assign start_dmem = (addr_i & ~(DMEM_SIZE - 1)) == DMEM_ADDR;
+  assign start_ptcm = (addr_i & ~(PTCM_SIZE - 1)) == PTCM_ADDR;
   assign last_row = &addr_i[$clog2(DMEM_SIZE)-1:5];
   assign last_byte = addr_i + word_t'(bytes) - word_t'(1);
 
