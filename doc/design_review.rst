@@ -5,9 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who reported only faults they could show
 with a failing case. A second review of the plan followed. Each row below
 gives the case, its severity, the fix now in the design, and the test or run
-that covers it. A test marked *not yet run* is written into the test plan but
-has not passed on the design at this revision; such rows are also listed in
-:doc:`known_issues`.
+that covers it. Each test named passes on the design at this revision with
+``make test``, except where :doc:`known_issues` says otherwise.
 
 First review
 ------------
@@ -30,7 +29,8 @@ First review
      - Three copies of both counters (fetch, E1, committed); a flush from E1
        restores fetch from the E1 copy, a flush from E4 restores both from
        the committed copy.
-     - test-top-loop-mispredict (not yet run)
+     - test-loop-ctrl (restores against a model); tb-random-full (loops
+       with branches in lockstep)
    * - R2
      - A committed store starves in the store queue while both ports load
        from its bank every line; an uncached doorbell then starts an SoC
@@ -39,7 +39,7 @@ First review
      - Urgent queue when full, when a load or DMA access overlaps its
        oldest entry, or after 8 cycles of waiting; uncached accesses wait
        for an empty queue.
-     - test-sq (not yet run)
+     - test-mem-sq (urgency after 8 cycles); test-mem-arb
    * - R3
      - The accumulate forward was positional, so a stall between two MAC
        lines lost the first line's products.
@@ -53,21 +53,23 @@ First review
      - major
      - The program TCM arbiter gives DMA priority after three cycles of
        waiting.
-     - test-imem (not yet run)
+     - test-imem (longest DMA wait 3 cycles)
    * - R5
      - A DAB fill in flight escaped the clear of a store drain or DMA write
        to its row, and stale data were returned later.
      - major
      - A write to a row that a DAB holds or is filling clears the row or
        cancels the fill.
-     - test-top-dab-clear (not yet run); ordering models
+     - test-mem-lsu (DAB loads while DMA rewrites their rows); make model
+       (late-clear variant fails as it must)
    * - R6
      - AXI transactions outstanding across a core reset were answered or
        written after it.
      - critical
      - rst_ni is ARESETn of both AXI interfaces and resets their peers;
        nothing from before a reset is answered or written.
-     - test-top-reset (not yet run)
+     - tb-reset-core; test-sys (AXI master reset at any phase);
+       test-mem-dma (resets under traffic)
    * - R7
      - Uncached loads made in E1 popped a peripheral FIFO twice when the
        line faulted late and was re-run.
@@ -75,21 +77,22 @@ First review
      - Uncached accesses are made from E4 when the line is oldest, the queue
        is empty and no other exception can arise; two in one line fault
        first.
-     - test-top-uncached (not yet run)
+     - test-core-ext; tb-random-full (external accesses and AXI errors in
+       lockstep)
    * - R8
      - Debug entry as the highest interrupt never took effect in a level-7
        handler and overwrote its return register when forced.
      - major
      - Debug entry is separate and unmaskable with its own saved PC and
        level.
-     - test-top-debug-halt (not yet run)
+     - tb-case-dbg_halt_irq; test-core-debug
    * - R9
      - Debug memory access could not reach the program TCM, and a faulting
        debug access overwrote the program's exception state.
      - major
      - Debug reaches the TCM through its arbiter; a faulting debug access
        ends with PSLVERR and changes no state.
-     - test-top-debug-mem (not yet run)
+     - test-sys (debug TCM access and PSLVERR rules)
    * - R10
      - E1 missed 2.78 ns with bypass, pointer add, overlap check,
        arbitration and SRAM address in series, and the same-cycle hold
@@ -98,35 +101,36 @@ First review
      - The grant is registered in E1 and the SRAM address driven in E2; a
        lost grant or overlap is flagged in a register and the line waits in
        E2.
-     - make synth (not yet run)
+     - make synth
    * - R11
      - Interrupt latency reached 23 cycles behind a full store queue and
        older store lines.
      - major
      - The interrupt goes in front of the oldest line that has neither
        reached E3 nor been granted memory; the vector fetch starts at once.
-     - test-top-irq-latency (not yet run)
+     - tb-case-irq_latency (13.5 cycles running, 10.8 from IDLE)
    * - R12
      - 32-bit write enables were required of RAM macros that have no write
        mask.
      - major
      - Data memory from 32-bit-wide macros; the program TCM writes whole
        rows and does read-modify-write for partial ones.
-     - test-dma (not yet run)
+     - test-mem-macros (DMA on the tiled 32-bit macros); test-imem
+       (read-modify-write)
    * - R13
      - Branches resolved in IS saw a delay of 5 after a J-unit result
        instead of 1.
      - major
      - Branches, loop tests and indirect targets resolve in E1 from bypassed
        operands.
-     - test-top-delays (not yet run)
+     - tb-case-delays (29 producer and distance pairs)
    * - R14
      - The alignment buffer was claimed to hide every taken-branch bubble,
        which is false for short loops closed by a branch.
      - minor
      - One fetch cycle per BTB-predicted taken branch is stated; kernels
        use zero-overhead loops.
-     - test-top-fir-fp32 (not yet run)
+     - tb-fir-fp32 (efficiency from the counters, bubbles included)
 
 Second review
 -------------
@@ -148,14 +152,14 @@ Second review
      - major
      - After the older lines commit, the committed counters are copied into
        the E1 and fetch copies before the handler's first line issues.
-     - test-top-irq-loop (not yet run)
+     - tb-case-irq_one_line_loop; tb-case-irq_nested_loop
    * - S2
      - An interrupt accepted while the line that disables its source was in
        E3 was still entered after that line committed.
      - major
      - After the older lines commit, the entry is checked again under the
        committed state and cancelled if it no longer qualifies.
-     - test-top-irq-disable (not yet run)
+     - tb-case-irq_disable
    * - S3
      - A one-line loop storing to one word every cycle kept a store to that
        word in the queue, and an overlapping DMA access waited without
@@ -163,7 +167,8 @@ Second review
      - major
      - A DMA access that has waited three cycles is granted even if it
        overlaps queued stores; the outcome follows grant order.
-     - ordering models; test-top-dma-store-loop (not yet run)
+     - make model (plan's rule variant fails, fix passes); tb-case-dma_word;
+       test-mem-lsu
    * - S4
      - The asynchronous assertion of one reset changed signals crossing into
        the other domain inside the setup window of its flip-flops.
@@ -171,10 +176,11 @@ Second review
      - Each reset is synchronized for its release and for the crossing
        signals, which are forced idle from the first clock edge of the
        reset; the port behind it refuses transfers at once.
-     - test-top-reset (not yet run)
+     - tb-reset-core; tb-reset-dbg; test-sys (each reset alone at any
+       clock phase)
    * - S5
      - A debug reset alone cleared the saved resume PC and level of a core
        halted inside an interrupt handler.
      - major
      - DPC and DLEVEL are core state on rst_ni and survive a debug reset.
-     - test-top-dbg-reset (not yet run)
+     - tb-reset-dbg

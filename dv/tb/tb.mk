@@ -19,10 +19,10 @@ TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_i
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
-  $(addprefix tb-case-,$(TB_CASES))
+  $(addprefix tb-case-,$(TB_CASES)) tb-fft
 
 .PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
-  $(addprefix tb-case-,$(TB_CASES)) tb-verilator
+  $(addprefix tb-case-,$(TB_CASES)) tb-fft tb-verilator
 
 tb-fir-fp32 tb-fir-q15: tb-fir-%:
 	@mkdir -p $(TB_BUILD)
@@ -33,9 +33,15 @@ tb-fir-dma:
 	$(call tb_run,full,fir_fp32_dma,1)
 	$(call tb_run,full,fir_q15_dma,1)
 
+tb-fft:
+	@mkdir -p $(TB_BUILD)
+	$(call tb_run,full,fft256,1,+fft_dump=$(TB_BUILD)/fft256_core.txt)
+	$(PYTHON) dv/model/tests/check_fft.py $(TB_BUILD)/fft256_core.txt
+
 $(TB_RANDOM): tb-random-%:
 	$(call tb_run,$*,random,1)
 	$(call tb_run,$*,random_irq,2)
+	$(call tb_run,$*,random_long,3)
 
 tb-reset-core:
 	$(call tb_run,noicache,reset_core,3)

@@ -1,0 +1,79 @@
+# Siamang-DSP
+
+Siamang-DSP is a static-superscalar vector DSP core in SystemVerilog. Each
+cycle it issues one line of up to four 32-bit instructions to two SIMD
+compute blocks and two address units. The blocks are fed from a 256 KB
+four-bank data memory through two 256-bit short-vector ports. The core runs
+on one clock, with a 360 MHz target in ASAP7.
+
+```
+                 +--------------------------------------------------+
+  AXI4 master <--+ AXI master <-- icache <-- fetch, BTB, RAS, loops |
+   (refill,      |                 program TCM (64 KB)              |
+    uncached)    |                      |                           |
+                 |        align -> decode -> issue/scoreboard       |
+                 |          |          |          |           |     |
+                 |     block X     block Y     unit J      unit K   |
+                 |   regs, ALU,  regs, ALU,   pointers    pointers  |
+                 |   shifter,    shifter,        |           |      |
+                 |   MAC/FPU     MAC/FPU      port 0      port 1    |
+                 |          \        /           \           /      |
+                 |           load-store unit, store queue, DAB      |
+                 |                       |                          |
+  AXI4 slave ----+-> DMA ---->  data memory: 4 banks x 2 half-banks  |
+  APB debug -----+-> debug     interrupts (64)      commit, counters |
+  irq_i[63:0] ---+-> sync                                           |
+                 +--------------------------------------------------+
+```
+
+## Features
+
+- Instruction lines of one to four instructions, fully interlocked, with
+  atomic commit and precise exceptions at line boundaries.
+- Compute blocks X and Y: 64 x 32-bit registers addressed as single, pair,
+  quad or octet; ALU and shifter on 32-bit words and packed 16- and 8-bit
+  lanes, wrapping or saturating by opcode; SIMD or per-block dispatch.
+- MAC/FP unit per block: four IEEE 754 binary32 FMA lanes with all five
+  rounding modes, flags and denormals; eight 16x16 MACs into eight 40-bit
+  accumulators; two complex 16-bit MACs.
+- Address units J and K: post-modify, circular buffers, bit-reversed update.
+- Two load/store ports of 1, 2, 4 or 8 words with direct, split and
+  broadcast routing, data alignment buffers, a 4-entry store queue, and a
+  half-bank arbiter per half-bank between the ports, the queue and DMA.
+- Two nested zero-overhead loops, a BTB and a return stack.
+- 64 interrupt sources with 8 nested levels, APB debug with breakpoints and
+  watchpoints, performance counters.
+- Build options: `FPU_EN` and `ICACHE_EN`.
+
+The specification is in `doc/` (reStructuredText, starting at
+`doc/index.rst`). `doc/known_issues.rst` lists what is missing or failing.
+
+## Building and testing
+
+```
+make lint elab test
+```
+
+runs Verilator and slang on the four builds, reads the design for synthesis
+(no latch, loop, undriven or multiply driven net), and runs the unit and
+top-level tests, ending with a line `N passed, N failed`. `.ci/run` installs
+the Python packages the tests use (softfloatpy, NumPy) and runs the same
+command. The simulator, synthesis and layout tools and their versions are
+named in `tools/README.rst`; `make model` runs the ordering models of the
+data memory outside CI.
+
+## Measured results
+
+Each figure below was measured by the make target named beside it, on the
+default build, with the reference model checking every committed line.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| FP32 50-tap FIR, 1,024 samples | at least 85% of 8 FMAs a cycle | 93.6% (6,836 cycles) | tb-fir-fp32 |
+| 16-bit 50-tap FIR, 1,024 samples | at least 80% of 16 MACs a cycle | 97.1% (3,295 cycles) | tb-fir-q15 |
+| FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
+| first handler line after an interrupt, idle bus | at most 20 cycles | 13.5 running, 10.8 from IDLE | tb-case-irq_latency |
+| mispredict penalty | at most 6 cycles | 5, or 6 when the target straddles two fetch blocks | tb-case-mispredict |
+| result delays 1, 2, 3, 4 | as specified | all 29 producer and distance pairs exact | tb-case-delays |
+| DMA against a store loop on the same word | once in every 4 cycles | 283 accesses in 1,088 cycles | tb-case-dma_word |
+| FP lanes against softfloat vectors | all pass | 31,500 vectors, 0 failures | test-mac |
