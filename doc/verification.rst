@@ -90,8 +90,8 @@ is run and counted, and does not fail the build.
 Kernel checks
 -------------
 
-The FIR outputs are compared exactly with the reference model and against a
-double-precision NumPy reference within these bounds.
+The FIR and FFT outputs are compared exactly with the reference model and
+against a double-precision NumPy reference within these bounds.
 
 .. list-table::
    :header-rows: 1
@@ -106,3 +106,11 @@ double-precision NumPy reference within these bounds.
    * - 16-bit FIR
      - within 0.5 LSB of sum(h x) / 2^15; the 40-bit accumulation is exact
        and only the final rounded extract adds error
+   * - FP32 FFT, 256 points
+     - norm(y - y_ref) <= 41 x 2^-24 x norm(y_ref), the 2-norm over all 256
+       complex bins, y_ref the double-precision DFT of the FP32 input. Each
+       butterfly output takes two fused multiply-adds and the rounding of its
+       FP32 twiddle, at most 2^-24 (2 abs(a) + 3 abs(b)) per component, so a
+       stage adds at most 2 sqrt(13) x 2^-24 of its input norm. Eight stages
+       of norm sqrt(2) give about 40.8 x 2^-24. The bit-reversal permutation
+       adds no error.

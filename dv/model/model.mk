@@ -7,7 +7,8 @@ MODEL_CFLAGS ?= -O2 -std=c11 -Wall -Wextra
 SVDPI_INC ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
 MODEL_SRC := $(MODEL_DIR)/smg_model.c $(MODEL_DIR)/smg_model_fp.c $(MODEL_DIR)/smg_enc.c \
-  $(MODEL_DIR)/smg_gen.c $(MODEL_DIR)/kernels/fir_fp32.c $(MODEL_DIR)/kernels/fir_q15.c
+  $(MODEL_DIR)/smg_gen.c $(MODEL_DIR)/kernels/fir_fp32.c $(MODEL_DIR)/kernels/fir_q15.c \
+  $(MODEL_DIR)/kernels/fft256.c
 MODEL_DPI_SRC := $(MODEL_SRC) $(MODEL_DIR)/smg_dpi.c
 MODEL_HDR := $(wildcard $(MODEL_DIR)/*.h)
 
@@ -26,3 +27,4 @@ $(MODEL_BUILD)/fp32_vectors.txt: $(MODEL_DIR)/tests/gen_fp_vectors.py
 test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/fp32_vectors.txt
 	$(MODEL_BUILD)/test_model $(MODEL_BUILD)/fp32_vectors.txt $(MODEL_BUILD)
 	$(PYTHON) $(MODEL_DIR)/tests/check_fir.py $(MODEL_BUILD)/fir_fp32.txt $(MODEL_BUILD)/fir_q15.txt
+	$(PYTHON) $(MODEL_DIR)/tests/check_fft.py $(MODEL_BUILD)/fft256.txt

@@ -19,7 +19,7 @@ __attribute__((weak)) int smg_case_build(const char *test, smg_state_t *img, uin
 }
 #include "smg_model.h"
 
-enum { T_RANDOM, T_FIR_FP32, T_FIR_Q15 };
+enum { T_RANDOM, T_FIR_FP32, T_FIR_Q15, T_FFT256 };
 
 static struct {
   char test[64];
@@ -81,6 +81,10 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     D.kind = T_FIR_Q15;
     smg_reset(D.img, SMG_BOOT_PC, fpu_en, icache_en);
     rc = smg_fir_q15_build(D.img, (uint32_t)seed, &D.kern);
+  } else if (!strcmp(test, "fft256") && fpu_en) {
+    D.kind = T_FFT256;
+    smg_reset(D.img, SMG_BOOT_PC, fpu_en, icache_en);
+    rc = smg_fft256_build(D.img, (uint32_t)seed, &D.kern);
   } else if (!strncmp(test, "case_", 5)) {
     rc = smg_case_build(test, D.img, (uint32_t)seed, fpu_en, icache_en);
     if (rc == 1) rc = -1;
@@ -175,6 +179,7 @@ static void finish_check(void) {
   D.checked = 1;
   if (D.kind == T_FIR_FP32) D.max_rel_err = smg_fir_fp32_check(D.st, &D.kern, &D.bound);
   if (D.kind == T_FIR_Q15) D.max_rel_err = smg_fir_q15_check(D.st, &D.kern, &D.exact_mismatches);
+  if (D.kind == T_FFT256) D.max_rel_err = smg_fft256_check(D.st, &D.kern, &D.bound, &D.exact_mismatches);
 }
 
 int smg_dpi_rec_end(void) {
@@ -286,6 +291,14 @@ int smg_dpi_result(const char *key, double *value) {
     *value = D.bound;
   else if (!strcmp(key, "fir_exact_mismatches") && D.kind == T_FIR_Q15 && D.checked)
     *value = D.exact_mismatches;
+  else if (!strcmp(key, "fft_rel_err") && D.kind == T_FFT256 && D.checked)
+    *value = D.max_rel_err;
+  else if (!strcmp(key, "fft_bound") && D.kind == T_FFT256 && D.checked)
+    *value = D.bound;
+  else if (!strcmp(key, "fft_exact_mismatches") && D.kind == T_FFT256 && D.checked)
+    *value = D.exact_mismatches;
+  else if (!strcmp(key, "imag_offset") && D.kind == T_FFT256)
+    *value = D.kern.imag_offset;
   else if (!strcmp(key, "taps") && D.kind != T_RANDOM)
     *value = D.kern.taps;
   else if (!strcmp(key, "samples") && D.kind != T_RANDOM)

@@ -15,6 +15,7 @@
  *                raise one while idle_o is high
  *   fir_fp32     50-tap FP32 FIR over 1,024 samples (needs FPU_EN)
  *   fir_q15      50-tap 16-bit FIR over 1,024 samples
+ *   fft256       256-point radix-2 complex FFT in FP32 (needs FPU_EN)
  *
  * Memory use of every program: the pass word at data address 0, program data
  * in 0x0000_1000 to 0x0002_FFFF, and nothing in bank 3 (0x0003_0000 to
@@ -83,7 +84,11 @@ int smg_dpi_done(void);
          peak_per_cycle, target (fraction of peak the requirements ask for),
          fir_max_rel_err and fir_bound (FP32: largest |y - exact| / sum |h x|),
          fir_max_err_lsb and fir_exact_mismatches (Q15: error against the exact
-         sum in output LSBs, and outputs differing from the integer reference) */
+         sum in output LSBs, and outputs differing from the integer reference),
+         fft_rel_err and fft_bound (|y - dft(x)| / |dft(x)| over all bins),
+         fft_exact_mismatches (output words differing from the same algorithm
+         in C), samples, x_addr and y_addr (real parts of input and output)
+         and imag_offset (imaginary part address minus real part address) */
 int smg_dpi_result(const char *key, double *value);
 
 #ifdef __cplusplus

@@ -100,6 +100,7 @@ typedef struct {
   uint32_t x_addr;
   uint32_t h_addr;
   uint32_t y_addr;
+  uint32_t imag_offset;
   long useful_ops;
   int peak_per_cycle;
   double target;
@@ -109,6 +110,8 @@ int smg_fir_fp32_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
 int smg_fir_q15_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
 double smg_fir_fp32_check(const smg_state_t *s, const smg_kernel_t *k, double *bound_used);
 double smg_fir_q15_check(const smg_state_t *s, const smg_kernel_t *k, int *exact_mismatches);
+int smg_fft256_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
+double smg_fft256_check(const smg_state_t *s, const smg_kernel_t *k, double *bound_used, int *exact_mismatches);
 
 #ifdef __cplusplus
 }

@@ -618,7 +618,7 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
       }
       wr->data[i] = v;
     }
-    if (base_op >= 0x03 && base_op <= 0x06) s->fma_ops += (uint64_t)n;
+    if (base_op >= 0x02 && base_op <= 0x06) s->fma_ops += (uint64_t)n;
     l->fpfl |= fl;
     return;
   }
