@@ -60,8 +60,8 @@ First review
      - major
      - A write to a row that a DAB holds or is filling clears the row or
        cancels the fill.
-     - test-mem-lsu (DAB loads while DMA rewrites their rows); make model
-       (late-clear variant fails as it must)
+     - tb-case-dab_clear; test-mem-lsu (DAB loads while DMA rewrites their
+       rows); make model (late-clear variant fails as it must)
    * - R6
      - AXI transactions outstanding across a core reset were answered or
        written after it.

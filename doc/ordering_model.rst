@@ -230,7 +230,7 @@ overlapping store whatever DMA does.
 Counterexamples
 ---------------
 
-Each counterexample below is a directed top-level test. ``make model`` runs
+Each counterexample below becomes a directed test. ``make model`` runs
 the model variant that produces it and fails if the counterexample is no
 longer found.
 
@@ -251,6 +251,8 @@ Repeated stores to one word block DMA
    loop's last value unless the DMA write is granted after the last store
    drains.
 
+   This runs as tb-case-dma_word.
+
 DAB fill read before a write and installed after it
    Found when the DAB clear is taken from the RAM write one cycle after the
    grant. The model fails with a DAB hit on a stale fill.
@@ -262,3 +264,8 @@ DAB fill read before a write and installed after it
    same test with the store replaced by a single-beat DMA write of A timed
    to be granted in the cycle after the first load's grant. Expected: the
    second load returns the new value of A.
+
+   The store variant runs as tb-case-dab_clear, with zero to three lines
+   between the store and the second load. The DMA variant is covered in the
+   load-store unit's own test (test-mem-lsu), where DMA rewrites the rows of
+   streaming DAB loads.

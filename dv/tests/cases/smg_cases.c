@@ -259,6 +259,27 @@ static void case_store_fault(case_t *c) {
   smg_line2(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 40, 4, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 40, 3, SMG_AM_OFF, -16));
 }
 
+/* a DAB load, a store into the bytes it read, and a second DAB load of the same bytes
+   zero to three lines later: the second load must return the stored value, whether the
+   store drains while the first load's fill is still in flight or after it */
+static void case_dab_clear(case_t *c) {
+  smg_prog_t *p = c->p;
+  line_const(p, SMG_J, 1, 0x3102);
+  line_const(p, SMG_K, 2, 0x3104);
+  for (int gap = 0; gap < 4; gap++) {
+    for (int shift = 0; shift < 2; shift++) {
+      smg_line1(p, smg_e_movi(SMG_BLK_Y, 0, 0x123 + 0x111 * (gap * 2 + shift), SMG_SZ_1));
+      nops(p, 2);
+      smg_line1(p, smg_e_ldd(SMG_J, 4, SMG_RT_X, 8, 1, SMG_AM_OFF, 0));
+      nops(p, shift);
+      smg_line1(p, smg_e_st(SMG_K, 1, SMG_RT_Y, 0, 2, SMG_AM_OFF, 0));
+      nops(p, gap);
+      smg_line1(p, smg_e_ldd(SMG_J, 4, SMG_RT_X, 12, 1, SMG_AM_OFF, 0));
+      nops(p, 4);
+    }
+  }
+}
+
 /* unaligned octet DAB loads, split to both blocks, as the circular pointer wraps */
 static void case_dab_circ(case_t *c) {
   smg_prog_t *p = c->p;
@@ -441,6 +462,7 @@ static const case_entry_t cases[] = {
   {"case_dbg_halt_irq", case_dbg_halt_irq},
   {"case_store_fault", case_store_fault},
   {"case_dab_circ", case_dab_circ},
+  {"case_dab_clear", case_dab_clear},
   {"case_bank_contend", case_bank_contend},
   {"case_dma_word", case_dma_word},
   {"case_mispredict", case_mispredict},
