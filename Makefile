@@ -44,6 +44,9 @@ include dv/suite.mk
 test:
 	@bash dv/run_suite.sh $(BUILD_DIR)/logs $(TESTS)
 
+# formal: SymbiYosys proofs and the same properties in the simulator
+include formal/formal.mk
+
 # model: Murphi models of the data-memory ordering protocol (outside CI)
 -include model/model.mk
 

@@ -1,0 +1,1 @@
+bind smg_axi_master smg_axi_master_props u_props (.*);

@@ -1,0 +1,1 @@
+bind smg_intc smg_intc_props u_props (.*);

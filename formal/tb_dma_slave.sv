@@ -1,0 +1,151 @@
+module tb_dma_slave;
+  import smg_pkg::*;
+  import smg_mem_pkg::*;
+
+  localparam int unsigned CYCLES = 100000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  axi_req_t axi_req_i;
+  axi_rsp_t axi_rsp_o;
+  dma_req_t dma_req_o;
+  logic dma_gnt_i, tcm_gnt_i;
+  dma_rsp_t dma_rsp_i;
+  tcm_req_t tcm_req_o;
+  tcm_rsp_t tcm_rsp_i;
+
+  always #5 clk_i = ~clk_i;
+
+  smg_dma_slave u_dut (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi_req_i(axi_req_i),
+      .axi_rsp_o(axi_rsp_o),
+      .dma_req_o(dma_req_o),
+      .dma_gnt_i(dma_gnt_i),
+      .dma_rsp_i(dma_rsp_i),
+      .tcm_req_o(tcm_req_o),
+      .tcm_gnt_i(tcm_gnt_i),
+      .tcm_rsp_i(tcm_rsp_i)
+  );
+
+  // small legal bursts into data memory, the program TCM and unmapped space
+  function automatic axi_ax_t random_burst();
+    axi_ax_t ax;
+    word_t   region;
+    case ($urandom_range(
+        3
+    ))
+      0, 1: region = 32'h0000_0000 + word_t'($urandom_range(3)) * 32'h1_0000;
+      2: region = PTCM_BASE;
+      default: region = ($urandom_range(1) == 0) ? 32'h0004_0000 : 32'h4000_0000;
+    endcase
+    ax      = '0;
+    ax.id   = AXI_IDW'($urandom_range(15));
+    ax.size = 3'($urandom_range(5));
+    if ($urandom_range(3) == 0) begin
+      ax.burst = AXI_BURST_WRAP;
+      ax.len   = ($urandom_range(1) == 0) ? 8'd1 : 8'd3;
+      ax.addr  = region + ((word_t'($urandom_range(255)) << ax.size) & 32'h0FFF);
+    end else begin
+      ax.burst = AXI_BURST_INCR;
+      ax.len   = 8'($urandom_range(3));
+      ax.addr  = region + word_t'($urandom_range(32'h0F00));
+    end
+    return ax;
+  endfunction
+
+  // W beats follow the accepted bursts in order
+  int unsigned w_lens [$];
+  int unsigned w_beat;
+  int decerr, full_seen, tcm_writes, beats;
+  logic dmem_read_q;
+  logic aw_taken, ar_taken, w_taken;
+
+  // memories: random grants, reads answered two cycles (data memory) or one cycle (TCM) later
+  // with the row they came from, as the properties expect
+  logic [12:0] dmem_row_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dmem_read_q <= 1'b0;
+      dmem_row_q  <= '0;
+      dma_rsp_i   <= '0;
+      tcm_rsp_i   <= '0;
+    end else begin
+      dmem_read_q     <= dma_req_o.valid && !dma_req_o.write && dma_gnt_i;
+      dmem_row_q      <= {dma_req_o.hb, dma_req_o.row};
+      dma_rsp_i.valid <= dmem_read_q;
+      dma_rsp_i.data  <= {ROW_WORDS{{18'd0, 1'b0, dmem_row_q}}};
+      tcm_rsp_i.valid <= tcm_req_o.valid && !tcm_req_o.write && tcm_gnt_i;
+      tcm_rsp_i.rdata <= {ROW_WORDS{{18'd0, 1'b1, 2'b00, tcm_req_o.addr[15:5]}}};
+    end
+  end
+
+  initial begin
+    axi_req_i = '0;
+    dma_gnt_i = 1'b0;
+    tcm_gnt_i = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(posedge clk_i);
+      aw_taken = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+      ar_taken = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
+      w_taken  = axi_req_i.w_valid && axi_rsp_o.w_ready;
+      if (rst_ni && axi_rsp_o.b_valid && axi_req_i.b_ready && axi_rsp_o.b.resp != AXI_RESP_OKAY)
+        decerr++;
+      if (rst_ni && !axi_rsp_o.aw_ready && u_dut.active_q) full_seen++;
+      if (rst_ni && tcm_req_o.valid && tcm_req_o.write && tcm_gnt_i) tcm_writes++;
+      if (rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready) beats++;
+      if (aw_taken) w_lens.push_back(axi_req_i.aw.len + 1);
+      if (w_taken) begin
+        w_beat++;
+        if (w_beat == w_lens[0]) begin
+          void'(w_lens.pop_front());
+          w_beat = 0;
+        end
+      end
+      @(negedge clk_i);
+      rst_ni = !(cycle % 6007 == 6006);
+      if (!rst_ni) begin
+        axi_req_i = '0;
+        w_lens.delete();
+        w_beat = 0;
+        continue;
+      end
+
+      // address channels, held until taken; bursts of writes now and then
+      if (!axi_req_i.aw_valid || aw_taken) begin
+        axi_req_i.aw_valid = ($urandom_range(2) == 0);
+        axi_req_i.aw = random_burst();
+      end
+      if (!axi_req_i.ar_valid || ar_taken) begin
+        axi_req_i.ar_valid = ($urandom_range(2) == 0);
+        axi_req_i.ar = random_burst();
+      end
+      if (!axi_req_i.w_valid || w_taken) begin
+        axi_req_i.w_valid = (w_lens.size() > 0) && ($urandom_range(3) != 0);
+        axi_req_i.w.last  = (w_lens.size() > 0) && (w_beat + 1 == w_lens[0]);
+        axi_req_i.w.strb  = {$urandom, $urandom} >> $urandom_range(31);
+        for (int w = 0; w < 8; w++) axi_req_i.w.data[32*w+:32] = $urandom;
+      end
+      axi_req_i.b_ready = ($urandom_range(3) != 0);
+      axi_req_i.r_ready = ($urandom_range(3) != 0) && (cycle % 500 > 50);
+      dma_gnt_i = dma_req_o.valid && ($urandom_range(2) != 0);
+      tcm_gnt_i = tcm_req_o.valid && ($urandom_range(1) != 0);
+    end
+    if (decerr == 0 || full_seen == 0 || tcm_writes == 0 || beats == 0)
+      $error(
+          "stimulus too weak: %0d DECERR, %0d full cycles, %0d TCM writes, %0d R beats",
+          decerr,
+          full_seen,
+          tcm_writes,
+          beats
+      );
+    $display("tb_dma_slave: %0d cycles, %0d R beats, %0d DECERR writes, %0d TCM writes", CYCLES,
+             beats, decerr, tcm_writes);
+    $finish;
+  end
+
+endmodule
