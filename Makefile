@@ -44,6 +44,9 @@ include dv/suite.mk
 test:
 	@bash dv/run_suite.sh $(BUILD_DIR)/logs $(TESTS)
 
+# mutants: one-line faults of the units whose tests pass, each against its test
+include dv/mutants/mutants.mk
+
 # formal: SymbiYosys proofs and the same properties in the simulator
 include formal/formal.mk
 

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/draw.sh UNIT [COUNT]
+# appends COUNT rows for UNIT to the mutant table, by default as many as its quota lacks, half
+# control and half data over the whole table; shuf draws the lines and the faults from a fixed
+# seed, so a draw is reproducible
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+unit=$1
+count=${2:-}
+units=dv/mutants/units.tsv
+table=dv/mutants/mutants.tsv
+
+seeded() { openssl enc -aes-256-ctr -pass "pass:$1" -nosalt </dev/zero 2>/dev/null; }
+pick() { shuf -n "$1" --random-source=<(seeded "$2"); }
+rows() { grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && $9 !~ /^(no-build|line-gone)/' "$@"; }
+
+quota=$(awk -F'\t' -v u="$unit" '$1 == u { print $2; exit }' "$units")
+[ -n "$quota" ] || { echo "unit $unit is not in $units" >&2; exit 1; }
+held=$(rows | awk -F'\t' -v u="$unit" '$2 == u' | wc -l)
+[ -n "$count" ] || count=$((quota - held))
+if [ $((held + count)) -gt "$quota" ]; then
+  echo "unit $unit holds $held rows of its $quota" >&2
+  exit 1
+fi
+
+# eligible lines not yet in the table, each with the target that catches faults in its file
+candidates=$(awk -F'\t' -v u="$unit" '$1 == u { print $3 "\t" $5 }' "$units" |
+  while IFS=$'\t' read -r target files; do
+    python3 dv/mutants/faults.py lines $files | sed "s|\$|\t$target|"
+  done | awk -F'\t' 'NR == FNR { seen[$3 ":" $4]; next } !(($1 ":" $2) in seen)' \
+    <(grep -v '^#' "$table") -)
+
+# control rows are kept at half of the table, rounded up
+total=$(rows | wc -l)
+control=$(rows | awk -F'\t' '$7 == "control"' | wc -l)
+want=$(((total + count + 1) / 2 - control))
+want=$((want < 0 ? 0 : want > count ? count : want))
+
+for class in control data; do
+  need=$([ "$class" = control ] && echo "$want" || echo $((count - want)))
+  have=$(awk -F'\t' -v c="$class" '$3 == c' <<<"$candidates" | wc -l)
+  if [ "$have" -lt "$need" ]; then
+    echo "unit $unit has $have eligible $class lines, $need wanted" >&2
+    exit 1
+  fi
+done
+
+next=$(($(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n }
+  END { print max + 0 }') + 1))
+seed="smg-mutants-$unit-$total"
+{
+  awk -F'\t' '$3 == "control"' <<<"$candidates" | pick "$want" "$seed-control"
+  awk -F'\t' '$3 == "data"' <<<"$candidates" | pick $((count - want)) "$seed-data"
+} | while IFS=$'\t' read -r file line class text target; do
+  id=$(printf 'm%02d' "$next")
+  variants=$(python3 dv/mutants/faults.py variants "$text")
+  op=$(cut -f1 <<<"$variants" | sort -u | pick 1 "$seed-$id-operator")
+  new=$(awk -F'\t' -v op="$op" '$1 == op { print $2 }' <<<"$variants" |
+    pick 1 "$seed-$id-variant")
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$id" "$unit" "$file" "$line" "$text" "$new" \
+    "$class" "$target" >>"$table"
+  echo "$id $file:$line $class ($op)"
+  next=$((next + 1))
+done
