@@ -20,7 +20,6 @@ module smg_btb
   typedef logic [BTB_WAYS-1:0] way_vec_t;
   typedef logic [$clog2(BTB_WAYS)-1:0] way_idx_t;
 
-  btb_entry_t [BTB_WAYS-1:0] entry_q[BTB_SETS];
   way_vec_t valid_q[BTB_SETS];
   btb_entry_t [BTB_WAYS-1:0] read_q;
   way_idx_t victim_q;
@@ -29,12 +28,32 @@ module smg_btb
   set_idx_t rd_set;
   assign rd_set = rd_idx_i;
 
+  // one entry array per way, each under the size that synthesis maps to flip-flops
+  set_idx_t upd_set;
+  logic entry_we;
+  way_idx_t upd_way;
+  btb_entry_t upd_new;
+  btb_entry_t [BTB_WAYS-1:0] rd_entry;
+  btb_entry_t [BTB_WAYS-1:0] upd_entry;
+
+  for (genvar w = 0; w < BTB_WAYS; w++) begin : g_way
+    btb_entry_t entry_q[BTB_SETS];
+
+    assign rd_entry[w]  = entry_q[rd_set];
+    assign upd_entry[w] = entry_q[upd_set];
+
+    // entries are data and need no reset, the valid bits do
+    always_ff @(posedge clk_i) begin
+      if (entry_we && upd_way == way_idx_t'(w)) entry_q[upd_set] <= upd_new;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= '0;
     end else if (rd_en_i) begin
       for (int w = 0; w < BTB_WAYS; w++) begin
-        read_q[w] <= entry_q[rd_set][w];
+        read_q[w] <= rd_entry[w];
         read_q[w].valid <= valid_q[rd_set][w];
       end
     end
@@ -78,13 +97,11 @@ module smg_btb
   end
 
   // update from E1
-  set_idx_t upd_set;
   logic [BTB_TAG_W-1:0] upd_tag;
   word_off_t upd_off;
   way_vec_t upd_match;
   way_vec_t upd_free;
   logic upd_hit;
-  way_idx_t upd_way;
   logic alloc;
 
   assign upd_set = upd_i.pc[BTB_IDX_W+3:4];
@@ -93,8 +110,8 @@ module smg_btb
 
   always_comb begin
     for (int w = 0; w < BTB_WAYS; w++) begin
-      upd_match[w] = valid_q[upd_set][w] && (entry_q[upd_set][w].tag == upd_tag) &&
-          (entry_q[upd_set][w].off == upd_off);
+      upd_match[w] = valid_q[upd_set][w] && (upd_entry[w].tag == upd_tag) &&
+          (upd_entry[w].off == upd_off);
       upd_free[w] = !valid_q[upd_set][w];
     end
   end
@@ -116,8 +133,7 @@ module smg_btb
   end
 
   btb_entry_t upd_old;
-  btb_entry_t upd_new;
-  assign upd_old = entry_q[upd_set][upd_way];
+  assign upd_old = upd_entry[upd_way];
 
   always_comb begin
     upd_new = upd_old;
@@ -138,10 +154,7 @@ module smg_btb
     upd_new.valid = 1'b1;
   end
 
-  // entries are data and need no reset, the valid bits do
-  always_ff @(posedge clk_i) begin
-    if (upd_i.valid && (upd_hit || alloc)) entry_q[upd_set][upd_way] <= upd_new;
-  end
+  assign entry_we = upd_i.valid && (upd_hit || alloc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

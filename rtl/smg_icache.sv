@@ -29,8 +29,8 @@ module smg_icache
   typedef logic [$clog2(WAYS)-1:0] way_t;
 
   // tags in flip-flops, read in the request cycle and compared in the next
-  tag_t tag_q[SETS][WAYS];
   way_vec_t valid_q[SETS];
+  tag_t [WAYS-1:0] rd_tag;
 
   // lookup pipeline
   logic lookup;
@@ -110,7 +110,7 @@ module smg_icache
       look_valid_q <= lookup;
       if (lookup) begin
         look_addr_q <= lookup_addr;
-        for (int w = 0; w < WAYS; w++) look_tag_q[w] <= tag_q[lookup_addr[12:6]][w];
+        look_tag_q <= rd_tag;
         look_valid_way_q <= valid_q[lookup_addr[12:6]];
       end
     end
@@ -239,9 +239,16 @@ module smg_icache
     end
   end
 
-  // tags: the victim is invalid while it fills and valid once both beats are in
-  always_ff @(posedge clk_i) begin
-    if (start_refill) tag_q[look_set][alloc_way] <= look_tag;
+  // tags: the victim is invalid while it fills and valid once both beats are in; one tag
+  // array per way keeps each under the size that synthesis maps to flip-flops
+  for (genvar w = 0; w < WAYS; w++) begin : g_tag_way
+    tag_t tag_q[SETS];
+
+    assign rd_tag[w] = tag_q[lookup_addr[12:6]];
+
+    always_ff @(posedge clk_i) begin
+      if (start_refill && alloc_way == way_t'(w)) tag_q[look_set] <= look_tag;
+    end
   end
 
   logic refill_done;
