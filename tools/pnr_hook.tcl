@@ -1,0 +1,2 @@
+# laypnr: the port delays of syn/smg_core.sdc follow the clock at the registers
+align_virtual_clocks -follow

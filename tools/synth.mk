@@ -1,0 +1,66 @@
+# make synth and make pnr: gatesyn, laypnr under OpenROAD-flow-scripts, eqcheck
+
+# the default goal stays with the including makefile
+synth_default_goal := $(.DEFAULT_GOAL)
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+NPROC ?= $(shell nproc)
+
+GATESYN ?= gatesyn
+LAYPNR ?= $(shell command -v laypnr)
+
+SYNTH_DIR = $(BUILD_DIR)/synth
+PNR_DIR = $(BUILD_DIR)/pnr
+
+# slow corner, RVT, macros last
+SYNTH_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+             $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+             $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+             $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+             $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+             $(ASAP7_LIB_DIR)/fakeram7_256x32.lib \
+             $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
+
+SYNTH_FLIST ?= rtl/smg_core.f
+SYNTH_TOP ?= smg_core
+SYNTH_MEM_BITS ?=
+
+synth_env = SYNTH_OUT=$(abspath $(SYNTH_DIR)) \
+            SYNTH_TOP=$(SYNTH_TOP) \
+            SYNTH_FLIST=$(abspath $(SYNTH_FLIST)) \
+            SYNTH_SDC=$(abspath syn/smg_core.sdc) \
+            SYNTH_LIBS="$(SYNTH_LIBS)" \
+            SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" \
+            SYNTH_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" \
+            SYNTH_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
+            SYNTH_DEFINES=SMG_ASAP7_MACROS \
+            SYNTH_THREADS=$(NPROC) \
+            SYNTH_MEM_BITS=$(SYNTH_MEM_BITS)
+
+.PHONY: synth pnr
+
+synth:
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@start=$$(date +%s); \
+	$(synth_env) $(GATESYN) tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1; rc=$$?; \
+	echo "synthesis took $$(( $$(date +%s) - start )) s" | tee -a $(SYNTH_DIR)/synth.log; \
+	grep -E "FLOW-04[0-2]" $(SYNTH_DIR)/synth.log; \
+	test $$rc -eq 0 || { grep ERROR $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -v "^#" $(SYNTH_DIR)/results.rpt
+	@cat $(SYNTH_DIR)/units.rpt
+
+# layout, one block at a time, each from syn/config.mk and syn/smg_core.sdc
+PNR_BLOCKS ?= smg_fetch smg_fetch_align smg_ras smg_loop_ctrl smg_imem smg_decode smg_dispatch \
+              smg_sequencer smg_exec_regfile smg_alu smg_shifter smg_mac_unit smg_addr_unit smg_lsu \
+              smg_dmem smg_commit smg_commit_sysregs smg_intc smg_debug smg_perf_counters \
+              smg_axi_master smg_dma_slave
+
+pnr:
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  FLOW_HOME=$(FLOW_HOME) bash tools/pnr_block.sh $$block $(abspath $(PNR_DIR))/$$block \
+	    $(abspath syn/config.mk) "$(LAYPNR)" || status=1; \
+	done; exit $$status
+
+.DEFAULT_GOAL := $(synth_default_goal)
