@@ -23,12 +23,13 @@ if [ $((held + count)) -gt "$quota" ]; then
   exit 1
 fi
 
-# eligible lines not yet in the table, each with the target that catches faults in its file
+# eligible lines not yet in the table, by number or by text, each with the target that catches
+# faults in its file
 candidates=$(awk -F'\t' -v u="$unit" '$1 == u { print $3 "\t" $5 }' "$units" |
   while IFS=$'\t' read -r target files; do
     python3 dv/mutants/faults.py lines $files | sed "s|\$|\t$target|"
-  done | awk -F'\t' 'NR == FNR { seen[$3 ":" $4]; next } !(($1 ":" $2) in seen)' \
-    <(grep -v '^#' "$table") -)
+  done | awk -F'\t' 'NR == FNR { seen[$3 ":" $4]; seen[$3 ":" $5]; next }
+    !(($1 ":" $2) in seen) && !(($1 ":" $4) in seen)' <(grep -v '^#' "$table") -)
 
 # control rows are kept at half of the table, rounded up
 total=$(rows | wc -l)

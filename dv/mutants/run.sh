@@ -15,7 +15,8 @@ fi
 units=("$@")
 [ ${#units[@]} -gt 0 ] || mapfile -t units < <(grep -v '^#' dv/mutants/enabled.txt | grep .)
 build=$(realpath -m "${BUILD_DIR:-build}")/mutants
-limit=${MUTANT_TIMEOUT:-60}
+# the slowest target (test-ctrl) takes about 10 s on two cores; a time-out is no verdict
+limit=${MUTANT_TIMEOUT:-30}
 seed=${SEED:-1}
 
 # the files git holds or would add, so a copy is what a commit of this tree would carry
@@ -24,13 +25,36 @@ mkdir -p "$build/tree"
 git ls-files -z -co --exclude-standard |
   tar --null --ignore-failed-read -T - -cf - 2>/dev/null | tar -xf - -C "$build/tree"
 
-# lint of the unit's own files, errors only; a pattern in units.tsv expands in the copy
+# lint of the mutated file alone, errors only, with the unit's packages ahead of it and the
+# modules it instantiates found in rtl/
 lint() {
-  local unit=$1 dir=$2 files
-  files=$(cd "$dir" && for word in $(awk -F'\t' -v u="$unit" '$1 == u { print $4, $5 }' \
-    "$root/$units_file"); do printf '%s\n' $word; done | awk '!seen[$0]++')
-  (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl $files) \
-    >"$dir/lint.log" 2>&1
+  local unit=$1 dir=$2 file=$3 packages
+  packages=$(awk -F'\t' -v u="$unit" '$1 == u { print $4 }' "$root/$units_file" | tr ' ' '\n' |
+    grep '_pkg\.sv$' | awk '!seen[$0]++')
+  (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -y rtl $packages \
+    "$file" --top-module "$(basename "$file" .sv)") >"$dir/lint.log" 2>&1
+}
+
+# the line that holds the old text: the recorded one, else the only match in the file, else the
+# only match within 40 lines of it
+locate() {
+  local file=$1 line=$2
+  awk -v n="$line" -v span=40 '{
+      text = $0
+      sub(/^[ \t]+/, "", text)
+      sub(/[ \t]+$/, "", text)
+    }
+    text == ENVIRON["OLD"] {
+      all++
+      at = NR
+      if (NR >= n - span && NR <= n + span) { near++; near_at = NR }
+      if (NR == n) same = 1
+    }
+    END {
+      if (same) print n
+      else if (all == 1) print at
+      else if (near == 1) print near_at
+    }' "$file"
 }
 
 # a mutant can flood the log with failed assertions, so only its head and tail are kept
@@ -46,22 +70,33 @@ first_fault() {
     grep -v -i -E 'warning|passed, [0-9]+ failed' | head -n 1 | tr -s ' \t' ' ' | cut -c1-90
 }
 
-# every target first passes on the unchanged tree, or its mutants cannot be judged
+# every target first passes on the unchanged tree, and every drawn file lints, or its mutants
+# cannot be judged
 declare -A baseline
+declare -A clean
 rows=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1')
 for unit in "${units[@]}"; do
   if ! awk -F'\t' -v u="$unit" '$1 == u { found = 1 } END { exit !found }' "$units_file"; then
     echo "unit $unit is not in $units_file"
     exit 2
   fi
-  for target in $(awk -F'\t' -v u="$unit" '$2 == u { print $8 }' <<<"$rows" | sort -u); do
+  live=$(awk -F'\t' -v u="$unit" '$2 == u && $9 !~ /^(no-build|line-gone)/' <<<"$rows")
+  for target in $(cut -f8 <<<"$live" | grep . | sort -u); do
     dir=$build/baseline-$target
     cp -a "$build/tree" "$dir"
-    if lint "$unit" "$dir" && test_run "$target" "$dir"; then
+    if test_run "$target" "$dir"; then
       baseline[$target]=pass
     else
       baseline[$target]=fail
-      echo "baseline $target fails: $(first_fault "$dir/test.log" "$dir/lint.log")"
+      echo "baseline $target fails: $(first_fault "$dir/test.log")"
+    fi
+  done
+  for file in $(cut -f3 <<<"$live" | grep . | sort -u); do
+    if lint "$unit" "$build/tree" "$file"; then
+      clean[$unit:$file]=pass
+    else
+      clean[$unit:$file]=fail
+      echo "baseline lint of $file fails: $(grep -m1 -i error "$build/tree/lint.log" | cut -c1-90)"
     fi
   done
 done
@@ -76,20 +111,32 @@ while IFS=$'\t' read -r id unit file line old new class target status; do
   [[ " ${units[*]} " == *" $unit "* ]] || continue
   dir=$build/$id
   note=""
-  if [ "${baseline[$target]}" != pass ]; then
+  at=$line
+  if [[ $status == no-build* ]]; then
+    outcome=no-build
+    note="kept from an earlier run"
+  elif [[ $status == line-gone* ]]; then
+    outcome=line-gone
+    note="kept from an earlier run"
+  elif [ "${baseline[$target]}" != pass ]; then
     outcome=not-run
     note="$target fails on the unchanged tree"
+  elif [ "${clean[$unit:$file]}" != pass ]; then
+    outcome=not-run
+    note="$file fails lint on the unchanged tree"
   else
     cp -a "$build/tree" "$dir"
-    current=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-    if [ "$current" != "$old" ]; then
+    at=$(OLD=$old locate "$dir/$file" "$line")
+    if [ -z "$at" ]; then
       outcome=line-gone
+      at=$line
     else
-      NEW=$new awk -v n="$line" 'NR == n {
+      [ "$at" = "$line" ] || note="found at line $at"
+      NEW=$new awk -v n="$at" 'NR == n {
         match($0, /^[ \t]*/)
         $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
       } 1' "$dir/$file" >"$dir/mutant.sv" && mv "$dir/mutant.sv" "$dir/$file"
-      if ! lint "$unit" "$dir"; then
+      if ! lint "$unit" "$dir" "$file"; then
         outcome=no-build
         note=$(grep -m1 -i error "$dir/lint.log" | cut -c1-90)
       else
@@ -97,7 +144,11 @@ while IFS=$'\t' read -r id unit file line old new class target status; do
         rc=$?
         if [ $rc -eq 0 ]; then
           outcome=survived
-          [[ $status == waived* ]] && outcome=waived && note=${status#waived}
+          if [[ $status == waived* ]]; then
+            outcome=waived
+            note=${status#waived}
+            note=${note#: }
+          fi
         elif [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
           outcome=timeout
           note="no verdict within ${limit}s"
@@ -114,9 +165,9 @@ while IFS=$'\t' read -r id unit file line old new class target status; do
     *) failed=$((failed + 1)) ;;
   esac
   recorded=$outcome
-  [ "$outcome" = waived ] && recorded=$status
+  [[ $outcome == waived || $status == no-build* || $status == line-gone* ]] && recorded=$status
   printf '%s\t%s\n' "$id" "$recorded" >>"$results"
-  printf '%-4s %-9s %-28s %-8s %-10s %s\n' "$id" "$unit" "${file#rtl/}:$line" "$class" "$outcome" \
+  printf '%-4s %-9s %-28s %-8s %-10s %s\n' "$id" "$unit" "${file#rtl/}:$at" "$class" "$outcome" \
     "$note"
 done <<<"$rows"
 
@@ -127,7 +178,7 @@ if [ $update -eq 1 ]; then
 fi
 
 if [ $left -ne 0 ]; then
-  echo "$left rows do not build or lost their line, and draw.sh adds their replacements"
+  echo "$left rows do not build or lost their line and are left out of the count"
 fi
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

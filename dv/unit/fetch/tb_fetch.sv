@@ -15,6 +15,7 @@ module tb_fetch #(
   localparam word_t EXT_CODE = 32'h0040_0000;
   localparam int unsigned EXT_WORDS = 16384;
   localparam int unsigned FUNCS = 8;
+  localparam int unsigned CALL_DEPTH = 32;
   localparam int unsigned ALL_WORDS = WORDS + EXT_WORDS;
 
   typedef enum int {
@@ -41,11 +42,14 @@ module tb_fetch #(
     word_t      pc;
   } line_t;
 
-  // architectural state seen by E1 and by commit
+  // architectural state seen by E1 and by commit; a function that calls another saves J31 on
+  // entry and restores it before its return, which the model keeps as a stack of saved links
   typedef struct packed {
-    word_t      pc;
-    word_t      j31;
-    loop_regs_t loop;
+    word_t                       pc;
+    word_t                       j31;
+    word_t [CALL_DEPTH-1:0]      saved;
+    logic [$clog2(CALL_DEPTH):0] depth;
+    loop_regs_t                  loop;
   } arch_t;
 
   logic clk = 1'b0;
@@ -196,13 +200,17 @@ module tb_fetch #(
     new_line(L_JUMP, rnd_range(1, 4));
     lines[num_lines-1].target = 0;
 
-    // leaf functions
+    // functions, each of which may call a later one, so calls nest up to FUNCS deep
     for (int f = 0; f < FUNCS; f++) begin
       int n;
       funcs[f] = num_lines;
       if (f == 0) func_first = num_lines;
       n = rnd_range(1, 4);
       for (int k = 0; k < n; k++) new_line(L_FILL, rnd_range(1, 4));
+      if (f < FUNCS - 1 && rnd_range(0, 2) != 0) begin
+        new_line(L_CALL, rnd_range(1, 4));
+        lines[num_lines-1].target = -rnd_range(f + 2, FUNCS);
+      end
       new_line(L_RET, rnd_range(1, 4));
     end
     for (int k = 0; k < num_lines; k++) begin
@@ -406,6 +414,12 @@ module tb_fetch #(
     end
   end
   int count_loop_mispredicts;
+  int count_ret_checks;
+  int count_nested_ret_checks;
+  int count_ret_btb_misses;
+  // return stack: the flush epoch in which the call at each depth entered E1
+  int ras_epoch;
+  int call_epoch[CALL_DEPTH+1];
   bit [1:0] reg_count_loop;
   late_t late_q[3];
   arch_t st;
@@ -466,6 +480,27 @@ module tb_fetch #(
     end
     return fx;
   endfunction
+
+  // A return whose call entered E1 since the last flush from E4, with fewer than RAS_DEPTH
+  // calls above it, is still on the return stack, so once the branch target buffer knows the
+  // return its prediction must be the return address. A flush from E4 leaves the E1 copy of the stack
+  // holding the pushes and pops of the lines it discarded, so older calls are not checked.
+  task automatic check_return();
+    if (st.depth == 0 || call_epoch[st.depth] != ras_epoch) return;
+    if (!e1_q.pred_taken) begin
+      count_ret_btb_misses++;
+      return;
+    end
+    count_ret_checks++;
+    if (st.depth > 1) count_nested_ret_checks++;
+    check(e1_q.pred_npc == st.j31, $sformatf(
+          "return at %h, depth %0d, predicted to %h, return address %h",
+          e1_q.pc,
+          st.depth,
+          e1_q.pred_npc,
+          st.j31
+          ));
+  endtask
 
   task automatic drive_idle();
     e1_redirect = '0;
@@ -612,6 +647,8 @@ module tb_fetch #(
         end
       end
 
+      if (e4_flush) ras_epoch++;
+
       // E1: the line must be the next line of the program
       e1_flush = 1'b0;
       if (e1_q.valid && !e4_flush) begin
@@ -669,7 +706,21 @@ module tb_fetch #(
               L_JUMP, L_CALL: begin
                 transfer = 1'b1;
                 next_pc  = lines[lines[k].target].pc;
-                if (lines[k].kind == L_CALL) after.j31 = lines[k].pc + 4 * lines[k].len;
+                if (lines[k].kind == L_CALL) begin
+                  if (after.depth < CALL_DEPTH) begin
+                    after.saved[after.depth] = after.j31;
+                    after.depth++;
+                    call_epoch[after.depth] = ras_epoch;
+                  end else begin
+                    ras_epoch++;
+                  end
+                  after.j31 = lines[k].pc + 4 * lines[k].len;
+                  // a loop that leaves a function early deepens the stack, and the return
+                  // stack then overwrites the call RAS_DEPTH levels down
+                  if (after.depth > smg_fetch_pkg::RAS_DEPTH) begin
+                    call_epoch[after.depth-smg_fetch_pkg::RAS_DEPTH] = -1;
+                  end
+                end
               end
               L_EXT: begin
                 transfer = 1'b1;
@@ -678,6 +729,11 @@ module tb_fetch #(
               L_RET: begin
                 transfer = 1'b1;
                 next_pc  = st.j31;
+                check_return();
+                if (after.depth != 0) begin
+                  after.depth--;
+                  if (after.depth != 0) after.j31 = after.saved[after.depth];
+                end
               end
               L_BR: begin
                 transfer = rnd_range(0, 99) < lines[k].bias;
@@ -814,10 +870,11 @@ module tb_fetch #(
 
   task automatic report(string phase);
     $display(
-        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d align redirects, %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets)",
+        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d align redirects, %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
         phase, e1_lines, mispredicts, count_gap_checks, count_loop_pred, count_taken_pred,
         count_align_redirect, count_f2_correct, count_err_lines, count_loop_mispredicts,
-        count_refills, count_hit_under_refill, count_cache_straddles, count_taken_straddles);
+        count_refills, count_hit_under_refill, count_cache_straddles, count_taken_straddles,
+        count_ret_checks, count_nested_ret_checks, count_ret_btb_misses);
   endtask
 
   task automatic restart(word_t boot);
@@ -827,6 +884,7 @@ module tb_fetch #(
     st.pc = boot;
     committed = st;
     expect_gap = 0;
+    ras_epoch++;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
   endtask
@@ -917,6 +975,8 @@ module tb_fetch #(
     end
     loop_body_lo = -1;
     loop_body_hi = -1;
+    check(count_nested_ret_checks > 20, $sformatf(
+          "%0d nested return predictions checked", count_nested_ret_checks));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fetch failed");

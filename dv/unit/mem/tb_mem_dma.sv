@@ -333,6 +333,35 @@ module tb_mem_dma;
     end
   end
 
+  // watchdog
+  // A slave that stops answering would leave the issue loop and wait_idle() waiting, so the test
+  // fails once outstanding traffic sees no handshake for STALL_LIMIT cycles, or at CYCLE_LIMIT.
+  localparam int unsigned STALL_LIMIT = 2000;
+  localparam int unsigned CYCLE_LIMIT = 250000;
+  int unsigned cycles = 0;
+  int unsigned stalled = 0;
+  logic outstanding;
+  logic handshake;
+
+  assign outstanding = aw_todo.size() != 0 || w_todo.size() != 0 || ar_todo.size() != 0 ||
+      r_axi.size() != 0 || b_exp.size() != 0;
+  assign handshake = (axi_req.aw_valid && axi_rsp.aw_ready) ||
+      (axi_req.w_valid && axi_rsp.w_ready) || (axi_req.ar_valid && axi_rsp.ar_ready) ||
+      (axi_rsp.r_valid && axi_req.r_ready) || (axi_rsp.b_valid && axi_req.b_ready);
+
+  task automatic hang(input string what);
+    $display("FAIL %0t: %s after %0d cycles", $time, what, cycles);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_mem_dma hung");
+  endtask
+
+  always @(posedge clk) begin
+    cycles  <= cycles + 1;
+    stalled <= (!rst_n || !outstanding || handshake) ? 0 : stalled + 1;
+    if (stalled == STALL_LIMIT) hang("no AXI handshake with traffic outstanding");
+    if (cycles == CYCLE_LIMIT) hang("cycle limit reached");
+  end
+
   // stimulus
 
   word_t rows_written[$];
@@ -453,6 +482,7 @@ module tb_mem_dma;
     $display("beats %0d (program TCM %0d, read-modify-write %0d), longest DMA wait %0d", beats,
              tcm_beats, rmw_beats, dma_wait_max);
     check(dma_wait_max == 3 && rmw_beats > 50 && tcm_beats > 100, "coverage of waits and beats");
+    $display("%0d cycles", cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mem_dma failed");
     $finish;

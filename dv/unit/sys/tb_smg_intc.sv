@@ -365,6 +365,56 @@ module tb_smg_intc;
     clear_all();
   endtask
 
+  // pending reads of edge sources idle, pending and cleared, beside level sources, in both halves
+  task automatic test_pending_reads();
+    word_t value;
+    logic [N-1:0] expected;
+    logic [N-1:0] model;
+    mts(SR_IMODE0, 32'h0F0F_00FF);
+    mts(SR_IMODE1, 32'hFF00_F0F0);
+    settle();
+    for (int step = 0; step < 3; step++) begin
+      case (step)
+        0: expected = '0;
+        1: begin
+          @(negedge clk);
+          irq[3]  = 1'b1;
+          irq[9]  = 1'b1;
+          irq[33] = 1'b1;
+          irq[36] = 1'b1;
+          irq[60] = 1'b1;
+          @(negedge clk);
+          irq[3]  = 1'b0;
+          irq[36] = 1'b0;
+          irq[60] = 1'b0;
+          settle();
+          expected = '0;
+          expected[3] = 1'b1;
+          expected[9] = 1'b1;
+          expected[33] = 1'b1;
+          expected[36] = 1'b1;
+          expected[60] = 1'b1;
+        end
+        default: begin
+          mts(SR_IPEND0, '1);
+          mts(SR_IPEND1, '1);
+          settle();
+          expected = '0;
+          expected[9] = 1'b1;
+          expected[33] = 1'b1;
+        end
+      endcase
+      model = m_pending();
+      mfs(SR_IPEND0, value);
+      check(value == expected[31:0] && value == model[31:0], $sformatf(
+            "IPEND0 reads %h, expected %h", value, expected[31:0]));
+      mfs(SR_IPEND1, value);
+      check(value == expected[63:32] && value == model[63:32], $sformatf(
+            "IPEND1 reads %h, expected %h", value, expected[63:32]));
+    end
+    clear_all();
+  endtask
+
   // the controller's share of the interrupt latency, from the input change to a request
   task automatic test_latency();
     int cycles;
@@ -398,6 +448,7 @@ module tb_smg_intc;
     int delay = 0;
     int taken = 0;
     int nested = 0;
+    int reads = 0;
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
       sr_we   = 1'b0;
@@ -426,6 +477,17 @@ module tb_smg_intc;
             sr_wdata = $urandom();
           end
         endcase
+      end
+      // the model takes an edge a cycle ahead of the synchronizer, so reads are compared once
+      // the inputs have settled
+      if (!sr_we && quiet >= QUIET && $urandom_range(0, 1) == 0) begin
+        logic [N-1:0] pending;
+        sr_idx  = SR_IPEND0 + sysreg_idx_t'($urandom_range(0, 1));
+        pending = m_pending();
+        #0.1;
+        check(sr_rdata == (sr_idx == SR_IPEND0 ? pending[31:0] : pending[63:32]), $sformatf(
+              "register %h reads %h, model %h", sr_idx, sr_rdata, pending));
+        reads++;
       end
       if ($urandom_range(0, 49) == 0) status.ie = !status.ie;
       if ($urandom_range(0, 99) == 0) status.exc = !status.exc;
@@ -457,8 +519,10 @@ module tb_smg_intc;
     @(negedge clk);
     sr_we   = 1'b0;
     irq_ack = 1'b0;
-    $display("random: %0d interrupts taken, %0d of them nested", taken, nested);
-    check(taken > cycles / 200 && nested > 0, "random traffic took and nested interrupts");
+    $display("random: %0d interrupts taken, %0d of them nested, %0d pending reads", taken, nested,
+             reads);
+    check(taken > cycles / 200 && nested > 0 && reads > cycles / 20,
+          "random traffic took and nested interrupts and read the pending sources");
   endtask
 
   initial begin
@@ -474,6 +538,7 @@ module tb_smg_intc;
     test_priority_and_ties();
     test_nesting();
     test_edge_level_ack();
+    test_pending_reads();
     test_latency();
     test_random(40000);
     clear_all();

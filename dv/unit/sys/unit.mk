@@ -1,7 +1,7 @@
-# Unit tests of the interrupt controller, the debug port and the AXI master.
+# Unit tests of the interrupt controller, the debug port, the AXI master and the counters.
 
 SYS_UNIT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-SYS_UNIT_TESTS := intc axi_master debug
+SYS_UNIT_TESTS := intc axi_master debug perf_counters
 SYS_UNIT_SEEDS ?= 1 2 3
 SYS_UNIT_BUILD ?= $(BUILD_DIR)/unit/sys
 SYS_UNIT_RTL := $(wildcard $(SYS_UNIT_DIR)/../../../rtl/smg_*.sv)
