@@ -1,15 +1,90 @@
 Known issues
 ============
 
-Each line names a missing feature, a failing test or a missed target, with
-its reason. Tests listed here run in ``make test`` and are counted, but do
-not fail the build.
+Each entry names a missed target, a missing piece or a known weakness, with
+its reason. ``make test`` runs every test and counts a failing one listed
+in ``dv/known_failures.txt``, which is empty at this revision, without
+failing the build.
+
+Missed targets and sign-off
+---------------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Item
-     - Reason
-   * - performance counters unit test
-     - the counters are checked only at the top level
+     - State
+   * - 360 MHz in the slow corner
+     - Not shown. ``make synth`` meets 2.78 ns only by the synthesis tool's
+       own estimate of the layout; with ideal clocks and wires by fan-out,
+       before repair, the worst setup slack is negative. The figures and
+       the failing paths are in the README of the ``syn`` folder. The full
+       core has not been laid out.
+   * - ``make pnr``
+     - Runs unit by unit. The decode, commit and data-memory units fail
+       setup (commit also hold) in their own layouts, the debug unit fails
+       equivalence because of its early reset synchronizer, and the
+       compute block as a whole, the fetch unit and the core are not laid
+       out. The memory depths are package constants, so the core cannot be
+       built at reduced depth for a whole-core layout.
+   * - netlist simulation
+     - The synthesized netlist left reset with every control output known
+       in a trial run outside the project. No top-level test runs on the
+       netlist, because the testbench loads programs through the RAM
+       models, which a netlist does not have.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - ordering models
+     - Cut to finish within five minutes: a store queue of two entries,
+       one DMA beat waiting at a time, one watched word, and in the
+       pipeline model no partial writes and no exercise of the 8-cycle age
+       rule (:doc:`ordering_model`).
+   * - formal proof of the DMA slave
+     - Bounded at depths 10 and 13, with bursts of at most four beats.
+   * - reference model
+     - It cannot see the watchpoint settings, so it accepts a WATCH fault
+       reported on a matching access without checking the setting, and it
+       does not model register or memory writes made by the debugger.
+   * - lockstep
+     - The monitor stops at the first mismatch, so later checks of a
+       failing run are skipped.
+   * - interrupt latency
+     - Measured as the handler's first commit less the four execute
+       stages, not at issue.
+   * - DMA service bound at the top level
+     - Seen at the ports only as a rate; the per-beat bound of three
+       cycles is checked in the arbiter's unit test and proved formally.
+   * - AXI errors
+     - Injected only for the fixed error region, because the model must
+       predict them.
+   * - reset tests
+     - Run on the build without the instruction cache, so a reset during a
+       cache refill is not covered at the top level.
+   * - decode and scoreboard tests
+     - Their reference models were written by the designer of those units;
+       the lockstep runs are the independent check.
+   * - return stack
+     - After a flush from E4 the return stack can hold the calls and
+       returns of up to three discarded lines, which costs mispredicts only.
+   * - loop setup
+     - Some LOOP lines make the front end restart fetch at the body, about
+       two cycles; a nested loop that shares its end line pays this on
+       every outer pass.
+   * - instruction cache
+     - It has no invalidate, and a line whose refill failed is refetched on
+       every access.
+   * - DMA read streaming
+     - Reads stream at about 0.95 beats a cycle, limited by the slave's
+       six-beat read buffer.
+   * - mutant table
+     - The first shares of the table were drawn and run before the table
+       was first committed.

@@ -143,5 +143,7 @@ their read values from the commit record.
      - bit 0 FPU present, bit 1 instruction cache present
 
 Counters count while the core is not halted and wrap at 2^32 (the cycle
-counter at 2^64). Writing a counter sets it. A write to CYCLE_HI is held and
-becomes the high half at the next carry out of CYCLE_LO.
+counter at 2^64). Writing a counter sets it, and the event of that cycle is not counted. A
+write to CYCLE_HI is held and becomes the high half at the next carry out of
+CYCLE_LO. A carry out of CYCLE_LO in the cycle of a write still reaches
+CYCLE_HI.

@@ -86,6 +86,64 @@ is run and counted, and does not fail the build.
        cancellation); 16-bit and complex MACs, extracts and accumulator
        moves against the testbench's own model under random freeze, wait,
        kill and fault patterns; both FP and fixed-point builds
+   * - test-exec-cblock, test-exec-agu
+     - every ALU and shifter operation, lane size and saturation form, the
+       bypass and the hold of E1 operands, loads on every route, and the
+       address modes of J and K (circular wrap both ways, bit-reversed
+       sequences of 16 and 256 points) against a sequential model
+   * - test-mem-arb, test-mem-sq, test-mem-lsu, test-mem-dma, test-mem-macros
+     - the half-bank arbiter's priority and DMA bound, the store queue's
+       order, overlap answers and urgency, the load-store unit with data
+       memory and DMA against byte-level memory models in grant order
+       (including a store loop against DMA on one word and DAB loads while
+       DMA rewrites their rows), the DMA slave's bursts, DECERR, resets and
+       streaming rate, on the behavioural RAMs and on the tiled macros
+   * - test-fetch-align, test-loop-ctrl, test-imem, test-icache, test-fetch,
+       test-fetch-nocache, test-fetch-rand
+     - line extraction at every offset, the three loop-register copies and
+       their restores, the program TCM arbiter's DMA bound, cache refill and
+       hit-under-refill, and the whole front end against a line-level model
+       with mispredict penalty, zero-bubble loops and return prediction
+   * - test-ctrl
+     - the scoreboard against the delay table under random stalls, decode of
+       random legal and illegal lines, and short core-level programs for
+       interlocks, traps, system registers, debug, external accesses and FP
+       flags
+   * - test-sys
+     - the interrupt controller, the debug port (register map, PSLVERR
+       rules, each reset alone at any clock phase), the AXI master (random
+       backpressure, errors, resets in mid-transfer) and the counters
+   * - test-model
+     - the reference model on directed cases, softfloat vectors and random
+       programs, and the FIR and FFT outputs against NumPy
+   * - tb-fir-fp32, tb-fir-q15, tb-fir-dma
+     - both FIR kernels in lockstep with efficiency from the core's
+       counters, outputs against NumPy, and the slowdown with DMA streaming
+       32 bytes a cycle into another bank
+   * - tb-fft
+     - the 256-point FFT in lockstep, exact against the model and within
+       the bound below against NumPy
+   * - tb-random-full, tb-random-nofpu, tb-random-noicache, tb-random-min
+     - about 18,000 random lines per build in lockstep, with AXI
+       backpressure, error responses, DMA traffic and interrupts
+   * - tb-reset-core, tb-reset-dbg
+     - each reset alone in mid-traffic at a random clock phase, then an
+       access in the first cycle after it; nothing from before a reset is
+       answered or written; a debug reset alone leaves the core running
+   * - tb-case-*
+     - directed cases: interrupt latency, interrupts in nested and one-line
+       loops, an interrupt source disabled just before it fires, debug halt
+       and debug reset inside a handler, a store with a faulting load, DAB
+       loads at a circular wrap and after a store, both ports and DMA on one
+       bank, DMA against a store loop, mispredict penalty, result delays,
+       a refill straddle, level interrupts and single-step
+
+``make formal`` runs the SymbiYosys proofs listed in the README of the
+``formal`` folder, and ``make formal-sim`` the same properties as
+concurrent assertions in the simulator. ``make mutants`` runs the 30
+one-line faults of the table in ``dv/mutants``, each against the test that
+must catch it. ``make model`` runs the ordering models of
+:doc:`ordering_model`.
 
 Kernel checks
 -------------
