@@ -5,6 +5,7 @@ SEED ?= 1
 PYTHON ?= python3
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_BUILDS := full nofpu noicache min
 # shell snippet: file list of build $$b

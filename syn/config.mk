@@ -1,0 +1,43 @@
+# one unit of the core on ASAP7, picked by DESIGN_NAME
+export PLATFORM    = asap7
+export DESIGN_NAME ?= smg_mac_unit
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(DESIGN_DIR)/../rtl/,$(filter %.sv,$(file < $(DESIGN_DIR)/../rtl/smg_files.f)))
+export VERILOG_INCLUDE_DIRS = $(DESIGN_DIR)/../rtl
+export VERILOG_DEFINES = -D SMG_ASAP7_MACROS
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(DESIGN_DIR)/smg_core.sdc
+
+# slow corner for synthesis and sign-off, fast corner for hold
+export CORNER  = WC
+export CORNERS = WC BC
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the macros come without layout, so their cells are left out of the GDS merge
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION ?= 45
+
+# units with many ports need the longer die edge for their pins
+ifneq ($(filter smg_lsu smg_dma_slave,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 30
+endif
+ifneq ($(filter smg_sequencer smg_decode smg_axi_master smg_debug,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 15
+endif
+ifneq ($(filter smg_commit,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 5
+endif
+
+# the data memory is 256 macros, and their pins need routing channels
+ifeq ($(DESIGN_NAME),smg_dmem)
+  export CORE_UTILIZATION = 15
+endif
