@@ -289,11 +289,16 @@ module smg_addr_unit
   word_t stepped;
   word_t stepped_down;
   word_t stepped_up;
-  word_t buf_end;
   word_t wrapped;
+  logic [XLEN:0] step_sum;
+  logic [XLEN:0] end_sum;
+  logic [XLEN:0] end_diff;
+  logic [XLEN:0] base_diff;
+  logic past_end;
+  logic before_base;
   word_t reversed;
   word_t ptr_next;
-  logic  reg_modifier;
+  logic reg_modifier;
 
   assign pointer      = e1_opnd[RD_PTR];
   assign buf_base     = e1_opnd[RD_BASE];
@@ -304,15 +309,23 @@ module smg_addr_unit
 
   // the address needs one add at most; the circular candidates are formed
   // beside it and only the pointer update waits for the compares
-  assign stepped      = pointer + modifier;
+  assign step_sum     = {1'b0, pointer} + {1'b0, modifier};
+  assign stepped      = step_sum[XLEN-1:0];
   assign stepped_down = pointer + modifier - buf_len;
   assign stepped_up   = pointer + modifier + buf_len;
-  assign buf_end      = buf_base + buf_len;
   assign reversed     = bit_reverse(bit_reverse(pointer) + bit_reverse(modifier));
 
+  // The compares against base + length and base take the sign of one carry-save sum each,
+  // corrected by the carries out of the two 32-bit sums, instead of comparing the sums.
+  assign end_sum      = {1'b0, buf_base} + {1'b0, buf_len};
+  assign end_diff     = {1'b0, pointer} + {1'b0, modifier} - {1'b0, buf_base} - {1'b0, buf_len};
+  assign base_diff    = {1'b0, pointer} + {1'b0, modifier} - {1'b0, buf_base};
+  assign past_end     = !(end_diff[XLEN] ^ step_sum[XLEN] ^ end_sum[XLEN]);
+  assign before_base  = base_diff[XLEN] ^ step_sum[XLEN];
+
   always_comb begin
-    if (stepped >= buf_end) wrapped = stepped_down;
-    else if (stepped < buf_base) wrapped = stepped_up;
+    if (past_end) wrapped = stepped_down;
+    else if (before_base) wrapped = stepped_up;
     else wrapped = stepped;
   end
 

@@ -4,19 +4,19 @@ module smg_dab
   import smg_pkg::*;
   import smg_mem_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  row_idx_t  [           1:0] idx_i,       // rows of the load that looks up
-    output logic      [           1:0] hit_o,       // [odd]
-    input  logic      [           1:0] fill_i,      // rows of idx_i read for this DAB, granted now
-    input  logic      [           1:0] rvalid_i,
-    input  row_data_t [           1:0] rdata_i,
-    input  hb_write_t [HALF_BANKS-1:0] hb_write_i,
-    output row_data_t [           1:0] data_o
+    input logic clk_i,
+    input logic rst_ni,
+    input row_idx_t [1:0] idx_i,  // rows of the load that looks up
+    output logic [1:0] hit_o,  // [odd]
+    input logic [1:0] fill_i,  // rows of idx_i read for this DAB, granted now
+    input logic [1:0] rvalid_i,
+    input row_data_t [1:0] rdata_i,
+    input hb_write_t [HALF_BANKS-1:0] last_write_i,  // write grants of the last cycle
+    output row_data_t [1:0] data_o
 );
 
-  logic [1:0] valid_q, fill_d1_q, fill_d2_q;
-  row_idx_t [1:0] tag_q;
+  logic [1:0] valid, keep_q, fill_d1_q, fill_d2_q;
+  row_idx_t [1:0] tag, tag_q, want_q;
   row_data_t [1:0] data_q;
   logic [1:0] cleared;
   row_idx_t [1:0] want;
@@ -26,30 +26,30 @@ module smg_dab
   for (genvar s = 0; s < 2; s++) begin : g_slot
     hb_write_t wr;
 
-    assign hit_o[s] = valid_q[s] && (tag_q[s] == want[s]);
-
-    // a write to the held row, or to the row being filled, clears it
-    assign wr = hb_write_i[hb_of(tag_q[s], s[0])];
-    assign cleared[s] = wr.valid && (wr.row == tag_q[s][HB_ROW_AW-1:0]);
+    // A fill and a write granted in the last cycle are applied here rather than before the
+    // registers, because both grants come late. A write to the held row clears it, and the
+    // tag it is compared with changed only if the same cycle filled, which then wins.
+    assign tag[s] = fill_d1_q[s] ? want_q[s] : tag_q[s];
+    assign wr = last_write_i[hb_of(tag[s], s[0])];
+    assign cleared[s] = wr.valid && (wr.row == tag[s][HB_ROW_AW-1:0]);
+    assign valid[s] = fill_d1_q[s] || (keep_q[s] && !cleared[s]);
+    assign hit_o[s] = valid[s] && (tag[s] == want[s]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q[s]   <= 1'b0;
+        keep_q[s]    <= 1'b0;
         fill_d1_q[s] <= 1'b0;
         fill_d2_q[s] <= 1'b0;
       end else begin
-        if (fill_i[s]) begin
-          valid_q[s] <= 1'b1;
-        end else if (cleared[s]) begin
-          valid_q[s] <= 1'b0;
-        end
+        keep_q[s]    <= valid[s];
         fill_d1_q[s] <= fill_i[s];
         fill_d2_q[s] <= fill_d1_q[s];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (fill_i[s]) tag_q[s] <= want[s];
+      want_q[s] <= want[s];
+      tag_q[s]  <= tag[s];
       if (fill_d2_q[s] && rvalid_i[s]) data_q[s] <= rdata_i[s];
     end
 

@@ -128,7 +128,8 @@ module smg_decode
     dec_o.fetch_err = line_i.fetch_err;
   end
 
-  assign src_o = line_sources(dec_o);
+  // sources are expanded from the merged fields, beside the slot rules, and cleared after
+  assign src_o = (illegal || line_i.fetch_err) ? '0 : line_sources(merged);
 
   `SMG_ASSERT(count_in_range,
               line_i.valid |-> (line_i.count != 3'd0 && line_i.count <= 3'(LINE_MAX)))

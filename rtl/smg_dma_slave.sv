@@ -77,24 +77,37 @@ module smg_dma_slave
     return TGT_NONE;
   endfunction
 
+  // a queued burst carries its target, found as it enters the queue
+  typedef struct packed {
+    axi_ax_t ax;
+    target_e target;
+  } ax_entry_t;
+
+  // an INCR burst whose last byte lies in another target answers DECERR whole
+  function automatic ax_entry_t ax_entry(axi_ax_t ax);
+    ax_entry_t entry;
+    word_t     step;
+    word_t     last;
+    step = word_t'(1) << ax.size;
+    last = (ax.addr & ~(step - word_t'(1))) + (word_t'(ax.len) << ax.size) + step - word_t'(1);
+    entry.ax = ax;
+    entry.target = target_of(ax.addr);
+    if (ax.burst == AXI_BURST_INCR && target_of(last) != entry.target) entry.target = TGT_NONE;
+    return entry;
+  endfunction
+
   // the protection bits are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  // an INCR burst whose last byte lies in another target answers DECERR whole
-  function automatic burst_t burst_start(axi_ax_t ax);
+  function automatic burst_t burst_start(ax_entry_t entry);
     burst_t b;
-    word_t  step;
-    word_t  last;
-    step     = word_t'(1) << ax.size;
-    last     = (ax.addr & ~(step - word_t'(1))) + (word_t'(ax.len) << ax.size) + step - word_t'(1);
     b.valid  = 1'b1;
-    b.id     = ax.id;
-    b.addr   = ax.addr;
-    b.left   = ax.len;
-    b.size   = ax.size;
-    b.burst  = ax.burst;
-    b.len    = ax.len;
-    b.target = target_of(ax.addr);
-    if (ax.burst == AXI_BURST_INCR && target_of(last) != b.target) b.target = TGT_NONE;
+    b.id     = entry.ax.id;
+    b.addr   = entry.ax.addr;
+    b.left   = entry.ax.len;
+    b.size   = entry.ax.size;
+    b.burst  = entry.ax.burst;
+    b.len    = entry.ax.len;
+    b.target = entry.target;
     return b;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -116,7 +129,7 @@ module smg_dma_slave
 
   logic [TXN_W-1:0] wr_txn_q, rd_txn_q;
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
-  axi_ax_t aw_head, ar_head;
+  ax_entry_t aw_head, ar_head;
   logic aw_empty, ar_empty;
   burst_t wb_q, rb_q;
   logic wb_load, rb_load;
@@ -127,13 +140,13 @@ module smg_dma_slave
   assign ar_hs = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
   smg_mem_fifo #(
-      .T    (axi_ax_t),
+      .T    (ax_entry_t),
       .DEPTH(DMA_OUTSTANDING)
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (aw_hs),
-      .data_i (axi_req_i.aw),
+      .data_i (ax_entry(axi_req_i.aw)),
       .pop_i  (wb_load),
       .data_o (aw_head),
       .empty_o(aw_empty),
@@ -196,13 +209,13 @@ module smg_dma_slave
   beat_t r_beat;
 
   smg_mem_fifo #(
-      .T    (axi_ax_t),
+      .T    (ax_entry_t),
       .DEPTH(DMA_OUTSTANDING)
   ) u_ar_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (ar_hs),
-      .data_i (axi_req_i.ar),
+      .data_i (ax_entry(axi_req_i.ar)),
       .pop_i  (rb_load),
       .data_o (ar_head),
       .empty_o(ar_empty),

@@ -200,24 +200,47 @@ module smg_lsu
 
   // alignment buffers
 
+  localparam hb_vec_t HB_EVEN = hb_vec_t'({(HALF_BANKS / 2) {2'b01}});
+
+  hb_vec_t last_write_valid_q;
+  row_t [HALF_BANKS-1:0] last_write_row_q;
+  hb_write_t [HALF_BANKS-1:0] last_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_write_valid_q <= '0;
+    else for (int h = 0; h < HALF_BANKS; h++) last_write_valid_q[h] <= dmem_hb_write_i[h].valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < HALF_BANKS; h++) last_write_row_q[h] <= dmem_hb_write_i[h].row;
+  end
+
+  always_comb begin
+    for (int h = 0; h < HALF_BANKS; h++) begin
+      last_write[h].valid = last_write_valid_q[h];
+      last_write[h].row   = last_write_row_q[h];
+    end
+  end
+
   for (genvar p = 0; p < 2; p++) begin : g_dab
     logic [1:0] fill;
-    assign fill = (r_acc[p].dab && r_need[p]) ? (r_read[p] & {dmem_port_gnt_i[p][hb_of(
-        r_rows[p].odd_idx, 1'b1
-    )], dmem_port_gnt_i[p][hb_of(
-        r_rows[p].even_idx, 1'b0
-    )]}) : 2'b00;
+    hb_vec_t granted;
+
+    // the request holds at most one even and one odd half bank, so no index mux on the grant
+    assign granted = r_acc[p].dab ? (dmem_port_gnt_i[p] & pipe_req[p].hb) : '0;
+    assign fill[0] = |(granted & HB_EVEN);
+    assign fill[1] = |(granted & ~HB_EVEN);
 
     smg_dab u_dab (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .idx_i     ({r_rows[p].odd_idx, r_rows[p].even_idx}),
-        .hit_o     (dab_hit[p]),
-        .fill_i    (fill),
-        .rvalid_i  (dmem_port_rvalid_i[p]),
-        .rdata_i   (dmem_port_rdata_i[p]),
-        .hb_write_i(dmem_hb_write_i),
-        .data_o    (dab_data[p])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .idx_i       ({r_rows[p].odd_idx, r_rows[p].even_idx}),
+        .hit_o       (dab_hit[p]),
+        .fill_i      (fill),
+        .rvalid_i    (dmem_port_rvalid_i[p]),
+        .rdata_i     (dmem_port_rdata_i[p]),
+        .last_write_i(last_write),
+        .data_o      (dab_data[p])
     );
   end
 
@@ -599,11 +622,20 @@ module smg_lsu
 
   // fields this unit does not use
   logic unused_inputs;
-  assign unused_inputs   = ^{ctrl_i.is_stall, dbg_addr_q[31:18], dbg_addr_q[1:0]};
+  assign unused_inputs = ^{ctrl_i.is_stall, dbg_addr_q[31:18], dbg_addr_q[1:0]};
 
-  assign sq_empty_o      = sq_empty;
-  assign e2_wait_o       = e2_wait_q;
-  assign perf_bank_dma_o = dmem_port_lost_dma_i;
+  assign sq_empty_o    = sq_empty;
+  assign e2_wait_o     = e2_wait_q;
+
+  // the event comes from this cycle's arbitration, so the volatile counter takes it a cycle late
+  logic bank_dma_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bank_dma_q <= 1'b0;
+    else bank_dma_q <= dmem_port_lost_dma_i;
+  end
+
+  assign perf_bank_dma_o = bank_dma_q;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin

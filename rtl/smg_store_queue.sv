@@ -33,6 +33,9 @@ module smg_store_queue
   hb_idx_t even_hb, odd_hb;
   logic even_gnt, odd_gnt, pop;
   logic [1:0] push_num;
+  logic [SQ_AW:0] count_push;
+
+  localparam hb_vec_t HB_EVEN = hb_vec_t'({(HALF_BANKS / 2) {2'b01}});
 
   assign head = entry_q[head_q];
 
@@ -51,12 +54,14 @@ module smg_store_queue
     if (head.valid && head.odd_pend) req_o.hb[odd_hb] = 1'b1;
   end
 
-  assign even_gnt = gnt_i[even_hb] && head.valid && head.even_pend;
-  assign odd_gnt = gnt_i[odd_hb] && head.valid && head.odd_pend;
+  // the grants come late, so they are masked by the request rather than indexed
+  assign even_gnt = |(gnt_i & req_o.hb & HB_EVEN);
+  assign odd_gnt = |(gnt_i & req_o.hb & ~HB_EVEN);
   assign pop = head.valid && (!head.even_pend || even_gnt) && (!head.odd_pend || odd_gnt);
 
   assign push_num = 2'(enq_i[0]) + 2'(enq_i[1]);
-  assign count_d = count_q + (SQ_AW + 1)'(push_num) - (SQ_AW + 1)'(pop);
+  assign count_push = count_q + (SQ_AW + 1)'(push_num);
+  assign count_d = pop ? count_push - (SQ_AW + 1)'(1) : count_push;
 
   // entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,16 +125,23 @@ module smg_store_queue
     end
   end
 
-  // urgency, registered
+  // urgency, registered, with both outcomes of the pop formed ahead of it
+  logic [SQ_AGE_W-1:0] age_kept;
+  logic urgent_kept, urgent_popped;
+
   always_comb begin
-    age_d = '0;
-    if (head.valid && !pop) begin
-      age_d = (age_q == SQ_AGE_W'(SQ_AGE_URGENT)) ? age_q : age_q + SQ_AGE_W'(1);
+    age_kept = '0;
+    if (head.valid) begin
+      age_kept = (age_q == SQ_AGE_W'(SQ_AGE_URGENT)) ? age_q : age_q + SQ_AGE_W'(1);
     end
   end
 
-  assign urgent_d = (count_d == (SQ_AW + 1)'(SQ_DEPTH)) || (age_d == SQ_AGE_W'(SQ_AGE_URGENT)) ||
-                    ((|load_head_overlap || dma_head_overlap) && !pop);
+  assign urgent_kept = (count_push == (SQ_AW + 1)'(SQ_DEPTH)) ||
+                       (age_kept == SQ_AGE_W'(SQ_AGE_URGENT)) || |load_head_overlap ||
+                       dma_head_overlap;
+  assign urgent_popped = count_push == (SQ_AW + 1)'(SQ_DEPTH + 1);
+  assign age_d = pop ? '0 : age_kept;
+  assign urgent_d = pop ? urgent_popped : urgent_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
