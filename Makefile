@@ -11,9 +11,14 @@ RTL_BUILDS := full nofpu noicache min
 # shell snippet: file list of build $$b
 FLIST = f=rtl/smg_core.f; [ $$b = full ] || f=rtl/smg_core_$$b.f
 
-.PHONY: all lint lint-verilator lint-slang elab test model format clean
+.PHONY: all ci lint lint-verilator lint-slang elab test model format clean
 
 all: lint elab test
+
+# everything continuous integration runs; the test summary closes the output
+ci: lint elab test formal formal-sim mutants coverage
+	@echo "make test:"
+	@cat $(BUILD_DIR)/logs/summary.txt
 
 # lint: Verilator -Wall and slang on every shipped build
 lint: lint-verilator lint-slang
@@ -47,6 +52,9 @@ test:
 
 # mutants: one-line faults of the units whose tests pass, each against its test
 include dv/mutants/mutants.mk
+
+# coverage: line and branch coverage of the RTL under Verilator
+include dv/coverage/coverage.mk
 
 # formal: SymbiYosys proofs and the same properties in the simulator
 include formal/formal.mk

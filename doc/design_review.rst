@@ -101,7 +101,8 @@ First review
      - The grant is registered in E1 and the SRAM address driven in E2; a
        lost grant or overlap is flagged in a register and the line waits in
        E2.
-     - make synth
+     - make synth: the registered grant and E2 wait are in place; the
+       clock is still missed on other paths (see :doc:`known_issues`)
    * - R11
      - Interrupt latency reached 23 cycles behind a full store queue and
        older store lines.

@@ -16,11 +16,14 @@ Missed targets and sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Not shown. ``make synth`` meets 2.78 ns only by the synthesis tool's
-       own estimate of the layout; with ideal clocks and wires by fan-out,
-       before repair, the worst setup slack is negative. The figures and
-       the failing paths are in the README of the ``syn`` folder. The full
-       core has not been laid out.
+     - Missed after two attempts. ``make synth`` meets 2.78 ns only by the
+       synthesis tool's own estimate of the layout (36 ps to spare); with
+       ideal clocks and wires by fan-out, before repair, the worst setup
+       slack is -349 ps (best figure of the two attempts: -334 ps). The
+       worst paths are the ALU in E2, the FP lanes' E2 and E3 stages, the
+       operand bypass into the multipliers in E1, and the E1 memory request
+       path from the address-unit bypass. The full core has not been laid
+       out. The figures are in the README of the ``syn`` folder.
    * - ``make pnr``
      - Runs unit by unit. The decode, commit and data-memory units fail
        setup (commit also hold) in their own layouts, the debug unit fails

@@ -35,5 +35,5 @@ while read -r known; do
   esac
 done < <(grep -v '^#' "$known_file" 2>/dev/null)
 echo "unexpected failures: $unexpected"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed" | tee "$log_dir/summary.txt"
 [ "$unexpected" -eq 0 ]

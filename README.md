@@ -51,16 +51,25 @@ The specification is in `doc/` (reStructuredText, starting at
 ## Building and testing
 
 ```
-make lint elab test
+make ci
 ```
 
-runs Verilator and slang on the four builds, reads the design for synthesis
-(no latch, loop, undriven or multiply driven net), and runs the unit and
-top-level tests, ending with a line `N passed, N failed`. `.ci/run` installs
-the Python packages the tests use (softfloatpy, NumPy) and runs the same
-command. The simulator, synthesis and layout tools and their versions are
-named in `tools/README.rst`; `make model` runs the ordering models of the
-data memory outside CI.
+runs, in order:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the four builds (full, without FP, without the cache, without both) |
+| `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
+| `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
+| `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller and AXI master, and the same properties in the simulator |
+| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
+
+`.ci/run` installs the packages the checks use (softfloatpy and NumPy in a
+virtual environment) and runs `make ci`. Outside CI, `make model` runs the
+Murphi models of the data-memory ordering, `make synth` synthesizes the full
+core, and `make pnr` lays out each unit. The simulator, synthesis, layout and
+equivalence tools and their versions are named in `tools/README.rst`.
 
 ## Measured results
 
@@ -77,3 +86,6 @@ default build, with the reference model checking every committed line.
 | result delays 1, 2, 3, 4 | as specified | all 29 producer and distance pairs exact | tb-case-delays |
 | DMA against a store loop on the same word | once in every 4 cycles | 283 accesses in 1,088 cycles | tb-case-dma_word |
 | FP lanes against softfloat vectors | all pass | 31,500 vectors, 0 failures | test-mac |
+| 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
+| RTL line and branch coverage | 90% | 98.5% of lines, 96.7% of branches | coverage |
+| clock, slow corner | 2,780 ps | met with 36 ps by the synthesis tool's layout estimate; -349 ps with ideal clocks before repair; not laid out whole (see known issues) | synth |
