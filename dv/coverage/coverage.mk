@@ -1,0 +1,133 @@
+# coverage: lines, branches and cover points of the RTL over the unit and top-level tests
+
+COV_DIR := dv/coverage
+COV_BUILD := $(BUILD_DIR)/coverage
+COV_DATA := $(COV_BUILD)/data
+COV_TARGET ?= 90
+COV_JOBS ?= 4
+COV_TIMEOUT ?= 900
+COV_TOP ?= 1
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# modules are kept out of line and loops rolled, which more than halves the C++ of the whole
+# core and its compile time; every test still runs as it does in the simulator
+COV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
+  --x-assign unique --x-initial unique --coverage-line --coverage-user -fno-inline --unroll-count 4 \
+  --build-jobs $(COV_JOBS)
+
+# The top-level testbench is compiled without optimisation. Its test sequence becomes one C++
+# function of several megabytes that takes ten times longer at -O1, far more than its runs gain.
+COV_OPT_O0 := tb-%
+
+# the Verilator runtime is the same C++ in every build, so a compiler cache builds it once
+COV_CCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
+COV_ENV := OBJCACHE=$(COV_CCACHE) CCACHE_DIR=$(abspath $(COV_BUILD))/ccache \
+  CCACHE_BASEDIR=$(abspath $(COV_BUILD))
+
+# unreset state starts random where the unit's own runs start it so, and zero elsewhere
+COV_RANDOM_INIT := tb-% exec-% mem-%
+
+# $(call cov_build,NAME,SOURCES,TOP,RUNS,PLUSARGS) with RUNS a list of SEED or TEST@SEED
+define cov_build
+COV_RUNS += $(COV_BUILD)/$(1).done
+$(COV_BUILD)/$(1).done: cov-clean
+	@mkdir -p $(COV_BUILD)/$(1) $(COV_DATA)
+	@rm -f $(COV_BUILD)/$(1)/sim
+	@echo "coverage: building $(1)"
+	@if ! env $(COV_ENV) $(VERILATOR) $(COV_VL_FLAGS) $(2) --top-module $(3) \
+	    -MAKEFLAGS OPT_FAST=$(if $(filter $(COV_OPT_O0),$(1)),-O0,-O1) \
+	    -Mdir $(COV_BUILD)/$(1) -o sim > $(COV_BUILD)/$(1)/build.log 2>&1; then \
+	  tail -n 20 $(COV_BUILD)/$(1)/build.log; echo "FAIL $(1) build" >> $(COV_BUILD)/results.txt; \
+	fi
+	@for run in $(4); do \
+	  seed=$$$${run##*@}; test=$$$${run%@*}; [ "$$$$test" != "$$$$run" ] || test=; \
+	  data=$(COV_DATA)/$(1)@$$$$run.dat; \
+	  [ -x $(COV_BUILD)/$(1)/sim ] || continue; \
+	  if timeout $(COV_TIMEOUT) $(COV_BUILD)/$(1)/sim +verilator+seed+$$$$seed +verilator+rand+reset+$(if $(filter $(COV_RANDOM_INIT),$(1)),2,0) \
+	      +seed=$$$$seed $$$${test:++test=$$$$test} $(5) +verilator+coverage+file+$$$$data \
+	      > $(COV_BUILD)/$(1)/$$$$run.log 2>&1; then \
+	    echo "PASS $(1) $$$$run"; \
+	  else \
+	    echo "FAIL $(1) $$$$run"; rm -f $$$$data; tail -n 5 $(COV_BUILD)/$(1)/$$$$run.log >&2; \
+	  fi >> $(COV_BUILD)/results.txt; \
+	done
+	@touch $$@
+endef
+
+# the test plan's cover points, bound into every build that holds the whole core
+COV_POINTS := $(COV_DIR)/smg_cover_points.sv
+
+# top-level testbench, one build each of the four
+COV_TB_VL = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(TB_SV) $(COV_POINTS) $(abspath $(TB_C)) \
+  -CFLAGS -I$(abspath dv/model)
+COV_TB_ARGS := +max_cycles=$(TB_MAX_CYCLES)
+ifeq ($(COV_TOP),1)
+$(eval $(call cov_build,tb-full,$(call COV_TB_VL,full),tb_top,fir_fp32@1 fir_q15@1 \
+  fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 $(addsuffix @1,$(addprefix case_,$(TB_CASES))),$(COV_TB_ARGS)))
+$(eval $(call cov_build,tb-noicache,$(call COV_TB_VL,noicache),tb_top,random@1 random_irq@2 \
+  reset_core@3 reset_dbg@4,$(COV_TB_ARGS)))
+$(eval $(call cov_build,tb-nofpu,$(call COV_TB_VL,nofpu),tb_top,random@1 random_irq@2,$(COV_TB_ARGS)))
+$(eval $(call cov_build,tb-min,$(call COV_TB_VL,min),tb_top,random@1 random_irq@2,$(COV_TB_ARGS)))
+endif
+
+# dispatch and commit, the whole core first because those builds take longest
+$(foreach t,$(CTRL_CORE_TESTS),$(eval $(call cov_build,ctrl-core-$(t),$(CTRL_CORE_SOURCES) \
+  $(COV_POINTS) $(CTRL_UNIT_DIR)/tb_core_$(t).sv,tb_core_$(t),$(SEED))))
+$(eval $(call cov_build,ctrl-core-fp-nofpu,$(CTRL_CORE_SOURCES) $(COV_POINTS) \
+  $(CTRL_UNIT_DIR)/tb_core_fp.sv -GFPU_EN=0,tb_core_fp,$(SEED)))
+$(eval $(call cov_build,ctrl-scoreboard,$(CTRL_SB_SOURCES),tb_scoreboard,$(SEED)))
+$(eval $(call cov_build,ctrl-decode,$(CTRL_DEC_SOURCES),tb_decode,$(SEED)))
+$(eval $(call cov_build,ctrl-decode-nofpu,$(CTRL_DEC_SOURCES) -GFPU_EN=0,tb_decode,$(SEED)))
+
+# MAC and FP unit
+$(eval $(call cov_build,mac,$(MAC_SOURCES),tb_mac_unit,$(SEED),+FP_VECTORS=$(COV_BUILD)/fp_vectors.hex))
+$(eval $(call cov_build,mac-nofpu,$(MAC_SOURCES) -GFPU_EN=0,tb_mac_unit,$(SEED)))
+$(COV_BUILD)/mac.done: $(COV_BUILD)/fp_vectors.hex
+$(COV_BUILD)/fp_vectors.hex: $(MAC_UNIT_DIR)/gen_fp_vectors.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $(SEED) --out $@
+
+# compute blocks and address units
+$(eval $(call cov_build,exec-cblock,$(EXEC_CB_SOURCES),tb_cblock,$(SEED)))
+$(eval $(call cov_build,exec-cblock-nofpu,$(EXEC_CB_SOURCES) -GFPU_EN=0,tb_cblock,$(SEED)))
+$(eval $(call cov_build,exec-agu,$(EXEC_AGU_SOURCES),tb_agu,$(SEED)))
+
+# load-store path and data memory
+$(eval $(call cov_build,mem-arb,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED)))
+$(eval $(call cov_build,mem-sq,$(MEM_SQ_SOURCES),tb_mem_sq,$(SEED)))
+$(eval $(call cov_build,mem-lsu,$(MEM_LSU_SOURCES),tb_mem_lsu,$(SEED)))
+$(eval $(call cov_build,mem-dma,$(MEM_DMA_SOURCES),tb_mem_dma,$(SEED)))
+$(eval $(call cov_build,mem-macros,$(MEM_MACRO_SOURCES),tb_mem_dma,$(SEED)))
+
+# front end and program memory
+$(eval $(call cov_build,fetch-align,$(FETCH_ALIGN_SOURCES),tb_fetch_align,$(SEED)))
+$(eval $(call cov_build,fetch-loop,$(FETCH_LOOP_SOURCES),tb_loop_ctrl,$(SEED)))
+$(eval $(call cov_build,fetch-imem,$(FETCH_IMEM_SOURCES),tb_imem,$(SEED)))
+$(eval $(call cov_build,fetch-cache,$(FETCH_CACHE_SOURCES),tb_icache,$(SEED)))
+$(eval $(call cov_build,fetch-top,$(FETCH_TOP_SOURCES),tb_fetch,$(SEED)))
+$(eval $(call cov_build,fetch-top-nocache,$(FETCH_TOP_SOURCES) -GICACHE=0,tb_fetch,$(SEED)))
+
+# interrupt controller, debug port and AXI master
+$(foreach t,$(SYS_UNIT_TESTS),$(eval $(call cov_build,sys-$(t),-F $(SYS_UNIT_DIR)/tb_smg_$(t).f,tb_smg_$(t),$(SYS_UNIT_SEEDS))))
+
+.PHONY: coverage cov-clean cov-runs
+coverage:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_JOBS) cov-runs
+	@echo "coverage runs: $$(grep -c '^PASS' $(COV_BUILD)/results.txt) passed, $$(grep -c '^FAIL' $(COV_BUILD)/results.txt) failed"
+	@grep '^FAIL' $(COV_BUILD)/results.txt || true
+	@$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
+	@$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null
+	@status=0; \
+	$(PYTHON) $(COV_DIR)/report.py $(COV_BUILD)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
+	  --target $(COV_TARGET) --detail $(COV_BUILD)/uncovered.txt > $(COV_BUILD)/report.txt || status=1; \
+	cat $(COV_BUILD)/report.txt; \
+	! grep -q '^FAIL' $(COV_BUILD)/results.txt || { echo "coverage runs failed"; status=1; }; \
+	exit $$status
+
+cov-runs: $(COV_RUNS)
+
+cov-clean:
+	@rm -rf $(COV_DATA) $(COV_BUILD)/*.done $(COV_BUILD)/results.txt
+	@mkdir -p $(COV_DATA)
+	@touch $(COV_BUILD)/results.txt
