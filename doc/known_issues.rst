@@ -88,6 +88,16 @@ Weaknesses
    * - DMA read streaming
      - Reads stream at about 0.95 beats a cycle, limited by the slave's
        six-beat read buffer.
+   * - unit testbench start state
+     - The unit testbenches start from zero; the top-level tests start from
+       a random state. In a unit testbench whose reset is low from time 0,
+       the simulator sees no falling edge of the reset, so flip-flops keep
+       their random start values until the first clock edge and some
+       assertions fire there.
+   * - coverage figure
+     - Verilator can leave points inside functions at zero even when the
+       code ran, and does not instrument package functions, so the figure
+       is a lower bound that leaves those functions out.
    * - mutant table
      - The first shares of the table were drawn and run before the table
        was first committed.

@@ -145,6 +145,35 @@ one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. ``make model`` runs the ordering models of
 :doc:`ordering_model`.
 
+Cover points
+------------
+
+The five corner cases of the requirements are cover points of ``make
+coverage``, each hit by the directed case written for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Directed case
+   * - a line that holds a store and a faulting load
+     - tb-case-store_fault
+   * - an interrupt on the last iteration of a nested zero-overhead loop
+     - tb-case-irq_nested_loop
+   * - an unaligned octet split load at a circular-buffer wrap
+     - tb-case-dab_circ
+   * - both core ports and DMA on one bank in one cycle, under AXI
+       backpressure
+     - tb-case-bank_contend
+   * - a predicted branch whose target line straddles a cache line during
+       refill
+     - tb-case-refill_straddle
+
+Coverage is measured on the RTL only. The cover points, the figure and its
+exclusions, each with a reason, are listed in the README of
+``dv/coverage``.
+
 Kernel checks
 -------------
 

@@ -86,6 +86,7 @@ default build, with the reference model checking every committed line.
 | result delays 1, 2, 3, 4 | as specified | all 29 producer and distance pairs exact | tb-case-delays |
 | DMA against a store loop on the same word | once in every 4 cycles | 283 accesses in 1,088 cycles | tb-case-dma_word |
 | FP lanes against softfloat vectors | all pass | 31,500 vectors, 0 failures | test-mac |
+| one-line RTL faults | each caught or waived | 28 of 30 caught, 2 waived with reasons | mutants |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.5% of lines, 96.7% of branches | coverage |
+| RTL line and branch coverage | 90% | 98.7% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
 | clock, slow corner | 2,780 ps | met with 36 ps by the synthesis tool's layout estimate; -349 ps with ideal clocks before repair; not laid out whole (see known issues) | synth |
