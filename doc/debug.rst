@@ -150,6 +150,7 @@ runs on undisturbed otherwise.
 
 The assertion of either reset may come at any time relative to the clock.
 Each reset is synchronized to ``clk_i`` for its release and for the signals
-that cross to the other domain: those are forced to their idle values from
-the first clock edge of the reset, and the port behind the reset refuses
-transfers from its asynchronous assertion.
+that cross to the other domain. Those signals are forced to their idle
+values from the second clock edge after the reset asserts, because a first
+synchronizer stage keeps the asynchronous edge from going metastable. The
+port behind the reset refuses transfers from its asynchronous assertion.

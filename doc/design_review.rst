@@ -175,8 +175,8 @@ Second review
        the other domain inside the setup window of its flip-flops.
      - major
      - Each reset is synchronized for its release and for the crossing
-       signals, which are forced idle from the first clock edge of the
-       reset; the port behind it refuses transfers at once.
+       signals, which are forced idle from the second clock edge after
+       the reset asserts; the port behind it refuses transfers at once.
      - tb-reset-core; tb-reset-dbg; test-sys (each reset alone at any
        clock phase)
    * - S5
