@@ -94,6 +94,12 @@ their read values from the commit record.
      - 0
      - priority of 8 sources each: source s in register s / 8, bits
        4(s mod 8) + 2 .. 4(s mod 8)
+   * - 0x30
+     - ICCTL
+     - 0
+     - bit 0 INV: writing 1 invalidates every line of the instruction cache
+       (reads as 0); without the cache the register reads as 0 and ignores
+       writes
    * - 0x40, 0x41
      - CYCLE_LO, CYCLE_HI
      - 0

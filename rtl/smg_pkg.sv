@@ -437,6 +437,7 @@ package smg_pkg;
   localparam sysreg_idx_t SR_IPEND0 = 8'h24;
   localparam sysreg_idx_t SR_IPEND1 = 8'h25;
   localparam sysreg_idx_t SR_IPRIO0 = 8'h28;
+  localparam sysreg_idx_t SR_ICCTL = 8'h30;
   localparam sysreg_idx_t SR_CYCLE_LO = 8'h40;
   localparam sysreg_idx_t SR_CYCLE_HI = 8'h41;
   localparam sysreg_idx_t SR_LINES = 8'h42;

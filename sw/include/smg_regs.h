@@ -32,6 +32,7 @@
 #define SMG_SR_IPEND0 0x24u
 #define SMG_SR_IPEND1 0x25u
 #define SMG_SR_IPRIO(n) (0x28u + (n))
+#define SMG_SR_ICCTL 0x30u
 #define SMG_SR_CYCLE_LO 0x40u
 #define SMG_SR_CYCLE_HI 0x41u
 #define SMG_SR_LINES 0x42u
@@ -44,6 +45,9 @@
 #define SMG_SR_FMA_OPS 0x49u
 #define SMG_SR_MAC_OPS 0x4Au
 #define SMG_SR_CORE_ID 0x7Fu
+
+/* ICCTL fields */
+#define SMG_ICCTL_INV (1u << 0)
 
 /* STATUS fields */
 #define SMG_STATUS_IE (1u << 0)
