@@ -53,7 +53,7 @@ module smg_debug
   assign perf_padded = {{(2 ** PERF_SEL_W - PERF_NUM) {32'h0}}, perf_i};
 
   logic dbg_rst_n, dbg_early_n, core_early_n;
-  logic core_live, core_halted, stopped;
+  logic dbg_live, core_live, core_halted, stopped;
   word_t status_word;
 
   dbg_state_e state_d, state_q;
@@ -73,7 +73,9 @@ module smg_debug
   logic  [BP_NUM-1:0] bp_en_q;
   word_t [BP_NUM-1:0] bp_addr_q;
   word_t [WP_NUM-1:0] wp_lo_q, wp_hi_q;
-  logic [WP_NUM*WPCTRL_FIELD-1:0] wpctrl_q;
+  logic [WP_NUM*WPCTRL_FIELD-1:0] wpctrl_q, wpctrl_live;
+  logic write_live;
+  word_t mem_addr_live;
   logic [2:0] regsel_file_q;
   logic [7:0] regsel_index_q;
   logic [XLEN-1:2] memaddr_q;
@@ -94,6 +96,7 @@ module smg_debug
   );
 
   // core state, idle while the core is in reset
+  assign dbg_live = dbg_early_n;
   assign core_live = core_early_n;
   assign core_halted = core_live && halted_i;
   assign stopped = core_halted && !resume_pend_q;
@@ -107,8 +110,9 @@ module smg_debug
   end
 
   // transfer phases
-  // The port refuses transfers from the asynchronous assertion of its reset. Everything
-  // else here resets on the synchronized edge, because its outputs cross into the core.
+  // The port refuses transfers from the asynchronous assertion of its reset. The registers
+  // behind it clear synchronously on the early reset, and the outputs toward the core are
+  // forced idle while that is low, so nothing that crosses into the core changes between edges.
   // A transfer whose setup phase fell inside the reset release starts from its access phase.
   assign setup = dbg_rst_n && state_q == DBG_ST_IDLE && apb_req_i.psel;
   assign complete = apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready;
@@ -239,7 +243,7 @@ module smg_debug
     end
   end
 
-  always_ff @(posedge clk_i or negedge dbg_early_n) begin
+  always_ff @(posedge clk_i) begin
     if (!dbg_early_n) begin
       state_q <= DBG_ST_IDLE;
       err_q   <= 1'b0;
@@ -277,7 +281,7 @@ module smg_debug
   assign go_resume = commit_write && addr_q == DBG_CTRL && wdata_q[DCTRL_RESUME] &&
                      !wdata_q[DCTRL_STEP] && stopped;
 
-  always_ff @(posedge clk_i or negedge dbg_early_n) begin
+  always_ff @(posedge clk_i) begin
     if (!dbg_early_n) begin
       halt_pend_q   <= 1'b0;
       resume_pend_q <= 1'b0;
@@ -304,7 +308,7 @@ module smg_debug
   end
 
   // debug settings
-  always_ff @(posedge clk_i or negedge dbg_early_n) begin
+  always_ff @(posedge clk_i) begin
     if (!dbg_early_n) begin
       halt_on_reset_q <= 1'b0;
       bp_en_q         <= '0;
@@ -339,7 +343,7 @@ module smg_debug
 
   // A granted memory access that a debug reset abandoned still gets its response, so the
   // outstanding flag lives on the core reset and holds off the next access until it drains.
-  always_ff @(posedge clk_i or negedge core_early_n) begin
+  always_ff @(posedge clk_i) begin
     if (!core_early_n) begin
       mem_outstanding_q <= 1'b0;
     end else begin
@@ -349,43 +353,47 @@ module smg_debug
   end
 
   // toward the core
-  // A debug reset holds the resume request, so a core that debug halted runs on at DPC.
-  assign halt_req_o = core_live && halt_pend_q;
-  assign resume_req_o = core_live && (resume_q || !dbg_early_n);
-  assign step_req_o = core_live && step_q;
-  assign halt_on_reset_o = halt_on_reset_q;
-  assign dpc_we_o = core_live && dpc_we_q;
+  // A debug reset holds the resume request, so a core that debug had halted runs on at DPC.
+  assign halt_req_o = core_live && dbg_live && halt_pend_q;
+  assign resume_req_o = core_live && (resume_q || !dbg_live);
+  assign step_req_o = core_live && dbg_live && step_q;
+  assign halt_on_reset_o = dbg_live && halt_on_reset_q;
+  assign dpc_we_o = core_live && dbg_live && dpc_we_q;
   assign dpc_wdata_o = wdata_q;
 
-  assign bp_en_o = bp_en_q;
-  assign bp_addr_o = bp_addr_q;
-  assign wp_lo_o = wp_lo_q;
-  assign wp_hi_o = wp_hi_q;
+  assign bp_en_o = dbg_live ? bp_en_q : '0;
+  assign bp_addr_o = dbg_live ? bp_addr_q : '0;
+  assign wp_lo_o = dbg_live ? wp_lo_q : '0;
+  assign wp_hi_o = dbg_live ? wp_hi_q : '0;
+  assign wpctrl_live = dbg_live ? wpctrl_q : '0;
 
   for (genvar w = 0; w < WP_NUM; w++) begin : g_wp
-    assign wp_en_o[w] = wpctrl_q[w*WPCTRL_FIELD];
-    assign wp_on_load_o[w] = wpctrl_q[w*WPCTRL_FIELD+1];
-    assign wp_on_store_o[w] = wpctrl_q[w*WPCTRL_FIELD+2];
-    assign wp_fault_o[w] = !wpctrl_q[w*WPCTRL_FIELD+3];
+    assign wp_en_o[w] = wpctrl_live[w*WPCTRL_FIELD];
+    assign wp_on_load_o[w] = wpctrl_live[w*WPCTRL_FIELD+1];
+    assign wp_on_store_o[w] = wpctrl_live[w*WPCTRL_FIELD+2];
+    assign wp_fault_o[w] = !wpctrl_live[w*WPCTRL_FIELD+3];
   end
 
+  assign write_live = dbg_live && write_q;
+  assign mem_addr_live = dbg_live ? mem_addr : '0;
+
   always_comb begin
-    reg_req_o.valid = core_live && state_q == DBG_ST_REG;
-    reg_req_o.write = write_q;
-    reg_req_o.file  = regsel_file_q;
-    reg_req_o.index = regsel_index_q;
+    reg_req_o.valid = core_live && dbg_live && state_q == DBG_ST_REG;
+    reg_req_o.write = write_live;
+    reg_req_o.file  = dbg_live ? regsel_file_q : '0;
+    reg_req_o.index = dbg_live ? regsel_index_q : '0;
     reg_req_o.wdata = wdata_q;
 
-    mem_req_o.valid = core_live && state_q == DBG_ST_MEM && !mem_outstanding_q;
-    mem_req_o.write = write_q;
-    mem_req_o.addr  = mem_addr;
+    mem_req_o.valid = core_live && dbg_live && state_q == DBG_ST_MEM && !mem_outstanding_q;
+    mem_req_o.write = write_live;
+    mem_req_o.addr  = mem_addr_live;
     mem_req_o.wdata = wdata_q;
 
-    tcm_req_o.valid = core_live && state_q == DBG_ST_TCM;
-    tcm_req_o.write = write_q;
-    tcm_req_o.addr  = mem_addr[TCM_OFFSET_W-1:0];
+    tcm_req_o.valid = core_live && dbg_live && state_q == DBG_ST_TCM;
+    tcm_req_o.write = write_live;
+    tcm_req_o.addr  = mem_addr_live[TCM_OFFSET_W-1:0];
     tcm_req_o.strb  = '0;
-    if (write_q) tcm_req_o.strb[mem_addr[2+:WORD_SEL_W]*(XLEN/8)+:XLEN/8] = '1;
+    if (write_live) tcm_req_o.strb[mem_addr_live[2+:WORD_SEL_W]*(XLEN/8)+:XLEN/8] = '1;
     tcm_req_o.wdata = {ROW_WORDS{wdata_q}};
   end
 
@@ -421,6 +429,10 @@ module smg_debug
   `SMG_ASSERT(ResumeOrStep_A, !(resume_q && step_q), clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(RunControlKnown_A, !$isunknown({halt_req_o, resume_req_o, step_req_o, dpc_we_o}),
               clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
+  `SMG_ASSERT(
+      IdleInDebugReset_A,
+      !dbg_live |-> !halt_req_o && !step_req_o && !dpc_we_o && !halt_on_reset_o && bp_en_o == '0 && wp_en_o == '0 && !reg_req_o.valid && !mem_req_o.valid && !tcm_req_o.valid,
+      clk_i, 1'b1)
   `SMG_COVER(DebugResetWhileHalted_C, $fell(dbg_early_n) && core_halted, clk_i, 1'b1)
 
 endmodule
