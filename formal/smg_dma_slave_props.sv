@@ -121,6 +121,8 @@ module smg_dma_slave_props
   word_t w_addr_q, w_addr, r_addr_q, r_addr;
   burst_t w_burst, b_burst, r_burst;
   ptr_t w_open, w_outstanding, r_outstanding;
+  logic [PTR_W:0] outstanding;
+  logic read_turn_q;
 
   assign w_burst = writes_q[w_ptr_q[2:0]];
   assign w_addr = (w_beat_q == '0) ? w_burst.addr : w_addr_q;
@@ -130,6 +132,7 @@ module smg_dma_slave_props
   assign w_open = aw_tail_q - w_ptr_q;
   assign w_outstanding = aw_tail_q - b_ptr_q;
   assign r_outstanding = ar_tail_q - r_ptr_q;
+  assign outstanding = w_outstanding + r_outstanding;
 
   // write beats on their way to memory
   write_beat_t [MEM_QUEUE-1:0] mem_q;
@@ -180,6 +183,7 @@ module smg_dma_slave_props
       tcm_tag_q   <= '0;
       r_addr_q    <= '0;
       active_q    <= 1'b0;
+      read_turn_q <= 1'b0;
       aw_wait_q   <= 1'b0;
       w_wait_q    <= 1'b0;
       ar_wait_q   <= 1'b0;
@@ -191,7 +195,9 @@ module smg_dma_slave_props
       b_prev_q    <= '0;
       r_prev_q    <= '0;
     end else begin
-      active_q    <= 1'b1;
+      active_q <= 1'b1;
+      if (outstanding == (PTR_W + 1)'(DMA_OUTSTANDING - 1) && (aw_hs || ar_hs))
+        read_turn_q <= aw_hs;
       dmem_read_q <= {dmem_read_q[0], dmem_read};
       tcm_read_q  <= tcm_read;
       dmem_tag_q  <= {dmem_tag_q[0], row_tag(1'b0, {dma_req_o.hb, dma_req_o.row})};
@@ -265,18 +271,29 @@ module smg_dma_slave_props
       tcm_rsp_i.valid == tcm_read_q && (!tcm_rsp_i.valid || tcm_rsp_i.rdata == tcm_tag_q))
 
   // The limit task lets address requests pile up with no write data and no read data taken,
-  // so that both directions reach eight outstanding within a short trace.
+  // so that the two directions together reach eight outstanding within a short trace.
 `ifdef FV_DMA_LIMIT
   `FV_ASSUME_NOW(LimitOnly_M, !axi_req_i.w_valid && !axi_req_i.r_ready)
 `endif
 
-  // outstanding limit
-  `FV_ASSERT(WriteLimit_P, w_outstanding <= ptr_t'(DMA_OUTSTANDING))
-  `FV_ASSERT(ReadLimit_P, r_outstanding <= ptr_t'(DMA_OUTSTANDING))
-  `FV_ASSERT(WriteAccept_P,
-             axi_rsp_o.aw_ready == (active_q && w_outstanding < ptr_t'(DMA_OUTSTANDING)))
-  `FV_ASSERT(ReadAccept_P,
-             axi_rsp_o.ar_ready == (active_q && r_outstanding < ptr_t'(DMA_OUTSTANDING)))
+  // outstanding limit, reads and writes together; the last slot goes to one channel, to a
+  // channel that alone has been waiting, and otherwise by turns
+  `FV_ASSERT(Limit_P, outstanding <= (PTR_W + 1)'(DMA_OUTSTANDING))
+  `FV_ASSERT(
+      Accept_P,
+      !active_q || outstanding >= (PTR_W + 1)'(DMA_OUTSTANDING - 1) || (axi_rsp_o.aw_ready && axi_rsp_o.ar_ready))
+  `FV_ASSERT(
+      AcceptLast_P,
+      !active_q || outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || (axi_rsp_o.aw_ready != axi_rsp_o.ar_ready))
+  `FV_ASSERT(
+      RefuseFull_P,
+      (active_q && outstanding < (PTR_W + 1)'(DMA_OUTSTANDING)) || (!axi_rsp_o.aw_ready && !axi_rsp_o.ar_ready))
+  `FV_ASSERT(
+      LastSlotWaiting_P,
+      outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || aw_wait_q == ar_wait_q || !active_q || axi_rsp_o.ar_ready == ar_wait_q)
+  `FV_ASSERT(
+      LastSlotTurn_P,
+      outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || aw_wait_q != ar_wait_q || !active_q || axi_rsp_o.ar_ready == read_turn_q)
 
   // one write response per burst, in order, after its last beat has reached memory
   `FV_ASSERT(

@@ -20,7 +20,13 @@ module smg_dma_slave
 );
 
   localparam int unsigned TXN_W = $clog2(DMA_OUTSTANDING + 1);
-  localparam int unsigned R_DEPTH = 6;
+
+  // A read beat holds its R buffer entry from the cycle after it is taken until the cycle after
+  // its R handshake: the port register, the registered grant and the SRAM read, the buffer's own
+  // register and the returned entry. The buffer covers that loop, so reads stream at one beat a
+  // cycle while R_READY stays high.
+  localparam int unsigned DMEM_READ_LATENCY = 2;
+  localparam int unsigned R_DEPTH = 3 + DMEM_READ_LATENCY;
   localparam int unsigned R_CW = $clog2(R_DEPTH + 1);
   localparam int unsigned WQ_DEPTH = 2;
 
@@ -127,15 +133,26 @@ module smg_dma_slave
 
   // write address and data
 
-  logic [TXN_W-1:0] wr_txn_q, rd_txn_q;
+  logic [TXN_W-1:0] wr_txn_q, rd_txn_q, txn_open;
+  logic aw_room, ar_room, last_slot, give_read;
+  logic read_turn_q, aw_wait_q, ar_wait_q;
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
   ax_entry_t aw_head, ar_head;
   logic aw_empty, ar_empty;
   burst_t wb_q, rb_q;
   logic wb_load, rb_load;
 
-  assign axi_rsp_o.aw_ready = active_q && (wr_txn_q < TXN_W'(DMA_OUTSTANDING));
-  assign axi_rsp_o.ar_ready = active_q && (rd_txn_q < TXN_W'(DMA_OUTSTANDING));
+  // Reads and writes share the limit. The last free slot goes to one address channel only,
+  // to the one whose turn it is unless only the other has been waiting, and the turn passes
+  // on each time the last slot is taken.
+  assign txn_open = wr_txn_q + rd_txn_q;
+  assign last_slot = txn_open == TXN_W'(DMA_OUTSTANDING - 1);
+  assign give_read = read_turn_q ? !(aw_wait_q && !ar_wait_q) : (ar_wait_q && !aw_wait_q);
+  assign aw_room = txn_open < TXN_W'(DMA_OUTSTANDING - 1) || (last_slot && !give_read);
+  assign ar_room = txn_open < TXN_W'(DMA_OUTSTANDING - 1) || (last_slot && give_read);
+
+  assign axi_rsp_o.aw_ready = active_q && aw_room;
+  assign axi_rsp_o.ar_ready = active_q && ar_room;
   assign aw_hs = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
   assign ar_hs = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
@@ -240,8 +257,8 @@ module smg_dma_slave
   logic port_done, port_load, take_read, prefer_read_q;
   logic dmem_issue, tcm_issue;
   logic [2:0] tcm_rd_pend_q;
-  logic [1:0] pipe_valid_q;
-  rd_tag_t [1:0] pipe_tag_q;
+  logic [DMEM_READ_LATENCY-1:0] pipe_valid_q;
+  rd_tag_t [DMEM_READ_LATENCY-1:0] pipe_tag_q;
   logic pipe_busy;
 
   assign pipe_busy = |pipe_valid_q;
@@ -322,14 +339,14 @@ module smg_dma_slave
       tcm_rd_pend_q <= '0;
       rd_resv_q     <= '0;
     end else begin
-      pipe_valid_q  <= {pipe_valid_q[0], rd_done && port_q.target != TGT_TCM};
+      pipe_valid_q  <= {pipe_valid_q[DMEM_READ_LATENCY-2:0], rd_done && port_q.target != TGT_TCM};
       tcm_rd_pend_q <= tcm_rd_pend_q + 3'(tcm_rd_issue) - 3'(tcm_rsp_i.valid);
       rd_resv_q     <= rd_resv_q + R_CW'(take_read) - R_CW'(r_hs);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pipe_tag_q <= {pipe_tag_q[0], issue_tag};
+    pipe_tag_q <= {pipe_tag_q[DMEM_READ_LATENCY-2:0], issue_tag};
   end
 
   smg_mem_fifo #(
@@ -349,12 +366,12 @@ module smg_dma_slave
   always_comb begin
     r_in   = '0;
     r_push = 1'b0;
-    if (pipe_valid_q[1]) begin
+    if (pipe_valid_q[DMEM_READ_LATENCY-1]) begin
       r_push    = 1'b1;
-      r_in.id   = pipe_tag_q[1].id;
-      r_in.last = pipe_tag_q[1].last;
-      r_in.resp = pipe_tag_q[1].err ? AXI_RESP_DECERR : AXI_RESP_OKAY;
-      r_in.data = pipe_tag_q[1].err ? '0 : dma_rsp_i.data;
+      r_in.id   = pipe_tag_q[DMEM_READ_LATENCY-1].id;
+      r_in.last = pipe_tag_q[DMEM_READ_LATENCY-1].last;
+      r_in.resp = pipe_tag_q[DMEM_READ_LATENCY-1].err ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+      r_in.data = pipe_tag_q[DMEM_READ_LATENCY-1].err ? '0 : dma_rsp_i.data;
     end else if (tcm_rsp_i.valid) begin
       r_push    = 1'b1;
       r_in.id   = tcm_tag.id;
@@ -414,26 +431,34 @@ module smg_dma_slave
   // outstanding transactions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_txn_q <= '0;
-      rd_txn_q <= '0;
+      wr_txn_q    <= '0;
+      rd_txn_q    <= '0;
+      read_turn_q <= 1'b0;
+      aw_wait_q   <= 1'b0;
+      ar_wait_q   <= 1'b0;
     end else begin
-      wr_txn_q <= wr_txn_q + TXN_W'(aw_hs) - TXN_W'(b_hs);
-      rd_txn_q <= rd_txn_q + TXN_W'(ar_hs) - TXN_W'(r_hs && axi_rsp_o.r.last);
+      wr_txn_q  <= wr_txn_q + TXN_W'(aw_hs) - TXN_W'(b_hs);
+      rd_txn_q  <= rd_txn_q + TXN_W'(ar_hs) - TXN_W'(r_hs && axi_rsp_o.r.last);
+      aw_wait_q <= axi_req_i.aw_valid && !axi_rsp_o.aw_ready;
+      ar_wait_q <= axi_req_i.ar_valid && !axi_rsp_o.ar_ready;
+      if (last_slot && (aw_hs || ar_hs)) read_turn_q <= aw_hs;
     end
   end
 
   // checks
 
   `SMG_ASSERT(WLastMatches_A, w_hs |-> axi_req_i.w.last == (wb_q.left == '0))
-  `SMG_ASSERT(TxnBound_A,
-              wr_txn_q <= TXN_W'(DMA_OUTSTANDING) && rd_txn_q <= TXN_W'(DMA_OUTSTANDING))
+  `SMG_ASSERT(TxnBound_A, txn_open <= TXN_W'(DMA_OUTSTANDING))
+  `SMG_ASSERT(LastSlotOnce_A, !(aw_hs && ar_hs && last_slot))
   `SMG_ASSERT(ReadRoom_A, rd_resv_q <= R_CW'(R_DEPTH))
-  `SMG_ASSERT(OneReadSource_A, !(pipe_valid_q[1] && tcm_rsp_i.valid))
+  `SMG_ASSERT(OneReadSource_A, !(pipe_valid_q[DMEM_READ_LATENCY-1] && tcm_rsp_i.valid))
   `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
   `SMG_ASSERT(
       FifoLevels_A,
       aw_level <= wr_txn_q && ar_level <= rd_txn_q && b_level <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && r_level <= rd_resv_q)
-  `SMG_ASSERT(DmaRspInPipe_A, dma_rsp_i.valid |-> pipe_valid_q[1] && !pipe_tag_q[1].err)
+  `SMG_ASSERT(
+      DmaRspInPipe_A,
+      dma_rsp_i.valid |-> pipe_valid_q[DMEM_READ_LATENCY-1] && !pipe_tag_q[DMEM_READ_LATENCY-1].err)
   `SMG_ASSERT(DmaReqStable_A, dma_req_o.valid && !dma_gnt_i |=> dma_req_o.valid && $stable
                               (dma_req_o))
   `SMG_ASSERT(TcmReqStable_A, tcm_req_o.valid && !tcm_gnt_i |=> tcm_req_o.valid && $stable
