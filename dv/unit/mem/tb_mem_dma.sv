@@ -5,6 +5,10 @@ module tb_mem_dma;
   import smg_mem_pkg::*;
 
   localparam int unsigned BURSTS = 3000;
+  // 512 beats a stream, of which cycles 64 to 383 are measured
+  localparam int unsigned STREAM_BURSTS = 64;
+  localparam int unsigned STREAM_SKIP = 64;
+  localparam int unsigned STREAM_WINDOW = 320;
   // one page in each quarter of a bank, so that every RAM tile is used
   localparam word_t DMEM_PAGES[4] = '{32'h0000, 32'h5000, 32'hA000, 32'hF000};
 
@@ -155,10 +159,12 @@ module tb_mem_dma;
   } bexp_t;
   bexp_t b_exp[$];
   axi_ax_t aw_todo[$], ar_todo[$];
+  // top bit of every ID, flipped at each reset
   bit epoch = 1'b0;
-  real write_rate, read_rate;  // top bit of every ID, flipped at each reset
+  real write_rate, read_rate;
 
   int unsigned dma_wait = 0, dma_wait_max = 0, beats = 0, rmw_beats = 0, tcm_beats = 0;
+  int unsigned w_beats = 0, r_beats = 0;
 
   function automatic word_t beat_addr(axi_ax_t ax, int i);
     word_t step = 1 << ax.size;
@@ -310,7 +316,9 @@ module tb_mem_dma;
       take_beat(tcm_req.write, PTCM_BASE + word_t'(tcm_req.addr), 1'b1, tcm_req.strb,
                 tcm_req.wdata);
     end
+    if (rst_n && axi_req.w_valid && axi_rsp.w_ready) w_beats++;
     if (rst_n && axi_rsp.r_valid && axi_req.r_ready) begin
+      r_beats++;
       if (r_axi.size() == 0) check(1'b0, "R beat not expected");
       else begin
         automatic rbeat_t rb = r_axi.pop_front();
@@ -460,25 +468,32 @@ module tb_mem_dma;
     end
     wait_idle(50000);
 
-    // streaming at full rate into one bank with the core elsewhere
+    // streaming at full rate into one bank with the core elsewhere, measured in a window that
+    // starts once the stream is running and ends before it drains
     full_rate = 1'b1;
     p_core = 0;
     repeat (10) @(posedge clk);
+    for (int i = 0; i < STREAM_BURSTS; i++)
+    queue_write(32'h2_0000 + 256 * (i % 8), 7, 5, AXI_BURST_INCR, 1'b0);
+    repeat (STREAM_SKIP) @(posedge clk);
     begin
-      automatic int unsigned start_beats = beats;
-      automatic time start = $time;
-      for (int i = 0; i < 16; i++)
-      queue_write(32'h2_0000 + 256 * (i % 8), 7, 5, AXI_BURST_INCR, 1'b0);
-      wait_idle(5000);
-      write_rate = real'(beats - start_beats) / (real'($time - start) / 2.0);
-      start_beats = beats;
-      start = $time;
-      for (int i = 0; i < 16; i++) queue_read(32'h2_0000 + 256 * (i % 8), 7, 5, AXI_BURST_INCR);
-      wait_idle(5000);
-      read_rate = real'(beats - start_beats) / (real'($time - start) / 2.0);
+      automatic int unsigned start_beats = w_beats;
+      repeat (STREAM_WINDOW) @(posedge clk);
+      write_rate = real'(w_beats - start_beats) / real'(STREAM_WINDOW);
     end
-    $display("streaming: %.2f write beats and %.2f read beats a cycle", write_rate, read_rate);
-    check(write_rate > 0.9 && read_rate > 0.9, "DMA streams one beat a cycle");
+    wait_idle(5000);
+    for (int i = 0; i < STREAM_BURSTS; i++)
+    queue_read(32'h2_0000 + 256 * (i % 8), 7, 5, AXI_BURST_INCR);
+    repeat (STREAM_SKIP) @(posedge clk);
+    begin
+      automatic int unsigned start_beats = r_beats;
+      repeat (STREAM_WINDOW) @(posedge clk);
+      read_rate = real'(r_beats - start_beats) / real'(STREAM_WINDOW);
+    end
+    wait_idle(5000);
+    $display("streaming: %.3f write beats and %.3f read beats a cycle over %0d cycles", write_rate,
+             read_rate, STREAM_WINDOW);
+    check(write_rate == 1.0 && read_rate == 1.0, "DMA streams one beat a cycle");
     $display("beats %0d (program TCM %0d, read-modify-write %0d), longest DMA wait %0d", beats,
              tcm_beats, rmw_beats, dma_wait_max);
     check(dma_wait_max == 3 && rmw_beats > 50 && tcm_beats > 100, "coverage of waits and beats");
