@@ -35,6 +35,10 @@ module smg_tb_dma
   bit probe_reset = 1'b0;
   bit read_at_release = 1'b0;
   bit full_strobes_only = 1'b0;
+  bit stream_read = 1'b0;
+  bit hold_responses = 1'b0;
+  int take_b = 0;
+  int take_r = 0;
   word_t word_addr = DMA_WIN_LO;
   bit allowed[word_t];
   int word_seq = 0;
@@ -46,6 +50,11 @@ module smg_tb_dma
   longint writes_done = 0;
   longint beats_checked = 0;
   longint w_beats = 0;
+  longint r_beats = 0;
+  int open_txn = 0;
+  int max_open = 0;
+  longint accept_cycles[$];
+  longint done_cycles[$];
   longint errors_seen = 0;
   int max_w_stall = 0;
   int w_stall = 0;
@@ -65,6 +74,7 @@ module smg_tb_dma
   txn_t wr_q[$];
   txn_t ar_txn;
   txn_t aw_txn;
+  txn_t directed_q[$];
   logic [255:0] wq_data[$];
   logic [31:0] wq_strb[$];
   logic wq_last[$];
@@ -359,7 +369,9 @@ module smg_tb_dma
     wq_last.delete();
     rows_rd.delete();
     rows_wr.delete();
+    directed_q.delete();
     in_flight = 0;
+    open_txn  = 0;
   endfunction
 
   function automatic bit idle();
@@ -430,6 +442,22 @@ module smg_tb_dma
         wr_q.push_back(aw_txn);
         next.aw_valid = 1'b0;
       end
+
+      // transactions accepted and not yet finished, reads and writes together
+      repeat (int'(req_q.ar_valid && rsp_i.ar_ready) + int'(req_q.aw_valid && rsp_i.aw_ready)) begin
+        accept_cycles.push_back(cycle);
+        open_txn++;
+      end
+      repeat (int'(rsp_i.r_valid && req_q.r_ready && rsp_i.r.last) + int'(rsp_i.b_valid && req_q.b_ready)) begin
+        done_cycles.push_back(cycle);
+        open_txn--;
+      end
+      if (open_txn > max_open) max_open = open_txn;
+      if (open_txn > DMA_OUTSTANDING)
+        note_fail($sformatf("DMA slave: %0d transactions accepted and unfinished", open_txn));
+      if (rsp_i.r_valid && req_q.r_ready) r_beats++;
+      if (rsp_i.r_valid && req_q.r_ready && take_r > 0) take_r--;
+      if (rsp_i.b_valid && req_q.b_ready && take_b > 0) take_b--;
       if (req_q.w_valid && rsp_i.w_ready) begin
         w_beats++;
         next.w_valid = 1'b0;
@@ -452,6 +480,28 @@ module smg_tb_dma
         next.ar = ar_txn.ax;
         mark_rows(1'b0, ar_txn.ax, 1);
         in_flight++;
+      end
+
+      // directed transactions, in the order queued
+      if (directed_q.size() != 0 && (directed_q[0].write ? !next.aw_valid : !next.ar_valid)) begin
+        txn_t t;
+        t = directed_q.pop_front();
+        mark_rows(t.write, t.ax, 1);
+        in_flight++;
+        if (t.write) begin
+          aw_txn = t;
+          next.aw_valid = 1'b1;
+          next.aw = t.ax;
+          foreach (t.data[b]) begin
+            wq_data.push_back(t.data[b]);
+            wq_strb.push_back(t.strb[b]);
+            wq_last.push_back(b == int'(t.ax.len));
+          end
+        end else begin
+          ar_txn = t;
+          next.ar_valid = 1'b1;
+          next.ar = t.ax;
+        end
       end
 
       // new transactions
@@ -485,7 +535,21 @@ module smg_tb_dma
           end
         end
         DMA_STREAM: begin
-          if (in_flight < max_outstanding && !next.aw_valid) begin
+          if (stream_read && in_flight < max_outstanding && !next.ar_valid) begin
+            axi_ax_t ax;
+            ax = '0;
+            ax.id = 4'd6;
+            ax.addr = stream_next;
+            ax.size = 3'd5;
+            ax.burst = AXI_BURST_INCR;
+            ax.len = 8'd15;
+            stream_next = stream_next + 512 >= stream_hi ? stream_lo : stream_next + 512;
+            ar_txn = make_txn(1'b0, ax);
+            next.ar_valid = 1'b1;
+            next.ar = ax;
+            mark_rows(1'b0, ax, 1);
+            in_flight++;
+          end else if (!stream_read && in_flight < max_outstanding && !next.aw_valid) begin
             axi_ax_t ax;
             ax = '0;
             ax.id = 4'd5;
@@ -577,6 +641,10 @@ module smg_tb_dma
 
       next.r_ready = mode == DMA_STREAM || mode == DMA_WORD || $urandom_range(99) < ready_pct;
       next.b_ready = mode == DMA_STREAM || mode == DMA_WORD || $urandom_range(99) < ready_pct;
+      if (hold_responses) begin
+        next.r_ready = take_r > 0;
+        next.b_ready = take_b > 0;
+      end
       req_q <= next;
     end
   end
@@ -625,6 +693,131 @@ module smg_tb_dma
   task automatic drain();
     mode = DMA_OFF;
     while (!idle()) @(posedge clk_i);
+  endtask
+
+  // a single-beat transaction of full strobes, presented after those queued before it
+  function automatic void queue_directed(bit write, word_t addr);
+    axi_ax_t ax;
+    txn_t t;
+    ax = '0;
+    ax.id = write ? 4'd10 : 4'd11;
+    ax.addr = addr;
+    ax.size = 3'd5;
+    ax.burst = AXI_BURST_INCR;
+    t = make_txn(write, ax);
+    if (write) t.strb[0] = '1;
+    directed_q.push_back(t);
+  endfunction
+
+  // Beats a cycle of a long stream of 16-beat bursts with R_READY and B_READY held high, counted
+  // at the AXI handshakes over a window that opens once the stream runs and closes before it ends.
+  task automatic stream_rate(bit read, int skip, int window, output real rate);
+    longint start;
+    stream_read = read;
+    stream_next = stream_lo;
+    mode = DMA_STREAM;
+    repeat (skip) @(posedge clk_i);
+    start = read ? r_beats : w_beats;
+    repeat (window) @(posedge clk_i);
+    rate = real'((read ? r_beats : w_beats) - start) / real'(window);
+    drain();
+    stream_read = 1'b0;
+  endtask
+
+  // With R_READY and B_READY low, eight transactions are accepted, a ninth waits until one
+  // response is taken, and a tenth until another is.
+  task automatic limit_check(word_t write_base, word_t read_base);
+    int waited;
+    hold_responses = 1'b1;
+    accept_cycles.delete();
+    done_cycles.delete();
+    for (int i = 0; i < 4; i++) begin
+      queue_directed(1'b1, write_base + 32'h40 * i);
+      queue_directed(1'b0, read_base + 32'h40 * i);
+    end
+    queue_directed(1'b0, read_base + 32'h100);
+    queue_directed(1'b1, write_base + 32'h100);
+    waited = 0;
+    while (accept_cycles.size() < DMA_OUTSTANDING && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    repeat (100) @(posedge clk_i);
+    check(accept_cycles.size() == DMA_OUTSTANDING && open_txn == DMA_OUTSTANDING, $sformatf(
+          "eight transactions accepted with no response taken (%0d accepted, %0d open)",
+          accept_cycles.size(),
+          open_txn
+          ));
+    check(
+        req_q.ar_valid && req_q.aw_valid && !rsp_i.ar_ready && !rsp_i.aw_ready &&
+              rsp_i.b_valid && rsp_i.r_valid,
+        "a ninth and a tenth address wait while responses are held");
+
+    // one write response taken: one address may go
+    take_b = 1;
+    waited = 0;
+    while (accept_cycles.size() < DMA_OUTSTANDING + 1 && waited < 100) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    check(
+        accept_cycles.size() == DMA_OUTSTANDING + 1 && done_cycles.size() == 1 &&
+              accept_cycles[DMA_OUTSTANDING] > done_cycles[0],
+        $sformatf(
+        "a ninth address accepted only after a write completed (%0d accepted, %0d done)",
+        accept_cycles.size(),
+        done_cycles.size()
+        ));
+    repeat (50) @(posedge clk_i);
+    check(accept_cycles.size() == DMA_OUTSTANDING + 1 && (req_q.aw_valid || req_q.ar_valid),
+          "the tenth address waits again at eight open");
+
+    // one read response taken: the other address may go
+    take_r = 1;
+    waited = 0;
+    while (accept_cycles.size() < DMA_OUTSTANDING + 2 && waited < 100) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    check(
+        accept_cycles.size() == DMA_OUTSTANDING + 2 && done_cycles.size() == 2 &&
+              accept_cycles[DMA_OUTSTANDING+1] > done_cycles[1],
+        $sformatf(
+        "the tenth address accepted only after a read completed (%0d accepted, %0d done)",
+        accept_cycles.size(),
+        done_cycles.size()
+        ));
+    $display(
+        "%s: %0d accepted with responses held, the ninth %0d cycles after the first completion, the tenth %0d cycles after the second, at most %0d open",
+        test_name, DMA_OUTSTANDING, accept_cycles[DMA_OUTSTANDING] - done_cycles[0],
+        accept_cycles[DMA_OUTSTANDING+1] - done_cycles[1], max_open);
+    hold_responses = 1'b0;
+    drain();
+  endtask
+
+  // directed cases, run while the core loads from another bank
+  localparam int StreamSkip = 200;
+  localparam int StreamWindow = 2000;
+
+  task automatic stream_case();
+    real write_rate;
+    real read_rate;
+    wait (mark == 1);
+    stream_lo = DMA_WIN_LO;
+    stream_hi = DMA_WIN_HI;
+    stream_rate(1'b0, StreamSkip, StreamWindow, write_rate);
+    stream_rate(1'b1, StreamSkip, StreamWindow, read_rate);
+    $display("%s: DMA streams %0.3f write beats and %0.3f read beats a cycle over %0d cycles",
+             test_name, write_rate, read_rate, StreamWindow);
+    check(write_rate == 1.0, "a long DMA write stream moves one beat a cycle");
+    check(read_rate == 1.0, "a long DMA read stream moves one beat a cycle");
+    check(mark == 1, "the core ran its loads through both streams");
+  endtask
+
+  task automatic limit_case();
+    wait (mark == 1);
+    limit_check(DMA_WIN_LO + 32'h1000, DMA_WIN_LO + 32'h8000);
+    check(mark == 1, "the core ran its loads through the limit check");
   endtask
 
 endmodule

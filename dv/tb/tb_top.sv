@@ -1006,6 +1006,8 @@ module tb_top
         "case_dma_word": case_dma_word();
         "case_irq_level": case_irq_level();
         "case_dbg_step": case_dbg_step();
+        "case_dma_stream": u_dma.stream_case();
+        "case_dma_limit": u_dma.limit_case();
         default: ;
       endcase
     join_none

@@ -335,6 +335,20 @@ static void case_dma_word(case_t *c) {
   mark(p, 2);
 }
 
+/* loads from bank 0 every line for about 8,000 cycles, while the testbench drives DMA into bank 3 */
+static void case_dma_busy(case_t *c) {
+  smg_prog_t *p = c->p;
+  int outer = smg_new_label(p), inner = smg_new_label(p);
+  mark(p, 1);
+  loop_begin(p, 0, 64, outer);
+  line_const(p, SMG_J, 1, 0x1000);
+  loop_begin(p, 1, 128, inner);
+  smg_line1(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 1, SMG_AM_POST, 16));
+  smg_bind_last(p, inner);
+  smg_bind_last(p, outer);
+  mark(p, 2);
+}
+
 /* taken branches that miss the BTB, against a line that falls through */
 static void case_mispredict(case_t *c) {
   smg_prog_t *p = c->p;
@@ -470,6 +484,8 @@ static const case_entry_t cases[] = {
   {"case_refill_straddle", case_refill_straddle},
   {"case_irq_level", case_irq_level},
   {"case_dbg_step", case_dbg_step},
+  {"case_dma_stream", case_dma_busy},
+  {"case_dma_limit", case_dma_busy},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
