@@ -117,14 +117,46 @@ AXI slave
 ---------
 
 The slave accepts INCR and WRAP bursts, narrow or full width, into the data
-memory and the program TCM, with up to eight transactions outstanding. Reads
-and writes are answered in the order accepted within each direction, across
-IDs. A
-burst any byte of which falls outside those two ranges is answered with
-DECERR for every beat and writes nothing. One full beat is moved per cycle
-into a half-bank that the core leaves free. A write beat whose strobes cover
-only part of a 32-bit word in data memory, or part of a 32-byte row in the
-program TCM, is written by read-modify-write.
+memory and the program TCM. Reads and writes are answered in the order
+accepted within each direction, across IDs. A burst any byte of which falls
+outside those two ranges is answered with DECERR for every beat and writes
+nothing. A write beat whose strobes cover only part of a 32-bit word in data
+memory, or part of a 32-byte row in the program TCM, is written by
+read-modify-write.
+
+At most eight transactions, reads and writes together, are accepted and not
+yet finished. A write is finished by its B handshake and a read by the R
+handshake of its last beat. While seven are open, only one of AWREADY and
+ARREADY is asserted. It goes to the channel whose turn it is, unless only the
+other channel has had its address waiting since the cycle before, and the
+turn passes to the other channel each time the eighth slot is taken. While
+eight are open, both are low.
+
+One full beat is moved per cycle into a half-bank that the core leaves free,
+so a long stream of reads or of writes runs at one beat a cycle while RREADY
+and BREADY stay high. The read buffer holds five beats. A read beat keeps
+its entry from the cycle after the slave takes it from its burst until the
+cycle after its R handshake: one cycle in the memory port register, two in
+the data memory (registered grant, then the SRAM read), one in the buffer
+and one to return the entry. Five entries cover that loop, so no read waits
+for room while R is taken every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Measured
+     - Make target
+   * - write stream of 16-beat bursts, beats a cycle over 2,000 cycles
+     - 1.000
+     - tb-case-dma_stream
+   * - read stream of 16-beat bursts, beats a cycle over 2,000 cycles
+     - 1.000
+     - tb-case-dma_stream
+   * - transactions accepted with RREADY and BREADY low
+     - 8; the ninth and tenth each one cycle after a response is taken
+     - tb-case-dma_limit
 
 Commit record
 -------------

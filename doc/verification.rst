@@ -32,7 +32,10 @@ Environment
        channel and error responses from a fixed error region
    * - DMA traffic master
      - random bursts with several transactions outstanding into a window
-       that the program does not touch, checking its own read-backs
+       that the program does not touch, checking its own read-backs; long
+       read or write streams, and single transactions with the responses
+       held; a count of the transactions accepted and not finished, which
+       must never pass eight
    * - interrupt driver, APB driver
      - level and edge sources with random and directed timing; debug
        register, memory and counter access
@@ -136,7 +139,9 @@ is run and counted, and does not fail the build.
        and debug reset inside a handler, a store with a faulting load, DAB
        loads at a circular wrap and after a store, both ports and DMA on one
        bank, DMA against a store loop, mispredict penalty, result delays,
-       a refill straddle, level interrupts and single-step
+       a refill straddle, level interrupts and single-step, DMA read and
+       write streams at one beat a cycle, and the DMA limit of eight
+       transactions with responses held
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
