@@ -42,6 +42,9 @@ module smg_commit
     output redirect_t                      e4_redirect_o,
     output logic                           commit_o,
     output loop_fx_t                       commit_loop_fx_o,
+    output logic                           commit_call_o,
+    output logic                           commit_ret_o,
+    output logic         [  XLEN-3:0]      commit_link_o,
     output logic                           loop_wr_o,
     output logic         [       2:0]      loop_wr_idx_o,
     output word_t                          loop_wr_data_o,
@@ -466,6 +469,11 @@ module smg_commit
   // front end loop copy
   assign commit_o = ev_commit;
   assign commit_loop_fx_o = e4_q.loop_fx;
+
+  // calls and returns for the committed return stack
+  assign commit_call_o = ev_commit && ((e4_q.seq_op == SEQ_CALL) || (e4_q.seq_op == SEQ_CALLR));
+  assign commit_ret_o = ev_commit && (e4_q.seq_op == SEQ_RET);
+  assign commit_link_o = e4_q.pc[XLEN-1:2] + (XLEN - 2)'(e4_q.count);
 
   // counter events
 

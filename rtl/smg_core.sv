@@ -47,6 +47,8 @@ module smg_core
 
   // front end
 
+  typedef logic [XLEN-3:0] link_addr_t;
+
   logic                 imem_req;
   word_t                imem_addr;
   logic                 imem_gnt;
@@ -64,6 +66,9 @@ module smg_core
   loop_regs_t           e1_loop;
   logic                 commit_line;
   loop_fx_t             commit_loop_fx;
+  logic                 commit_call;
+  logic                 commit_ret;
+  link_addr_t           commit_link;
   logic                 loop_wr;
   logic         [  2:0] loop_wr_idx;
   word_t                loop_wr_data;
@@ -101,6 +106,9 @@ module smg_core
       .e1_loop_o       (e1_loop),
       .commit_i        (commit_line),
       .commit_loop_fx_i(commit_loop_fx),
+      .commit_call_i   (commit_call),
+      .commit_ret_i    (commit_ret),
+      .commit_link_i   (commit_link),
       .loop_wr_i       (loop_wr),
       .loop_wr_idx_i   (loop_wr_idx),
       .loop_wr_data_i  (loop_wr_data),
@@ -544,6 +552,9 @@ module smg_core
       .e4_redirect_o   (e4_redirect),
       .commit_o        (commit_line),
       .commit_loop_fx_o(commit_loop_fx),
+      .commit_call_o   (commit_call),
+      .commit_ret_o    (commit_ret),
+      .commit_link_o   (commit_link),
       .loop_wr_o       (loop_wr),
       .loop_wr_idx_o   (loop_wr_idx),
       .loop_wr_data_o  (loop_wr_data),

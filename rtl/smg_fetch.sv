@@ -29,6 +29,9 @@ module smg_fetch
     output loop_regs_t          e1_loop_o,
     input  logic                commit_i,
     input  loop_fx_t            commit_loop_fx_i,
+    input  logic                commit_call_i,
+    input  logic                commit_ret_i,
+    input  waddr_t              commit_link_i,
     input  logic                loop_wr_i,
     input  logic        [  2:0] loop_wr_idx_i,
     input  word_t               loop_wr_data_i,
@@ -222,16 +225,20 @@ module smg_fetch
   assign e1_ret   = e1_btb_upd_i.valid && e1_btb_upd_i.taken && e1_btb_upd_i.is_ret;
 
   smg_ras u_ras (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (ras_push),
-      .push_addr_i   ({f2_blk_q, btb_pred.off} + waddr_t'(1)),
-      .pop_i         (ras_pop),
-      .top_o         (ras_top),
-      .e1_push_i     (e1_call),
-      .e1_push_addr_i(e1_btb_upd_i.pc[XLEN-1:2] + waddr_t'(1)),
-      .e1_pop_i      (e1_ret),
-      .restore_i     (flush_all)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_i            (ras_push),
+      .push_addr_i       ({f2_blk_q, btb_pred.off} + waddr_t'(1)),
+      .pop_i             (ras_pop),
+      .top_o             (ras_top),
+      .e1_push_i         (e1_call),
+      .e1_push_addr_i    (e1_btb_upd_i.pc[XLEN-1:2] + waddr_t'(1)),
+      .e1_pop_i          (e1_ret),
+      .e1_restore_i      (e1_redirect_i.valid),
+      .commit_push_i     (commit_call_i),
+      .commit_push_addr_i(commit_link_i),
+      .commit_pop_i      (commit_ret_i),
+      .e4_restore_i      (e4_redirect_i.valid)
   );
 
   // zero-overhead loops

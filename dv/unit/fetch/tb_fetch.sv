@@ -309,6 +309,8 @@ module tb_fetch #(
   redirect_t e1_redirect, e4_redirect;
   btb_update_t btb_upd;
   logic e1_leave, commit, loop_wr;
+  logic commit_call, commit_ret;
+  logic [XLEN-3:0] commit_link;
   logic [2:0] loop_wr_idx;
   word_t loop_wr_data;
   loop_fx_t e1_fx, commit_fx;
@@ -344,6 +346,9 @@ module tb_fetch #(
       .e1_loop_o       (e1_loop),
       .commit_i        (commit),
       .commit_loop_fx_i(commit_fx),
+      .commit_call_i   (commit_call),
+      .commit_ret_i    (commit_ret),
+      .commit_link_i   (commit_link),
       .loop_wr_i       (loop_wr),
       .loop_wr_idx_i   (loop_wr_idx),
       .loop_wr_data_i  (loop_wr_data),
@@ -388,6 +393,8 @@ module tb_fetch #(
     logic     valid;
     logic     err;
     logic     refetch;
+    logic     call;
+    logic     ret;
     word_t    pc;
     word_t    next_pc;
     loop_fx_t fx;
@@ -481,10 +488,10 @@ module tb_fetch #(
     return fx;
   endfunction
 
-  // A return whose call entered E1 since the last flush from E4, with fewer than RAS_DEPTH
-  // calls above it, is still on the return stack, so once the branch target buffer knows the
-  // return its prediction must be the return address. A flush from E4 leaves the E1 copy of the stack
-  // holding the pushes and pops of the lines it discarded, so older calls are not checked.
+  // A return whose call entered E1 since the last flush from E4, or had committed by then, with
+  // fewer than RAS_DEPTH calls above it, is still on the return stack, so once the branch target
+  // buffer knows the return its prediction must be the return address. A flush from E4 restores
+  // the stack from its committed copy.
   task automatic check_return();
     if (st.depth == 0 || call_epoch[st.depth] != ras_epoch) return;
     if (!e1_q.pred_taken) begin
@@ -510,6 +517,9 @@ module tb_fetch #(
     e1_fx = '0;
     commit = 1'b0;
     commit_fx = '0;
+    commit_call = 1'b0;
+    commit_ret = 1'b0;
+    commit_link = '0;
     loop_wr = 1'b0;
     loop_wr_idx = '0;
     loop_wr_data = '0;
@@ -611,6 +621,9 @@ module tb_fetch #(
         end else begin
           commit = 1'b1;
           commit_fx = late_q[2].fx;
+          commit_call = late_q[2].call;
+          commit_ret = late_q[2].ret;
+          commit_link = late_q[2].post.j31[XLEN-1:2];
           committed = late_q[2].post;
           if (late_q[2].refetch) begin
             // a serialising line may write loop 0 (as MTS does), sometimes with an end that is
@@ -647,7 +660,13 @@ module tb_fetch #(
         end
       end
 
-      if (e4_flush) ras_epoch++;
+      // calls that committed stay on the stack across the flush
+      if (e4_flush) begin
+        ras_epoch++;
+        for (int d = 1; d <= int'(st.depth) && d <= CALL_DEPTH; d++) begin
+          if (call_epoch[d] == ras_epoch - 1) call_epoch[d] = ras_epoch;
+        end
+      end
 
       // E1: the line must be the next line of the program
       e1_flush = 1'b0;
@@ -677,6 +696,8 @@ module tb_fetch #(
               valid: 1'b1,
               err: 1'b1,
               refetch: 1'b0,
+              call: 1'b0,
+              ret: 1'b0,
               pc: e1_q.pc,
               next_pc: '0,
               fx: '0,
@@ -800,6 +821,8 @@ module tb_fetch #(
                 valid: 1'b1,
                 err: 1'b0,
                 refetch: late_flushes && rnd_range(0, 40) == 0,
+                call: lines[k].kind == L_CALL,
+                ret: lines[k].kind == L_RET,
                 pc: e1_q.pc,
                 next_pc: next_pc,
                 fx: e1_fx,
