@@ -1006,6 +1006,7 @@ module tb_top
         "case_dma_word": case_dma_word();
         "case_irq_level": case_irq_level();
         "case_dbg_step": case_dbg_step();
+        "case_ras_irq": case_irq_sweep(5, 24, 0, 1);
         default: ;
       endcase
     join_none
@@ -1018,8 +1019,10 @@ module tb_top
                u_dma.max_w_stall, u_dma.max_ar_stall);
       check(u_dma.beats_checked > 0, "DMA read back its writes beside the core's loads");
     end
-    if (test_name inside {"case_delays", "case_mispredict"}) check_results();
-    if (test_name inside {"case_irq_nested_loop", "case_irq_one_line_loop", "case_irq_disable"}) begin
+    if (test_name inside {"case_delays", "case_mispredict", "case_ras_exception", "case_ras_irq"})
+      check_results();
+    if (test_name inside {"case_irq_nested_loop", "case_irq_one_line_loop", "case_irq_disable",
+                          "case_ras_irq"}) begin
       check(interrupts > 0, "the swept interrupts were taken");
     end
     if (test_name == "case_refill_straddle") begin
@@ -1028,6 +1031,8 @@ module tb_top
     end
     if (test_name == "case_store_fault")
       check(exceptions >= 4, "the faulting lines raised exceptions");
+    if (test_name == "case_ras_exception")
+      check(exceptions >= 8, "the trap lines raised exceptions");
   endtask
 
 

@@ -449,6 +449,97 @@ static void case_refill_straddle(case_t *c) {
 }
 
 
+/* return stack across flushes from E4: a call or a return sits in E2 or E3 when the line ahead
+   of it traps, or when an interrupt is cut in front of it, and is fetched again afterwards.
+   The passes run one call site, so each of the eight control transfers mispredicts once, when
+   the branch target buffer first meets it, and never again. J19 holds the caller's link inside
+   the callees. */
+#define R_SAVE 19
+#define RAS_SITES 8
+
+static void ras_leaf(smg_prog_t *p, int leaf) {
+  smg_align16(p);
+  smg_bind(p, leaf);
+  alu_pair(p);
+  smg_line1(p, smg_e_ret());
+}
+
+/* four words, so that the line after it starts the next 16-byte slot, where the exception
+   handler resumes */
+static void trap_line(smg_prog_t *p) {
+  smg_align16(p);
+  smg_line4(p, smg_e_trap(1), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 40, 1, SMG_SZ_1),
+            smg_e_alu(SMG_BLK_Y, SMG_XOR, 41, 41, 2, SMG_SZ_1), smg_e_agui(SMG_K, SMG_A_ADD, 9, 9, 1));
+}
+
+/* a call that is discarded and fetched again, then the caller's own return */
+static void ras_call_twice(smg_prog_t *p, int self, int leaf, int trap) {
+  smg_align16(p);
+  smg_bind(p, self);
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, R_SAVE, 31, 0));
+  if (trap) trap_line(p);
+  smg_emit_call(p, leaf);
+  smg_endl(p);
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, 31, R_SAVE, 0));
+  smg_line1(p, smg_e_ret());
+}
+
+/* a return that is discarded and fetched again */
+static void ras_ret_twice(smg_prog_t *p, int self, int trap) {
+  smg_align16(p);
+  smg_bind(p, self);
+  alu_pair(p);
+  if (trap) trap_line(p);
+  smg_line1(p, smg_e_ret());
+}
+
+static void ras_measured(case_t *c, int trap, int reps) {
+  smg_prog_t *p = c->p;
+  int first = smg_new_label(p), second = smg_new_label(p), leaf = smg_new_label(p);
+  int pass = smg_new_label(p), body = smg_new_label(p), end = smg_new_label(p);
+  smg_emit_jump(p, body);
+  smg_endl(p);
+  ras_leaf(p, leaf);
+  ras_call_twice(p, first, leaf, trap);
+  ras_ret_twice(p, second, trap);
+
+  /* one pass: J18 keeps the link of the pass across the two calls */
+  smg_align16(p);
+  smg_bind(p, pass);
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, 18, 31, 0));
+  smg_emit_call(p, first);
+  smg_endl(p);
+  smg_emit_call(p, second);
+  smg_endl(p);
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, 31, 18, 0));
+  smg_line1(p, smg_e_ret());
+
+  smg_bind(p, body);
+  line_const(p, SMG_J, R_MARK, 0);
+  smg_line1(p, smg_e_mfs(MFS_T0, SMG_SR_MISPRED));
+  nops(p, 4);
+  loop_begin(p, 0, reps, end);
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, R_MARK, R_MARK, 1));
+  store_j(p, R_MARK, R_MARK_PTR, 0);
+  smg_emit_call(p, pass);
+  smg_endl(p);
+  nops(p, trap ? 1 : 48);
+  smg_bind_last(p, end);
+  nops(p, 4);
+  smg_line1(p, smg_e_mfs(MFS_T1, SMG_SR_MISPRED));
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, DIFF, MFS_T1, MFS_T0));
+  result(p, RESULT_EQUAL, RAS_SITES, DIFF);
+}
+
+static void case_ras_exception(case_t *c) { ras_measured(c, 1, 4); }
+
+static void case_ras_irq(case_t *c) {
+  static const int src[1] = {5}, prio[1] = {2};
+  irq_setup(c->p, src, prio, 1);
+  ras_measured(c, 0, 24);
+}
+
+
 typedef struct {
   const char *name;
   void (*build)(case_t *c);
@@ -470,6 +561,8 @@ static const case_entry_t cases[] = {
   {"case_refill_straddle", case_refill_straddle},
   {"case_irq_level", case_irq_level},
   {"case_dbg_step", case_dbg_step},
+  {"case_ras_exception", case_ras_exception},
+  {"case_ras_irq", case_ras_irq},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
