@@ -12,7 +12,6 @@ module smg_btb
     input  word_off_t                   cmp_first_i,
     input  logic        [BLK_WORDS-1:0] cmp_last_i,
     output btb_pred_t                   pred_o,
-    output logic                        maybe_o,
     input  btb_update_t                 upd_i
 );
 
@@ -68,16 +67,6 @@ module smg_btb
     for (int w = 0; w < BTB_WAYS; w++) begin
       match[w] = read_q[w].valid && (read_q[w].tag == cmp_tag) &&
           (read_q[w].off >= cmp_first_i) && read_q[w].ctr[1] && cmp_last_i[read_q[w].off];
-    end
-  end
-
-  // a taken entry for the block before the end bits are known, for paths that cannot wait
-  // for the instruction data
-  always_comb begin
-    maybe_o = 1'b0;
-    for (int w = 0; w < BTB_WAYS; w++) begin
-      maybe_o |= read_q[w].valid && (read_q[w].tag == cmp_tag) && (read_q[w].off >= cmp_first_i) &&
-          read_q[w].ctr[1];
     end
   end
 
@@ -170,6 +159,5 @@ module smg_btb
   `SMG_ASSERT(UpdPcKnown_A, upd_i.valid |-> !$isunknown(upd_i.pc) && !$isunknown(upd_i.taken))
   `SMG_ASSERT_ONEHOT0(UpdOneMatch_A, upd_match & {BTB_WAYS{upd_i.valid}})
   `SMG_ASSERT(PredTaken_A, pred_o.hit |-> cmp_last_i[pred_o.off] && (pred_o.off >= cmp_first_i))
-  `SMG_ASSERT(MaybeCoversHit_A, pred_o.hit |-> maybe_o)
 
 endmodule

@@ -38,11 +38,10 @@ module smg_fetch
     output loop_regs_t          commit_loop_o
 );
 
-  // redirects, E4 over E1 over AL over F2
+  // redirects, E4 over E1 over F2
   logic flush_all;
-  logic al_redirect;
-  word_t al_redirect_pc;
   loop_setup_t al_setup;
+  loop_setup_t f2_setup;
   logic f2_correct;
   waddr_t f2_correct_pc;
   logic f1_kill;
@@ -57,7 +56,6 @@ module smg_fetch
   logic f1_accept;
   logic f1_apply;
   logic f1_killed_q;
-  blk_addr_t last_blk_q;
   loop_pred_t f1_loop;
   loop_count_t f1_snap;
   logic [AB_CNT_W-1:0] ab_count;
@@ -71,13 +69,12 @@ module smg_fetch
       ({1'b0, ab_count} + (AB_CNT_W + 1)'(f2_valid_q) < (AB_CNT_W + 1)'(AB_DEPTH));
   assign imem_addr_o = {f1_blk, 4'b0000};
   assign f1_accept = imem_req_o && imem_gnt_i;
-  assign f1_kill = flush_all || al_redirect || f2_correct;
+  assign f1_kill = flush_all || f2_correct;
   assign f1_apply = f1_accept && !f1_kill;
 
   always_comb begin
     if (e4_redirect_i.valid) f1_pc_d = e4_redirect_i.pc[XLEN-1:2];
     else if (e1_redirect_i.valid) f1_pc_d = e1_redirect_i.pc[XLEN-1:2];
-    else if (al_redirect) f1_pc_d = al_redirect_pc[XLEN-1:2];
     else if (f2_correct) f1_pc_d = f2_correct_pc;
     else if (f1_accept)
       f1_pc_d = f1_loop.redir ? f1_loop.target[XLEN-1:2] : {f1_blk + blk_addr_t'(1), 2'b00};
@@ -89,28 +86,27 @@ module smg_fetch
       boot_q      <= 1'b1;
       f1_pc_q     <= '0;
       f1_killed_q <= 1'b0;
-      last_blk_q  <= '0;
     end else begin
       boot_q      <= 1'b0;
       f1_pc_q     <= f1_pc_d;
       f1_killed_q <= f1_accept && f1_kill;
-      if (f1_accept) last_blk_q <= f1_blk;
     end
   end
 
-  assign imem_flush_o = flush_all || al_redirect || f1_killed_q;
+  assign imem_flush_o = flush_all || f1_killed_q;
 
   // F2
   blk_addr_t f2_blk_q;
   word_off_t f2_off_q;
   loop_pred_t f2_loop_q;
+  loop_pred_t f2_loop;
   loop_count_t f2_snap_q;
+  logic f2_stale_q;
   logic f2_fire;
   logic f2_push;
   logic [BLK_WORDS-1:0][XLEN-1:0] f2_words;
   logic [BLK_WORDS-1:0] f2_last;
   btb_pred_t btb_pred;
-  logic btb_maybe;
   waddr_t ras_top;
 
   assign f2_fire = f2_valid_q && imem_rvalid_i;
@@ -121,8 +117,9 @@ module smg_fetch
   always_comb begin
     f2_snap_d = f1_apply ? f1_snap : f2_snap_q;
     if (al_setup.valid) f2_snap_d[al_setup.idx] = al_setup.lc;
+    if (f2_setup.valid) f2_snap_d[f2_setup.idx] = f2_setup.lc;
   end
-  assign f2_push = f2_fire && !flush_all && !al_redirect;
+  assign f2_push = f2_fire && !flush_all;
 
   // a failed fetch turns into one-word lines that carry the error
   always_comb begin
@@ -139,14 +136,16 @@ module smg_fetch
       f2_off_q   <= '0;
       f2_loop_q  <= '0;
       f2_snap_q  <= '0;
+      f2_stale_q <= 1'b0;
     end else begin
-      f2_valid_q <= f1_apply || (f2_valid_q && !imem_rvalid_i && !flush_all && !al_redirect);
+      f2_valid_q <= f1_apply || (f2_valid_q && !imem_rvalid_i && !flush_all);
       if (f1_apply) begin
-        f2_blk_q  <= f1_blk;
-        f2_off_q  <= f1_off;
-        f2_loop_q <= f1_loop;
+        f2_blk_q   <= f1_blk;
+        f2_off_q   <= f1_off;
+        f2_loop_q  <= f1_loop;
+        f2_stale_q <= f2_setup.valid;
       end
-      if (f1_apply || al_setup.valid) f2_snap_q <= f2_snap_d;
+      if (f1_apply || al_setup.valid || f2_setup.valid) f2_snap_q <= f2_snap_d;
     end
   end
 
@@ -158,8 +157,18 @@ module smg_fetch
   logic [1:0] undo_mask;
   fblock_t f2_blk_out;
 
-  assign btb_win = btb_pred.hit && !imem_err_i && (!f2_loop_q.redir || (btb_pred.off <= f2_loop_q.off));
-  assign loop_ok = f2_loop_q.redir && f2_last[f2_loop_q.off];
+  // a block looked up in F1 while the block ahead of it set up a loop takes the loop prediction
+  // made again in F2, and is corrected where that differs from the one F1 followed
+  loop_pred_t f2_late;
+  loop_count_t f2_late_lc;
+  loop_count_t fetch_lc;
+  logic stale_fix;
+
+  assign f2_loop = f2_stale_q ? f2_late : f2_loop_q;
+  assign stale_fix = f2_stale_q && ((f2_late != f2_loop_q) || (f2_late_lc != fetch_lc));
+
+  assign btb_win = btb_pred.hit && !imem_err_i && (!f2_loop.redir || (btb_pred.off <= f2_loop.off));
+  assign loop_ok = f2_loop.redir && f2_last[f2_loop.off];
 
   always_comb begin
     f2_blk_out = '0;
@@ -168,7 +177,6 @@ module smg_fetch
     f2_blk_out.last = 2'd3;
     f2_blk_out.words = f2_words;
     f2_blk_out.err = imem_err_i;
-    f2_blk_out.snap = f2_snap_q;
     f2_correct_pc = {f2_blk_q + blk_addr_t'(1), 2'b00};
     cut = NO_OFFSET;
 
@@ -180,25 +188,21 @@ module smg_fetch
       f2_correct_pc = f2_blk_out.target[XLEN-1:2];
       cut = {1'b0, btb_pred.off};
     end else if (loop_ok) begin
-      f2_blk_out.last   = f2_loop_q.off;
+      f2_blk_out.last   = f2_loop.off;
       f2_blk_out.redir  = 1'b1;
-      f2_blk_out.loop   = f2_loop_q.loop;
-      f2_blk_out.target = f2_loop_q.target;
-    end else if (f2_loop_q.redir) begin
-      cut = {1'b0, f2_loop_q.off};
+      f2_blk_out.loop   = f2_loop.loop;
+      f2_blk_out.target = f2_loop.target;
+      f2_correct_pc     = f2_loop.target[XLEN-1:2];
+    end else if (f2_loop.redir) begin
+      cut = {1'b0, f2_loop.off};
     end
 
-    f2_blk_out.change_off = NO_OFFSET;
-    for (int n = 1; n >= 0; n--) begin
-      undo_mask[n] = f2_loop_q.changed[n] && ({1'b0, f2_loop_q.change_off[n]} >= cut);
-      if (f2_loop_q.changed[n] && !undo_mask[n] &&
-          ({1'b0, f2_loop_q.change_off[n]} < f2_blk_out.change_off)) begin
-        f2_blk_out.change_off = {1'b0, f2_loop_q.change_off[n]};
-      end
+    for (int n = 0; n < 2; n++) begin
+      undo_mask[n] = f2_loop.changed[n] && ({1'b0, f2_loop.change_off[n]} >= cut);
     end
   end
 
-  assign f2_correct = f2_push && (cut != NO_OFFSET);
+  assign f2_correct = f2_push && ((cut != NO_OFFSET) || stale_fix);
 
   // branch target buffer and return stack
   smg_btb u_btb (
@@ -210,7 +214,6 @@ module smg_fetch
       .cmp_first_i(f2_off_q),
       .cmp_last_i (f2_last),
       .pred_o     (btb_pred),
-      .maybe_o    (btb_maybe),
       .upd_i      (e1_btb_upd_i)
   );
 
@@ -241,16 +244,84 @@ module smg_fetch
       .e4_restore_i      (e4_redirect_i.valid)
   );
 
-  // zero-overhead loops
-  logic al_restore;
-  loop_count_t al_restore_lc;
-  logic undo;
-  logic [1:0] undo_sel;
-  loop_count_t undo_lc;
+  // LOOP setup from the block in F2
+  //
+  // A LOOP in the block reaches fetch's loop registers as the block leaves F2, so only the one
+  // block looked up meanwhile misses the new loop, and F2 predicts that block again. The setup
+  // is left to the alignment buffer when the block holds two LOOPs, when the LOOP line ends in a
+  // later block, or when the word ahead of the LOOP, a possible prefix, is in an earlier block.
+  logic [1:0] carry_q, carry_d;
+  logic [BLK_WORDS-1:0][1:0] carry_at;
+  logic [BLK_WORDS-1:0] on_path;
+  logic [BLK_WORDS-1:0] loop_word;
+  logic [BLK_WORDS-1:0] line_end;
+  word_off_t loop_pos, end_pos;
+  logic end_found;
+  logic loop_ext;
+  logic [23:0] loop_instr;
+  logic [2:0] prefix_class;
+  logic [21:0] prefix_bits;
+  waddr_t loop_line_pc;
+  word_t loop_count;
+  logic early_ok;
 
-  assign undo = al_restore || (f2_push && (|undo_mask));
-  assign undo_sel = al_restore ? 2'b11 : undo_mask;
-  assign undo_lc = al_restore ? al_restore_lc : f2_snap_q;
+  always_comb begin
+    carry_d = carry_q;
+    for (int i = 0; i < BLK_WORDS; i++) begin
+      on_path[i]  = (word_off_t'(i) >= f2_off_q) && (word_off_t'(i) <= f2_blk_out.last);
+      carry_at[i] = carry_d;
+      line_end[i] = f2_last[i] || (carry_d == 2'd3);
+      if (on_path[i]) carry_d = line_end[i] ? 2'd0 : carry_d + 2'd1;
+      loop_word[i] = on_path[i] && !imem_err_i && (f2_words[i][30:28] == CLS_SEQ) &&
+          (f2_words[i][27:24] == SEQ_LOOP);
+    end
+  end
+
+  always_comb begin
+    loop_pos = '0;
+    for (int i = BLK_WORDS - 1; i >= 0; i--) begin
+      if (loop_word[i]) loop_pos = word_off_t'(i);
+    end
+    end_pos   = '0;
+    end_found = 1'b0;
+    for (int i = BLK_WORDS - 1; i >= 0; i--) begin
+      if (on_path[i] && line_end[i] && (word_off_t'(i) >= loop_pos)) begin
+        end_pos   = word_off_t'(i);
+        end_found = 1'b1;
+      end
+    end
+    loop_instr = f2_words[loop_pos][23:0];
+    prefix_class = f2_words[loop_pos-word_off_t'(1)][30:28];
+    prefix_bits = f2_words[loop_pos-word_off_t'(1)][21:0];
+    loop_ext = (carry_at[loop_pos] != 2'd0) && (prefix_class == CLS_IMMX);
+    loop_count = loop_ext ? {prefix_bits, loop_instr[21:12]} : {22'd0, loop_instr[21:12]};
+    if (loop_instr[22]) loop_count = LOOP_COUNT_MANY;
+    else if (loop_count == '0) loop_count = word_t'(1);
+    loop_line_pc = {f2_blk_q, loop_pos} - waddr_t'(carry_at[loop_pos]);
+    early_ok = ($countones(loop_word) == 1) && end_found &&
+        !((carry_at[loop_pos] != 2'd0) && (loop_pos == f2_off_q));
+  end
+
+  always_comb begin
+    f2_setup = '0;
+    f2_setup.valid = f2_push && early_ok;
+    f2_setup.idx = loop_instr[23];
+    f2_setup.lc = loop_count;
+    f2_setup.ls = {{f2_blk_q, end_pos} + waddr_t'(1), 2'b00};
+    f2_setup.le = {loop_line_pc + waddr_t'(loop_instr[11:0]), 2'b00};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) carry_q <= '0;
+    else if (flush_all) carry_q <= '0;
+    else if (f2_push) carry_q <= carry_d;
+  end
+
+  // zero-overhead loops
+  logic undo;
+
+  assign undo = f2_push && (|undo_mask);
+  assign fetch_lc = f1_snap;
 
   smg_loop_ctrl u_loop_ctrl (
       .clk_i         (clk_i),
@@ -261,9 +332,16 @@ module smg_fetch
       .f1_snap_o     (f1_snap),
       .f1_apply_i    (f1_apply),
       .undo_i        (undo),
-      .undo_mask_i   (undo_sel),
-      .undo_lc_i     (undo_lc),
+      .undo_mask_i   (undo_mask),
+      .undo_lc_i     (f2_snap_q),
+      .f2_blk_i      (f2_blk_q),
+      .f2_off_i      (f2_off_q),
+      .f2_snap_i     (f2_snap_q),
+      .f2_pred_o     (f2_late),
+      .f2_lc_o       (f2_late_lc),
+      .f2_fix_i      (f2_push && stale_fix),
       .setup_i       (al_setup),
+      .early_setup_i (f2_setup),
       .e1_leave_i    (e1_leave_i),
       .e1_fx_i       (e1_loop_fx_i),
       .e1_restore_i  (e1_redirect_i.valid),
@@ -278,36 +356,28 @@ module smg_fetch
   );
 
   // alignment buffer
-  //
-  // Whether F1 or F2 may leave the sequential path is taken from registered predictions rather
-  // than from the fetched data, to keep the memory data off this path.
-  logic fetch_redir;
-  assign fetch_redir = (f1_accept && f1_loop.redir) || (f2_valid_q && (f2_loop_q.redir || btb_maybe));
+  fblock_t f2_push_blk;
+
+  always_comb begin
+    f2_push_blk = f2_blk_out;
+    f2_push_blk.early = early_ok;
+  end
 
   smg_fetch_align u_align (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .push_i         (f2_push),
-      .push_blk_i     (f2_blk_out),
-      .count_o        (ab_count),
-      .flush_i        (flush_all),
-      .fetched_blk_i  (f1_accept ? f1_blk : last_blk_q),
-      .fetch_redir_i  (fetch_redir),
-      .f2_snap_valid_i(f2_valid_q),
-      .f2_snap_i      (f2_snap_q),
-      .line_o         (line_o),
-      .line_ready_i   (line_ready_i),
-      .setup_o        (al_setup),
-      .redirect_o     (al_redirect),
-      .redirect_pc_o  (al_redirect_pc),
-      .restore_o      (al_restore),
-      .restore_lc_o   (al_restore_lc)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (f2_push),
+      .push_blk_i  (f2_push_blk),
+      .count_o     (ab_count),
+      .flush_i     (flush_all),
+      .line_o      (line_o),
+      .line_ready_i(line_ready_i),
+      .setup_o     (al_setup)
   );
 
   `SMG_ASSERT(BootAligned_A, boot_q |-> boot_addr_i[1:0] == 2'b00)
   `SMG_ASSERT(E1Aligned_A, e1_redirect_i.valid |-> e1_redirect_i.pc[1:0] == 2'b00)
 
-  `SMG_ASSERT(AlignRedirectAligned_A, al_redirect |-> al_redirect_pc[1:0] == 2'b00)
   `SMG_ASSERT_KNOWN(ReqKnown_A, imem_req_o)
   `SMG_ASSERT(AddrKnown_A, imem_req_o |-> !$isunknown(imem_addr_o))
   `SMG_ASSERT(GntOnReq_A, imem_gnt_i |-> imem_req_o)
@@ -315,7 +385,7 @@ module smg_fetch
   `SMG_ASSERT(DataKnown_A, f2_fire |-> !$isunknown(imem_err_i) && (imem_err_i || !$isunknown
                            (imem_rdata_i)))
   `SMG_ASSERT(RedirectKnown_A, !$isunknown(e1_redirect_i.valid) && !$isunknown(e4_redirect_i.valid))
-  `SMG_ASSERT(OneUndo_A, !(al_restore && f2_push))
+  `SMG_ASSERT(FixOnlyOnStale_A, stale_fix |-> f2_stale_q)
   `SMG_ASSERT(SetupOnlyOnLine_A, al_setup.valid |-> !flush_all)
 
 endmodule

@@ -10,17 +10,9 @@ module smg_fetch_align
     input  fblock_t                    push_blk_i,
     output logic        [AB_CNT_W-1:0] count_o,
     input  logic                       flush_i,
-    input  blk_addr_t                  fetched_blk_i,
-    input  logic                       fetch_redir_i,
-    input  logic                       f2_snap_valid_i,
-    input  loop_count_t                f2_snap_i,
     output fetch_line_t                line_o,
     input  logic                       line_ready_i,
-    output loop_setup_t                setup_o,
-    output logic                       redirect_o,
-    output word_t                      redirect_pc_o,
-    output logic                       restore_o,
-    output loop_count_t                restore_lc_o
+    output loop_setup_t                setup_o
 );
 
   typedef logic [AB_PTR_W-1:0] ab_ptr_t;
@@ -34,15 +26,12 @@ module smg_fetch_align
   fetch_line_t line_q, line_d;
 
   fblock_t head, next;
-  loop_count_t after_snap;
-  logic have_head, have_next, have_after;
+  logic have_head, have_next;
 
   assign head = entry_q[head_q];
   assign next = entry_q[head_q+ab_ptr_t'(1)];
-  assign after_snap = entry_q[head_q+ab_ptr_t'(2)].snap;
   assign have_head = count_q >= ab_cnt_t'(1);
   assign have_next = count_q >= ab_cnt_t'(2);
-  assign have_after = count_q >= ab_cnt_t'(3);
 
   // words left in the head block and in the contiguous block behind it
   wcount_t head_words, next_words, avail;
@@ -97,9 +86,6 @@ module smg_fetch_align
   word_t end_target;
   logic end_taken;
   logic [1:0] end_loop;
-  loop_count_t end_snap;
-  logic [2:0] end_change_off;
-  word_off_t end_pos;
   word_t line_pc;
   word_t seq_pc;
 
@@ -108,18 +94,15 @@ module smg_fetch_align
   assign end_target = end_in_head ? head.target : next.target;
   assign end_taken = end_in_head ? head.taken : next.taken;
   assign end_loop = end_in_head ? head.loop : next.loop;
-  assign end_snap = end_in_head ? head.snap : next.snap;
-  assign end_change_off = end_in_head ? head.change_off : next.change_off;
   assign end_redir = end_in_head ? (head.redir && (line_len == head_words)) :
       (next.redir && (next_used == next_words));
-  assign end_pos = end_in_head ? head_pos + word_off_t'(line_len - wcount_t'(1)) :
-      next.first + word_off_t'(next_used - wcount_t'(1));
   assign line_pc = {head.blk, head_pos, 2'b00};
   assign seq_pc = line_pc + {27'd0, line_len, 2'b00};
 
   // LOOP predecode
   logic [LINE_MAX-1:0] is_loop;
   logic has_loop;
+  logic loop_early;
   logic loop_ext;
   logic [23:0] loop_instr;
   logic [21:0] loop_prefix;
@@ -138,8 +121,10 @@ module smg_fetch_align
     loop_instr = '0;
     loop_prefix = '0;
     loop_ext = 1'b0;
+    loop_early = 1'b0;
     for (int i = LINE_MAX - 1; i >= 0; i--) begin
       if (is_loop[i]) begin
+        loop_early = (wcount_t'(i) < head_words) ? head.early : next.early;
         loop_instr = window[i][23:0];
         loop_prefix = (i == 0) ? '0 : window[(i==0)?0 : i-1][21:0];
         loop_ext = (i != 0) && (window[(i==0)?0 : i-1][30:28] == CLS_IMMX);
@@ -151,24 +136,10 @@ module smg_fetch_align
     loop_end = line_pc + {18'd0, loop_instr[11:0], 2'b00};
   end
 
-  // fetch has gone past the loop end with the old registers when the sequential stream behind
-  // the line reached the end block, or when that stream holds a redirect of any kind (an outer
-  // loop can take it back over the end block)
+  // a LOOP that fetch already set up from its block is not set up again
   logic setup;
-  logic passed;
-  logic stream_break;
 
-  assign setup = advance && has_loop && !fetch_err;
-
-  always_comb begin
-    stream_break = fetch_redir_i;
-    for (int i = 0; i < AB_DEPTH; i++) begin
-      if ((ab_cnt_t'(i) < count_q) && (end_in_head || (i != 0))) begin
-        stream_break |= entry_q[head_q+ab_ptr_t'(i)].redir;
-      end
-    end
-    passed = stream_break || (fetched_blk_i >= loop_end[XLEN-1:4]);
-  end
+  assign setup = advance && has_loop && !fetch_err && !loop_early;
 
   always_comb begin
     setup_o = '0;
@@ -177,22 +148,6 @@ module smg_fetch_align
     setup_o.lc = loop_count;
     setup_o.ls = seq_pc;
     setup_o.le = loop_end;
-  end
-
-  assign redirect_o = setup && !end_redir && passed;
-  assign redirect_pc_o = seq_pc;
-
-  // counts to restore when fetch is sent back to the loop start: the snapshot taken before the
-  // first discarded loop decision, from the end block, the block behind it or the one in F2
-  always_comb begin
-    restore_o = redirect_o;
-    restore_lc_o = end_snap;
-    if (end_change_off <= {1'b0, end_pos}) begin
-      if (end_in_head && have_next) restore_lc_o = next.snap;
-      else if (!end_in_head && have_after) restore_lc_o = after_snap;
-      else if (f2_snap_valid_i) restore_lc_o = f2_snap_i;
-      else restore_o = 1'b0;
-    end
   end
 
   // output line
@@ -220,7 +175,7 @@ module smg_fetch_align
   logic [1:0] pops;
   logic clear;
 
-  assign clear = flush_i || redirect_o;
+  assign clear = flush_i;
 
   always_comb begin
     pops   = 2'd0;
@@ -239,19 +194,9 @@ module smg_fetch_align
     count_d = count_q + ab_cnt_t'(push_i) - ab_cnt_t'(pops);
   end
 
-  // a loop setup also lands in the snapshots of every younger block, so that a later restore
-  // keeps it
-  fblock_t push_blk;
-
-  always_comb begin
-    push_blk = push_blk_i;
-    if (setup) push_blk.snap[setup_o.idx] = setup_o.lc;
-  end
-
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < AB_DEPTH; i++) begin
-      if (push_i && !clear && (tail_q == ab_ptr_t'(i))) entry_q[i] <= push_blk;
-      else if (setup) entry_q[i].snap[setup_o.idx] <= setup_o.lc;
+      if (push_i && !clear && (tail_q == ab_ptr_t'(i))) entry_q[i] <= push_blk_i;
     end
   end
 

@@ -40,8 +40,7 @@ package smg_fetch_pkg;
     word_t                          target;
     logic                           taken;
     logic [1:0]                     loop;
-    loop_count_t                    snap;
-    logic [2:0]                     change_off;
+    logic                           early;
   } fblock_t;
 
   // zero-overhead loop prediction for one fetch block
@@ -54,7 +53,7 @@ package smg_fetch_pkg;
     logic [1:0][1:0] change_off;
   } loop_pred_t;
 
-  // loop setup predecoded from a LOOP line
+  // loop setup predecoded from a LOOP line, in F2 or in the alignment buffer
   typedef struct packed {
     logic  valid;
     logic  idx;

@@ -14,7 +14,14 @@ module smg_loop_ctrl
     input  logic              undo_i,
     input  logic        [1:0] undo_mask_i,
     input  loop_count_t       undo_lc_i,
+    input  blk_addr_t         f2_blk_i,
+    input  word_off_t         f2_off_i,
+    input  loop_count_t       f2_snap_i,
+    output loop_pred_t        f2_pred_o,
+    output loop_count_t       f2_lc_o,
+    input  logic              f2_fix_i,
     input  loop_setup_t       setup_i,
+    input  loop_setup_t       early_setup_i,
     input  logic              e1_leave_i,
     input  loop_fx_t          e1_fx_i,
     input  logic              e1_restore_i,
@@ -71,61 +78,58 @@ module smg_loop_ctrl
     else e1_d = e1_q;
   end
 
-  // loop ends in the F1 block, the earlier end first and loop 1 on a tie
-  blk_addr_t f1_blk;
-  word_off_t f1_off;
-  logic [1:0] end_hit;
-  logic [1:0] many;
-  logic first;
-
-  assign f1_blk = f1_blk_i;
-  assign f1_off = f1_off_i;
-
-  always_comb begin
+  // loop ends in a fetch block, the earlier end first and loop 1 on a tie
+  function automatic void predict(input loop_count_t ls, input loop_count_t le,
+                                  input loop_count_t lc, input blk_addr_t blk, input word_off_t off,
+                                  output loop_pred_t pred, output loop_count_t lc_d);
+    logic [1:0] end_hit;
+    logic [1:0] many;
+    logic first;
+    logic second;
     for (int n = 0; n < 2; n++) begin
-      end_hit[n] = (fetch_q.lc[n] != '0) && (fetch_q.le[n][XLEN-1:4] == f1_blk) &&
-          (fetch_q.le[n][3:2] >= f1_off);
-      many[n] = |fetch_q.lc[n][XLEN-1:1];
+      end_hit[n] = (lc[n] != '0) && (le[n][XLEN-1:4] == blk) && (le[n][3:2] >= off);
+      many[n] = |lc[n][XLEN-1:1];
     end
-    first = end_hit[1] && (!end_hit[0] || (fetch_q.le[1][3:2] <= fetch_q.le[0][3:2]));
-  end
+    first  = end_hit[1] && (!end_hit[0] || (le[1][3:2] <= le[0][3:2]));
+    second = !first;
+    pred   = '0;
+    lc_d   = lc;
+
+    if (end_hit[first]) begin
+      pred.changed[first] = 1'b1;
+      pred.change_off[first] = le[first][3:2];
+      if (many[first]) begin
+        pred.redir = 1'b1;
+        pred.loop[first] = 1'b1;
+        pred.target = {ls[first][XLEN-1:2], 2'b00};
+        pred.off = le[first][3:2];
+        lc_d[first] = lc[first] - word_t'(1);
+      end else begin
+        lc_d[first] = '0;
+      end
+    end
+
+    if (end_hit[second] && !pred.redir) begin
+      pred.changed[second] = 1'b1;
+      pred.change_off[second] = le[second][3:2];
+      if (many[second]) begin
+        pred.redir = 1'b1;
+        pred.loop[second] = 1'b1;
+        pred.target = {ls[second][XLEN-1:2], 2'b00};
+        pred.off = le[second][3:2];
+        lc_d[second] = lc[second] - word_t'(1);
+      end else begin
+        lc_d[second] = '0;
+      end
+    end
+  endfunction
 
   loop_count_t f1_lc;
 
-  always_comb begin
-    logic second;
-    second = !first;
-    f1_pred_o = '0;
-    f1_lc = fetch_q.lc;
+  always_comb predict(fetch_q.ls, fetch_q.le, fetch_q.lc, f1_blk_i, f1_off_i, f1_pred_o, f1_lc);
 
-    if (end_hit[first]) begin
-      f1_pred_o.changed[first] = 1'b1;
-      f1_pred_o.change_off[first] = fetch_q.le[first][3:2];
-      if (many[first]) begin
-        f1_pred_o.redir = 1'b1;
-        f1_pred_o.loop[first] = 1'b1;
-        f1_pred_o.target = {fetch_q.ls[first][XLEN-1:2], 2'b00};
-        f1_pred_o.off = fetch_q.le[first][3:2];
-        f1_lc[first] = fetch_q.lc[first] - word_t'(1);
-      end else begin
-        f1_lc[first] = '0;
-      end
-    end
-
-    if (end_hit[second] && !f1_pred_o.redir) begin
-      f1_pred_o.changed[second] = 1'b1;
-      f1_pred_o.change_off[second] = fetch_q.le[second][3:2];
-      if (many[second]) begin
-        f1_pred_o.redir = 1'b1;
-        f1_pred_o.loop[second] = 1'b1;
-        f1_pred_o.target = {fetch_q.ls[second][XLEN-1:2], 2'b00};
-        f1_pred_o.off = fetch_q.le[second][3:2];
-        f1_lc[second] = fetch_q.lc[second] - word_t'(1);
-      end else begin
-        f1_lc[second] = '0;
-      end
-    end
-  end
+  // the block in F2 again, for when a setup reached fetch after that block's own lookup
+  always_comb predict(fetch_q.ls, fetch_q.le, f2_snap_i, f2_blk_i, f2_off_i, f2_pred_o, f2_lc_o);
 
   assign f1_snap_o = fetch_q.lc;
 
@@ -137,6 +141,7 @@ module smg_loop_ctrl
       fetch_d = e1_d;
     end else begin
       fetch_d = fetch_q;
+      if (f2_fix_i) fetch_d.lc = f2_lc_o;
       if (undo_i) begin
         for (int n = 0; n < 2; n++) begin
           if (undo_mask_i[n]) fetch_d.lc[n] = undo_lc_i[n];
@@ -147,6 +152,11 @@ module smg_loop_ctrl
         fetch_d.lc[setup_i.idx] = setup_i.lc;
         fetch_d.ls[setup_i.idx] = setup_i.ls;
         fetch_d.le[setup_i.idx] = setup_i.le;
+      end
+      if (early_setup_i.valid) begin
+        fetch_d.lc[early_setup_i.idx] = early_setup_i.lc;
+        fetch_d.ls[early_setup_i.idx] = early_setup_i.ls;
+        fetch_d.le[early_setup_i.idx] = early_setup_i.le;
       end
     end
   end
@@ -168,7 +178,8 @@ module smg_loop_ctrl
 
 
   `SMG_ASSERT(UndoKillsF1_A, undo_i |-> !f1_apply_i)
-  `SMG_ASSERT(RedirOnEnd_A, f1_pred_o.redir |-> (f1_pred_o.off >= f1_off))
+  `SMG_ASSERT(RedirOnEnd_A, f1_pred_o.redir |-> (f1_pred_o.off >= f1_off_i))
+  `SMG_ASSERT(FixKillsF1_A, f2_fix_i |-> !f1_apply_i)
   `SMG_ASSERT_ONEHOT0(OneLoopRedir_A, f1_pred_o.loop)
   `SMG_ASSERT(E1FxKnown_A, e1_leave_i |-> !$isunknown(e1_fx_i))
   `SMG_ASSERT(CommitFxKnown_A, commit_i |-> !$isunknown(commit_fx_i))

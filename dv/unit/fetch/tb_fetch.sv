@@ -878,7 +878,7 @@ module tb_fetch #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_fetch.al_redirect) count_align_redirect++;
+      if (u_fetch.f2_setup.valid) count_align_redirect++;
       if (u_fetch.f2_correct) count_f2_correct++;
     end
   end
@@ -893,7 +893,7 @@ module tb_fetch #(
 
   task automatic report(string phase);
     $display(
-        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d align redirects, %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
+        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d LOOP setups in F2, %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
         phase, e1_lines, mispredicts, count_gap_checks, count_loop_pred, count_taken_pred,
         count_align_redirect, count_f2_correct, count_err_lines, count_loop_mispredicts,
         count_refills, count_hit_under_refill, count_cache_straddles, count_taken_straddles,

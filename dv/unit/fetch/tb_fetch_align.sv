@@ -27,6 +27,7 @@ module tb_fetch_align;
     logic [1:0]                    loop;
     bit                            is_loop;
     bit                            setup_seen;
+    bit                            loop_early;
     bit                            jump;
   } exp_line_t;
 
@@ -94,33 +95,20 @@ module tb_fetch_align;
   fblock_t push_blk;
   logic [AB_CNT_W-1:0] count;
   logic flush;
-  blk_addr_t fetched_blk;
   fetch_line_t line;
   logic line_ready;
   loop_setup_t setup;
-  logic redirect;
-  word_t redirect_pc;
-  logic restore;
-  loop_count_t restore_lc;
 
   smg_fetch_align u_align (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .push_i         (push),
-      .push_blk_i     (push_blk),
-      .count_o        (count),
-      .flush_i        (flush),
-      .fetched_blk_i  (fetched_blk),
-      .fetch_redir_i  (1'b0),
-      .f2_snap_valid_i(1'b0),
-      .f2_snap_i      ('0),
-      .line_o         (line),
-      .line_ready_i   (line_ready),
-      .setup_o        (setup),
-      .redirect_o     (redirect),
-      .redirect_pc_o  (redirect_pc),
-      .restore_o      (restore),
-      .restore_lc_o   (restore_lc)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .push_i      (push),
+      .push_blk_i  (push_blk),
+      .count_o     (count),
+      .flush_i     (flush),
+      .line_o      (line),
+      .line_ready_i(line_ready),
+      .setup_o     (setup)
   );
 
   // block source following a random path through the program
@@ -131,7 +119,7 @@ module tb_fetch_align;
   int cur_target;
   int delivered;
   int loops_seen;
-  int redirects_seen;
+  int early_loops;
   int straddles;
 
   function automatic word_t loop_count_of(int k, output bit ok, output logic idx, output word_t le);
@@ -176,13 +164,14 @@ module tb_fetch_align;
     e.jump = cur_jump;
     e.is_loop = lines[k].loop;
     e.setup_seen = 1'b0;
+    e.loop_early = 1'b0;
     if (int'(lines[k].pc[3:2]) + lines[k].len > 4) straddles++;
     expected.push_back(e);
   endtask
 
-  // the kind of a predicted redirect is carried but not interpreted by the buffer
+  // the kind of a predicted redirect is carried but not interpreted by the buffer; a block
+  // marked early had its LOOP set up by fetch, so the buffer must not set it up again
   logic [2:0] jump_kind;
-  blk_addr_t last_blk;
 
   task automatic make_block(output fblock_t blk);
     word_t addr;
@@ -193,11 +182,14 @@ module tb_fetch_align;
     blk.blk = addr[XLEN-1:4];
     blk.first = word_off_t'(first);
     blk.last = 2'd3;
-    blk.change_off = NO_OFFSET;
+    blk.early = rnd_range(0, 2) == 0;
     for (int i = 0; i < BLK_WORDS; i++) begin
       blk.words[i] = prog[((addr-BASE)>>2)-first+i];
     end
     for (int i = first; i < BLK_WORDS; i++) begin
+      if (blk.words[i][30:28] == CLS_SEQ && blk.words[i][27:24] == SEQ_LOOP) begin
+        expected[$].loop_early = blk.early;
+      end
       cur_pos++;
       if (cur_pos == lines[cur_line].len) begin
         if (cur_jump) begin
@@ -223,12 +215,9 @@ module tb_fetch_align;
       flush = 1'b0;
       line_ready = 1'b0;
       push_blk = '0;
-      fetched_blk = '0;
-      last_blk = '0;
     end else begin
       flush = rnd_range(0, 60) == 0;
       line_ready = rnd_range(0, 3) != 0;
-      fetched_blk = last_blk + blk_addr_t'(rnd_range(0, 2));
       push = 1'b0;
       #0.1;
 
@@ -251,7 +240,9 @@ module tb_fetch_align;
                 e.count,
                 e.pred_npc
                 ));
-          check(!e.is_loop || e.setup_seen, $sformatf("LOOP line %h was not predecoded", e.pc));
+          check(!e.is_loop || e.loop_early || e.setup_seen, $sformatf(
+                "LOOP line %h was not predecoded", e.pc));
+          if (e.is_loop && e.loop_early) early_loops++;
           delivered++;
         end
       end
@@ -265,6 +256,8 @@ module tb_fetch_align;
         int k;
         loops_seen++;
         check(expected.size() > 0 && expected[0].is_loop, "setup from a line without LOOP");
+        check(expected.size() > 0 && !expected[0].loop_early,
+              "setup of a LOOP that fetch had set up");
         if (expected.size() > 0 && expected[0].is_loop) begin
           k = line_at[(expected[0].pc-BASE)>>2];
           lc = loop_count_of(k, ok, idx, le);
@@ -280,29 +273,15 @@ module tb_fetch_align;
               setup.ls,
               setup.le
               ));
-          if (!expected[0].jump && fetched_blk >= le[XLEN-1:4]) begin
-            check(redirect, $sformatf("LOOP at %h past its end without a redirect", expected[0].pc
-                  ));
-          end
-          check(!redirect || !expected[0].jump, "redirect from a line that ends in a jump");
-          if (redirect) begin
-            redirects_seen++;
-            check(redirect_pc == lines[k].pc + 4 * lines[k].len, "redirect to the wrong PC");
-            while (expected.size() > 1) void'(expected.pop_back());
-            start_line(k + 1);
-          end
         end
-      end else begin
-        check(!redirect, "redirect without a setup");
       end
 
       if (flush) begin
         expected.delete();
         start_line(rnd_range(0, NUM_LINES - 2));
-      end else if (!redirect && count < AB_CNT_W'(AB_DEPTH) && rnd_range(0, 4) != 0) begin
+      end else if (count < AB_CNT_W'(AB_DEPTH) && rnd_range(0, 4) != 0) begin
         push = 1'b1;
         make_block(push_blk);
-        last_blk = push_blk.blk;
       end
     end
   end
@@ -313,7 +292,7 @@ module tb_fetch_align;
     lfsr = 32'h2545_F491 ^ seed;
     delivered = 0;
     loops_seen = 0;
-    redirects_seen = 0;
+    early_loops = 0;
     straddles = 0;
     gen_program();
     expected.delete();
@@ -321,9 +300,9 @@ module tb_fetch_align;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
     repeat (40000) @(posedge clk);
-    $display("%0d lines delivered, %0d LOOP setups, %0d align redirects, %0d straddling lines",
-             delivered, loops_seen, redirects_seen, straddles);
-    check(delivered > 10000 && redirects_seen > 50, "too little traffic");
+    $display("%0d lines delivered, %0d LOOP setups, %0d LOOPs set up by fetch, %0d straddling lines",
+             delivered, loops_seen, early_loops, straddles);
+    check(delivered > 10000 && loops_seen > 50 && early_loops > 50, "too little traffic");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fetch_align failed");
     $finish;

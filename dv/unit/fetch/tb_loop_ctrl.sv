@@ -45,6 +45,9 @@ module tb_loop_ctrl;
   logic [1:0] undo_mask;
   loop_count_t undo_lc;
   loop_setup_t setup;
+  loop_setup_t early_setup;
+  loop_pred_t f2_pred;
+  loop_count_t f2_lc;
   logic e1_leave, e1_restore, commit, loop_wr, e4_restore;
   loop_fx_t e1_fx, commit_fx;
   logic [2:0] loop_wr_idx;
@@ -62,7 +65,14 @@ module tb_loop_ctrl;
       .undo_i        (undo),
       .undo_mask_i   (undo_mask),
       .undo_lc_i     (undo_lc),
+      .f2_blk_i      (f1_blk),
+      .f2_off_i      (f1_off),
+      .f2_snap_i     (u_loop.fetch_q.lc),
+      .f2_pred_o     (f2_pred),
+      .f2_lc_o       (f2_lc),
+      .f2_fix_i      (1'b0),
       .setup_i       (setup),
+      .early_setup_i (early_setup),
       .e1_leave_i    (e1_leave),
       .e1_fx_i       (e1_fx),
       .e1_restore_i  (e1_restore),
@@ -82,6 +92,7 @@ module tb_loop_ctrl;
     undo_mask = '0;
     undo_lc = '0;
     setup = '0;
+    early_setup = '0;
     e1_leave = 1'b0;
     e1_restore = 1'b0;
     e1_fx = '0;
@@ -233,6 +244,8 @@ module tb_loop_ctrl;
       f1_off   = fpc[3:2];
       f1_apply = 1'b1;
       #0.1;
+      check(f2_pred == f1_pred && f2_lc == u_loop.f1_lc,
+            "F2 prediction differs from F1 on the same block and counts");
       first = int'(fpc[3:2]);
       last  = f1_pred.redir ? int'(f1_pred.off) : 3;
       for (int i = first; i <= last; i++) begin
@@ -326,6 +339,9 @@ module tb_loop_ctrl;
       if (rnd_range(0, 6) == 0) begin
         setup = '{valid: 1'b1, idx: 1'(rnd()), lc: rnd(), ls: rnd(), le: rnd()};
       end
+      if (rnd_range(0, 6) == 0) begin
+        early_setup = '{valid: 1'b1, idx: 1'(rnd()), lc: rnd(), ls: rnd(), le: rnd()};
+      end
       e1_restore = rnd_range(0, 9) == 0;
       e4_restore = rnd_range(0, 19) == 0;
 
@@ -345,10 +361,17 @@ module tb_loop_ctrl;
       else if (e1_leave) model_e1 = apply(model_e1, e1_fx);
       if (e4_restore) model_fetch = model_commit;
       else if (e1_restore) model_fetch = model_e1;
-      else if (setup.valid) begin
-        model_fetch.lc[setup.idx] = setup.lc;
-        model_fetch.ls[setup.idx] = setup.ls;
-        model_fetch.le[setup.idx] = setup.le;
+      else begin
+        if (setup.valid) begin
+          model_fetch.lc[setup.idx] = setup.lc;
+          model_fetch.ls[setup.idx] = setup.ls;
+          model_fetch.le[setup.idx] = setup.le;
+        end
+        if (early_setup.valid) begin
+          model_fetch.lc[early_setup.idx] = early_setup.lc;
+          model_fetch.ls[early_setup.idx] = early_setup.ls;
+          model_fetch.le[early_setup.idx] = early_setup.le;
+        end
       end
     end
     @(negedge clk);
