@@ -105,6 +105,25 @@ E1, and the committed copy advances at commit. A flush from E1 restores the
 fetch copy from the E1 copy, and a flush from E4 or an interrupt entry
 restores both from the committed copy.
 
+A LOOP instruction sets up fetch's copy as its fetch block leaves F2, so
+the block after it is the only one looked up with the old registers. F2
+predicts that block again with the new registers and, where the two
+predictions differ, sends F1 to the right block at once. Loop setup and
+every pass of either loop therefore cost no cycle beyond the lines
+themselves (``make tb-case-loop_nest``), also when both loops share one end
+line. A LOOP that fetch cannot set up from its block alone (two LOOPs in one
+block, a LOOP line that ends in a later block, or a possible prefix in an
+earlier block) is set up when its line leaves the alignment buffer, and a
+loop end that fetch has already passed is then corrected in E1.
+
+The return stack has the same three copies. Fetch pushes and pops its own
+copy on predicted calls and returns, the E1 copy follows the calls and
+returns that leave E1, and the committed copy those that commit. A flush
+from E1 restores the fetch copy from the E1 copy, and a flush from E4
+restores both from the committed copy, so a call or return discarded by an
+exception or interrupt leaves no trace (``make tb-case-ras_exception
+tb-case-ras_irq``).
+
 Memory path
 -----------
 

@@ -1019,7 +1019,8 @@ module tb_top
                u_dma.max_w_stall, u_dma.max_ar_stall);
       check(u_dma.beats_checked > 0, "DMA read back its writes beside the core's loads");
     end
-    if (test_name inside {"case_delays", "case_mispredict", "case_ras_exception", "case_ras_irq"})
+    if (test_name inside {"case_delays", "case_mispredict", "case_ras_exception", "case_ras_irq",
+                          "case_loop_nest"})
       check_results();
     if (test_name inside {"case_irq_nested_loop", "case_irq_one_line_loop", "case_irq_disable",
                           "case_ras_irq"}) begin

@@ -540,6 +540,49 @@ static void case_ras_irq(case_t *c) {
 }
 
 
+/* two nested zero-overhead loops, with their own end lines or sharing one, between two reads
+   of CYCLE and LINES; the front end must deliver a line every cycle, so the cycles between the
+   two CYCLE reads equal the lines that commit in between */
+#define ZOL_CYCLES 13
+#define ZOL_LINES0 14
+#define ZOL_LINES1 15
+#define ZOL_SLIP 16
+
+static void zol_line(smg_prog_t *p, int n) {
+  smg_line1(p, smg_e_alu((n & 1) ? SMG_BLK_Y : SMG_BLK_X, SMG_ADD_W, 48 + (n & 7), 1, 2, SMG_SZ_1));
+}
+
+static void zol_nest(smg_prog_t *p, int shared, int inner_lines, int outer, int inner) {
+  int outer_end = smg_new_label(p), inner_end = shared ? outer_end : smg_new_label(p);
+  nops(p, 6);
+  smg_line1(p, smg_e_mfs(MFS_T0, SMG_SR_CYCLE_LO));
+  smg_line1(p, smg_e_mfs(ZOL_LINES0, SMG_SR_LINES));
+  loop_begin(p, 0, outer, outer_end);
+  zol_line(p, 0);
+  loop_begin(p, 1, inner, inner_end);
+  for (int i = 0; i < inner_lines; i++) zol_line(p, i + 1);
+  if (shared) {
+    smg_bind_last(p, outer_end);
+  } else {
+    smg_bind_last(p, inner_end);
+    zol_line(p, 7);
+    smg_bind_last(p, outer_end);
+  }
+  smg_line1(p, smg_e_mfs(MFS_T1, SMG_SR_CYCLE_LO));
+  smg_line1(p, smg_e_mfs(ZOL_LINES1, SMG_SR_LINES));
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, ZOL_CYCLES, MFS_T1, MFS_T0));
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, DIFF, ZOL_LINES1, ZOL_LINES0));
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, ZOL_SLIP, ZOL_CYCLES, DIFF));
+  result(p, RESULT_AT_MOST, 100000, ZOL_CYCLES);
+  result(p, RESULT_EQUAL, 0, ZOL_SLIP);
+}
+
+static void case_loop_nest(case_t *c) {
+  for (int shared = 0; shared < 2; shared++)
+    for (int lines = 1; lines <= 3; lines++) zol_nest(c->p, shared, lines, 6, 5);
+}
+
+
 typedef struct {
   const char *name;
   void (*build)(case_t *c);
@@ -563,6 +606,7 @@ static const case_entry_t cases[] = {
   {"case_dbg_step", case_dbg_step},
   {"case_ras_exception", case_ras_exception},
   {"case_ras_irq", case_ras_irq},
+  {"case_loop_nest", case_loop_nest},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
