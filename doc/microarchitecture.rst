@@ -108,10 +108,12 @@ restores both from the committed copy.
 A LOOP instruction sets up fetch's copy as its fetch block leaves F2, so
 the block after it is the only one looked up with the old registers. F2
 predicts that block again with the new registers and, where the two
-predictions differ, sends F1 to the right block at once. Loop setup and
+predictions differ, sends F1 to the right block at once. When the LOOP line
+ends before its fetch block does, the block is cut behind that line and
+fetched again from the next one with the new registers. Loop setup and
 every pass of either loop therefore cost no cycle beyond the lines
-themselves (``make tb-case-loop_nest``), also when both loops share one end
-line. A LOOP that fetch cannot set up from its block alone (two LOOPs in one
+themselves when each body starts on a 16-byte boundary
+(``make tb-case-loop_nest``), also when both loops share one end line. A LOOP that fetch cannot set up from its block alone (two LOOPs in one
 block, a LOOP line that ends in a later block, or a possible prefix in an
 earlier block) is set up when its line leaves the alignment buffer, and a
 loop end that fetch has already passed is then corrected in E1.

@@ -45,6 +45,8 @@ module smg_fetch
   logic f2_correct;
   waddr_t f2_correct_pc;
   logic f1_kill;
+  logic loop_cut;
+  waddr_t f2_next_pc;
 
   assign flush_all = e4_redirect_i.valid || e1_redirect_i.valid;
 
@@ -75,7 +77,7 @@ module smg_fetch
   always_comb begin
     if (e4_redirect_i.valid) f1_pc_d = e4_redirect_i.pc[XLEN-1:2];
     else if (e1_redirect_i.valid) f1_pc_d = e1_redirect_i.pc[XLEN-1:2];
-    else if (f2_correct) f1_pc_d = f2_correct_pc;
+    else if (f2_correct) f1_pc_d = f2_next_pc;
     else if (f1_accept)
       f1_pc_d = f1_loop.redir ? f1_loop.target[XLEN-1:2] : {f1_blk + blk_addr_t'(1), 2'b00};
     else f1_pc_d = {f1_blk, f1_off};
@@ -202,7 +204,8 @@ module smg_fetch
     end
   end
 
-  assign f2_correct = f2_push && ((cut != NO_OFFSET) || stale_fix);
+  assign f2_correct = f2_push && ((cut != NO_OFFSET) || stale_fix || loop_cut);
+  assign f2_next_pc = loop_cut ? f2_setup.ls[XLEN-1:2] : f2_correct_pc;
 
   // branch target buffer and return stack
   smg_btb u_btb (
@@ -222,8 +225,8 @@ module smg_fetch
   logic e1_call;
   logic e1_ret;
 
-  assign ras_push = f2_push && btb_win && btb_pred.call;
-  assign ras_pop  = f2_push && btb_win && btb_pred.ret;
+  assign ras_push = f2_push && btb_win && btb_pred.call && !loop_cut;
+  assign ras_pop  = f2_push && btb_win && btb_pred.ret && !loop_cut;
   assign e1_call  = e1_btb_upd_i.valid && e1_btb_upd_i.taken && e1_btb_upd_i.is_call;
   assign e1_ret   = e1_btb_upd_i.valid && e1_btb_upd_i.taken && e1_btb_upd_i.is_ret;
 
@@ -314,13 +317,23 @@ module smg_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) carry_q <= '0;
     else if (flush_all) carry_q <= '0;
-    else if (f2_push) carry_q <= carry_d;
+    else if (f2_push) carry_q <= loop_cut ? 2'd0 : carry_d;
   end
 
   // zero-overhead loops
   logic undo;
 
-  assign undo = f2_push && (|undo_mask);
+  // a block cut behind its LOOP line drops the loop decisions after that line
+  logic [1:0] undo_all;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      undo_all[n] = undo_mask[n] || (loop_cut && f2_loop.changed[n] &&
+                                     (f2_loop.change_off[n] > end_pos));
+    end
+  end
+
+  assign undo = f2_push && (|undo_all);
   assign fetch_lc = f1_snap;
 
   smg_loop_ctrl u_loop_ctrl (
@@ -332,7 +345,7 @@ module smg_fetch
       .f1_snap_o     (f1_snap),
       .f1_apply_i    (f1_apply),
       .undo_i        (undo),
-      .undo_mask_i   (undo_mask),
+      .undo_mask_i   (undo_all),
       .undo_lc_i     (f2_snap_q),
       .f2_blk_i      (f2_blk_q),
       .f2_off_i      (f2_off_q),
@@ -358,9 +371,21 @@ module smg_fetch
   // alignment buffer
   fblock_t f2_push_blk;
 
+  // A LOOP whose line ends before the block does is followed by words looked up with the old
+  // loop registers, and its own loop may end among them, so the block is cut behind the LOOP
+  // line and fetched again from the line after it.
+  assign loop_cut = early_ok && (end_pos < f2_blk_out.last);
+
   always_comb begin
     f2_push_blk = f2_blk_out;
     f2_push_blk.early = early_ok;
+    if (loop_cut) begin
+      f2_push_blk.last   = end_pos;
+      f2_push_blk.redir  = 1'b1;
+      f2_push_blk.taken  = 1'b0;
+      f2_push_blk.loop   = 2'b00;
+      f2_push_blk.target = f2_setup.ls;
+    end
   end
 
   smg_fetch_align u_align (
