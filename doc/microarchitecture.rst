@@ -115,8 +115,9 @@ every pass of either loop therefore cost no cycle beyond the lines
 themselves when each body starts on a 16-byte boundary
 (``make tb-case-loop_nest``), also when both loops share one end line. A LOOP that fetch cannot set up from its block alone (two LOOPs in one
 block, a LOOP line that ends in a later block, or a possible prefix in an
-earlier block) is set up when its line leaves the alignment buffer, and a
-loop end that fetch has already passed is then corrected in E1.
+earlier block) is set up in the cycle after its line leaves the alignment
+buffer, and a loop end that fetch has already passed is then corrected in
+E1.
 
 The return stack has the same three copies. Fetch pushes and pops its own
 copy on predicted calls and returns, the E1 copy follows the calls and

@@ -41,6 +41,8 @@ module smg_fetch
   // redirects, E4 over E1 over F2
   logic flush_all;
   loop_setup_t al_setup;
+  loop_setup_t al_setup_q;
+  loop_setup_t late_setup;
   loop_setup_t f2_setup;
   logic f2_correct;
   waddr_t f2_correct_pc;
@@ -63,11 +65,12 @@ module smg_fetch
   logic [AB_CNT_W-1:0] ab_count;
   logic f2_valid_q;
 
-  assign f1_blk = boot_q ? boot_addr_i[XLEN-1:4] : f1_pc_q[XLEN-3:2];
-  assign f1_off = boot_q ? boot_addr_i[3:2] : f1_pc_q[1:0];
+  assign f1_blk = f1_pc_q[XLEN-3:2];
+  assign f1_off = f1_pc_q[1:0];
 
   // one request in flight, and room in the buffer for every block in flight
-  assign imem_req_o = (!f2_valid_q || imem_rvalid_i) &&
+  // no fetch in the first cycle after reset, to keep the boot address off the F1 paths
+  assign imem_req_o = !boot_q && (!f2_valid_q || imem_rvalid_i) &&
       ({1'b0, ab_count} + (AB_CNT_W + 1)'(f2_valid_q) < (AB_CNT_W + 1)'(AB_DEPTH));
   assign imem_addr_o = {f1_blk, 4'b0000};
   assign f1_accept = imem_req_o && imem_gnt_i;
@@ -78,6 +81,7 @@ module smg_fetch
     if (e4_redirect_i.valid) f1_pc_d = e4_redirect_i.pc[XLEN-1:2];
     else if (e1_redirect_i.valid) f1_pc_d = e1_redirect_i.pc[XLEN-1:2];
     else if (f2_correct) f1_pc_d = f2_next_pc;
+    else if (boot_q) f1_pc_d = boot_addr_i[XLEN-1:2];
     else if (f1_accept)
       f1_pc_d = f1_loop.redir ? f1_loop.target[XLEN-1:2] : {f1_blk + blk_addr_t'(1), 2'b00};
     else f1_pc_d = {f1_blk, f1_off};
@@ -118,7 +122,7 @@ module smg_fetch
 
   always_comb begin
     f2_snap_d = f1_apply ? f1_snap : f2_snap_q;
-    if (al_setup.valid) f2_snap_d[al_setup.idx] = al_setup.lc;
+    if (late_setup.valid) f2_snap_d[late_setup.idx] = late_setup.lc;
     if (f2_setup.valid) f2_snap_d[f2_setup.idx] = f2_setup.lc;
   end
   assign f2_push = f2_fire && !flush_all;
@@ -147,7 +151,7 @@ module smg_fetch
         f2_loop_q  <= f1_loop;
         f2_stale_q <= f2_setup.valid;
       end
-      if (f1_apply || al_setup.valid || f2_setup.valid) f2_snap_q <= f2_snap_d;
+      if (f1_apply || late_setup.valid || f2_setup.valid) f2_snap_q <= f2_snap_d;
     end
   end
 
@@ -162,12 +166,10 @@ module smg_fetch
   // a block looked up in F1 while the block ahead of it set up a loop takes the loop prediction
   // made again in F2, and is corrected where that differs from the one F1 followed
   loop_pred_t f2_late;
-  loop_count_t f2_late_lc;
-  loop_count_t fetch_lc;
   logic stale_fix;
 
   assign f2_loop = f2_stale_q ? f2_late : f2_loop_q;
-  assign stale_fix = f2_stale_q && ((f2_late != f2_loop_q) || (f2_late_lc != fetch_lc));
+  assign stale_fix = f2_stale_q && ((f2_late != f2_loop_q) || (|f2_late.changed));
 
   assign btb_win = btb_pred.hit && !imem_err_i && (!f2_loop.redir || (btb_pred.off <= f2_loop.off));
   assign loop_ok = f2_loop.redir && f2_last[f2_loop.off];
@@ -255,7 +257,7 @@ module smg_fetch
   // later block, or when the word ahead of the LOOP, a possible prefix, is in an earlier block.
   logic [1:0] carry_q, carry_d;
   logic [BLK_WORDS-1:0][1:0] carry_at;
-  logic [BLK_WORDS-1:0] on_path;
+  logic [BLK_WORDS-1:0] fetched;
   logic [BLK_WORDS-1:0] loop_word;
   logic [BLK_WORDS-1:0] line_end;
   word_off_t loop_pos, end_pos;
@@ -271,11 +273,11 @@ module smg_fetch
   always_comb begin
     carry_d = carry_q;
     for (int i = 0; i < BLK_WORDS; i++) begin
-      on_path[i]  = (word_off_t'(i) >= f2_off_q) && (word_off_t'(i) <= f2_blk_out.last);
+      fetched[i]  = word_off_t'(i) >= f2_off_q;
       carry_at[i] = carry_d;
       line_end[i] = f2_last[i] || (carry_d == 2'd3);
-      if (on_path[i]) carry_d = line_end[i] ? 2'd0 : carry_d + 2'd1;
-      loop_word[i] = on_path[i] && !imem_err_i && (f2_words[i][30:28] == CLS_SEQ) &&
+      if (fetched[i]) carry_d = line_end[i] ? 2'd0 : carry_d + 2'd1;
+      loop_word[i] = fetched[i] && !imem_err_i && (f2_words[i][30:28] == CLS_SEQ) &&
           (f2_words[i][27:24] == SEQ_LOOP);
     end
   end
@@ -288,7 +290,7 @@ module smg_fetch
     end_pos   = '0;
     end_found = 1'b0;
     for (int i = BLK_WORDS - 1; i >= 0; i--) begin
-      if (on_path[i] && line_end[i] && (word_off_t'(i) >= loop_pos)) begin
+      if (fetched[i] && line_end[i] && (word_off_t'(i) >= loop_pos)) begin
         end_pos   = word_off_t'(i);
         end_found = 1'b1;
       end
@@ -301,7 +303,8 @@ module smg_fetch
     if (loop_instr[22]) loop_count = LOOP_COUNT_MANY;
     else if (loop_count == '0) loop_count = word_t'(1);
     loop_line_pc = {f2_blk_q, loop_pos} - waddr_t'(carry_at[loop_pos]);
-    early_ok = ($countones(loop_word) == 1) && end_found &&
+    // the block's own prediction may end it early, which is known last and only compared here
+    early_ok = ($countones(loop_word) == 1) && end_found && (end_pos <= f2_blk_out.last) &&
         !((carry_at[loop_pos] != 2'd0) && (loop_pos == f2_off_q));
   end
 
@@ -317,7 +320,7 @@ module smg_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) carry_q <= '0;
     else if (flush_all) carry_q <= '0;
-    else if (f2_push) carry_q <= loop_cut ? 2'd0 : carry_d;
+    else if (f2_push) carry_q <= (loop_cut || f2_blk_out.redir) ? 2'd0 : carry_d;
   end
 
   // zero-overhead loops
@@ -334,7 +337,6 @@ module smg_fetch
   end
 
   assign undo = f2_push && (|undo_all);
-  assign fetch_lc = f1_snap;
 
   smg_loop_ctrl u_loop_ctrl (
       .clk_i         (clk_i),
@@ -351,9 +353,8 @@ module smg_fetch
       .f2_off_i      (f2_off_q),
       .f2_snap_i     (f2_snap_q),
       .f2_pred_o     (f2_late),
-      .f2_lc_o       (f2_late_lc),
       .f2_fix_i      (f2_push && stale_fix),
-      .setup_i       (al_setup),
+      .setup_i       (late_setup),
       .early_setup_i (f2_setup),
       .e1_leave_i    (e1_leave_i),
       .e1_fx_i       (e1_loop_fx_i),
@@ -367,6 +368,19 @@ module smg_fetch
       .e4_restore_i  (e4_redirect_i.valid),
       .commit_loop_o (commit_loop_o)
   );
+
+  // A LOOP set up from the alignment buffer reaches fetch one cycle after its line leaves the
+  // buffer, which keeps the buffer's head off the loop registers. Such a LOOP is one that fetch
+  // could not set up from its block, and its loop end may be corrected in E1 anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) al_setup_q <= '0;
+    else al_setup_q <= al_setup;
+  end
+
+  always_comb begin
+    late_setup = al_setup_q;
+    late_setup.valid = al_setup_q.valid && !flush_all;
+  end
 
   // alignment buffer
   fblock_t f2_push_blk;

@@ -18,7 +18,6 @@ module smg_loop_ctrl
     input  word_off_t         f2_off_i,
     input  loop_count_t       f2_snap_i,
     output loop_pred_t        f2_pred_o,
-    output loop_count_t       f2_lc_o,
     input  logic              f2_fix_i,
     input  loop_setup_t       setup_i,
     input  loop_setup_t       early_setup_i,
@@ -129,7 +128,9 @@ module smg_loop_ctrl
   always_comb predict(fetch_q.ls, fetch_q.le, fetch_q.lc, f1_blk_i, f1_off_i, f1_pred_o, f1_lc);
 
   // the block in F2 again, for when a setup reached fetch after that block's own lookup
-  always_comb predict(fetch_q.ls, fetch_q.le, f2_snap_i, f2_blk_i, f2_off_i, f2_pred_o, f2_lc_o);
+  loop_count_t f2_lc;
+
+  always_comb predict(fetch_q.ls, fetch_q.le, f2_snap_i, f2_blk_i, f2_off_i, f2_pred_o, f2_lc);
 
   assign f1_snap_o = fetch_q.lc;
 
@@ -141,7 +142,7 @@ module smg_loop_ctrl
       fetch_d = e1_d;
     end else begin
       fetch_d = fetch_q;
-      if (f2_fix_i) fetch_d.lc = f2_lc_o;
+      if (f2_fix_i) fetch_d.lc = f2_lc;
       if (undo_i) begin
         for (int n = 0; n < 2; n++) begin
           if (undo_mask_i[n]) fetch_d.lc[n] = undo_lc_i[n];

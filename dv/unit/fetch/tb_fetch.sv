@@ -404,8 +404,9 @@ module tb_fetch #(
   fetch_line_t is_q, e1_q;
 
   // event counts, printed so that a run shows what it exercised
-  int count_loop_pred, count_taken_pred, count_align_redirect, count_f2_correct, count_err_lines;
+  int count_loop_pred, count_taken_pred, count_f2_setups, count_f2_correct, count_err_lines;
   int count_gap_checks;
+  int count_stale_fix, count_loop_cut;
   int count_cache_straddles;
   int count_refills;
   int count_hit_under_refill;
@@ -878,8 +879,10 @@ module tb_fetch #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_fetch.f2_setup.valid) count_align_redirect++;
+      if (u_fetch.f2_setup.valid) count_f2_setups++;
       if (u_fetch.f2_correct) count_f2_correct++;
+      if (u_fetch.f2_push && u_fetch.stale_fix) count_stale_fix++;
+      if (u_fetch.f2_push && u_fetch.loop_cut) count_loop_cut++;
     end
   end
 
@@ -893,11 +896,11 @@ module tb_fetch #(
 
   task automatic report(string phase);
     $display(
-        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d LOOP setups in F2, %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
+        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d LOOP setups in F2 (%0d blocks cut behind the LOOP, %0d next blocks predicted again), %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
         phase, e1_lines, mispredicts, count_gap_checks, count_loop_pred, count_taken_pred,
-        count_align_redirect, count_f2_correct, count_err_lines, count_loop_mispredicts,
-        count_refills, count_hit_under_refill, count_cache_straddles, count_taken_straddles,
-        count_ret_checks, count_nested_ret_checks, count_ret_btb_misses);
+        count_f2_setups, count_loop_cut, count_stale_fix, count_f2_correct, count_err_lines,
+        count_loop_mispredicts, count_refills, count_hit_under_refill, count_cache_straddles,
+        count_taken_straddles, count_ret_checks, count_nested_ret_checks, count_ret_btb_misses);
   endtask
 
   task automatic restart(word_t boot);

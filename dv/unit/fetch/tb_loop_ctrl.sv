@@ -47,7 +47,6 @@ module tb_loop_ctrl;
   loop_setup_t setup;
   loop_setup_t early_setup;
   loop_pred_t f2_pred;
-  loop_count_t f2_lc;
   logic e1_leave, e1_restore, commit, loop_wr, e4_restore;
   loop_fx_t e1_fx, commit_fx;
   logic [2:0] loop_wr_idx;
@@ -69,7 +68,6 @@ module tb_loop_ctrl;
       .f2_off_i      (f1_off),
       .f2_snap_i     (u_loop.fetch_q.lc),
       .f2_pred_o     (f2_pred),
-      .f2_lc_o       (f2_lc),
       .f2_fix_i      (1'b0),
       .setup_i       (setup),
       .early_setup_i (early_setup),
@@ -244,7 +242,7 @@ module tb_loop_ctrl;
       f1_off   = fpc[3:2];
       f1_apply = 1'b1;
       #0.1;
-      check(f2_pred == f1_pred && f2_lc == u_loop.f1_lc,
+      check(f2_pred == f1_pred && u_loop.f2_lc == u_loop.f1_lc,
             "F2 prediction differs from F1 on the same block and counts");
       first = int'(fpc[3:2]);
       last  = f1_pred.redir ? int'(f1_pred.off) : 3;
