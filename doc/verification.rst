@@ -136,7 +136,10 @@ is run and counted, and does not fail the build.
        and debug reset inside a handler, a store with a faulting load, DAB
        loads at a circular wrap and after a store, both ports and DMA on one
        bank, DMA against a store loop, mispredict penalty, result delays,
-       a refill straddle, level interrupts and single-step
+       a refill straddle, level interrupts and single-step, a call and a
+       return discarded by an exception or interrupt (no mispredict beyond
+       the first meeting with each transfer), and nested zero-overhead loops
+       with distinct and shared end lines (cycles equal to lines)
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
