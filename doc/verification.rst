@@ -140,8 +140,11 @@ is run and counted, and does not fail the build.
        loads at a circular wrap and after a store, both ports and DMA on one
        bank, DMA against a store loop, mispredict penalty, result delays,
        a refill straddle, level interrupts and single-step, DMA read and
-       write streams at one beat a cycle, and the DMA limit of eight
-       transactions with responses held
+       write streams at one beat a cycle, the DMA limit of eight
+       transactions with responses held, a call and a return discarded by
+       an exception or interrupt (no mispredict beyond the first meeting
+       with each transfer), and nested zero-overhead loops with distinct
+       and shared end lines (cycles equal to lines)
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as

@@ -309,6 +309,8 @@ module tb_fetch #(
   redirect_t e1_redirect, e4_redirect;
   btb_update_t btb_upd;
   logic e1_leave, commit, loop_wr;
+  logic commit_call, commit_ret;
+  logic [XLEN-3:0] commit_link;
   logic [2:0] loop_wr_idx;
   word_t loop_wr_data;
   loop_fx_t e1_fx, commit_fx;
@@ -344,6 +346,9 @@ module tb_fetch #(
       .e1_loop_o       (e1_loop),
       .commit_i        (commit),
       .commit_loop_fx_i(commit_fx),
+      .commit_call_i   (commit_call),
+      .commit_ret_i    (commit_ret),
+      .commit_link_i   (commit_link),
       .loop_wr_i       (loop_wr),
       .loop_wr_idx_i   (loop_wr_idx),
       .loop_wr_data_i  (loop_wr_data),
@@ -388,6 +393,8 @@ module tb_fetch #(
     logic     valid;
     logic     err;
     logic     refetch;
+    logic     call;
+    logic     ret;
     word_t    pc;
     word_t    next_pc;
     loop_fx_t fx;
@@ -397,8 +404,9 @@ module tb_fetch #(
   fetch_line_t is_q, e1_q;
 
   // event counts, printed so that a run shows what it exercised
-  int count_loop_pred, count_taken_pred, count_align_redirect, count_f2_correct, count_err_lines;
+  int count_loop_pred, count_taken_pred, count_f2_setups, count_f2_correct, count_err_lines;
   int count_gap_checks;
+  int count_stale_fix, count_loop_cut;
   int count_cache_straddles;
   int count_refills;
   int count_hit_under_refill;
@@ -481,10 +489,10 @@ module tb_fetch #(
     return fx;
   endfunction
 
-  // A return whose call entered E1 since the last flush from E4, with fewer than RAS_DEPTH
-  // calls above it, is still on the return stack, so once the branch target buffer knows the
-  // return its prediction must be the return address. A flush from E4 leaves the E1 copy of the stack
-  // holding the pushes and pops of the lines it discarded, so older calls are not checked.
+  // A return whose call entered E1 since the last flush from E4, or had committed by then, with
+  // fewer than RAS_DEPTH calls above it, is still on the return stack, so once the branch target
+  // buffer knows the return its prediction must be the return address. A flush from E4 restores
+  // the stack from its committed copy.
   task automatic check_return();
     if (st.depth == 0 || call_epoch[st.depth] != ras_epoch) return;
     if (!e1_q.pred_taken) begin
@@ -510,6 +518,9 @@ module tb_fetch #(
     e1_fx = '0;
     commit = 1'b0;
     commit_fx = '0;
+    commit_call = 1'b0;
+    commit_ret = 1'b0;
+    commit_link = '0;
     loop_wr = 1'b0;
     loop_wr_idx = '0;
     loop_wr_data = '0;
@@ -611,6 +622,9 @@ module tb_fetch #(
         end else begin
           commit = 1'b1;
           commit_fx = late_q[2].fx;
+          commit_call = late_q[2].call;
+          commit_ret = late_q[2].ret;
+          commit_link = late_q[2].post.j31[XLEN-1:2];
           committed = late_q[2].post;
           if (late_q[2].refetch) begin
             // a serialising line may write loop 0 (as MTS does), sometimes with an end that is
@@ -647,7 +661,13 @@ module tb_fetch #(
         end
       end
 
-      if (e4_flush) ras_epoch++;
+      // calls that committed stay on the stack across the flush
+      if (e4_flush) begin
+        ras_epoch++;
+        for (int d = 1; d <= int'(st.depth) && d <= CALL_DEPTH; d++) begin
+          if (call_epoch[d] == ras_epoch - 1) call_epoch[d] = ras_epoch;
+        end
+      end
 
       // E1: the line must be the next line of the program
       e1_flush = 1'b0;
@@ -677,6 +697,8 @@ module tb_fetch #(
               valid: 1'b1,
               err: 1'b1,
               refetch: 1'b0,
+              call: 1'b0,
+              ret: 1'b0,
               pc: e1_q.pc,
               next_pc: '0,
               fx: '0,
@@ -800,6 +822,8 @@ module tb_fetch #(
                 valid: 1'b1,
                 err: 1'b0,
                 refetch: late_flushes && rnd_range(0, 40) == 0,
+                call: lines[k].kind == L_CALL,
+                ret: lines[k].kind == L_RET,
                 pc: e1_q.pc,
                 next_pc: next_pc,
                 fx: e1_fx,
@@ -855,8 +879,10 @@ module tb_fetch #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_fetch.al_redirect) count_align_redirect++;
+      if (u_fetch.f2_setup.valid) count_f2_setups++;
       if (u_fetch.f2_correct) count_f2_correct++;
+      if (u_fetch.f2_push && u_fetch.stale_fix) count_stale_fix++;
+      if (u_fetch.f2_push && u_fetch.loop_cut) count_loop_cut++;
     end
   end
 
@@ -870,11 +896,11 @@ module tb_fetch #(
 
   task automatic report(string phase);
     $display(
-        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d align redirects, %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
+        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d LOOP setups in F2 (%0d blocks cut behind the LOOP, %0d next blocks predicted again), %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
         phase, e1_lines, mispredicts, count_gap_checks, count_loop_pred, count_taken_pred,
-        count_align_redirect, count_f2_correct, count_err_lines, count_loop_mispredicts,
-        count_refills, count_hit_under_refill, count_cache_straddles, count_taken_straddles,
-        count_ret_checks, count_nested_ret_checks, count_ret_btb_misses);
+        count_f2_setups, count_loop_cut, count_stale_fix, count_f2_correct, count_err_lines,
+        count_loop_mispredicts, count_refills, count_hit_under_refill, count_cache_straddles,
+        count_taken_straddles, count_ret_checks, count_nested_ret_checks, count_ret_btb_misses);
   endtask
 
   task automatic restart(word_t boot);
