@@ -25,26 +25,71 @@ module smg_perf_counters
 
   localparam int unsigned SLOT_W = $clog2(PERF_NUM);
 
-  word_t [PERF_NUM-1:0] count_d, count_q;
-  word_t [PERF_NUM-1:0] step;
-  logic [PERF_NUM-1:0] slot_we;
+  word_t [PERF_NUM-1:0] count_d, count_q, shown;
+  word_t [PERF_NUM-1:0] pending;
+  logic [PERF_NUM-1:0] slot_we, written_q;
   logic cycle_carry;
   logic hi_hold_d, hi_hold_q;
-  word_t hi_value_q;
+  word_t       hi_value_q;
 
-  // increments of this cycle
+  // Events are registered before they are added, to keep the late ones off the adders. A
+  // counter reads as its register plus the event still pending, which is the value it would
+  // have had without the register, and the pending event of a cycle that wrote it is dropped.
+  logic        line_q;
+  logic  [2:0] instrs_q;
+  logic        stall_il_q;
+  logic        stall_wait_q;
+  logic        stall_frz_q;
+  logic        bank_dma_q;
+  logic        mispred_q;
+  logic  [3:0] fma_ops_q;
+  logic  [4:0] mac_ops_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q       <= 1'b0;
+      instrs_q     <= '0;
+      stall_il_q   <= 1'b0;
+      stall_wait_q <= 1'b0;
+      stall_frz_q  <= 1'b0;
+      bank_dma_q   <= 1'b0;
+      mispred_q    <= 1'b0;
+      fma_ops_q    <= '0;
+      mac_ops_q    <= '0;
+      written_q    <= '0;
+    end else begin
+      line_q       <= count_en_i && ev_line_i;
+      instrs_q     <= count_en_i ? ev_instrs_i : '0;
+      stall_il_q   <= count_en_i && ev_stall_il_i;
+      stall_wait_q <= count_en_i && ev_stall_wait_i;
+      stall_frz_q  <= count_en_i && ev_stall_frz_i;
+      bank_dma_q   <= count_en_i && ev_bank_dma_i;
+      mispred_q    <= count_en_i && ev_mispred_i;
+      fma_ops_q    <= count_en_i ? ev_fma_ops_i : '0;
+      mac_ops_q    <= count_en_i ? ev_mac_ops_i : '0;
+      written_q    <= slot_we;
+    end
+  end
+
+  // events of the last cycle
   always_comb begin
-    step = '0;
-    step[PERF_CYCLE_LO] = 32'd1;
-    step[PERF_LINES] = word_t'(ev_line_i);
-    step[PERF_INSTRS] = word_t'(ev_instrs_i);
-    step[PERF_STALL_IL] = word_t'(ev_stall_il_i);
-    step[PERF_STALL_WAIT] = word_t'(ev_stall_wait_i);
-    step[PERF_STALL_FRZ] = word_t'(ev_stall_frz_i);
-    step[PERF_BANK_DMA] = word_t'(ev_bank_dma_i);
-    step[PERF_MISPRED] = word_t'(ev_mispred_i);
-    step[PERF_FMA_OPS] = word_t'(ev_fma_ops_i);
-    step[PERF_MAC_OPS] = word_t'(ev_mac_ops_i);
+    pending = '0;
+    pending[PERF_LINES] = word_t'(line_q);
+    pending[PERF_INSTRS] = word_t'(instrs_q);
+    pending[PERF_STALL_IL] = word_t'(stall_il_q);
+    pending[PERF_STALL_WAIT] = word_t'(stall_wait_q);
+    pending[PERF_STALL_FRZ] = word_t'(stall_frz_q);
+    pending[PERF_BANK_DMA] = word_t'(bank_dma_q);
+    pending[PERF_MISPRED] = word_t'(mispred_q);
+    pending[PERF_FMA_OPS] = word_t'(fma_ops_q);
+    pending[PERF_MAC_OPS] = word_t'(mac_ops_q);
+    for (int i = 0; i < PERF_NUM; i++) begin
+      if (written_q[i]) pending[i] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < PERF_NUM; i++) shown[i] = count_q[i] + pending[i];
   end
 
   always_comb begin
@@ -61,10 +106,8 @@ module smg_perf_counters
   assign hi_hold_d   = slot_we[PERF_CYCLE_HI] || (hi_hold_q && !cycle_carry);
 
   always_comb begin
-    for (int i = 0; i < PERF_NUM; i++) begin
-      count_d[i] = count_en_i ? count_q[i] + step[i] : count_q[i];
-    end
-    count_d[PERF_CYCLE_HI] = count_q[PERF_CYCLE_HI];
+    count_d = shown;
+    if (count_en_i) count_d[PERF_CYCLE_LO] = count_q[PERF_CYCLE_LO] + 32'd1;
     if (cycle_carry) begin
       count_d[PERF_CYCLE_HI] = hi_hold_q ? hi_value_q : count_q[PERF_CYCLE_HI] + 32'd1;
     end
@@ -92,15 +135,15 @@ module smg_perf_counters
   always_comb begin
     sr_rdata_o = '0;
     for (int i = 0; i < PERF_NUM; i++) begin
-      if (sr_idx_i == SR_CYCLE_LO + sysreg_idx_t'(i)) sr_rdata_o = count_q[i];
+      if (sr_idx_i == SR_CYCLE_LO + sysreg_idx_t'(i)) sr_rdata_o = shown[i];
     end
   end
 
-  assign counters_o = count_q;
+  assign counters_o = shown;
 
   `SMG_ASSERT_STATIC(SlotOrder_S, SR_MAC_OPS == SR_CYCLE_LO + sysreg_idx_t'(PERF_MAC_OPS))
-  `SMG_ASSERT_KNOWN(CountKnown_A, count_q)
-  `SMG_ASSERT(HaltedFrozen_A, !count_en_i && !sr_we_i |=> $stable(count_q))
+  `SMG_ASSERT_KNOWN(CountKnown_A, shown)
+  `SMG_ASSERT(HaltedFrozen_A, !count_en_i && !sr_we_i |=> $stable(shown))
   `SMG_ASSERT(OneWrite_A, $onehot0(slot_we))
 
 endmodule
