@@ -50,12 +50,15 @@ module smg_lsu
     output logic                                dma_overlap_o
 );
 
-  // e1 decode
+  // e1 decode, and the fault causes of the access in E2
 
-  mem_acc_t [1:0] e1_acc, e1_acc_raw;
+  mem_acc_t [1:0] e1_acc, e2_acc_q, e2_acc;
   row_pair_t [1:0] e1_rows;
   vec_t [1:0] e1_st;
-  logic two_ext;
+  logic e2_two_ext;
+
+  // a line with two external accesses makes neither, and port 1 reports it
+  assign e2_two_ext = e2_acc_q[0].valid && e2_acc_q[0].ext && e2_acc_q[1].valid && e2_acc_q[1].ext;
 
   for (genvar p = 0; p < 2; p++) begin : g_port
     smg_lsu_port #(
@@ -63,38 +66,31 @@ module smg_lsu
         .DMEM_ADDR(DMEM_ADDR),
         .PTCM_ADDR(PTCM_ADDR)
     ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
         .mem_i        (e1_mem_i[p]),
         .addr_i       (e1_addr_i[p]),
         .st_x_i       (e1_st_x_i[p]),
         .st_y_i       (e1_st_y_i[p]),
         .st_ag_i      (e1_st_ag_i[p]),
+        .acc_o        (e1_acc[p]),
+        .rows_o       (e1_rows[p]),
+        .st_data_o    (e1_st[p]),
+        .e2_acc_i     (e2_acc_q[p]),
+        .e2_two_ext_i (p == 1 && e2_two_ext),
         .wp_lo_i      (wp_lo_i),
         .wp_hi_i      (wp_hi_i),
         .wp_en_i      (wp_en_i),
         .wp_on_load_i (wp_on_load_i),
         .wp_on_store_i(wp_on_store_i),
         .wp_fault_i   (wp_fault_i),
-        .acc_o        (e1_acc_raw[p]),
-        .rows_o       (e1_rows[p]),
-        .st_data_o    (e1_st[p])
+        .e2_acc_o     (e2_acc[p])
     );
-  end
-
-  // a line with two external accesses makes neither, and port 1 reports it
-  assign two_ext = e1_acc_raw[0].valid && e1_acc_raw[0].ext && e1_acc_raw[1].valid &&
-                   e1_acc_raw[1].ext;
-
-  always_comb begin
-    e1_acc = e1_acc_raw;
-    if (two_ext && !e1_acc_raw[1].fault.valid) begin
-      e1_acc[1].fault.valid = 1'b1;
-      e1_acc[1].fault.cause = EXC_ACCESS;
-    end
   end
 
   // stage registers
 
-  mem_acc_t [1:0] e2_acc_q, e3_acc_q, e4_acc_q;
+  mem_acc_t [1:0] e3_acc_q, e4_acc_q;
   row_pair_t [1:0] e2_rows_q;
   vec_t [1:0] e2_st_q, e3_st_q;
   logic [1:0] e2_valid_q, e3_valid_q, e4_valid_q;
@@ -132,8 +128,29 @@ module smg_lsu
       r_acc[p]  = from_e2 ? e2_acc_q[p] : e1_acc[p];
       r_rows[p] = from_e2 ? e2_rows_q[p] : e1_rows[p];
       r_done[p] = from_e2 && e2_done_q[p];
-      r_load[p] = r_acc[p].valid && !r_acc[p].store && r_acc[p].dmem && !r_acc[p].fault.valid;
+      r_load[p] = r_acc[p].load;
       r_need[p] = r_load[p] && !r_done[p] && active && !(from_e2 && r_overlap[p]);
+    end
+  end
+
+  // The row of a line in E1 is taken as the address row plus bit 5 for the even half, and
+  // the bank and the alignment-buffer compare use that form, to keep the increment off the
+  // request path.
+  row_idx_t [1:0][1:0] look_base;
+  logic [1:0][1:0] look_inc;
+  logic [1:0][BANK_AW-1:0] even_bank;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      if (from_e2) begin
+        look_base[p] = {e2_rows_q[p].odd_idx, e2_rows_q[p].even_idx};
+        look_inc[p]  = 2'b00;
+      end else begin
+        look_base[p] = {2{e1_addr_i[p][ROW_IDX_W+5:6]}};
+        look_inc[p]  = {1'b0, e1_addr_i[p][5]};
+      end
+      even_bank[p] = look_base[p][0][ROW_IDX_W-1-:BANK_AW] +
+          BANK_AW'(look_inc[p][0] && &look_base[p][0][HB_ROW_AW-1:0]);
     end
   end
 
@@ -145,8 +162,8 @@ module smg_lsu
       pipe_req[p] = '0;
       pipe_req[p].even_row = r_rows[p].even_idx[HB_ROW_AW-1:0];
       pipe_req[p].odd_row = r_rows[p].odd_idx[HB_ROW_AW-1:0];
-      if (r_need[p] && r_read[p][0]) pipe_req[p].hb[hb_of(r_rows[p].even_idx, 1'b0)] = 1'b1;
-      if (r_need[p] && r_read[p][1]) pipe_req[p].hb[hb_of(r_rows[p].odd_idx, 1'b1)] = 1'b1;
+      if (r_need[p] && r_read[p][0]) pipe_req[p].hb[{even_bank[p], 1'b0}] = 1'b1;
+      if (r_need[p] && r_read[p][1]) pipe_req[p].hb[hb_of(look_base[p][1], 1'b1)] = 1'b1;
     end
   end
 
@@ -234,7 +251,8 @@ module smg_lsu
     smg_dab u_dab (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .idx_i       ({r_rows[p].odd_idx, r_rows[p].even_idx}),
+        .base_i      (look_base[p]),
+        .inc_i       (look_inc[p]),
         .hit_o       (dab_hit[p]),
         .fill_i      (fill),
         .rvalid_i    (dmem_port_rvalid_i[p]),
@@ -290,7 +308,7 @@ module smg_lsu
           e2_hit_q[p] <= r_hit[p];
         end
         if (!from_e2) begin
-          e3_acc_q[p]  <= e2_acc_q[p];
+          e3_acc_q[p]  <= e2_acc[p];
           e3_rows_q[p] <= e2_rows_q[p];
           e3_st_q[p]   <= e2_st_q[p];
           e3_hit_q[p]  <= e2_hit_q[p];

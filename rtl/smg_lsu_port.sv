@@ -8,73 +8,58 @@ module smg_lsu_port
     parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
     parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
 ) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     input  mem_dec_t                     mem_i,
     input  word_t                        addr_i,
     input  vec_t                         st_x_i,
     input  vec_t                         st_y_i,
     input  vec_t                         st_ag_i,
+    output mem_acc_t                     acc_o,
+    output row_pair_t                    rows_o,
+    output vec_t                         st_data_o,
+    input  mem_acc_t                     e2_acc_i,
+    input  logic                         e2_two_ext_i,
     input  logic      [WP_NUM-1:0][31:0] wp_lo_i,
     input  logic      [WP_NUM-1:0][31:0] wp_hi_i,
     input  logic      [WP_NUM-1:0]       wp_en_i,
     input  logic      [WP_NUM-1:0]       wp_on_load_i,
     input  logic      [WP_NUM-1:0]       wp_on_store_i,
     input  logic      [WP_NUM-1:0]       wp_fault_i,
-    output mem_acc_t                     acc_o,
-    output row_pair_t                    rows_o,
-    output vec_t                         st_data_o
+    output mem_acc_t                     e2_acc_o
 );
+
+  // e1: what the request needs
 
   logic [3:0] count, half;
   logic [5:0] bytes;
   logic dab_load, misalign, crosses_row, start_dmem, start_ptcm, last_row;
-  word_t last_byte;
-  logic [WP_NUM-1:0] wp_hit;
 
   assign count = grp_count(mem_i.n);
   assign half = count >> 1;
   assign bytes = {count, 2'b00};
   assign dab_load = mem_i.dab && !mem_i.store;
 
-  // alignment and range
   assign misalign = dab_load ? addr_i[0] : |addr_i[1:0];
   assign crosses_row = ({1'b0, addr_i[4:0]} + bytes) > 6'd32;
   assign start_dmem = (addr_i & ~(DMEM_SIZE - 1)) == DMEM_ADDR;
   assign start_ptcm = (addr_i & ~(PTCM_SIZE - 1)) == PTCM_ADDR;
   assign last_row = &addr_i[$clog2(DMEM_SIZE)-1:5];
-  assign last_byte = addr_i + word_t'(bytes) - word_t'(1);
 
-  // watchpoints, any byte of the access in the inclusive range
-  for (genvar w = 0; w < WP_NUM; w++) begin : g_wp
-    assign wp_hit[w] = wp_en_i[w] && (mem_i.store ? wp_on_store_i[w] : wp_on_load_i[w]) &&
-                       (addr_i <= wp_hi_i[w]) && (last_byte >= wp_lo_i[w]);
-  end
-
+  // A load that only a watchpoint will fault still asks for its rows. The read changes
+  // nothing, and it keeps the range compares off the request path.
   always_comb begin
-    acc_o              = '0;
-    acc_o.valid        = mem_i.valid;
-    acc_o.store        = mem_i.store;
-    acc_o.dab          = dab_load;
-    acc_o.n            = mem_i.n;
-    acc_o.route        = mem_i.route;
-    acc_o.reg_idx      = mem_i.reg_idx;
-    acc_o.addr         = addr_i;
-    acc_o.dmem         = start_dmem && !(crosses_row && last_row);
-    acc_o.ext          = !start_dmem && !start_ptcm;
-    acc_o.wp_halt      = wp_hit & ~wp_fault_i;
-
-    acc_o.fault.addr   = addr_i;
-    acc_o.fault.detail = 8'(PORT);
-    if (|(wp_hit & wp_fault_i)) begin
-      acc_o.fault.valid = mem_i.valid;
-      acc_o.fault.cause = EXC_WATCH;
-    end else if (misalign) begin
-      acc_o.fault.valid = mem_i.valid;
-      acc_o.fault.cause = EXC_MISALIGN;
-    end else if (start_ptcm || (crosses_row && !acc_o.dmem)) begin
-      acc_o.fault.valid = mem_i.valid;
-      acc_o.fault.cause = EXC_ACCESS;
-    end
-    if (!mem_i.valid) acc_o.wp_halt = '0;
+    acc_o         = '0;
+    acc_o.valid   = mem_i.valid;
+    acc_o.store   = mem_i.store;
+    acc_o.dab     = dab_load;
+    acc_o.n       = mem_i.n;
+    acc_o.route   = mem_i.route;
+    acc_o.reg_idx = mem_i.reg_idx;
+    acc_o.addr    = addr_i;
+    acc_o.dmem    = start_dmem && !(crosses_row && last_row);
+    acc_o.ext     = !start_dmem && !start_ptcm;
+    acc_o.load    = mem_i.valid && !mem_i.store && acc_o.dmem && !misalign;
   end
 
   // pointer and modifier fields belong to the address unit
@@ -97,5 +82,49 @@ module smg_lsu_port
       default: st_data_o = st_x_i;
     endcase
   end
+
+  // e2: fault causes and watchpoints, from the registered access
+
+  word_t e2_addr, last_byte;
+  logic [5:0] e2_bytes;
+  logic e2_misalign, e2_crosses_row, e2_start_ptcm;
+  logic [WP_NUM-1:0] wp_hit;
+
+  assign e2_addr = e2_acc_i.addr;
+  assign e2_bytes = {grp_count(e2_acc_i.n), 2'b00};
+  assign e2_misalign = e2_acc_i.dab ? e2_addr[0] : |e2_addr[1:0];
+  assign e2_crosses_row = ({1'b0, e2_addr[4:0]} + e2_bytes) > 6'd32;
+  assign e2_start_ptcm = (e2_addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR;
+  assign last_byte = e2_addr + word_t'(e2_bytes) - word_t'(1);
+
+  // watchpoints, any byte of the access in the inclusive range
+  for (genvar w = 0; w < WP_NUM; w++) begin : g_wp
+    assign wp_hit[w] = wp_en_i[w] && (e2_acc_i.store ? wp_on_store_i[w] : wp_on_load_i[w]) &&
+                       (e2_addr <= wp_hi_i[w]) && (last_byte >= wp_lo_i[w]);
+  end
+
+  // causes in the order of their rank
+  always_comb begin
+    e2_acc_o              = e2_acc_i;
+    e2_acc_o.wp_halt      = e2_acc_i.valid ? (wp_hit & ~wp_fault_i) : '0;
+    e2_acc_o.fault        = '0;
+    e2_acc_o.fault.addr   = e2_addr;
+    e2_acc_o.fault.detail = 8'(PORT);
+    if (|(wp_hit & wp_fault_i)) begin
+      e2_acc_o.fault.valid = e2_acc_i.valid;
+      e2_acc_o.fault.cause = EXC_WATCH;
+    end else if (e2_misalign) begin
+      e2_acc_o.fault.valid = e2_acc_i.valid;
+      e2_acc_o.fault.cause = EXC_MISALIGN;
+    end else if (e2_start_ptcm || (e2_crosses_row && !e2_acc_i.dmem) || e2_two_ext_i) begin
+      e2_acc_o.fault.valid = e2_acc_i.valid;
+      e2_acc_o.fault.cause = EXC_ACCESS;
+    end
+  end
+
+  `SMG_ASSERT(LoadIsDmem_A, acc_o.load |-> acc_o.dmem && !acc_o.ext)
+  `SMG_ASSERT(
+      RequestNotFaulted_A,
+      e2_acc_i.load |-> !e2_misalign && !e2_start_ptcm && !(e2_crosses_row && !e2_acc_i.dmem))
 
 endmodule

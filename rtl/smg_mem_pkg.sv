@@ -20,11 +20,12 @@ package smg_mem_pkg;
   typedef logic [ROW_W-1:0] row_data_t;
   typedef logic [HALF_BANKS-1:0] hb_vec_t;
 
-  // one port's access as decoded in E1
+  // one port's access as decoded in E1; the fault and watchpoint fields are filled in E2
   typedef struct packed {
     logic              valid;
     logic              store;
     logic              dab;
+    logic              load;     // aligned data-memory load, which asks for its rows
     logic              dmem;
     logic              ext;
     grp_size_e         n;
