@@ -23,6 +23,7 @@ module smg_addr_unit
     output flags_t             e1_flags_o,
     output logic               e1_addr_valid_o,
     output word_t              e1_addr_o,
+    output word_t              e1_addr_up_o,
     output vec_t               e1_st_o,
     input  word_t              e1_link_i,
     input  ld_data_t     [1:0] e4_ld_i,
@@ -217,6 +218,12 @@ module smg_addr_unit
   end
 
   flags_t flags_q;
+  ag_wr_t e1_agu;
+  ag_wr_t e1_ptr;
+  ag_wr_t e1_link;
+  logic e1_flags_we;
+  flags_t e1_flags;
+  word_t [RD_LEN:RD_PTR] addr_opnd;
 
   // bypass sources: E2, E3 and E4 results, then loads in E4
   ag_wr_t e2_agu_q, e3_agu_q, e4_agu_q;
@@ -254,17 +261,115 @@ module smg_addr_unit
   end
 
   for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
-    smg_bypass #(
-        .STAGES(3),
-        .SLOTS (5)
-    ) u_bypass (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .idx_i  (e1_idx_q[i]),
-        .value_i(e1_opnd_q[i]),
-        .src_i  (bypass_src),
-        .value_o(e1_opnd[i])
-    );
+    if (i >= RD_PTR && i <= RD_LEN) begin : g_addr
+      assign e1_opnd[i] = addr_opnd[i];
+    end else begin : g_other
+      smg_bypass #(
+          .STAGES(3),
+          .SLOTS (5)
+      ) u_bypass (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .idx_i  (e1_idx_q[i]),
+          .value_i(e1_opnd_q[i]),
+          .src_i  (bypass_src),
+          .value_o(e1_opnd[i])
+      );
+    end
+  end
+
+  // Bypass of the address operands (pointer, modifier, base, length). Their index compares
+  // against the E2 to E4 results are made a cycle ahead and registered, so that E1 keeps only
+  // the valid bits and the data select in front of the address add. Loads in E4 are compared
+  // in E1, because their indices come from the load-store unit.
+  localparam int unsigned ADDR_OPNDS = RD_LEN - RD_PTR + 1;
+  localparam int unsigned AG_SLOTS = 3;
+
+  ag_wr_t  [         2:0][AG_SLOTS-1:0] stage_wr;
+  logic    [         2:0][AG_SLOTS-1:0] slot_live;
+  cb_idx_t [AG_SLOTS-1:0]               e1_slot_idx;
+  logic [2:0][AG_SLOTS-1:0][ADDR_OPNDS-1:0] match_d, match_q;
+
+  always_comb begin
+    stage_wr[0] = {e2_link_q, e2_ptr_q, e2_agu_q};
+    stage_wr[1] = {e3_link_q, e3_ptr_q, e3_agu_q};
+    stage_wr[2] = {e4_link_q, e4_ptr_q, e4_agu_q};
+    slot_live[0] = {
+      e2_valid_q.link && e2_link_q.valid,
+      e2_valid_q.mem && e2_ptr_q.valid,
+      e2_valid_q.agu && e2_agu_q.valid
+    };
+    slot_live[1] = {
+      e3_valid_q.link && e3_link_q.valid,
+      e3_valid_q.mem && e3_ptr_q.valid,
+      e3_valid_q.agu && e3_agu_q.valid
+    };
+    slot_live[2] = {
+      e4_valid_q.link && e4_link_q.valid,
+      e4_valid_q.mem && e4_ptr_q.valid,
+      e4_valid_q.agu && e4_agu_q.valid
+    };
+    e1_slot_idx = {e1_link.idx, e1_ptr.idx, e1_agu.idx};
+  end
+
+  // next cycle's operand against next cycle's results; a held line moves only E2 on
+  always_comb begin
+    match_d = match_q;
+    if (advance) begin
+      for (int o = 0; o < ADDR_OPNDS; o++) begin
+        for (int k = 0; k < AG_SLOTS; k++) begin
+          match_d[0][k][o] = is_idx[RD_PTR+o] == e1_slot_idx[k];
+          match_d[1][k][o] = is_idx[RD_PTR+o] == stage_wr[0][k].idx;
+          match_d[2][k][o] = is_idx[RD_PTR+o] == stage_wr[1][k].idx;
+        end
+      end
+    end else if (!ctrl_i.freeze) begin
+      match_d[1] = match_q[0];
+      match_d[2] = match_q[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) match_q <= '0;
+    else match_q <= match_d;
+  end
+
+  // youngest stage first
+  for (genvar o = 0; o < ADDR_OPNDS; o++) begin : g_addr_opnd
+    logic  [2:0] stage_hit;
+    word_t [2:0] stage_word;
+
+    always_comb begin
+      for (int s = 0; s < 3; s++) begin
+        stage_hit[s]  = 1'b0;
+        stage_word[s] = '0;
+        for (int k = 0; k < AG_SLOTS; k++) begin
+          if (match_q[s][k][o] && slot_live[s][k]) begin
+            stage_hit[s] = 1'b1;
+            stage_word[s] |= stage_wr[s][k].data;
+          end
+        end
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (grp_hit(e4_ld_wr[l].valid, e4_ld_wr[l].base, e4_ld_wr[l].lsz, e1_idx_q[RD_PTR+o])) begin
+          stage_hit[2] = 1'b1;
+          stage_word[2] |= grp_word(e4_ld_wr[l].data, e4_ld_wr[l].lsz, e1_idx_q[RD_PTR+o][2:0]);
+        end
+      end
+
+      if (stage_hit[0]) addr_opnd[RD_PTR+o] = stage_word[0];
+      else if (stage_hit[1]) addr_opnd[RD_PTR+o] = stage_word[1];
+      else if (stage_hit[2]) addr_opnd[RD_PTR+o] = stage_word[2];
+      else addr_opnd[RD_PTR+o] = e1_opnd_q[RD_PTR+o];
+    end
+
+    for (genvar s = 0; s < 3; s++) begin : g_match_check
+      for (genvar k = 0; k < AG_SLOTS; k++) begin : g_slot
+        `SMG_ASSERT(AddrMatch_A,
+                    e1_valid_q.line && slot_live[s][k] |->
+                    match_q[s][k][o] == (e1_idx_q[RD_PTR+o] == stage_wr[s][k].idx))
+      end
+    end
   end
 
   // exports
@@ -307,19 +412,66 @@ module smg_addr_unit
   // immediate offsets count halfwords
   assign modifier     = reg_modifier ? e1_opnd[RD_MOD] : (e1_offset_q << 1);
 
-  // the address needs one add at most; the circular candidates are formed
-  // beside it and only the pointer update waits for the compares
+  // The address needs one add at most. The circular candidates and the compares against base
+  // + length and base are each one carry-save step and one add, and only the pointer update
+  // waits for the compares.
   assign step_sum     = {1'b0, pointer} + {1'b0, modifier};
   assign stepped      = step_sum[XLEN-1:0];
-  assign stepped_down = pointer + modifier - buf_len;
-  assign stepped_up   = pointer + modifier + buf_len;
   assign reversed     = bit_reverse(bit_reverse(pointer) + bit_reverse(modifier));
 
-  // The compares against base + length and base take the sign of one carry-save sum each,
-  // corrected by the carries out of the two 32-bit sums, instead of comparing the sums.
+  logic [XLEN:0] pm_base_sum, pm_base_carry, pm_end_sum, pm_end_carry;
+  word_t pm_len_sum, pm_len_carry, pm_neg_len_sum, pm_neg_len_carry;
+
+  // p + m - b, then - l, over 33 bits; each negation adds its one in a free carry bit
+  always_comb begin
+    logic [XLEN:0] p33, m33, nb33, nl33;
+    p33 = {1'b0, pointer};
+    m33 = {1'b0, modifier};
+    nb33 = ~{1'b0, buf_base};
+    nl33 = ~{1'b0, buf_len};
+    pm_base_sum = p33 ^ m33 ^ nb33;
+    pm_base_carry = {
+      ((p33[XLEN-1:0] & m33[XLEN-1:0]) | (p33[XLEN-1:0] & nb33[XLEN-1:0]) |
+                      (m33[XLEN-1:0] & nb33[XLEN-1:0])),
+      1'b1
+    };
+    pm_end_sum = pm_base_sum ^ pm_base_carry ^ nl33;
+    pm_end_carry = {
+      ((pm_base_sum[XLEN-1:0] & pm_base_carry[XLEN-1:0]) |
+                     (pm_base_sum[XLEN-1:0] & nl33[XLEN-1:0]) |
+                     (pm_base_carry[XLEN-1:0] & nl33[XLEN-1:0])),
+      1'b1
+    };
+  end
+
+  // p + m + l and p + m - l over 32 bits
+  always_comb begin
+    word_t nl;
+    nl = ~buf_len;
+    pm_len_sum = pointer ^ modifier ^ buf_len;
+    pm_len_carry = {
+      ((pointer[XLEN-2:0] & modifier[XLEN-2:0]) |
+                     (pointer[XLEN-2:0] & buf_len[XLEN-2:0]) |
+                     (modifier[XLEN-2:0] & buf_len[XLEN-2:0])),
+      1'b0
+    };
+    pm_neg_len_sum = pointer ^ modifier ^ nl;
+    pm_neg_len_carry = {
+      ((pointer[XLEN-2:0] & modifier[XLEN-2:0]) |
+                         (pointer[XLEN-2:0] & nl[XLEN-2:0]) |
+                         (modifier[XLEN-2:0] & nl[XLEN-2:0])),
+      1'b1
+    };
+  end
+
+  assign stepped_up   = pm_len_sum + pm_len_carry;
+  assign stepped_down = pm_neg_len_sum + pm_neg_len_carry;
+
+  // The compares take the sign of the 33-bit differences, corrected by the carries out of the
+  // two 32-bit sums, instead of comparing the sums.
   assign end_sum      = {1'b0, buf_base} + {1'b0, buf_len};
-  assign end_diff     = {1'b0, pointer} + {1'b0, modifier} - {1'b0, buf_base} - {1'b0, buf_len};
-  assign base_diff    = {1'b0, pointer} + {1'b0, modifier} - {1'b0, buf_base};
+  assign end_diff     = pm_end_sum + pm_end_carry;
+  assign base_diff    = pm_base_sum + pm_base_carry;
   assign past_end     = !(end_diff[XLEN] ^ step_sum[XLEN] ^ end_sum[XLEN]);
   assign before_base  = base_diff[XLEN] ^ step_sum[XLEN];
 
@@ -340,13 +492,26 @@ module smg_addr_unit
   assign e1_addr_valid_o = e1_valid_q.mem;
   assign e1_addr_o       = (e1_mode_q inside {AM_OFFS_IMM, AM_OFFS_REG}) ? stepped : pointer;
 
-  // integer operations in E1
+  // The address plus 32 gives the load-store unit the row of the even half without an
+  // increment behind the address. It is one carry-save step and one add beside the address.
+  word_t offset, up_sum, up_carry;
 
-  ag_wr_t e1_agu;
-  ag_wr_t e1_ptr;
-  ag_wr_t e1_link;
-  logic   e1_flags_we;
-  flags_t e1_flags;
+  assign offset = (e1_mode_q inside {AM_OFFS_IMM, AM_OFFS_REG}) ? modifier : '0;
+
+  always_comb begin
+    word_t c32;
+    c32 = word_t'(32);
+    up_sum = pointer ^ offset ^ c32;
+    up_carry = {
+      ((pointer[XLEN-2:0] & offset[XLEN-2:0]) | (pointer[XLEN-2:0] & c32[XLEN-2:0]) |
+                 (offset[XLEN-2:0] & c32[XLEN-2:0])),
+      1'b0
+    };
+  end
+
+  assign e1_addr_up_o = up_sum + up_carry;
+
+  // integer operations in E1
 
   always_comb begin
     word_t a;
@@ -549,6 +714,7 @@ module smg_addr_unit
       e1_valid_q.mem && e1_mode_q inside {AM_CIRC_IMM, AM_CIRC_REG} |-> e1_idx_q[RD_PTR] < 6'd8)
   `SMG_ASSERT(ModeLegal_A, e1_valid_q.mem |-> e1_mode_q != 3'd7)
   `SMG_ASSERT(AddressKnown_A, e1_valid_q.mem |-> !$isunknown(e1_addr_o))
+  `SMG_ASSERT(AddressUp_A, e1_valid_q.mem |-> e1_addr_up_o == e1_addr_o + word_t'(32))
   `SMG_ASSERT(FlagsKnown_A, ctrl_i.commit && e4_flags_we_o |-> !$isunknown(e4_flags_o))
   `SMG_ASSERT(LoadTargetInFile_A, e4_ld_wr[0].valid |-> !e4_ld_i[0].reg_idx[5])
 

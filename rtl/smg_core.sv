@@ -205,6 +205,7 @@ module smg_core
   word_t        [1:0][1:0] e1_ag_cb;
   word_t        [1:0]      e1_xfer;
   word_t        [1:0]      e1_addr;
+  word_t        [1:0]      e1_addr_up;
   logic         [1:0]      e1_addr_valid;
   vec_t         [1:0]      e1_ag_st;
   ld_data_t     [1:0]      e4_ld;
@@ -295,6 +296,7 @@ module smg_core
       .e1_flags_o     (e1_flags[FLAG_J]),
       .e1_addr_valid_o(e1_addr_valid[0]),
       .e1_addr_o      (e1_addr[0]),
+      .e1_addr_up_o   (e1_addr_up[0]),
       .e1_st_o        (e1_ag_st[0]),
       .e1_link_i      (e1_link),
       .e4_ld_i        (e4_ld),
@@ -324,6 +326,7 @@ module smg_core
       .e1_flags_o     (e1_flags[FLAG_K]),
       .e1_addr_valid_o(e1_addr_valid[1]),
       .e1_addr_o      (e1_addr[1]),
+      .e1_addr_up_o   (e1_addr_up[1]),
       .e1_st_o        (e1_ag_st[1]),
       .e1_link_i      (e1_link),
       .e4_ld_i        (e4_ld),
@@ -384,6 +387,7 @@ module smg_core
       .ctrl_i              (ctrl),
       .e1_mem_i            (e1_mem),
       .e1_addr_i           (e1_addr),
+      .e1_addr_up_i        (e1_addr_up),
       .e1_st_x_i           (e1_cb_st[0]),
       .e1_st_y_i           (e1_cb_st[1]),
       .e1_st_ag_i          (e1_ag_st),

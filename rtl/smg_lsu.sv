@@ -12,6 +12,7 @@ module smg_lsu
     input  pipe_ctrl_t                          ctrl_i,
     input  mem_dec_t     [           1:0]       e1_mem_i,
     input  word_t        [           1:0]       e1_addr_i,
+    input  word_t        [           1:0]       e1_addr_up_i,
     input  vec_t         [           1:0]       e1_st_x_i,
     input  vec_t         [           1:0]       e1_st_y_i,
     input  vec_t         [           1:0]       e1_st_ag_i,
@@ -70,6 +71,7 @@ module smg_lsu
         .rst_ni       (rst_ni),
         .mem_i        (e1_mem_i[p]),
         .addr_i       (e1_addr_i[p]),
+        .addr_up_i    (e1_addr_up_i[p]),
         .st_x_i       (e1_st_x_i[p]),
         .st_y_i       (e1_st_y_i[p]),
         .st_ag_i      (e1_st_ag_i[p]),
@@ -133,27 +135,6 @@ module smg_lsu
     end
   end
 
-  // The row of a line in E1 is taken as the address row plus bit 5 for the even half, and
-  // the bank and the alignment-buffer compare use that form, to keep the increment off the
-  // request path.
-  row_idx_t [1:0][1:0] look_base;
-  logic [1:0][1:0] look_inc;
-  logic [1:0][BANK_AW-1:0] even_bank;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      if (from_e2) begin
-        look_base[p] = {e2_rows_q[p].odd_idx, e2_rows_q[p].even_idx};
-        look_inc[p]  = 2'b00;
-      end else begin
-        look_base[p] = {2{e1_addr_i[p][ROW_IDX_W+5:6]}};
-        look_inc[p]  = {1'b0, e1_addr_i[p][5]};
-      end
-      even_bank[p] = look_base[p][0][ROW_IDX_W-1-:BANK_AW] +
-          BANK_AW'(look_inc[p][0] && &look_base[p][0][HB_ROW_AW-1:0]);
-    end
-  end
-
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       r_hit[p] = r_acc[p].dab ? dab_hit[p] : 2'b00;
@@ -162,8 +143,8 @@ module smg_lsu
       pipe_req[p] = '0;
       pipe_req[p].even_row = r_rows[p].even_idx[HB_ROW_AW-1:0];
       pipe_req[p].odd_row = r_rows[p].odd_idx[HB_ROW_AW-1:0];
-      if (r_need[p] && r_read[p][0]) pipe_req[p].hb[{even_bank[p], 1'b0}] = 1'b1;
-      if (r_need[p] && r_read[p][1]) pipe_req[p].hb[hb_of(look_base[p][1], 1'b1)] = 1'b1;
+      if (r_need[p] && r_read[p][0]) pipe_req[p].hb[hb_of(r_rows[p].even_idx, 1'b0)] = 1'b1;
+      if (r_need[p] && r_read[p][1]) pipe_req[p].hb[hb_of(r_rows[p].odd_idx, 1'b1)] = 1'b1;
     end
   end
 
@@ -243,16 +224,16 @@ module smg_lsu
     logic [1:0] fill;
     hb_vec_t granted;
 
-    // the request holds at most one even and one odd half bank, so no index mux on the grant
-    assign granted = r_acc[p].dab ? (dmem_port_gnt_i[p] & pipe_req[p].hb) : '0;
+    // The request holds at most one even and one odd half bank, so no index mux on the grant.
+    // A grant answers the port's own request unless debug holds port 0.
+    assign granted = (r_acc[p].dab && !(p == 0 && dbg_port_req)) ? dmem_port_gnt_i[p] : '0;
     assign fill[0] = |(granted & HB_EVEN);
     assign fill[1] = |(granted & ~HB_EVEN);
 
     smg_dab u_dab (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .base_i      (look_base[p]),
-        .inc_i       (look_inc[p]),
+        .idx_i       ({r_rows[p].odd_idx, r_rows[p].even_idx}),
         .hit_o       (dab_hit[p]),
         .fill_i      (fill),
         .rvalid_i    (dmem_port_rvalid_i[p]),

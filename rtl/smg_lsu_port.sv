@@ -12,6 +12,7 @@ module smg_lsu_port
     input  logic                         rst_ni,
     input  mem_dec_t                     mem_i,
     input  word_t                        addr_i,
+    input  word_t                        addr_up_i,
     input  vec_t                         st_x_i,
     input  vec_t                         st_y_i,
     input  vec_t                         st_ag_i,
@@ -66,7 +67,15 @@ module smg_lsu_port
   logic unused_fields;
   assign unused_fields = ^{mem_i.ptr, mem_i.mode, mem_i.mreg, mem_i.offset};
 
-  assign rows_o = rows_of(addr_i[ROW_IDX_W+5:1], count);
+  // the even row comes from the address plus 32, which the address unit adds beside the
+  // address, so that no increment follows it
+  always_comb begin
+    rows_o = rows_of(addr_i[ROW_IDX_W+5:1], count);
+    rows_o.even_idx = addr_up_i[ROW_IDX_W+5:6];
+  end
+
+  logic unused_up;
+  assign unused_up = ^{addr_up_i[XLEN-1:ROW_IDX_W+6], addr_up_i[5:0]};
 
   // store data in address order
   always_comb begin
@@ -122,6 +131,8 @@ module smg_lsu_port
     end
   end
 
+  `SMG_ASSERT(UpperRow_A, mem_i.valid |-> addr_up_i[ROW_IDX_W+5:6] == rows_of(
+                          addr_i[ROW_IDX_W+5:1], count).even_idx)
   `SMG_ASSERT(LoadIsDmem_A, acc_o.load |-> acc_o.dmem && !acc_o.ext)
   `SMG_ASSERT(
       RequestNotFaulted_A,

@@ -29,6 +29,7 @@ module tb_agu;
   flags_t       [1:0]      e1_flags;
   logic         [1:0]      e1_addr_valid;
   word_t        [1:0]      e1_addr;
+  word_t        [1:0]      e1_addr_up;
   vec_t         [1:0]      e1_st;
   rf_wr_t       [1:0][4:0] e4_wr;
   logic         [1:0]      e4_flags_we;
@@ -53,6 +54,7 @@ module tb_agu;
         .e1_flags_o     (e1_flags[u]),
         .e1_addr_valid_o(e1_addr_valid[u]),
         .e1_addr_o      (e1_addr[u]),
+        .e1_addr_up_o   (e1_addr_up[u]),
         .e1_st_o        (e1_st[u]),
         .e1_link_i      (e1_link),
         .e4_ld_i        (e4_ld),
@@ -622,6 +624,13 @@ module tb_agu;
       if (prog[id].mem[u].valid) begin
         check(e1_addr[u] === exp_addr[id][u], $sformatf(
               "line %0d unit %0d address %h expected %h", id, u, e1_addr[u], exp_addr[id][u]));
+        check(e1_addr_up[u] === exp_addr[id][u] + 32'd32, $sformatf(
+              "line %0d unit %0d address plus 32 %h expected %h",
+              id,
+              u,
+              e1_addr_up[u],
+              exp_addr[id][u] + 32'd32
+              ));
       end
       for (int i = 0; i < exp_st_n[id][u]; i++) begin
         check(e1_st[u][i] === exp_st[id][u][i], $sformatf(

@@ -29,6 +29,7 @@ module tb_mem_lsu;
   pipe_ctrl_t ctrl;
   mem_dec_t [1:0] e1_mem;
   word_t [1:0] e1_addr;
+  word_t [1:0] e1_addr_up;
   vec_t [1:0] e1_st_x, e1_st_y, e1_st_ag;
   logic e2_wait;
   logic [1:0] e2_uncached;
@@ -72,6 +73,7 @@ module tb_mem_lsu;
       .ctrl_i              (ctrl),
       .e1_mem_i            (e1_mem),
       .e1_addr_i           (e1_addr),
+      .e1_addr_up_i        (e1_addr_up),
       .e1_st_x_i           (e1_st_x),
       .e1_st_y_i           (e1_st_y),
       .e1_st_ag_i          (e1_st_ag),
@@ -333,10 +335,11 @@ module tb_mem_lsu;
   // drive E1
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      e1_mem[p]   = stage[0].valid ? stage[0].mem[p] : '0;
-      e1_addr[p]  = stage[0].addr[p];
-      e1_st_x[p]  = stage[0].x[p];
-      e1_st_y[p]  = stage[0].y[p];
+      e1_mem[p] = stage[0].valid ? stage[0].mem[p] : '0;
+      e1_addr[p] = stage[0].addr[p];
+      e1_addr_up[p] = stage[0].addr[p] + 32'd32;
+      e1_st_x[p] = stage[0].x[p];
+      e1_st_y[p] = stage[0].y[p];
       e1_st_ag[p] = stage[0].ag[p];
     end
   end
