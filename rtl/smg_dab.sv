@@ -6,7 +6,9 @@ module smg_dab
 (
     input logic clk_i,
     input logic rst_ni,
-    input row_idx_t [1:0] idx_i,  // rows of the load that looks up
+    input logic from_e2_i,  // the load that looks up waits in E2
+    input row_idx_t [1:0] e1_idx_i,  // rows of the load in E1
+    input row_idx_t [1:0] e2_idx_i,  // rows of the load waiting in E2
     output logic [1:0] hit_o,  // [odd]
     input logic [1:0] fill_i,  // rows of idx_i read for this DAB, granted now
     input logic [1:0] rvalid_i,
@@ -21,7 +23,7 @@ module smg_dab
   logic [1:0] cleared;
   row_idx_t [1:0] want;
 
-  assign want = idx_i;
+  assign want = from_e2_i ? e2_idx_i : e1_idx_i;
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     hb_write_t wr;
@@ -33,7 +35,8 @@ module smg_dab
     assign wr = last_write_i[hb_of(tag[s], s[0])];
     assign cleared[s] = wr.valid && (wr.row == tag[s][HB_ROW_AW-1:0]);
     assign valid[s] = fill_d1_q[s] || (keep_q[s] && !cleared[s]);
-    assign hit_o[s] = valid[s] && (tag[s] == want[s]);
+    // both rows are compared, so that the stage select follows the compare
+    assign hit_o[s] = valid[s] && (from_e2_i ? tag[s] == e2_idx_i[s] : tag[s] == e1_idx_i[s]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -233,7 +233,9 @@ module smg_lsu
     smg_dab u_dab (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .idx_i       ({r_rows[p].odd_idx, r_rows[p].even_idx}),
+        .from_e2_i   (from_e2),
+        .e1_idx_i    ({e1_rows[p].odd_idx, e1_rows[p].even_idx}),
+        .e2_idx_i    ({e2_rows_q[p].odd_idx, e2_rows_q[p].even_idx}),
         .hit_o       (dab_hit[p]),
         .fill_i      (fill),
         .rvalid_i    (dmem_port_rvalid_i[p]),

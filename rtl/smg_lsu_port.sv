@@ -69,9 +69,19 @@ module smg_lsu_port
 
   // the even row comes from the address plus 32, which the address unit adds beside the
   // address, so that no increment follows it
+  // The row of the start is always touched and the next one only when the access crosses,
+  // which the request takes without the word masks.
+  logic [4:0] end_word;
+  logic second_row;
+
+  assign end_word   = {2'b00, addr_i[4:2]} + {1'b0, count} + 5'(addr_i[1]);
+  assign second_row = end_word > 5'd8;
+
   always_comb begin
-    rows_o = rows_of(addr_i[ROW_IDX_W+5:1], count);
+    rows_o          = rows_of(addr_i[ROW_IDX_W+5:1], count);
     rows_o.even_idx = addr_up_i[ROW_IDX_W+5:6];
+    rows_o.even     = !addr_i[5] || second_row;
+    rows_o.odd      = addr_i[5] || second_row;
   end
 
   logic unused_up;
