@@ -27,6 +27,10 @@ module smg_addr_unit
     output vec_t               e1_st_o,
     input  word_t              e1_link_i,
     input  ld_data_t     [1:0] e4_ld_i,
+    // loads of the next cycle come without their data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ld_data_t     [1:0] e4_ld_next_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               e4_mfs_valid_i,
     input  word_t              e4_mfs_data_i,
     output rf_wr_t       [4:0] e4_wr_o,
@@ -180,6 +184,25 @@ module smg_addr_unit
     is_valid.mfs  = live && !UNIT_K && is_seq.valid && is_seq.op == SEQ_MFS;
   end
 
+  stage_valid_t e1_valid_d, e2_valid_d, e3_valid_d, e4_valid_d;
+
+  always_comb begin
+    e1_valid_d = e1_valid_q;
+    if (advance) e1_valid_d = is_valid;
+    else if (ctrl_i.kill[0]) e1_valid_d = '0;
+
+    e2_valid_d = e2_valid_q;
+    if (advance) e2_valid_d = ctrl_i.kill[0] ? '0 : e1_valid_q;
+    else if (ctrl_i.kill[1]) e2_valid_d = '0;
+
+    e3_valid_d = e3_valid_q;
+    if (!ctrl_i.freeze) e3_valid_d = (advance && !ctrl_i.kill[1]) ? e2_valid_q : '0;
+    else if (ctrl_i.kill[2]) e3_valid_d = '0;
+
+    e4_valid_d = e4_valid_q;
+    if (!ctrl_i.freeze) e4_valid_d = ctrl_i.kill[2] ? '0 : e3_valid_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q <= '0;
@@ -187,16 +210,10 @@ module smg_addr_unit
       e3_valid_q <= '0;
       e4_valid_q <= '0;
     end else begin
-      if (advance) e1_valid_q <= is_valid;
-      else if (ctrl_i.kill[0]) e1_valid_q <= '0;
-
-      if (advance) e2_valid_q <= ctrl_i.kill[0] ? '0 : e1_valid_q;
-      else if (ctrl_i.kill[1]) e2_valid_q <= '0;
-
-      if (!ctrl_i.freeze) e3_valid_q <= (advance && !ctrl_i.kill[1]) ? e2_valid_q : '0;
-      else if (ctrl_i.kill[2]) e3_valid_q <= '0;
-
-      if (!ctrl_i.freeze) e4_valid_q <= ctrl_i.kill[2] ? '0 : e3_valid_q;
+      e1_valid_q <= e1_valid_d;
+      e2_valid_q <= e2_valid_d;
+      e3_valid_q <= e3_valid_d;
+      e4_valid_q <= e4_valid_d;
     end
   end
 
@@ -260,56 +277,74 @@ module smg_addr_unit
     bypass_src[2][4] = e4_ld_wr[1];
   end
 
+  word_t [RD_LEN:RD_PTR] addr_ref;
+
+  // The address operands have a forward of their own below. The shared one still runs beside
+  // it for them, as the reference of a check.
   for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
+    word_t value;
+
+    smg_bypass #(
+        .STAGES(3),
+        .SLOTS (5)
+    ) u_bypass (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .idx_i  (e1_idx_q[i]),
+        .value_i(e1_opnd_q[i]),
+        .src_i  (bypass_src),
+        .value_o(value)
+    );
+
     if (i >= RD_PTR && i <= RD_LEN) begin : g_addr
-      assign e1_opnd[i] = addr_opnd[i];
+      assign e1_opnd[i]  = addr_opnd[i];
+      assign addr_ref[i] = value;
     end else begin : g_other
-      smg_bypass #(
-          .STAGES(3),
-          .SLOTS (5)
-      ) u_bypass (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .idx_i  (e1_idx_q[i]),
-          .value_i(e1_opnd_q[i]),
-          .src_i  (bypass_src),
-          .value_o(e1_opnd[i])
-      );
+      assign e1_opnd[i] = value;
     end
   end
 
-  // Bypass of the address operands (pointer, modifier, base, length). Their index compares
-  // against the E2 to E4 results are made a cycle ahead and registered, so that E1 keeps only
-  // the valid bits and the data select in front of the address add. Loads in E4 are compared
-  // in E1, because their indices come from the load-store unit.
+  // Forward of the address operands (pointer, modifier, base, length). Which address-unit
+  // result each takes is decided a cycle ahead, from the register numbers and valid bits
+  // that E1 to E4 will hold, and registered, so that only the data select stands in front of
+  // the address add. The load-store unit tells which loads E4 will hold.
   localparam int unsigned ADDR_OPNDS = RD_LEN - RD_PTR + 1;
   localparam int unsigned AG_SLOTS = 3;
 
-  ag_wr_t  [         2:0][AG_SLOTS-1:0] stage_wr;
-  logic    [         2:0][AG_SLOTS-1:0] slot_live;
-  cb_idx_t [AG_SLOTS-1:0]               e1_slot_idx;
-  logic [2:0][AG_SLOTS-1:0][ADDR_OPNDS-1:0] match_d, match_q;
+  ag_wr_t [2:0][AG_SLOTS-1:0] stage_wr;
+  logic [2:0][AG_SLOTS-1:0] live_d;
+  cb_idx_t [AG_SLOTS-1:0] e1_slot_idx;
+  logic [2:0][AG_SLOTS-1:0][ADDR_OPNDS-1:0] match_d, match_q, take_d, take_q;
+  logic [ADDR_OPNDS-1:0] younger_d;
 
   always_comb begin
     stage_wr[0] = {e2_link_q, e2_ptr_q, e2_agu_q};
     stage_wr[1] = {e3_link_q, e3_ptr_q, e3_agu_q};
     stage_wr[2] = {e4_link_q, e4_ptr_q, e4_agu_q};
-    slot_live[0] = {
-      e2_valid_q.link && e2_link_q.valid,
-      e2_valid_q.mem && e2_ptr_q.valid,
-      e2_valid_q.agu && e2_agu_q.valid
-    };
-    slot_live[1] = {
-      e3_valid_q.link && e3_link_q.valid,
-      e3_valid_q.mem && e3_ptr_q.valid,
-      e3_valid_q.agu && e3_agu_q.valid
-    };
-    slot_live[2] = {
-      e4_valid_q.link && e4_link_q.valid,
-      e4_valid_q.mem && e4_ptr_q.valid,
-      e4_valid_q.agu && e4_agu_q.valid
-    };
     e1_slot_idx = {e1_link.idx, e1_ptr.idx, e1_agu.idx};
+  end
+
+  // results that can be forwarded next cycle
+  always_comb begin
+    ag_wr_t [2:0][AG_SLOTS-1:0] next_wr;
+    next_wr[0] = advance ? {e1_link, e1_ptr, e1_agu} : stage_wr[0];
+    next_wr[1] = ctrl_i.freeze ? stage_wr[1] : stage_wr[0];
+    next_wr[2] = ctrl_i.freeze ? stage_wr[2] : stage_wr[1];
+    live_d[0] = {
+      e2_valid_d.link && next_wr[0][2].valid,
+      e2_valid_d.mem && next_wr[0][1].valid,
+      e2_valid_d.agu && next_wr[0][0].valid
+    };
+    live_d[1] = {
+      e3_valid_d.link && next_wr[1][2].valid,
+      e3_valid_d.mem && next_wr[1][1].valid,
+      e3_valid_d.agu && next_wr[1][0].valid
+    };
+    live_d[2] = {
+      e4_valid_d.link && next_wr[2][2].valid,
+      e4_valid_d.mem && next_wr[2][1].valid,
+      e4_valid_d.agu && next_wr[2][0].valid
+    };
   end
 
   // next cycle's operand against next cycle's results; a held line moves only E2 on
@@ -329,47 +364,93 @@ module smg_addr_unit
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) match_q <= '0;
-    else match_q <= match_d;
+  // youngest stage first
+  always_comb begin
+    for (int o = 0; o < ADDR_OPNDS; o++) begin
+      logic [2:0] stage_any;
+      for (int s = 0; s < 3; s++) begin
+        stage_any[s] = 1'b0;
+        for (int k = 0; k < AG_SLOTS; k++) begin
+          stage_any[s] = stage_any[s] || (match_d[s][k][o] && live_d[s][k]);
+        end
+      end
+      for (int k = 0; k < AG_SLOTS; k++) begin
+        take_d[0][k][o] = match_d[0][k][o] && live_d[0][k];
+        take_d[1][k][o] = match_d[1][k][o] && live_d[1][k] && !stage_any[0];
+        take_d[2][k][o] = match_d[2][k][o] && live_d[2][k] && !stage_any[0] && !stage_any[1];
+      end
+      younger_d[o] = stage_any[0] || stage_any[1];
+    end
   end
 
-  // youngest stage first
+  // loads in E4, below every address-unit result, and the word of each group
+  logic [1:0][ADDR_OPNDS-1:0] load_take_d, load_take_q;
+  logic [1:0][ADDR_OPNDS-1:0][2:0] load_word_d, load_word_q;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      logic valid;
+      cb_idx_t base;
+      logic [1:0] lsz;
+      valid = e4_ld_next_i[l].valid && !e4_valid_d.dead && e4_ld_next_i[l].route == OWN_ROUTE;
+      base  = r_idx(e4_ld_next_i[l].reg_idx[4:0]);
+      lsz   = 2'(e4_ld_next_i[l].n);
+      for (int o = 0; o < ADDR_OPNDS; o++) begin
+        cb_idx_t idx;
+        idx = advance ? is_idx[RD_PTR+o] : e1_idx_q[RD_PTR+o];
+        load_take_d[l][o] = grp_hit(valid, base, lsz, idx) && !younger_d[o];
+        load_word_d[l][o] = idx[2:0] & ((3'(1) << lsz) - 3'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q     <= '0;
+      take_q      <= '0;
+      load_take_q <= '0;
+      load_word_q <= '0;
+    end else begin
+      match_q     <= match_d;
+      take_q      <= take_d;
+      load_take_q <= load_take_d;
+      load_word_q <= load_word_d;
+    end
+  end
+
   for (genvar o = 0; o < ADDR_OPNDS; o++) begin : g_addr_opnd
-    logic  [2:0] stage_hit;
-    word_t [2:0] stage_word;
+    logic  taken;
+    word_t taken_word;
+    logic  load_hit;
+    word_t load_word;
 
     always_comb begin
+      taken = 1'b0;
+      taken_word = '0;
       for (int s = 0; s < 3; s++) begin
-        stage_hit[s]  = 1'b0;
-        stage_word[s] = '0;
         for (int k = 0; k < AG_SLOTS; k++) begin
-          if (match_q[s][k][o] && slot_live[s][k]) begin
-            stage_hit[s] = 1'b1;
-            stage_word[s] |= stage_wr[s][k].data;
-          end
-        end
-      end
-      for (int l = 0; l < 2; l++) begin
-        if (grp_hit(e4_ld_wr[l].valid, e4_ld_wr[l].base, e4_ld_wr[l].lsz, e1_idx_q[RD_PTR+o])) begin
-          stage_hit[2] = 1'b1;
-          stage_word[2] |= grp_word(e4_ld_wr[l].data, e4_ld_wr[l].lsz, e1_idx_q[RD_PTR+o][2:0]);
+          taken = taken || take_q[s][k][o];
+          if (take_q[s][k][o]) taken_word |= stage_wr[s][k].data;
         end
       end
 
-      if (stage_hit[0]) addr_opnd[RD_PTR+o] = stage_word[0];
-      else if (stage_hit[1]) addr_opnd[RD_PTR+o] = stage_word[1];
-      else if (stage_hit[2]) addr_opnd[RD_PTR+o] = stage_word[2];
+      load_hit  = 1'b0;
+      load_word = '0;
+      for (int l = 0; l < 2; l++) begin
+        if (load_take_q[l][o]) begin
+          load_hit = 1'b1;
+          load_word |= e4_ld_i[l].data[load_word_q[l][o]];
+        end
+      end
+
+      if (taken) addr_opnd[RD_PTR+o] = taken_word;
+      else if (load_hit) addr_opnd[RD_PTR+o] = load_word;
       else addr_opnd[RD_PTR+o] = e1_opnd_q[RD_PTR+o];
     end
 
-    for (genvar s = 0; s < 3; s++) begin : g_match_check
-      for (genvar k = 0; k < AG_SLOTS; k++) begin : g_slot
-        `SMG_ASSERT(AddrMatch_A,
-                    e1_valid_q.line && slot_live[s][k] |->
-                    match_q[s][k][o] == (e1_idx_q[RD_PTR+o] == stage_wr[s][k].idx))
-      end
-    end
+    `SMG_ASSERT(AddrForward_A, e1_valid_q.line |-> addr_opnd[RD_PTR+o] === addr_ref[RD_PTR+o])
+    `SMG_ASSERT(LoadTakeOne_A, $onehot0({load_take_q[1][o], load_take_q[0][o]}))
+    `SMG_ASSERT(OneTaken_A, $onehot0({take_q[2][2][o], take_q[2][1][o], take_q[2][0][o], load_hit}))
   end
 
   // exports
@@ -716,6 +797,18 @@ module smg_addr_unit
   `SMG_ASSERT(AddressKnown_A, e1_valid_q.mem |-> !$isunknown(e1_addr_o))
   `SMG_ASSERT(AddressUp_A, e1_valid_q.mem |-> e1_addr_up_o == e1_addr_o + word_t'(32))
   `SMG_ASSERT(FlagsKnown_A, ctrl_i.commit && e4_flags_we_o |-> !$isunknown(e4_flags_o))
+  for (genvar l = 0; l < 2; l++) begin : g_load_next_check
+    `SMG_ASSERT(LoadNext_A,
+                1'b1 |=> e4_ld_i[l].valid == $past(
+                    e4_ld_next_i[l].valid
+                ) && (!e4_ld_i[l].valid || e4_ld_i[l].reg_idx == $past(
+                    e4_ld_next_i[l].reg_idx
+                ) && e4_ld_i[l].route == $past(
+                    e4_ld_next_i[l].route
+                ) && e4_ld_i[l].n == $past(
+                    e4_ld_next_i[l].n
+                )))
+  end
   `SMG_ASSERT(LoadTargetInFile_A, e4_ld_wr[0].valid |-> !e4_ld_i[0].reg_idx[5])
 
 endmodule

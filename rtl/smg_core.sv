@@ -209,6 +209,7 @@ module smg_core
   logic         [1:0]      e1_addr_valid;
   vec_t         [1:0]      e1_ag_st;
   ld_data_t     [1:0]      e4_ld;
+  ld_data_t     [1:0]      e4_ld_next;
   rf_wr_t       [1:0][3:0] e4_wr_cb;
   rf_wr_t       [1:0][4:0] e4_wr_ag;
   logic         [3:0]      e4_flags_we;
@@ -300,6 +301,7 @@ module smg_core
       .e1_st_o        (e1_ag_st[0]),
       .e1_link_i      (e1_link),
       .e4_ld_i        (e4_ld),
+      .e4_ld_next_i   (e4_ld_next),
       .e4_mfs_valid_i (e4_mfs_valid),
       .e4_mfs_data_i  (e4_mfs_data),
       .e4_wr_o        (e4_wr_ag[0]),
@@ -330,6 +332,7 @@ module smg_core
       .e1_st_o        (e1_ag_st[1]),
       .e1_link_i      (e1_link),
       .e4_ld_i        (e4_ld),
+      .e4_ld_next_i   (e4_ld_next),
       .e4_mfs_valid_i (1'b0),
       .e4_mfs_data_i  ('0),
       .e4_wr_o        (e4_wr_ag[1]),
@@ -395,6 +398,7 @@ module smg_core
       .e2_uncached_o       (e2_uncached),
       .e4_fault_o          (e4_fault),
       .e4_ld_o             (e4_ld),
+      .e4_ld_next_o        (e4_ld_next),
       .e4_st_o             (e4_st),
       .e4_unc_go_i         (e4_unc_go),
       .freeze_o            (lsu_freeze),

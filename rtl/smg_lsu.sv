@@ -20,6 +20,7 @@ module smg_lsu
     output logic         [           1:0]       e2_uncached_o,
     output fault_t       [           1:0]       e4_fault_o,
     output ld_data_t     [           1:0]       e4_ld_o,
+    output ld_data_t     [           1:0]       e4_ld_next_o,
     output st_rec_t      [           1:0]       e4_st_o,
     input  logic                                e4_unc_go_i,
     output logic                                freeze_o,
@@ -396,6 +397,24 @@ module smg_lsu
     end
   end
 
+  // the loads E4 will hold next cycle, without their data
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      e4_ld_next_o[p] = '0;
+      if (active) begin
+        e4_ld_next_o[p].valid   = e4_valid_next[p] && !e3_acc_q[p].store;
+        e4_ld_next_o[p].route   = e3_acc_q[p].route;
+        e4_ld_next_o[p].reg_idx = e3_acc_q[p].reg_idx;
+        e4_ld_next_o[p].n       = e3_acc_q[p].n;
+      end else begin
+        e4_ld_next_o[p].valid   = e4_valid_q[p] && !e4_acc_q[p].store;
+        e4_ld_next_o[p].route   = e4_acc_q[p].route;
+        e4_ld_next_o[p].reg_idx = e4_acc_q[p].reg_idx;
+        e4_ld_next_o[p].n       = e4_acc_q[p].n;
+      end
+    end
+  end
+
   assign e4_unc_port = !e4_ext[0];
   assign e4_ext_need = |e4_ext;
   assign e4_wp_halt_o = (e4_valid_q[0] ? e4_acc_q[0].wp_halt : '0) |
@@ -659,6 +678,18 @@ module smg_lsu
   `SMG_ASSERT(DbgReadData_A, dbg_state_q == DBG_RD_DATA |-> dmem_port_rvalid_i[0][dbg_addr_q[5]])
   `SMG_ASSERT(DbgEnqAlone_A, dbg_accept && dbg_req_i.write |-> !(ctrl_i.commit && |e4_dmem_st))
   `SMG_ASSERT(NoWaitWhileFrozenChange_A, ctrl_i.freeze |=> e2_wait_q == $past(e2_wait_q))
+  for (genvar p = 0; p < 2; p++) begin : g_next_check
+    `SMG_ASSERT(LoadNext_A,
+                1'b1 |=> e4_ld_o[p].valid == $past(
+                    e4_ld_next_o[p].valid
+                ) && (!e4_ld_o[p].valid || e4_ld_o[p].reg_idx == $past(
+                    e4_ld_next_o[p].reg_idx
+                ) && e4_ld_o[p].route == $past(
+                    e4_ld_next_o[p].route
+                ) && e4_ld_o[p].n == $past(
+                    e4_ld_next_o[p].n
+                )))
+  end
   `SMG_ASSERT_KNOWN(FreezeKnown_A, freeze_o)
   `SMG_ASSERT_KNOWN(WaitKnown_A, e2_wait_o)
 

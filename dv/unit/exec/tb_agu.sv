@@ -19,6 +19,7 @@ module tb_agu;
   word_t                   e1_y;
   word_t                   e1_link;
   ld_data_t     [1:0]      e4_ld;
+  ld_data_t     [1:0]      e4_ld_next;
   logic                    e4_mfs_valid;
   word_t                   e4_mfs_data;
   dbg_reg_req_t            dbg_req;
@@ -58,6 +59,7 @@ module tb_agu;
         .e1_st_o        (e1_st[u]),
         .e1_link_i      (e1_link),
         .e4_ld_i        (e4_ld),
+        .e4_ld_next_i   (e4_ld_next),
         .e4_mfs_valid_i (u == 0 ? e4_mfs_valid : 1'b0),
         .e4_mfs_data_i  (e4_mfs_data),
         .e4_wr_o        (e4_wr[u]),
@@ -670,6 +672,7 @@ module tb_agu;
     is_issue     = 1'b0;
     is_line      = '0;
     e4_ld        = '0;
+    e4_ld_next   = '0;
     e1_x         = '0;
     e1_y         = '0;
     e1_link      = '0;
@@ -727,6 +730,21 @@ module tb_agu;
           e4_ld[p].reg_idx = prog[stage[4]].mem[p].reg_idx;
           e4_ld[p].n       = prog[stage[4]].mem[p].n;
           e4_ld[p].data    = prog_ld[stage[4]][p];
+        end
+      end
+
+      // the loads E4 will hold after this cycle, as the load-store unit announces them
+      begin
+        int next4;
+        next4 = freeze ? stage[4] : (kill[2] ? -1 : stage[3]);
+        for (int p = 0; p < 2; p++) begin
+          e4_ld_next[p] = '0;
+          if (next4 >= 0 && prog[next4].mem[p].valid && !prog[next4].mem[p].store) begin
+            e4_ld_next[p].valid   = 1'b1;
+            e4_ld_next[p].route   = prog[next4].mem[p].route;
+            e4_ld_next[p].reg_idx = prog[next4].mem[p].reg_idx;
+            e4_ld_next[p].n       = prog[next4].mem[p].n;
+          end
         end
       end
 
@@ -816,6 +834,45 @@ module tb_agu;
   endfunction
 
   // every line post-modifies the pointer the line before it updated
+  // A pointer or modifier written by a load now in E4 and by a younger address-unit op in E3
+  // must take the younger value. Both units, each with one spacer line between the two
+  // writers and the reader, and once with the reader right behind.
+  task automatic directed_forward(int first);
+    int id;
+    id = first;
+    for (int u = 0; u < 2; u++) begin
+      route_e own;
+      own = u ? ROUTE_K : ROUTE_J;
+      set_reg(u, 4, 32'h0000_6000 + 32'h100 * u);
+      set_reg(u, 6, 32'h0000_6800 + 32'h100 * u);
+      for (int gap = 0; gap < 3; gap++) begin
+        prog[id] = empty_line(id);
+        set_extras(id);
+        prog[id].mem[u] = mem_op(1'b0, SZ_PAIR, own, 2, 4, AM_POST_IMM, 0, 32'd4);
+        id++;
+        prog[id] = empty_line(id);
+        set_extras(id);
+        prog[id].agu[u] = agu_op(AGU_MOV, 3, 0, 0, 1'b1, 32'h0000_7000 + 32'h40 * gap);
+        id++;
+        for (int i = 0; i < gap; i++) begin
+          prog[id] = empty_line(id);
+          set_extras(id);
+          id++;
+        end
+        prog[id] = empty_line(id);
+        set_extras(id);
+        prog[id].mem[u] = mem_op(1'b0, SZ_SINGLE, ROUTE_X, 0, 3, AM_POST_REG, 2, '0);
+        id++;
+        prog[id] = empty_line(id);
+        set_extras(id);
+        prog[id].mem[u] = mem_op(1'b0, SZ_SINGLE, ROUTE_X, 0, 6, AM_OFFS_REG, 3, '0);
+        id++;
+      end
+    end
+    for (int i = first; i < id; i++) finish_line(i);
+    run(first, id);
+  endtask
+
   task automatic directed_circular();
     int id;
     word_t expect_addr[$];
@@ -929,6 +986,10 @@ module tb_agu;
     wait_pct   = 20;
     directed_bitrev(100, 16, 4);
     directed_bitrev(200, 256, 8);
+    directed_forward(400);
+    freeze_pct = 0;
+    wait_pct   = 0;
+    directed_forward(450);
     check_final_state();
 
     // random lines; circular buffers of 16 to 64 words around the pointers
