@@ -61,6 +61,9 @@ module smg_addr_unit
   localparam int unsigned RD_SEQ = 10;
   localparam int unsigned RD_ST = 11;
   localparam int unsigned RD_WORDS = 19;
+  // operands with the forward decided a cycle ahead
+  localparam int unsigned FAST_FIRST = RD_RS1;
+  localparam int unsigned FAST_LAST = RD_LEN;
 
   localparam int unsigned WR_AGU = 0;
   localparam int unsigned WR_PTR = 1;
@@ -240,7 +243,7 @@ module smg_addr_unit
   ag_wr_t e1_link;
   logic e1_flags_we;
   flags_t e1_flags;
-  word_t [RD_LEN:RD_PTR] addr_opnd;
+  word_t [FAST_LAST:FAST_FIRST] fast_opnd;
 
   // bypass sources: E2, E3 and E4 results, then loads in E4
   ag_wr_t e2_agu_q, e3_agu_q, e4_agu_q;
@@ -277,10 +280,10 @@ module smg_addr_unit
     bypass_src[2][4] = e4_ld_wr[1];
   end
 
-  word_t [RD_LEN:RD_PTR] addr_ref;
+  word_t [FAST_LAST:FAST_FIRST] fast_ref;
 
-  // The address operands have a forward of their own below. The shared one still runs beside
-  // it for them, as the reference of a check.
+  // The operands of the integer ops and of the address have a forward of their own below. The
+  // shared one still runs beside it for them, as the reference of a check.
   for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
     word_t value;
 
@@ -296,26 +299,26 @@ module smg_addr_unit
         .value_o(value)
     );
 
-    if (i >= RD_PTR && i <= RD_LEN) begin : g_addr
-      assign e1_opnd[i]  = addr_opnd[i];
-      assign addr_ref[i] = value;
+    if (i <= FAST_LAST) begin : g_fast
+      assign e1_opnd[i]  = fast_opnd[i];
+      assign fast_ref[i] = value;
     end else begin : g_other
       assign e1_opnd[i] = value;
     end
   end
 
-  // Forward of the address operands (pointer, modifier, base, length). Which address-unit
-  // result each takes is decided a cycle ahead, from the register numbers and valid bits
-  // that E1 to E4 will hold, and registered, so that only the data select stands in front of
-  // the address add. The load-store unit tells which loads E4 will hold.
-  localparam int unsigned ADDR_OPNDS = RD_LEN - RD_PTR + 1;
+  // Forward of the source, pointer, modifier, base and length operands. Which result each
+  // takes is decided a cycle ahead, from the register numbers and valid bits that E1 to E4
+  // will hold, and registered, so that only the data select stands in front of the adders.
+  // The load-store unit tells which loads E4 will hold.
+  localparam int unsigned FAST_OPNDS = FAST_LAST - FAST_FIRST + 1;
   localparam int unsigned AG_SLOTS = 3;
 
   ag_wr_t [2:0][AG_SLOTS-1:0] stage_wr;
   logic [2:0][AG_SLOTS-1:0] live_d;
   cb_idx_t [AG_SLOTS-1:0] e1_slot_idx;
-  logic [2:0][AG_SLOTS-1:0][ADDR_OPNDS-1:0] match_d, match_q, take_d, take_q;
-  logic [ADDR_OPNDS-1:0] younger_d;
+  logic [2:0][AG_SLOTS-1:0][FAST_OPNDS-1:0] match_d, match_q, take_d, take_q;
+  logic [FAST_OPNDS-1:0] younger_d;
 
   always_comb begin
     stage_wr[0] = {e2_link_q, e2_ptr_q, e2_agu_q};
@@ -351,11 +354,11 @@ module smg_addr_unit
   always_comb begin
     match_d = match_q;
     if (advance) begin
-      for (int o = 0; o < ADDR_OPNDS; o++) begin
+      for (int o = 0; o < FAST_OPNDS; o++) begin
         for (int k = 0; k < AG_SLOTS; k++) begin
-          match_d[0][k][o] = is_idx[RD_PTR+o] == e1_slot_idx[k];
-          match_d[1][k][o] = is_idx[RD_PTR+o] == stage_wr[0][k].idx;
-          match_d[2][k][o] = is_idx[RD_PTR+o] == stage_wr[1][k].idx;
+          match_d[0][k][o] = is_idx[FAST_FIRST+o] == e1_slot_idx[k];
+          match_d[1][k][o] = is_idx[FAST_FIRST+o] == stage_wr[0][k].idx;
+          match_d[2][k][o] = is_idx[FAST_FIRST+o] == stage_wr[1][k].idx;
         end
       end
     end else if (!ctrl_i.freeze) begin
@@ -366,7 +369,7 @@ module smg_addr_unit
 
   // youngest stage first
   always_comb begin
-    for (int o = 0; o < ADDR_OPNDS; o++) begin
+    for (int o = 0; o < FAST_OPNDS; o++) begin
       logic [2:0] stage_any;
       for (int s = 0; s < 3; s++) begin
         stage_any[s] = 1'b0;
@@ -384,8 +387,8 @@ module smg_addr_unit
   end
 
   // loads in E4, below every address-unit result, and the word of each group
-  logic [1:0][ADDR_OPNDS-1:0] load_take_d, load_take_q;
-  logic [1:0][ADDR_OPNDS-1:0][2:0] load_word_d, load_word_q;
+  logic [1:0][FAST_OPNDS-1:0] load_take_d, load_take_q;
+  logic [1:0][FAST_OPNDS-1:0][2:0] load_word_d, load_word_q;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
@@ -395,9 +398,9 @@ module smg_addr_unit
       valid = e4_ld_next_i[l].valid && !e4_valid_d.dead && e4_ld_next_i[l].route == OWN_ROUTE;
       base  = r_idx(e4_ld_next_i[l].reg_idx[4:0]);
       lsz   = 2'(e4_ld_next_i[l].n);
-      for (int o = 0; o < ADDR_OPNDS; o++) begin
+      for (int o = 0; o < FAST_OPNDS; o++) begin
         cb_idx_t idx;
-        idx = advance ? is_idx[RD_PTR+o] : e1_idx_q[RD_PTR+o];
+        idx = advance ? is_idx[FAST_FIRST+o] : e1_idx_q[FAST_FIRST+o];
         load_take_d[l][o] = grp_hit(valid, base, lsz, idx) && !younger_d[o];
         load_word_d[l][o] = idx[2:0] & ((3'(1) << lsz) - 3'(1));
       end
@@ -418,7 +421,7 @@ module smg_addr_unit
     end
   end
 
-  for (genvar o = 0; o < ADDR_OPNDS; o++) begin : g_addr_opnd
+  for (genvar o = 0; o < FAST_OPNDS; o++) begin : g_fast_opnd
     logic  taken;
     word_t taken_word;
     logic  load_hit;
@@ -443,12 +446,13 @@ module smg_addr_unit
         end
       end
 
-      if (taken) addr_opnd[RD_PTR+o] = taken_word;
-      else if (load_hit) addr_opnd[RD_PTR+o] = load_word;
-      else addr_opnd[RD_PTR+o] = e1_opnd_q[RD_PTR+o];
+      if (taken) fast_opnd[FAST_FIRST+o] = taken_word;
+      else if (load_hit) fast_opnd[FAST_FIRST+o] = load_word;
+      else fast_opnd[FAST_FIRST+o] = e1_opnd_q[FAST_FIRST+o];
     end
 
-    `SMG_ASSERT(AddrForward_A, e1_valid_q.line |-> addr_opnd[RD_PTR+o] === addr_ref[RD_PTR+o])
+    `SMG_ASSERT(FastForward_A,
+                e1_valid_q.line |-> fast_opnd[FAST_FIRST+o] === fast_ref[FAST_FIRST+o])
     `SMG_ASSERT(LoadTakeOne_A, $onehot0({load_take_q[1][o], load_take_q[0][o]}))
     `SMG_ASSERT(OneTaken_A, $onehot0({take_q[2][2][o], take_q[2][1][o], take_q[2][0][o], load_hit}))
   end
