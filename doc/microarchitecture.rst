@@ -121,10 +121,10 @@ each time. A write to a row that a buffer holds or is filling clears it.
 The half-bank request of a line in E1 runs from the forward of the pointer
 through the address, the port checks and the arbiters, so E1 holds only what
 the request needs. Each address unit decides one cycle ahead which result
-its pointer, modifier, base and length operands will take, from the register
-numbers and valid bits that E2, E3 and E4 will hold, and registers that
-choice. The load-store unit tells it which loads E4 will hold. The forward
-in E1 is then only a data select in front of the address add. Beside the
+its source, pointer, modifier, base and length operands will take, from the
+register numbers and valid bits that E2, E3 and E4 will hold, and registers
+that choice. The load-store unit tells it which loads E4 will hold. The
+forward in E1 is then only a data select in front of the adders. Beside the
 address it adds the address plus 32, whose bits 17:6 are the row of the even
 half, so no increment follows the address add. The circular update forms its
 candidates and compares with one carry-save step and one add each. The
