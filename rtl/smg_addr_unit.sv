@@ -23,9 +23,14 @@ module smg_addr_unit
     output flags_t             e1_flags_o,
     output logic               e1_addr_valid_o,
     output word_t              e1_addr_o,
+    output word_t              e1_addr_up_o,
     output vec_t               e1_st_o,
     input  word_t              e1_link_i,
     input  ld_data_t     [1:0] e4_ld_i,
+    // loads of the next cycle come without their data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ld_data_t     [1:0] e4_ld_next_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               e4_mfs_valid_i,
     input  word_t              e4_mfs_data_i,
     output rf_wr_t       [4:0] e4_wr_o,
@@ -56,6 +61,9 @@ module smg_addr_unit
   localparam int unsigned RD_SEQ = 10;
   localparam int unsigned RD_ST = 11;
   localparam int unsigned RD_WORDS = 19;
+  // operands with the forward decided a cycle ahead
+  localparam int unsigned FAST_FIRST = RD_RS1;
+  localparam int unsigned FAST_LAST = RD_LEN;
 
   localparam int unsigned WR_AGU = 0;
   localparam int unsigned WR_PTR = 1;
@@ -179,6 +187,25 @@ module smg_addr_unit
     is_valid.mfs  = live && !UNIT_K && is_seq.valid && is_seq.op == SEQ_MFS;
   end
 
+  stage_valid_t e1_valid_d, e2_valid_d, e3_valid_d, e4_valid_d;
+
+  always_comb begin
+    e1_valid_d = e1_valid_q;
+    if (advance) e1_valid_d = is_valid;
+    else if (ctrl_i.kill[0]) e1_valid_d = '0;
+
+    e2_valid_d = e2_valid_q;
+    if (advance) e2_valid_d = ctrl_i.kill[0] ? '0 : e1_valid_q;
+    else if (ctrl_i.kill[1]) e2_valid_d = '0;
+
+    e3_valid_d = e3_valid_q;
+    if (!ctrl_i.freeze) e3_valid_d = (advance && !ctrl_i.kill[1]) ? e2_valid_q : '0;
+    else if (ctrl_i.kill[2]) e3_valid_d = '0;
+
+    e4_valid_d = e4_valid_q;
+    if (!ctrl_i.freeze) e4_valid_d = ctrl_i.kill[2] ? '0 : e3_valid_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q <= '0;
@@ -186,16 +213,10 @@ module smg_addr_unit
       e3_valid_q <= '0;
       e4_valid_q <= '0;
     end else begin
-      if (advance) e1_valid_q <= is_valid;
-      else if (ctrl_i.kill[0]) e1_valid_q <= '0;
-
-      if (advance) e2_valid_q <= ctrl_i.kill[0] ? '0 : e1_valid_q;
-      else if (ctrl_i.kill[1]) e2_valid_q <= '0;
-
-      if (!ctrl_i.freeze) e3_valid_q <= (advance && !ctrl_i.kill[1]) ? e2_valid_q : '0;
-      else if (ctrl_i.kill[2]) e3_valid_q <= '0;
-
-      if (!ctrl_i.freeze) e4_valid_q <= ctrl_i.kill[2] ? '0 : e3_valid_q;
+      e1_valid_q <= e1_valid_d;
+      e2_valid_q <= e2_valid_d;
+      e3_valid_q <= e3_valid_d;
+      e4_valid_q <= e4_valid_d;
     end
   end
 
@@ -217,6 +238,12 @@ module smg_addr_unit
   end
 
   flags_t flags_q;
+  ag_wr_t e1_agu;
+  ag_wr_t e1_ptr;
+  ag_wr_t e1_link;
+  logic e1_flags_we;
+  flags_t e1_flags;
+  word_t [FAST_LAST:FAST_FIRST] fast_opnd;
 
   // bypass sources: E2, E3 and E4 results, then loads in E4
   ag_wr_t e2_agu_q, e3_agu_q, e4_agu_q;
@@ -253,7 +280,13 @@ module smg_addr_unit
     bypass_src[2][4] = e4_ld_wr[1];
   end
 
+  word_t [FAST_LAST:FAST_FIRST] fast_ref;
+
+  // The operands of the integer ops and of the address have a forward of their own below. The
+  // shared one still runs beside it for them, as the reference of a check.
   for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
+    word_t value;
+
     smg_bypass #(
         .STAGES(3),
         .SLOTS (5)
@@ -263,8 +296,165 @@ module smg_addr_unit
         .idx_i  (e1_idx_q[i]),
         .value_i(e1_opnd_q[i]),
         .src_i  (bypass_src),
-        .value_o(e1_opnd[i])
+        .value_o(value)
     );
+
+    if (i <= FAST_LAST) begin : g_fast
+      assign e1_opnd[i]  = fast_opnd[i];
+      assign fast_ref[i] = value;
+    end else begin : g_other
+      assign e1_opnd[i] = value;
+    end
+  end
+
+  // Forward of the source, pointer, modifier, base and length operands. Which result each
+  // takes is decided a cycle ahead, from the register numbers and valid bits that E1 to E4
+  // will hold, and registered, so that only the data select stands in front of the adders.
+  // The load-store unit tells which loads E4 will hold.
+  localparam int unsigned FAST_OPNDS = FAST_LAST - FAST_FIRST + 1;
+  localparam int unsigned AG_SLOTS = 3;
+
+  ag_wr_t [2:0][AG_SLOTS-1:0] stage_wr;
+  logic [2:0][AG_SLOTS-1:0] live_d;
+  cb_idx_t [AG_SLOTS-1:0] e1_slot_idx;
+  logic [2:0][AG_SLOTS-1:0][FAST_OPNDS-1:0] match_d, match_q, take_d, take_q;
+  logic [FAST_OPNDS-1:0] younger_d;
+
+  always_comb begin
+    stage_wr[0] = {e2_link_q, e2_ptr_q, e2_agu_q};
+    stage_wr[1] = {e3_link_q, e3_ptr_q, e3_agu_q};
+    stage_wr[2] = {e4_link_q, e4_ptr_q, e4_agu_q};
+    e1_slot_idx = {e1_link.idx, e1_ptr.idx, e1_agu.idx};
+  end
+
+  // results that can be forwarded next cycle
+  always_comb begin
+    ag_wr_t [2:0][AG_SLOTS-1:0] next_wr;
+    next_wr[0] = advance ? {e1_link, e1_ptr, e1_agu} : stage_wr[0];
+    next_wr[1] = ctrl_i.freeze ? stage_wr[1] : stage_wr[0];
+    next_wr[2] = ctrl_i.freeze ? stage_wr[2] : stage_wr[1];
+    live_d[0] = {
+      e2_valid_d.link && next_wr[0][2].valid,
+      e2_valid_d.mem && next_wr[0][1].valid,
+      e2_valid_d.agu && next_wr[0][0].valid
+    };
+    live_d[1] = {
+      e3_valid_d.link && next_wr[1][2].valid,
+      e3_valid_d.mem && next_wr[1][1].valid,
+      e3_valid_d.agu && next_wr[1][0].valid
+    };
+    live_d[2] = {
+      e4_valid_d.link && next_wr[2][2].valid,
+      e4_valid_d.mem && next_wr[2][1].valid,
+      e4_valid_d.agu && next_wr[2][0].valid
+    };
+  end
+
+  // next cycle's operand against next cycle's results; a held line moves only E2 on
+  always_comb begin
+    match_d = match_q;
+    if (advance) begin
+      for (int o = 0; o < FAST_OPNDS; o++) begin
+        for (int k = 0; k < AG_SLOTS; k++) begin
+          match_d[0][k][o] = is_idx[FAST_FIRST+o] == e1_slot_idx[k];
+          match_d[1][k][o] = is_idx[FAST_FIRST+o] == stage_wr[0][k].idx;
+          match_d[2][k][o] = is_idx[FAST_FIRST+o] == stage_wr[1][k].idx;
+        end
+      end
+    end else if (!ctrl_i.freeze) begin
+      match_d[1] = match_q[0];
+      match_d[2] = match_q[1];
+    end
+  end
+
+  // youngest stage first
+  always_comb begin
+    for (int o = 0; o < FAST_OPNDS; o++) begin
+      logic [2:0] stage_any;
+      for (int s = 0; s < 3; s++) begin
+        stage_any[s] = 1'b0;
+        for (int k = 0; k < AG_SLOTS; k++) begin
+          stage_any[s] = stage_any[s] || (match_d[s][k][o] && live_d[s][k]);
+        end
+      end
+      for (int k = 0; k < AG_SLOTS; k++) begin
+        take_d[0][k][o] = match_d[0][k][o] && live_d[0][k];
+        take_d[1][k][o] = match_d[1][k][o] && live_d[1][k] && !stage_any[0];
+        take_d[2][k][o] = match_d[2][k][o] && live_d[2][k] && !stage_any[0] && !stage_any[1];
+      end
+      younger_d[o] = stage_any[0] || stage_any[1];
+    end
+  end
+
+  // loads in E4, below every address-unit result, and the word of each group
+  logic [1:0][FAST_OPNDS-1:0] load_take_d, load_take_q;
+  logic [1:0][FAST_OPNDS-1:0][2:0] load_word_d, load_word_q;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      logic valid;
+      cb_idx_t base;
+      logic [1:0] lsz;
+      valid = e4_ld_next_i[l].valid && !e4_valid_d.dead && e4_ld_next_i[l].route == OWN_ROUTE;
+      base  = r_idx(e4_ld_next_i[l].reg_idx[4:0]);
+      lsz   = 2'(e4_ld_next_i[l].n);
+      for (int o = 0; o < FAST_OPNDS; o++) begin
+        cb_idx_t idx;
+        idx = advance ? is_idx[FAST_FIRST+o] : e1_idx_q[FAST_FIRST+o];
+        load_take_d[l][o] = grp_hit(valid, base, lsz, idx) && !younger_d[o];
+        load_word_d[l][o] = idx[2:0] & ((3'(1) << lsz) - 3'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q     <= '0;
+      take_q      <= '0;
+      load_take_q <= '0;
+      load_word_q <= '0;
+    end else begin
+      match_q     <= match_d;
+      take_q      <= take_d;
+      load_take_q <= load_take_d;
+      load_word_q <= load_word_d;
+    end
+  end
+
+  for (genvar o = 0; o < FAST_OPNDS; o++) begin : g_fast_opnd
+    logic  taken;
+    word_t taken_word;
+    logic  load_hit;
+    word_t load_word;
+
+    always_comb begin
+      taken = 1'b0;
+      taken_word = '0;
+      for (int s = 0; s < 3; s++) begin
+        for (int k = 0; k < AG_SLOTS; k++) begin
+          taken = taken || take_q[s][k][o];
+          if (take_q[s][k][o]) taken_word |= stage_wr[s][k].data;
+        end
+      end
+
+      load_hit  = 1'b0;
+      load_word = '0;
+      for (int l = 0; l < 2; l++) begin
+        if (load_take_q[l][o]) begin
+          load_hit = 1'b1;
+          load_word |= e4_ld_i[l].data[load_word_q[l][o]];
+        end
+      end
+
+      if (taken) fast_opnd[FAST_FIRST+o] = taken_word;
+      else if (load_hit) fast_opnd[FAST_FIRST+o] = load_word;
+      else fast_opnd[FAST_FIRST+o] = e1_opnd_q[FAST_FIRST+o];
+    end
+
+    `SMG_ASSERT(FastForward_A,
+                e1_valid_q.line |-> fast_opnd[FAST_FIRST+o] === fast_ref[FAST_FIRST+o])
+    `SMG_ASSERT(LoadTakeOne_A, $onehot0({load_take_q[1][o], load_take_q[0][o]}))
+    `SMG_ASSERT(OneTaken_A, $onehot0({take_q[2][2][o], take_q[2][1][o], take_q[2][0][o], load_hit}))
   end
 
   // exports
@@ -307,19 +497,66 @@ module smg_addr_unit
   // immediate offsets count halfwords
   assign modifier     = reg_modifier ? e1_opnd[RD_MOD] : (e1_offset_q << 1);
 
-  // the address needs one add at most; the circular candidates are formed
-  // beside it and only the pointer update waits for the compares
+  // The address needs one add at most. The circular candidates and the compares against base
+  // + length and base are each one carry-save step and one add, and only the pointer update
+  // waits for the compares.
   assign step_sum     = {1'b0, pointer} + {1'b0, modifier};
   assign stepped      = step_sum[XLEN-1:0];
-  assign stepped_down = pointer + modifier - buf_len;
-  assign stepped_up   = pointer + modifier + buf_len;
   assign reversed     = bit_reverse(bit_reverse(pointer) + bit_reverse(modifier));
 
-  // The compares against base + length and base take the sign of one carry-save sum each,
-  // corrected by the carries out of the two 32-bit sums, instead of comparing the sums.
+  logic [XLEN:0] pm_base_sum, pm_base_carry, pm_end_sum, pm_end_carry;
+  word_t pm_len_sum, pm_len_carry, pm_neg_len_sum, pm_neg_len_carry;
+
+  // p + m - b, then - l, over 33 bits; each negation adds its one in a free carry bit
+  always_comb begin
+    logic [XLEN:0] p33, m33, nb33, nl33;
+    p33 = {1'b0, pointer};
+    m33 = {1'b0, modifier};
+    nb33 = ~{1'b0, buf_base};
+    nl33 = ~{1'b0, buf_len};
+    pm_base_sum = p33 ^ m33 ^ nb33;
+    pm_base_carry = {
+      ((p33[XLEN-1:0] & m33[XLEN-1:0]) | (p33[XLEN-1:0] & nb33[XLEN-1:0]) |
+                      (m33[XLEN-1:0] & nb33[XLEN-1:0])),
+      1'b1
+    };
+    pm_end_sum = pm_base_sum ^ pm_base_carry ^ nl33;
+    pm_end_carry = {
+      ((pm_base_sum[XLEN-1:0] & pm_base_carry[XLEN-1:0]) |
+                     (pm_base_sum[XLEN-1:0] & nl33[XLEN-1:0]) |
+                     (pm_base_carry[XLEN-1:0] & nl33[XLEN-1:0])),
+      1'b1
+    };
+  end
+
+  // p + m + l and p + m - l over 32 bits
+  always_comb begin
+    word_t nl;
+    nl = ~buf_len;
+    pm_len_sum = pointer ^ modifier ^ buf_len;
+    pm_len_carry = {
+      ((pointer[XLEN-2:0] & modifier[XLEN-2:0]) |
+                     (pointer[XLEN-2:0] & buf_len[XLEN-2:0]) |
+                     (modifier[XLEN-2:0] & buf_len[XLEN-2:0])),
+      1'b0
+    };
+    pm_neg_len_sum = pointer ^ modifier ^ nl;
+    pm_neg_len_carry = {
+      ((pointer[XLEN-2:0] & modifier[XLEN-2:0]) |
+                         (pointer[XLEN-2:0] & nl[XLEN-2:0]) |
+                         (modifier[XLEN-2:0] & nl[XLEN-2:0])),
+      1'b1
+    };
+  end
+
+  assign stepped_up   = pm_len_sum + pm_len_carry;
+  assign stepped_down = pm_neg_len_sum + pm_neg_len_carry;
+
+  // The compares take the sign of the 33-bit differences, corrected by the carries out of the
+  // two 32-bit sums, instead of comparing the sums.
   assign end_sum      = {1'b0, buf_base} + {1'b0, buf_len};
-  assign end_diff     = {1'b0, pointer} + {1'b0, modifier} - {1'b0, buf_base} - {1'b0, buf_len};
-  assign base_diff    = {1'b0, pointer} + {1'b0, modifier} - {1'b0, buf_base};
+  assign end_diff     = pm_end_sum + pm_end_carry;
+  assign base_diff    = pm_base_sum + pm_base_carry;
   assign past_end     = !(end_diff[XLEN] ^ step_sum[XLEN] ^ end_sum[XLEN]);
   assign before_base  = base_diff[XLEN] ^ step_sum[XLEN];
 
@@ -340,13 +577,26 @@ module smg_addr_unit
   assign e1_addr_valid_o = e1_valid_q.mem;
   assign e1_addr_o       = (e1_mode_q inside {AM_OFFS_IMM, AM_OFFS_REG}) ? stepped : pointer;
 
-  // integer operations in E1
+  // The address plus 32 gives the load-store unit the row of the even half without an
+  // increment behind the address. It is one carry-save step and one add beside the address.
+  word_t offset, up_sum, up_carry;
 
-  ag_wr_t e1_agu;
-  ag_wr_t e1_ptr;
-  ag_wr_t e1_link;
-  logic   e1_flags_we;
-  flags_t e1_flags;
+  assign offset = (e1_mode_q inside {AM_OFFS_IMM, AM_OFFS_REG}) ? modifier : '0;
+
+  always_comb begin
+    word_t c32;
+    c32 = word_t'(32);
+    up_sum = pointer ^ offset ^ c32;
+    up_carry = {
+      ((pointer[XLEN-2:0] & offset[XLEN-2:0]) | (pointer[XLEN-2:0] & c32[XLEN-2:0]) |
+                 (offset[XLEN-2:0] & c32[XLEN-2:0])),
+      1'b0
+    };
+  end
+
+  assign e1_addr_up_o = up_sum + up_carry;
+
+  // integer operations in E1
 
   always_comb begin
     word_t a;
@@ -549,7 +799,20 @@ module smg_addr_unit
       e1_valid_q.mem && e1_mode_q inside {AM_CIRC_IMM, AM_CIRC_REG} |-> e1_idx_q[RD_PTR] < 6'd8)
   `SMG_ASSERT(ModeLegal_A, e1_valid_q.mem |-> e1_mode_q != 3'd7)
   `SMG_ASSERT(AddressKnown_A, e1_valid_q.mem |-> !$isunknown(e1_addr_o))
+  `SMG_ASSERT(AddressUp_A, e1_valid_q.mem |-> e1_addr_up_o == e1_addr_o + word_t'(32))
   `SMG_ASSERT(FlagsKnown_A, ctrl_i.commit && e4_flags_we_o |-> !$isunknown(e4_flags_o))
+  for (genvar l = 0; l < 2; l++) begin : g_load_next_check
+    `SMG_ASSERT(LoadNext_A,
+                1'b1 |=> e4_ld_i[l].valid == $past(
+                    e4_ld_next_i[l].valid
+                ) && (!e4_ld_i[l].valid || e4_ld_i[l].reg_idx == $past(
+                    e4_ld_next_i[l].reg_idx
+                ) && e4_ld_i[l].route == $past(
+                    e4_ld_next_i[l].route
+                ) && e4_ld_i[l].n == $past(
+                    e4_ld_next_i[l].n
+                )))
+  end
   `SMG_ASSERT(LoadTargetInFile_A, e4_ld_wr[0].valid |-> !e4_ld_i[0].reg_idx[5])
 
 endmodule

@@ -12,6 +12,7 @@ module smg_lsu
     input  pipe_ctrl_t                          ctrl_i,
     input  mem_dec_t     [           1:0]       e1_mem_i,
     input  word_t        [           1:0]       e1_addr_i,
+    input  word_t        [           1:0]       e1_addr_up_i,
     input  vec_t         [           1:0]       e1_st_x_i,
     input  vec_t         [           1:0]       e1_st_y_i,
     input  vec_t         [           1:0]       e1_st_ag_i,
@@ -19,6 +20,7 @@ module smg_lsu
     output logic         [           1:0]       e2_uncached_o,
     output fault_t       [           1:0]       e4_fault_o,
     output ld_data_t     [           1:0]       e4_ld_o,
+    output ld_data_t     [           1:0]       e4_ld_next_o,
     output st_rec_t      [           1:0]       e4_st_o,
     input  logic                                e4_unc_go_i,
     output logic                                freeze_o,
@@ -50,12 +52,15 @@ module smg_lsu
     output logic                                dma_overlap_o
 );
 
-  // e1 decode
+  // e1 decode, and the fault causes of the access in E2
 
-  mem_acc_t [1:0] e1_acc, e1_acc_raw;
+  mem_acc_t [1:0] e1_acc, e2_acc_q, e2_acc;
   row_pair_t [1:0] e1_rows;
   vec_t [1:0] e1_st;
-  logic two_ext;
+  logic e2_two_ext;
+
+  // a line with two external accesses makes neither, and port 1 reports it
+  assign e2_two_ext = e2_acc_q[0].valid && e2_acc_q[0].ext && e2_acc_q[1].valid && e2_acc_q[1].ext;
 
   for (genvar p = 0; p < 2; p++) begin : g_port
     smg_lsu_port #(
@@ -63,38 +68,32 @@ module smg_lsu
         .DMEM_ADDR(DMEM_ADDR),
         .PTCM_ADDR(PTCM_ADDR)
     ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
         .mem_i        (e1_mem_i[p]),
         .addr_i       (e1_addr_i[p]),
+        .addr_up_i    (e1_addr_up_i[p]),
         .st_x_i       (e1_st_x_i[p]),
         .st_y_i       (e1_st_y_i[p]),
         .st_ag_i      (e1_st_ag_i[p]),
+        .acc_o        (e1_acc[p]),
+        .rows_o       (e1_rows[p]),
+        .st_data_o    (e1_st[p]),
+        .e2_acc_i     (e2_acc_q[p]),
+        .e2_two_ext_i (p == 1 && e2_two_ext),
         .wp_lo_i      (wp_lo_i),
         .wp_hi_i      (wp_hi_i),
         .wp_en_i      (wp_en_i),
         .wp_on_load_i (wp_on_load_i),
         .wp_on_store_i(wp_on_store_i),
         .wp_fault_i   (wp_fault_i),
-        .acc_o        (e1_acc_raw[p]),
-        .rows_o       (e1_rows[p]),
-        .st_data_o    (e1_st[p])
+        .e2_acc_o     (e2_acc[p])
     );
-  end
-
-  // a line with two external accesses makes neither, and port 1 reports it
-  assign two_ext = e1_acc_raw[0].valid && e1_acc_raw[0].ext && e1_acc_raw[1].valid &&
-                   e1_acc_raw[1].ext;
-
-  always_comb begin
-    e1_acc = e1_acc_raw;
-    if (two_ext && !e1_acc_raw[1].fault.valid) begin
-      e1_acc[1].fault.valid = 1'b1;
-      e1_acc[1].fault.cause = EXC_ACCESS;
-    end
   end
 
   // stage registers
 
-  mem_acc_t [1:0] e2_acc_q, e3_acc_q, e4_acc_q;
+  mem_acc_t [1:0] e3_acc_q, e4_acc_q;
   row_pair_t [1:0] e2_rows_q;
   vec_t [1:0] e2_st_q, e3_st_q;
   logic [1:0] e2_valid_q, e3_valid_q, e4_valid_q;
@@ -132,7 +131,7 @@ module smg_lsu
       r_acc[p]  = from_e2 ? e2_acc_q[p] : e1_acc[p];
       r_rows[p] = from_e2 ? e2_rows_q[p] : e1_rows[p];
       r_done[p] = from_e2 && e2_done_q[p];
-      r_load[p] = r_acc[p].valid && !r_acc[p].store && r_acc[p].dmem && !r_acc[p].fault.valid;
+      r_load[p] = r_acc[p].load;
       r_need[p] = r_load[p] && !r_done[p] && active && !(from_e2 && r_overlap[p]);
     end
   end
@@ -226,15 +225,18 @@ module smg_lsu
     logic [1:0] fill;
     hb_vec_t granted;
 
-    // the request holds at most one even and one odd half bank, so no index mux on the grant
-    assign granted = r_acc[p].dab ? (dmem_port_gnt_i[p] & pipe_req[p].hb) : '0;
+    // The request holds at most one even and one odd half bank, so no index mux on the grant.
+    // A grant answers the port's own request unless debug holds port 0.
+    assign granted = (r_acc[p].dab && !(p == 0 && dbg_port_req)) ? dmem_port_gnt_i[p] : '0;
     assign fill[0] = |(granted & HB_EVEN);
     assign fill[1] = |(granted & ~HB_EVEN);
 
     smg_dab u_dab (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .idx_i       ({r_rows[p].odd_idx, r_rows[p].even_idx}),
+        .from_e2_i   (from_e2),
+        .e1_idx_i    ({e1_rows[p].odd_idx, e1_rows[p].even_idx}),
+        .e2_idx_i    ({e2_rows_q[p].odd_idx, e2_rows_q[p].even_idx}),
         .hit_o       (dab_hit[p]),
         .fill_i      (fill),
         .rvalid_i    (dmem_port_rvalid_i[p]),
@@ -290,7 +292,7 @@ module smg_lsu
           e2_hit_q[p] <= r_hit[p];
         end
         if (!from_e2) begin
-          e3_acc_q[p]  <= e2_acc_q[p];
+          e3_acc_q[p]  <= e2_acc[p];
           e3_rows_q[p] <= e2_rows_q[p];
           e3_st_q[p]   <= e2_st_q[p];
           e3_hit_q[p]  <= e2_hit_q[p];
@@ -392,6 +394,24 @@ module smg_lsu
       e4_st_o[p].count    = grp_count(e4_acc_q[p].n);
       e4_st_o[p].data     = e4_st_q[p];
       e4_st_o[p].uncached = e4_acc_q[p].ext;
+    end
+  end
+
+  // the loads E4 will hold next cycle, without their data
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      e4_ld_next_o[p] = '0;
+      if (active) begin
+        e4_ld_next_o[p].valid   = e4_valid_next[p] && !e3_acc_q[p].store;
+        e4_ld_next_o[p].route   = e3_acc_q[p].route;
+        e4_ld_next_o[p].reg_idx = e3_acc_q[p].reg_idx;
+        e4_ld_next_o[p].n       = e3_acc_q[p].n;
+      end else begin
+        e4_ld_next_o[p].valid   = e4_valid_q[p] && !e4_acc_q[p].store;
+        e4_ld_next_o[p].route   = e4_acc_q[p].route;
+        e4_ld_next_o[p].reg_idx = e4_acc_q[p].reg_idx;
+        e4_ld_next_o[p].n       = e4_acc_q[p].n;
+      end
     end
   end
 
@@ -658,6 +678,18 @@ module smg_lsu
   `SMG_ASSERT(DbgReadData_A, dbg_state_q == DBG_RD_DATA |-> dmem_port_rvalid_i[0][dbg_addr_q[5]])
   `SMG_ASSERT(DbgEnqAlone_A, dbg_accept && dbg_req_i.write |-> !(ctrl_i.commit && |e4_dmem_st))
   `SMG_ASSERT(NoWaitWhileFrozenChange_A, ctrl_i.freeze |=> e2_wait_q == $past(e2_wait_q))
+  for (genvar p = 0; p < 2; p++) begin : g_next_check
+    `SMG_ASSERT(LoadNext_A,
+                1'b1 |=> e4_ld_o[p].valid == $past(
+                    e4_ld_next_o[p].valid
+                ) && (!e4_ld_o[p].valid || e4_ld_o[p].reg_idx == $past(
+                    e4_ld_next_o[p].reg_idx
+                ) && e4_ld_o[p].route == $past(
+                    e4_ld_next_o[p].route
+                ) && e4_ld_o[p].n == $past(
+                    e4_ld_next_o[p].n
+                )))
+  end
   `SMG_ASSERT_KNOWN(FreezeKnown_A, freeze_o)
   `SMG_ASSERT_KNOWN(WaitKnown_A, e2_wait_o)
 
