@@ -37,6 +37,67 @@ static struct {
   int checked;
 } D;
 
+/* the debug unit as the debugger set it: kept across a core reset, cleared by the debug reset */
+enum { R_NONE, R_REQ, R_STEP, R_BREAK, R_WATCH, R_DOUBLE, R_RESET };
+
+#define DBG_ALT_RECORDS 16
+
+static struct {
+  uint32_t bp[4];
+  uint32_t bpctrl;
+  uint32_t bp_alt[4];
+  uint32_t bpctrl_alt;
+  smg_watch_t watch;
+  smg_watch_t watch_alt;
+  int alt_left;
+  int halt_on_reset;
+  uint32_t regsel;
+  uint32_t memaddr;
+  int regsel_known;
+  int memaddr_known;
+  int halted;
+  int reason;
+  int reason_alt;
+  uint32_t dlevel;
+  int halt_req;
+  int step;
+  int skip_bp;
+  int expect;
+  int expect_alt;
+  int expect_either;
+  int first;
+} G;
+
+static int bp_hit(const uint32_t *bp, uint32_t ctrl, uint32_t pc) {
+  for (int i = 0; i < 4; i++)
+    if (((ctrl >> i) & 1u) && bp[i] == pc) return 1;
+  return 0;
+}
+
+/* a setting changed while the core runs may or may not meet the lines already in flight */
+static void dbg_settings_change(void) {
+  if (G.halted) return;
+  if (G.alt_left == 0) {
+    memcpy(G.bp_alt, G.bp, sizeof(G.bp));
+    G.bpctrl_alt = G.bpctrl;
+    G.watch_alt = G.watch;
+  }
+  G.alt_left = DBG_ALT_RECORDS;
+}
+
+static void dbg_core_reset(void) {
+  G.halted = 0;
+  G.reason = R_NONE;
+  G.reason_alt = R_NONE;
+  G.halt_req = 0;
+  G.step = 0;
+  G.skip_bp = 0;
+  G.expect = R_NONE;
+  G.expect_alt = R_NONE;
+  G.expect_either = 0;
+  G.first = 1;
+}
+
 static uint32_t bits_at(const svBitVecVal *v, int lo, int width) {
   uint64_t x = 0;
   for (int i = 0; i < width; i++) {
@@ -95,6 +156,7 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     return rc ? rc : -1;
   }
   smg_copy(D.st, D.img);
+  dbg_core_reset();
   return 0;
 }
 
@@ -196,16 +258,89 @@ int smg_dpi_rec_end(void) {
     if (words[i] >> 31) break;
   }
 
+  if (G.alt_left > 0 && --G.alt_left == 0) s->watch_alt_on = 0;
+  s->watch = G.watch;
+  if (G.alt_left > 0) {
+    s->watch_alt = G.watch_alt;
+    s->watch_alt_on = 1;
+  }
+  int bp_now = bp_hit(G.bp, G.bpctrl, s->pc) && !G.skip_bp;
+  int bp_old = G.alt_left > 0 && bp_hit(G.bp_alt, G.bpctrl_alt, s->pc) && !G.skip_bp;
+
   if (D.seen.kind == SMG_REC_HALT) {
+    int reason = R_NONE, alt = R_NONE;
     if (D.seen.pc != s->pc) {
       report("halt at a PC other than the next line", NULL, words, nwords);
       D.mismatches++;
       return 1;
     }
+    if (G.halted) {
+      report("halt while already halted", NULL, words, nwords);
+      D.mismatches++;
+      return 1;
+    }
+    if (s->halted)
+      reason = R_DOUBLE;
+    else if (G.expect)
+      reason = G.expect, alt = G.expect_alt;
+    else if (G.first && G.halt_on_reset)
+      reason = R_RESET;
+    else if (bp_now || bp_old)
+      reason = R_BREAK;
+    else if (G.halt_req)
+      reason = R_REQ;
+    if (G.halt_req && reason != R_REQ && !alt) alt = R_REQ;
+    if (reason == R_NONE) {
+      report("halt with no request, step, breakpoint or watchpoint due", NULL, words, nwords);
+      D.mismatches++;
+      return 1;
+    }
+    G.halted = 1;
+    G.reason = reason;
+    G.reason_alt = alt;
+    G.dlevel = (s->sr[SMG_SR_STATUS] >> 8) & 0xFFu;
+    G.halt_req = 0;
+    G.step = 0;
+    G.skip_bp = 0;
+    G.expect = R_NONE;
+    G.expect_alt = R_NONE;
+    G.expect_either = 0;
+    G.first = 0;
 
     // a debug halt ends a wait in IDLE; the core resumes at DPC
     s->idle = 0;
     return 0;
+  }
+
+  if (G.halted) {
+    report("record while the core is halted for debug", NULL, words, nwords);
+    D.mismatches++;
+    return 1;
+  }
+  if (G.expect && !G.expect_either) {
+    static const char *why[] = {"", "request", "step", "breakpoint", "watchpoint", "double fault", "reset"};
+    static char msg_halt[128];
+    snprintf(msg_halt, sizeof(msg_halt), "expected a halt (reason %s) before this record", why[G.expect]);
+    report(msg_halt, NULL, words, nwords);
+    D.mismatches++;
+    return 1;
+  }
+  G.expect = R_NONE;
+  G.expect_alt = R_NONE;
+  G.expect_either = 0;
+  if (G.first && G.halt_on_reset) {
+    report("expected a halt on reset before the first line", NULL, words, nwords);
+    D.mismatches++;
+    return 1;
+  }
+  G.first = 0;
+  if (D.seen.kind != SMG_REC_INTERRUPT) {
+    if (bp_now && !bp_old && G.alt_left == 0) {
+      report("breakpoint not taken before this line", NULL, words, nwords);
+      D.mismatches++;
+      return 1;
+    }
+    G.skip_bp = 0;
   }
 
   if (D.seen.kind == SMG_REC_INTERRUPT) {
@@ -229,6 +364,10 @@ int smg_dpi_rec_end(void) {
       return 1;
     }
     smg_irq_enter(s, D.seen.irq_src & 63, level);
+    if (G.step) {
+      G.step = 0;
+      G.expect = R_STEP;
+    }
     return 0;
   }
 
@@ -264,6 +403,22 @@ int smg_dpi_rec_end(void) {
     finish_check();
   }
   if (s->halted) D.done = 2;
+
+  // halts due after this record
+  if (s->halted) {
+    G.expect = R_DOUBLE;
+    if (G.step) G.expect_alt = R_STEP;
+  } else if (G.step) {
+    G.expect = R_STEP;
+    if (exp.kind == SMG_REC_COMMIT && info.watch_halt) G.expect_alt = R_WATCH;
+  } else if (exp.kind == SMG_REC_COMMIT && info.watch_halt) {
+    G.expect = R_WATCH;
+    G.expect_either = info.watch_halt_either;
+  } else if (exp.kind == SMG_REC_COMMIT && info.watch_halt_either) {
+    G.expect = R_WATCH;
+    G.expect_either = 1;
+  }
+  G.step = 0;
   return bad;
 }
 
@@ -312,4 +467,247 @@ int smg_dpi_result(const char *key, double *value) {
   else
     return 1;
   return 0;
+}
+
+/* debug port */
+
+enum {
+  A_CTRL = 0x000,
+  A_STATUS = 0x004,
+  A_DPC = 0x008,
+  A_DLEVEL = 0x00C,
+  A_BPADDR0 = 0x010,
+  A_BPCTRL = 0x020,
+  A_WP0LO = 0x030,
+  A_WPCTRL = 0x040,
+  A_REGSEL = 0x050,
+  A_REGDATA = 0x054,
+  A_MEMADDR = 0x060,
+  A_MEMDATA = 0x064,
+  A_PERF0 = 0x080,
+  A_PERF_LAST = 0x0A8
+};
+
+/* data-memory bank 3 and the top of the program TCM belong to DMA traffic, which the model does
+   not see */
+static int dma_owned(uint32_t a) {
+  return (a >= 0x00030000u && a < 0x00040000u) || (a >= 0x0008FC00u && a < 0x00090000u);
+}
+
+/* register selected by REGSEL; 0 when the model cannot know its value */
+static int reg_ref(smg_state_t *s, uint32_t sel, uint32_t **word, uint64_t **acc, int *high) {
+  int file = (int)(sel & 7u), index = (int)((sel >> 8) & 0xFFu);
+  *word = NULL;
+  *acc = NULL;
+  *high = 0;
+  switch (file) {
+    case 0:
+    case 1:
+      if (index >= 64) return 0;
+      *word = &s->cb[file][index];
+      return 1;
+    case 2:
+    case 3:
+      if (index >= 32) return 0;
+      *word = &s->ag[file - 2][index];
+      return 1;
+    case 4:
+      if (index >= 32) return 0;
+      *word = index & 8 ? &s->len[index >> 4][index & 7] : &s->base[index >> 4][index & 7];
+      return 1;
+    case 5:
+    case 6:
+      if (index >= 16) return 0;
+      *acc = &s->acc[file - 5][index & 7];
+      *high = index >= 8;
+      return 1;
+    default: return !smg_sr_volatile(index);
+  }
+}
+
+static int dbg_mismatch(const char *what, int addr, uint32_t seen, uint32_t want) {
+  fprintf(stderr, "MISMATCH test %s seed %d debug port %03x: %s, read %08x, model %08x\n", D.test, D.seed, addr,
+          what, seen, want);
+  D.mismatches++;
+  return 1;
+}
+
+void smg_dpi_dbg_reset(void) {
+  if (!G.halted) {
+    if (G.alt_left == 0) {
+      memcpy(G.bp_alt, G.bp, sizeof(G.bp));
+      G.bpctrl_alt = G.bpctrl;
+      G.watch_alt = G.watch;
+    }
+    G.alt_left = DBG_ALT_RECORDS;
+  }
+  memset(G.bp, 0, sizeof(G.bp));
+  G.bpctrl = 0;
+  memset(&G.watch, 0, sizeof(G.watch));
+  G.halt_on_reset = 0;
+  G.halt_req = 0;
+  G.step = 0;
+  G.regsel_known = 0;
+  G.memaddr_known = 0;
+
+  // a halted core resumes at DPC
+  if (G.halted) G.skip_bp = 1;
+  G.halted = 0;
+}
+
+int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rdata, int err, int core_reset,
+                       int check) {
+  smg_state_t *s = D.st;
+  int listed, read_only, needs_core, want_err = -1, bad = 0;
+  addr &= 0xFFF;
+  listed = addr == A_CTRL || addr == A_STATUS || addr == A_DPC || addr == A_DLEVEL ||
+           (addr >= A_BPADDR0 && addr <= A_BPCTRL && !(addr & 3)) || (addr >= A_WP0LO && addr <= A_WPCTRL && !(addr & 3)) ||
+           addr == A_REGSEL || addr == A_REGDATA || addr == A_MEMADDR || addr == A_MEMDATA ||
+           (addr >= A_PERF0 && addr <= A_PERF_LAST && !(addr & 3));
+  if (addr > A_BPADDR0 + 12 && addr < A_BPCTRL) listed = 0;
+  read_only = addr == A_STATUS || addr == A_DLEVEL || (addr >= A_PERF0 && addr <= A_PERF_LAST);
+  needs_core = addr == A_DPC || addr == A_DLEVEL || addr == A_REGDATA || addr == A_MEMDATA ||
+               (addr >= A_PERF0 && addr <= A_PERF_LAST) || (addr == A_CTRL && write && (wdata & 7u));
+
+  // the expected PSLVERR, -1 where it cannot be known
+  if (!listed || (write && read_only))
+    want_err = 1;
+  else if (needs_core && core_reset == 1)
+    want_err = 1;
+  else if (needs_core && core_reset != 0)
+    want_err = -1;
+  else if ((addr == A_REGDATA || addr == A_MEMDATA) && check && s)
+    want_err = G.halted ? 0 : 1;
+  else if (addr != A_REGDATA && addr != A_MEMDATA && addr != A_DPC)
+    want_err = 0;
+  if (want_err == 0 && addr == A_MEMDATA && G.memaddr_known) {
+    uint32_t a = G.memaddr & ~3u;
+    int internal = a - SMG_DMEM_BASE < SMG_DMEM_SIZE || a - SMG_PTCM_BASE < SMG_PTCM_SIZE;
+    if (!internal && smg_ext_error(a)) want_err = 1;
+  }
+  if (want_err >= 0 && err != want_err) {
+    fprintf(stderr, "MISMATCH test %s seed %d debug port %s %03x: PSLVERR %d, model %d\n", D.test, D.seed,
+            write ? "write" : "read", addr, err, want_err);
+    D.mismatches++;
+    bad = 1;
+  }
+  if (err) return bad;
+
+  if (write) {
+    uint32_t *word;
+    uint64_t *acc;
+    int high;
+    if (addr == A_CTRL) {
+      G.halt_on_reset = (int)((wdata >> 3) & 1u);
+      if ((wdata & 1u) && !G.halted) G.halt_req = 1;
+      if (G.halted && (wdata & 6u)) {
+        G.halted = 0;
+        G.skip_bp = 1;
+        G.step = (wdata & 4u) != 0;
+      }
+    } else if (addr >= A_BPADDR0 && addr < A_BPADDR0 + 16) {
+      dbg_settings_change();
+      G.bp[(addr - A_BPADDR0) / 4] = wdata;
+    } else if (addr == A_BPCTRL) {
+      dbg_settings_change();
+      G.bpctrl = wdata & 0xFu;
+    } else if (addr >= A_WP0LO && addr < A_WPCTRL) {
+      int n = (addr - A_WP0LO) / 8;
+      dbg_settings_change();
+      if (addr & 4)
+        G.watch.hi[n] = wdata;
+      else
+        G.watch.lo[n] = wdata;
+    } else if (addr == A_WPCTRL) {
+      dbg_settings_change();
+      G.watch.ctrl = wdata & 0xFFu;
+    } else if (addr == A_REGSEL) {
+      G.regsel = wdata;
+      G.regsel_known = 1;
+    } else if (addr == A_MEMADDR) {
+      G.memaddr = wdata & ~3u;
+      G.memaddr_known = 1;
+    } else if (s && G.halted && addr == A_DPC) {
+      s->pc = wdata;
+    } else if (s && G.halted && addr == A_REGDATA && G.regsel_known) {
+      if ((G.regsel & 7u) == 7u)
+        smg_sr_write(s, (int)((G.regsel >> 8) & 0xFFu), wdata);
+      else if (reg_ref(s, G.regsel, &word, &acc, &high) && word)
+        *word = wdata;
+      else if (acc && high)
+        *acc = (*acc & 0xFFFFFFFFull) | ((uint64_t)(wdata & 0xFFu) << 32);
+      else if (acc)
+        *acc = (*acc & 0xFF00000000ull) | wdata;
+    } else if (s && G.halted && addr == A_MEMDATA && G.memaddr_known) {
+      smg_wr32(s, G.memaddr, wdata);
+    }
+    return bad;
+  }
+
+  // reads
+  switch (addr) {
+    case A_CTRL:
+      if ((rdata & 0xFu) != ((uint32_t)G.halt_on_reset << 3)) bad |= dbg_mismatch("DCTRL", addr, rdata, (uint32_t)G.halt_on_reset << 3);
+      break;
+    case A_STATUS:
+      if (!(rdata & 1u) && (rdata & 0xEu)) bad |= dbg_mismatch("DSTATUS reason while running", addr, rdata, 0);
+      if (check && s && G.halted && (rdata & 1u) && ((rdata >> 1) & 7u) != (uint32_t)G.reason &&
+          ((rdata >> 1) & 7u) != (uint32_t)G.reason_alt)
+        bad |= dbg_mismatch("DSTATUS halt reason", addr, rdata, 1u | ((uint32_t)G.reason << 1));
+      break;
+    case A_DPC:
+      if (check && s && G.halted && rdata != s->pc) bad |= dbg_mismatch("DPC", addr, rdata, s->pc);
+      break;
+    case A_DLEVEL:
+      if (check && s && G.halted && (rdata & 0xFFu) != G.dlevel) bad |= dbg_mismatch("DLEVEL", addr, rdata, G.dlevel);
+      break;
+    case A_BPCTRL:
+      if ((rdata & 0xFu) != G.bpctrl) bad |= dbg_mismatch("BPCTRL", addr, rdata, G.bpctrl);
+      break;
+    case A_WPCTRL:
+      if ((rdata & 0xFFu) != G.watch.ctrl) bad |= dbg_mismatch("WPCTRL", addr, rdata, G.watch.ctrl);
+      break;
+    case A_REGSEL:
+      if (G.regsel_known && (rdata & 0xFF07u) != (G.regsel & 0xFF07u))
+        bad |= dbg_mismatch("REGSEL", addr, rdata, G.regsel & 0xFF07u);
+      break;
+    case A_MEMADDR:
+      if (G.memaddr_known && rdata != G.memaddr) bad |= dbg_mismatch("MEMADDR", addr, rdata, G.memaddr);
+      break;
+    case A_REGDATA:
+      if (check && s && G.halted && G.regsel_known) {
+        uint32_t *word;
+        uint64_t *acc;
+        int high;
+        if (!reg_ref(s, G.regsel, &word, &acc, &high)) break;
+        if ((G.regsel & 7u) == 7u) {
+          uint32_t want = smg_sr_read(s, (int)((G.regsel >> 8) & 0xFFu));
+          if (rdata != want) bad |= dbg_mismatch("system register", addr, rdata, want);
+        } else if (word) {
+          if (rdata != *word) bad |= dbg_mismatch("register", addr, rdata, *word);
+        } else if (high) {
+          if ((rdata & 0xFFu) != (uint32_t)((*acc >> 32) & 0xFFu))
+            bad |= dbg_mismatch("accumulator bits 39:32", addr, rdata, (uint32_t)((*acc >> 32) & 0xFFu));
+        } else if (rdata != (uint32_t)*acc) {
+          bad |= dbg_mismatch("accumulator bits 31:0", addr, rdata, (uint32_t)*acc);
+        }
+      }
+      break;
+    case A_MEMDATA:
+      if (check && s && G.halted && G.memaddr_known && !dma_owned(G.memaddr)) {
+        uint32_t want = smg_rd32(s, G.memaddr);
+        if (rdata != want) bad |= dbg_mismatch("memory word", addr, rdata, want);
+      }
+      break;
+    default:
+      if (addr >= A_BPADDR0 && addr < A_BPADDR0 + 16 && rdata != G.bp[(addr - A_BPADDR0) / 4])
+        bad |= dbg_mismatch("BPADDR", addr, rdata, G.bp[(addr - A_BPADDR0) / 4]);
+      if (addr >= A_WP0LO && addr < A_WPCTRL) {
+        int n = (addr - A_WP0LO) / 8;
+        uint32_t want = addr & 4 ? G.watch.hi[n] : G.watch.lo[n];
+        if (rdata != want) bad |= dbg_mismatch("watchpoint range", addr, rdata, want);
+      }
+      break;
+  }
+  return bad;
 }

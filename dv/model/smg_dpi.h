@@ -31,8 +31,15 @@
  * record. Loads from external addresses are compared as well; set the
  * environment variable SMG_EXT_VOLATILE=1 to take them from the record. A
  * mismatch prints one short case (test, seed, cycle, line PC, instruction
- * words, expected, seen). Debug writes to registers or memory while halted
- * are not modelled.
+ * words, expected, seen).
+ *
+ * Debug: pass every completed APB transfer to smg_dpi_dbg_access and call
+ * smg_dpi_dbg_reset when dbg_rst_ni falls. The model then predicts halts
+ * (request, step, breakpoint, watchpoint, double fault, reset), WATCH faults,
+ * PSLVERR and the values read, and applies register, memory and DPC writes
+ * made while halted. A breakpoint or watchpoint setting changed while the
+ * core runs may or may not meet the next 16 records, and either outcome is
+ * accepted there.
  */
 
 #include "svdpi.h"
@@ -90,6 +97,15 @@ int smg_dpi_done(void);
          in C), samples, x_addr and y_addr (real parts of input and output)
          and imag_offset (imaginary part address minus real part address) */
 int smg_dpi_result(const char *key, double *value);
+
+/* void smg_dpi_dbg_reset(); dbg_rst_ni fell */
+void smg_dpi_dbg_reset(void);
+
+/* int smg_dpi_dbg_access(int write, int addr, int unsigned wdata, int unsigned rdata, int err,
+                          int core_reset, int check); core_reset 0 out of reset, 1 in reset, 2 changing;
+   check 0 while the lockstep is off; 0 when the transfer matches the model */
+int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rdata, int err, int core_reset,
+                       int check);
 
 #ifdef __cplusplus
 }

@@ -159,6 +159,14 @@ static uint32_t sr_read(const smg_state_t *s, int i) {
   return s->sr[i] & sr_mask(i);
 }
 
+uint32_t smg_sr_read(const smg_state_t *s, int index) { return sr_read(s, index & 0xFF); }
+
+/* a write as by MTS: reserved bits cleared, read-only, unlisted and volatile registers unchanged */
+void smg_sr_write(smg_state_t *s, int index, uint32_t value) {
+  index &= 0xFF;
+  if (!smg_sr_volatile(index)) s->sr[index] = value & sr_mask(index);
+}
+
 /* line context */
 
 typedef struct {
@@ -1119,6 +1127,29 @@ static void apply(smg_state_t *s, const smg_rec_t *r) {
   }
 }
 
+/* 1 when a fault-mode watchpoint matches; the lowest port wins. halt is set by a halt-mode match */
+static int watch_eval(const smg_watch_t *w, const smg_info_t *info, int *port, uint32_t *addr, int *halt) {
+  int hit = 0;
+  *halt = 0;
+  for (int k = 0; k < info->nacc; k++) {
+    uint64_t lo = info->acc[k].addr;
+    uint64_t hi = lo + info->acc[k].bytes - 1u;
+    for (int n = 0; n < 2; n++) {
+      uint32_t c = (w->ctrl >> (4 * n)) & 0xFu;
+      if (!(c & 1u) || !(c & (info->acc[k].store ? 4u : 2u))) continue;
+      if (hi < w->lo[n] || lo > w->hi[n]) continue;
+      if (c & 8u) {
+        *halt = 1;
+      } else if (!hit || info->acc[k].port < *port) {
+        hit = 1;
+        *port = info->acc[k].port;
+        *addr = info->acc[k].addr;
+      }
+    }
+  }
+  return hit;
+}
+
 static void enter_exception(smg_state_t *s, smg_rec_t *r) {
   if (s->sr[SMG_SR_STATUS] & SMG_STATUS_EXC) {
     r->next_pc = r->pc;
@@ -1135,9 +1166,11 @@ static void enter_exception(smg_state_t *s, smg_rec_t *r) {
 
 int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *info) {
   line_t l;
+  smg_info_t own;
+  if (!info) info = &own;
   memset(&l, 0, sizeof(l));
   memset(r, 0, sizeof(*r));
-  if (info) memset(info, 0, sizeof(*info));
+  memset(info, 0, sizeof(*info));
   l.s = s;
   l.seen = seen;
   l.r = r;
@@ -1231,21 +1264,32 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   }
   if (info) info->fp_flags = (int)l.fpfl;
 
+  // data watchpoints; a setting changed while the core ran may still meet lines already in flight,
+  // so the outcome of the previous setting is accepted when the core reports it
+  {
+    int wport = 0, whalt = 0, aport = 0, ahalt = 0;
+    uint32_t waddr = 0, aaddr = 0;
+    int wf = watch_eval(&s->watch, info, &wport, &waddr, &whalt);
+    if (s->watch_alt_on) {
+      int af = watch_eval(&s->watch_alt, info, &aport, &aaddr, &ahalt);
+      int seen_watch = seen && seen->kind == SMG_REC_EXCEPTION && seen->cause == SMG_EXC_WATCH;
+      int seen_match = seen_watch && seen->detail == aport && seen->fault_addr == aaddr;
+      if (af != wf && (af ? seen_match : !seen_watch)) {
+        wf = af;
+        wport = aport;
+        waddr = aaddr;
+        whalt = ahalt;
+      }
+    }
+    if (wf) fault(&l, SMG_EXC_WATCH, wport, waddr);
+    info->watch_halt = whalt;
+    info->watch_halt_either = s->watch_alt_on && ahalt != whalt;
+  }
+
   // a second external access faults on port 1; a single one is made only when nothing else faults
   if (l.ext_n >= 2) fault(&l, SMG_EXC_ACCESS, 1, l.ext_addr[1]);
   for (int u = 0; u < 2 && !l.fcause; u++)
     if (l.ext_valid[u] && smg_ext_error(l.ext_addr[u])) fault(&l, SMG_EXC_AXI, u, l.ext_addr[u]);
-
-  // a watchpoint fault is reported by the core; accept it on a matching access
-  if (seen && seen->kind == SMG_REC_EXCEPTION && seen->cause == SMG_EXC_WATCH &&
-      (!l.fcause || l.fcause > SMG_EXC_WATCH) && info) {
-    for (int k = 0; k < info->nacc; k++)
-      if (info->acc[k].port == seen->detail && info->acc[k].addr == seen->fault_addr) {
-        l.fcause = SMG_EXC_WATCH;
-        l.fport = seen->detail;
-        l.faddr = seen->fault_addr;
-      }
-  }
 
   if (l.fcause) {
     int cause = l.fcause;

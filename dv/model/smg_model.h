@@ -135,6 +135,13 @@ typedef struct {
   uint8_t **page;
 } smg_ext_t;
 
+/* data watchpoints as the debugger set them (WPnLO, WPnHI, WPCTRL) */
+typedef struct {
+  uint32_t lo[2];
+  uint32_t hi[2];
+  uint32_t ctrl;
+} smg_watch_t;
+
 typedef struct {
   uint32_t cb[2][64];
   uint32_t ag[2][32];
@@ -155,6 +162,9 @@ typedef struct {
   uint8_t dmem[SMG_DMEM_SIZE];
   uint8_t ptcm[SMG_PTCM_SIZE];
   smg_ext_t ext;
+  smg_watch_t watch;
+  smg_watch_t watch_alt;
+  int watch_alt_on;
 } smg_state_t;
 
 /* what a line did, for the generator and the tests */
@@ -170,6 +180,8 @@ typedef struct {
   int count;
   uint32_t words[4];
   int fp_flags;
+  int watch_halt;
+  int watch_halt_either;
 } smg_info_t;
 
 /* model */
@@ -182,6 +194,8 @@ void smg_irq_enter(smg_state_t *s, int src, int level);
 int smg_compare(const smg_rec_t *exp, const smg_rec_t *seen, char *msg, size_t len);
 void smg_rec_print(const smg_rec_t *r, char *buf, size_t len);
 int smg_sr_volatile(int index);
+uint32_t smg_sr_read(const smg_state_t *s, int index);
+void smg_sr_write(smg_state_t *s, int index, uint32_t value);
 
 /* memory */
 uint32_t smg_ext_default(uint32_t addr);

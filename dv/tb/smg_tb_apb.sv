@@ -24,6 +24,45 @@ module smg_tb_apb
   bit in_access = 1'b0;
   bit aborted = 1'b0;
   longint transfers = 0;
+  word_t memaddr = '0;
+  longint model_checked = 0;
+
+  // every completed transfer goes to the model, which predicts PSLVERR and read data and applies
+  // the debugger's writes
+  function automatic void to_model(bit is_write, logic [APB_AW-1:0] addr, word_t wdata,
+                                   word_t rdata, bit err);
+    bit live;
+    live = lockstep_on && !stop_request;
+    if (smg_dpi_dbg_access(
+            int'(is_write), int'(addr), wdata, rdata, int'(err), core_reset_view, int'(live)
+        ) != 0) begin
+      note_fail($sformatf(
+                "APB %s %03h differs from the model (case above)", is_write ? "write" : "read", addr
+                ));
+    end
+    model_checked++;
+    if (is_write && !err && addr == DBG_MEMADDR) memaddr = {wdata[31:2], 2'b00};
+    if (is_write && !err && addr == DBG_MEMDATA) debug_store(memaddr, wdata);
+  endfunction
+
+  // a debug store lands in the shadow of data memory, and an external one is the AXI write just made
+  function automatic void debug_store(word_t addr, word_t data);
+    if (in_dmem(addr)) begin
+      for (int b = 0; b < 4; b++) shadow[addr+b] = data[8*b+:8];
+    end else if (!in_ptcm(addr)) begin
+      int found;
+      found = -1;
+      for (int i = bus_writes.size() - 1; i >= 0 && found < 0; i--) begin
+        if (bus_writes[i].addr[31:5] == addr[31:5] && bus_writes[i].strb == (32'hF << addr[4:0]) &&
+            bus_writes[i].data[8*addr[4:0]+:32] == data)
+          found = i;
+      end
+      check(found >= 0, $sformatf("the debug write to %08h was made on the AXI master", addr));
+      if (found >= 0) bus_writes.delete(found);
+    end
+  endfunction
+
+  always @(negedge rst_ni) smg_dpi_dbg_reset();
 
   // one transfer; a debug reset in its middle abandons it
   task automatic transfer(input bit is_write, input logic [APB_AW-1:0] addr, input word_t wdata,
@@ -51,6 +90,7 @@ module smg_tb_apb
     end
     req_q <= '0;
     transfers++;
+    if (!aborted && waited < Timeout) to_model(is_write, addr, wdata, rdata, err);
     bus.put();
   endtask
 

@@ -51,6 +51,16 @@ package smg_tb_pkg;
     input  string key,
     output real   value
   );
+  import "DPI-C" function void smg_dpi_dbg_reset();
+  import "DPI-C" function int smg_dpi_dbg_access(
+    input int write,
+    input int addr,
+    input int unsigned wdata,
+    input int unsigned rdata,
+    input int err,
+    input int core_reset,
+    input int check
+  );
 
   // directed programs write their marks and results here
   localparam word_t MARK_ADDR = 32'h0000_0080;
@@ -85,6 +95,9 @@ package smg_tb_pkg;
   longint exceptions = 0;
   longint halts = 0;
 
+  // rst_ni as the debug port sees it: 0 out of reset, 1 in reset, 2 within a few edges of a change
+  int core_reset_view = 0;
+
   // last record, for directed checks
   typedef struct {
     longint cycle;
@@ -97,6 +110,11 @@ package smg_tb_pkg;
   } rec_note_t;
 
   rec_note_t last_rec;
+
+  // last committed write of each J register, with the time of its record
+  word_t j_value[32];
+  realtime j_time[32];
+  longint j_writes[32];
   realtime last_rec_time = 0;
   event rec_event;
   word_t mark = '0;

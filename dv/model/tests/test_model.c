@@ -663,7 +663,7 @@ static void test_record_rules(void) {
   CHECK("volatile mfs value from the record", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0 && J(5) == 0x12345u);
   smg_step(&S, NULL, &exp, &in);
 
-  // a watchpoint fault is accepted on a matching access only
+  // a watchpoint fault is predicted from the watchpoint settings
   smg_state_t *keep = calloc(1, sizeof(smg_state_t));
   smg_copy(keep, &S);
   memset(&seen, 0, sizeof(seen));
@@ -674,9 +674,28 @@ static void test_record_rules(void) {
   seen.detail = 0;
   seen.fault_addr = 0x2000u;
   smg_step(&S, &seen, &exp, &in);
-  CHECK("watch fault on the access", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0 && J(6) == 0x2000u &&
-                                         S.sr[SMG_SR_EPC] == seen.pc);
+  CHECK("watch fault with no watchpoint set is refused", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
   smg_copy(&S, keep);
+  S.watch.lo[1] = 0x2003u;
+  S.watch.hi[1] = 0x2010u;
+  S.watch.ctrl = 0x30u;
+  smg_step(&S, &seen, &exp, &in);
+  CHECK("watch fault on the last byte of a load", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0 &&
+                                                      J(6) == 0x2000u && S.sr[SMG_SR_EPC] == seen.pc);
+  smg_copy(&S, keep);
+  S.watch.lo[0] = 0x2000u;
+  S.watch.hi[0] = 0x2000u;
+  S.watch.ctrl = 0x5u;
+  smg_step(&S, &seen, &exp, &in);
+  CHECK("store-only watchpoint ignores a load", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  smg_copy(&S, keep);
+  S.watch.lo[0] = 0x1FF0u;
+  S.watch.hi[0] = 0x2000u;
+  S.watch.ctrl = 0xBu;
+  smg_step(&S, NULL, &exp, &in);
+  CHECK("halt-mode watchpoint commits the line and asks for a halt", exp.kind == SMG_REC_COMMIT && in.watch_halt);
+  smg_copy(&S, keep);
+  S.watch.ctrl = 0x3u;
   seen.fault_addr = 0x2004u;
   smg_step(&S, &seen, &exp, &in);
   CHECK("watch fault at another address is refused", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
@@ -812,7 +831,24 @@ static void test_dpi(void) {
   smg_dpi_rec_begin(0, SMG_REC_INTERRUPT, SMG_BOOT_PC, SMG_IVEC_PC, 0, 0, 0, 0, 0, 0);
   CHECK("interrupt with status.ie clear is refused", smg_dpi_rec_end() != 0);
   smg_dpi_rec_begin(0, SMG_REC_HALT, SMG_BOOT_PC, 0, 0, 0, 0, 0, 0, 0);
-  CHECK("halt at the next line accepted", smg_dpi_rec_end() == 0);
+  CHECK("halt with no cause refused", smg_dpi_rec_end() != 0);
+  CHECK("halt request written", smg_dpi_dbg_access(1, 0x000, 1, 0, 0, 0, 1) == 0);
+  smg_dpi_rec_begin(0, SMG_REC_HALT, SMG_BOOT_PC, 0, 0, 0, 0, 0, 0, 0);
+  CHECK("requested halt at the next line accepted", smg_dpi_rec_end() == 0);
+  CHECK("halt reason read", smg_dpi_dbg_access(0, 0x004, 0, 0x3, 0, 0, 1) == 0);
+  CHECK("wrong halt reason refused", smg_dpi_dbg_access(0, 0x004, 0, 0x7, 0, 0, 1) != 0);
+  CHECK("DPC read", smg_dpi_dbg_access(0, 0x008, 0, SMG_BOOT_PC, 0, 0, 1) == 0);
+  CHECK("register select", smg_dpi_dbg_access(1, 0x050, 0x0502, 0, 0, 0, 1) == 0);
+  CHECK("register write while halted", smg_dpi_dbg_access(1, 0x054, 0xCAFE0001u, 0, 0, 0, 1) == 0);
+  CHECK("register read back", smg_dpi_dbg_access(0, 0x054, 0, 0xCAFE0001u, 0, 0, 1) == 0);
+  CHECK("wrong register value refused", smg_dpi_dbg_access(0, 0x054, 0, 0xCAFE0000u, 0, 0, 1) != 0);
+  CHECK("memory read of the error region faults", smg_dpi_dbg_access(1, 0x060, 0xE0000000u, 0, 0, 0, 1) == 0 &&
+                                                      smg_dpi_dbg_access(0, 0x064, 0, 0, 1, 0, 1) == 0);
+  CHECK("unlisted offset faults", smg_dpi_dbg_access(0, 0x044, 0, 0, 0, 0, 1) != 0);
+  CHECK("breakpoint at the boot line", smg_dpi_dbg_access(1, 0x010, SMG_BOOT_PC, 0, 0, 0, 1) == 0 &&
+                                           smg_dpi_dbg_access(1, 0x020, 1, 0, 0, 0, 1) == 0);
+  CHECK("resume", smg_dpi_dbg_access(1, 0x000, 2, 0, 0, 0, 1) == 0);
+  CHECK("register read while running faults", smg_dpi_dbg_access(0, 0x054, 0, 0, 1, 0, 1) == 0);
   smg_dpi_rec_begin(0, SMG_REC_COMMIT, SMG_BOOT_PC + 4, 0, 1, 0, 0, 0, 0, 0);
   CHECK("line at the wrong pc refused", smg_dpi_rec_end() != 0);
 }
