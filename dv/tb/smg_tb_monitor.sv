@@ -100,6 +100,15 @@ module smg_tb_monitor
     case (rec.kind)
       REC_COMMIT: begin
         commits++;
+        for (int i = 0; i < COMMIT_WR_SLOTS; i++) begin
+          if (rec.wr[i].valid && rec.wr[i].file == RF_J) begin
+            for (int w = 0; w < int'(rec.wr[i].count) && int'(rec.wr[i].index) + w < 32; w++) begin
+              j_value[int'(rec.wr[i].index)+w] = rec.wr[i].data[w];
+              j_time[int'(rec.wr[i].index)+w]  = $realtime;
+              j_writes[int'(rec.wr[i].index)+w]++;
+            end
+          end
+        end
         for (int p = 0; p < 2; p++) begin
           if (rec.st[p].valid && !rec.st[p].uncached) store_to_shadow(rec.st[p]);
           if (rec.st[p].valid && rec.st[p].uncached) match_bus_write(rec.st[p]);

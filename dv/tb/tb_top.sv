@@ -36,6 +36,13 @@ module tb_top
   always #(Period / 2) clk = ~clk;
   always @(negedge clk) cycle++;
 
+  int core_reset_age = 0;
+  always @(rst_n) core_reset_age = 0;
+  always @(posedge clk) begin
+    if (core_reset_age < 8) core_reset_age++;
+    core_reset_view = core_reset_age < 6 ? 2 : rst_n ? 0 : 1;
+  end
+
   smg_core #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN)
@@ -753,39 +760,74 @@ module tb_top
     return IvBase + 16 * src;
   endfunction
 
-  // first handler line issues four cycles before it commits
-  task automatic measure_irq(int src, output real latency);
-    forever begin
-      @(rec_event);
-      if (last_rec.kind == REC_COMMIT && last_rec.pc == vector(src)) break;
-    end
-    latency = (last_rec_time - u_irq.change_time) / Period - 4.0;
+  localparam longint PeriodPs = longint'(Period / 1ps);
+  localparam int RegCycleRef = 10;
+  localparam int RegCycleHandler = 12;
+  // an MFS reads its register at commit in E4, three stages after E1
+  localparam int MfsStagesAfterE1 = 3;
+
+  function automatic longint to_ps(realtime t);
+    return longint'(t / 1ps);
+  endfunction
+
+  // Interrupt latency at issue, in the core's own cycle counter. A record is valid in the cycle in
+  // which its line commits, which is the cycle whose CYCLE_LO an MFS reads, so the reference read
+  // (J10) gives the counter value of every later cycle. The handler's first line reads CYCLE_LO
+  // into J12 in E4 and so issued into E1 three cycles before.
+  task automatic measure_irq(int src, output int issue_cycles, output real commit_based);
+    longint ref_start;
+    longint rise_offset;
+    longint ref_writes;
+    word_t  rise_count;
+    word_t  issue_count;
+    ref_writes = j_writes[RegCycleHandler];
+    fork
+      u_irq.drive(src, 1'b1);
+      forever begin
+        @(rec_event);
+        if (last_rec.kind == REC_COMMIT && last_rec.pc == vector(src)) break;
+      end
+    join
+    check(j_writes[RegCycleHandler] == ref_writes + 1, "the handler's first line read CYCLE_LO");
+    ref_start = to_ps(j_time[RegCycleRef]) - PeriodPs;
+    rise_offset = (to_ps(u_irq.change_time) - ref_start) / PeriodPs;
+    rise_count = j_value[RegCycleRef] + word_t'(rise_offset);
+    issue_count = j_value[RegCycleHandler] - MfsStagesAfterE1;
+    issue_cycles = int'(issue_count - rise_count);
+    check(j_value[RegCycleHandler] - j_value[RegCycleRef] == word_t'((to_ps(j_time[RegCycleHandler]
+          ) - to_ps(j_time[RegCycleRef])) / PeriodPs), $sformatf(
+          "CYCLE_LO advanced by %0d between the two reads, %0d cycles apart",
+          j_value[RegCycleHandler] - j_value[RegCycleRef],
+          (to_ps(
+              j_time[RegCycleHandler]
+          ) - to_ps(
+              j_time[RegCycleRef]
+          )) / PeriodPs
+          ));
+    commit_based = (j_time[RegCycleHandler] - u_irq.change_time) / Period - 4.0;
+    $display("%s: source %0d rose in the cycle of CYCLE_LO %0d, handler issued at %0d", test_name,
+             src, rise_count, issue_count);
   endtask
 
   task automatic case_irq_latency();
-    real latency;
-    wait (mark == 1);
-    repeat ($urandom_range(20, 5)) @(posedge clk);
-    fork
-      u_irq.drive(5, 1'b1);
-      measure_irq(5, latency);
-    join
-    $display(
-        "%s: first handler line issued %0.1f cycles after the input rose (running), limit %0d %s",
-        test_name, latency, IrqLatencyMax, latency <= IrqLatencyMax ? "MET" : "MISSED");
-    check(latency <= IrqLatencyMax, "interrupt latency while running");
-    u_irq.drive(5, 1'b0);
-    wait (mark == 2);
-    wait (idle);
-    repeat (10) @(posedge clk);
-    fork
-      u_irq.drive(6, 1'b1);
-      measure_irq(6, latency);
-    join
-    $display("%s: first handler line issued %0.1f cycles after the input rose (IDLE), limit %0d %s",
-             test_name, latency, IrqLatencyMax, latency <= IrqLatencyMax ? "MET" : "MISSED");
-    check(latency <= IrqLatencyMax, "interrupt latency from IDLE");
-    u_irq.drive(6, 1'b0);
+    int issue;
+    real commit_based;
+    string where[2];
+    where = '{"running", "IDLE"};
+    for (int k = 0; k < 2; k++) begin
+      wait (mark == k + 1);
+      if (k == 1) wait (idle);
+      repeat (k == 0 ? $urandom_range(20, 5) : 10) @(posedge clk);
+      measure_irq(5 + k, issue, commit_based);
+      $display(
+          "%s: first handler line issued %0d cycles after the input rose (%s, CYCLE_LO), limit %0d %s; commit-based %0.1f",
+          test_name, issue, where[k], IrqLatencyMax, issue <= IrqLatencyMax ? "MET" : "MISSED",
+          commit_based);
+      check(issue > 0 && issue <= IrqLatencyMax, $sformatf(
+            "interrupt latency at issue %s: %0d cycles, limit %0d", where[k], issue, IrqLatencyMax
+            ));
+      u_irq.drive(5 + k, 1'b0);
+    end
   endtask
 
   // an interrupt at a swept offset after each mark

@@ -25,11 +25,23 @@
 #define MFS_T1 11
 #define DIFF 12
 
+#define MAX_HANDLERS 4
+
 typedef struct {
   smg_prog_t *p;
   smg_state_t *img;
   int fpu_en;
+  smg_prog_t handler[MAX_HANDLERS];
+  int handlers;
 } case_t;
+
+/* an interrupt handler of the case's own in place of the frame's vector of src; loaded over the
+   frame after the main program */
+static smg_prog_t *handler_begin(case_t *c, int src) {
+  smg_prog_t *h = &c->handler[c->handlers++];
+  smg_prog_init(h, SMG_IVEC_PC + 16u * (uint32_t)src);
+  return h;
+}
 
 static void line_const(smg_prog_t *p, int unit, int reg, uint32_t v) {
   smg_emit_const(p, unit, reg, v);
@@ -107,16 +119,29 @@ static void alu_pair(smg_prog_t *p) {
 }
 
 
+/* J registers the testbench reads from the records: CYCLE_LO before the interrupt, and in the
+   handler's first line */
+#define R_CYCLE_REF 10
+#define R_CYCLE_HANDLER 12
+
 static void case_irq_latency(case_t *c) {
   smg_prog_t *p = c->p;
   static const int src[2] = {5, 6}, prio[2] = {3, 3};
   int end = smg_new_label(p);
+  for (int i = 0; i < 2; i++) {
+    smg_prog_t *h = handler_begin(c, src[i]);
+    smg_line1(h, smg_e_mfs(R_CYCLE_HANDLER, SMG_SR_CYCLE_LO));
+    smg_line1(h, smg_e_agui(SMG_J, SMG_A_ADD, R_IRQ_COUNT, R_IRQ_COUNT, 1));
+    smg_line1(h, smg_e_rti());
+  }
   irq_setup(p, src, prio, 2);
+  smg_line1(p, smg_e_mfs(R_CYCLE_REF, SMG_SR_CYCLE_LO));
   mark(p, 1);
   loop_begin(p, 0, 300, end);
   alu_pair(p);
   smg_line1(p, smg_e_alu(SMG_BLK_XY, SMG_ADD_W, 42, 42, 3, SMG_SZ_1));
   smg_bind_last(p, end);
+  smg_line1(p, smg_e_mfs(R_CYCLE_REF, SMG_SR_CYCLE_LO));
   mark(p, 2);
   smg_line1(p, smg_e_idle());
   nops(p, 4);
@@ -478,7 +503,11 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (strcmp(test, cases[i].name)) continue;
     smg_prog_t p;
-    case_t c = {&p, img, fpu_en};
+    case_t c;
+    memset(&c, 0, sizeof(c));
+    c.p = &p;
+    c.img = img;
+    c.fpu_en = fpu_en;
     int main_label;
     if (!strcmp(test, "case_refill_straddle") && !icache_en) return -1;
     smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
@@ -494,6 +523,11 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
     int rc = smg_prog_finish(&p);
     smg_gen_load(img, &p);
     smg_prog_free(&p);
+    for (int h = 0; h < c.handlers; h++) {
+      if (smg_prog_finish(&c.handler[h]) != 0 || c.handler[h].n > 4) rc = -1;
+      smg_gen_load(img, &c.handler[h]);
+      smg_prog_free(&c.handler[h]);
+    }
     return rc;
   }
   return 1;
