@@ -68,6 +68,44 @@ static struct {
   int first;
 } G;
 
+/* registers written since the core reset; the others hold whatever the flip-flops or RAMs held */
+static struct {
+  uint8_t cb[2][64];
+  uint8_t ag[2][32];
+  uint8_t bl[2][2][8];
+  uint8_t acc[2][2][8];
+} K;
+
+static void known_from(const smg_rec_t *r) {
+  for (int e = 0; e < r->nwr; e++) {
+    const smg_wr_t *w = &r->wr[e];
+    for (int i = 0; i < w->count; i++) {
+      int idx = w->index + i;
+      if (w->file <= SMG_RF_Y) K.cb[w->file][idx & 63] = 1;
+      if (w->file == SMG_RF_J || w->file == SMG_RF_K) K.ag[w->file - SMG_RF_J][idx & 31] = 1;
+      if (w->file == SMG_RF_JB || w->file == SMG_RF_JL) K.bl[w->kbank & 1][w->file - SMG_RF_JB][idx & 7] = 1;
+    }
+  }
+  for (int b = 0; b < 2; b++)
+    for (int i = 0; i < 8; i++)
+      if ((r->acc[b].mask >> i) & 1) K.acc[b][0][i] = K.acc[b][1][i] = 1;
+}
+
+static uint8_t *known_flag(uint32_t sel) {
+  int file = (int)(sel & 7u), index = (int)((sel >> 8) & 0xFFu);
+  static uint8_t always = 1;
+  switch (file) {
+    case 0:
+    case 1: return &K.cb[file][index & 63];
+    case 2:
+    case 3: return &K.ag[file - 2][index & 31];
+    case 4: return &K.bl[(index >> 4) & 1][(index >> 3) & 1][index & 7];
+    case 5:
+    case 6: return &K.acc[file - 5][(index >> 3) & 1][index & 7];
+    default: always = 1; return &always;
+  }
+}
+
 static int bp_hit(const uint32_t *bp, uint32_t ctrl, uint32_t pc) {
   for (int i = 0; i < 4; i++)
     if (((ctrl >> i) & 1u) && bp[i] == pc) return 1;
@@ -96,6 +134,16 @@ static void dbg_core_reset(void) {
   G.expect_alt = R_NONE;
   G.expect_either = 0;
   G.first = 1;
+}
+
+/* data addresses of the last lines, for debug tests that aim watchpoints */
+#define RECENT_ACCESSES 64
+static uint32_t recent_access[RECENT_ACCESSES];
+static unsigned recent_next;
+
+unsigned int smg_dpi_recent_access(int k) {
+  if (k < 0 || (unsigned)k >= recent_next || k >= RECENT_ACCESSES) return 0;
+  return recent_access[(recent_next - 1u - (unsigned)k) % RECENT_ACCESSES];
 }
 
 static uint32_t bits_at(const svBitVecVal *v, int lo, int width) {
@@ -156,6 +204,7 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     return rc ? rc : -1;
   }
   smg_copy(D.st, D.img);
+  memset(&K, 0, sizeof(K));
   dbg_core_reset();
   return 0;
 }
@@ -392,6 +441,8 @@ int smg_dpi_rec_end(void) {
 
   uint32_t pc = s->pc;
   smg_step(s, &D.seen, &exp, &info);
+  for (int k = 0; k < info.nacc; k++) recent_access[recent_next++ % RECENT_ACCESSES] = info.acc[k].addr;
+  if (exp.kind == SMG_REC_COMMIT) known_from(&exp);
   int bad = smg_compare(&exp, &D.seen, msg, sizeof(msg));
   if (bad) {
     report(msg, &exp, info.words, info.count);
@@ -630,6 +681,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
     } else if (s && G.halted && addr == A_DPC) {
       s->pc = wdata;
     } else if (s && G.halted && addr == A_REGDATA && G.regsel_known) {
+      *known_flag(G.regsel) = 1;
       if ((G.regsel & 7u) == 7u)
         smg_sr_write(s, (int)((G.regsel >> 8) & 0xFFu), wdata);
       else if (reg_ref(s, G.regsel, &word, &acc, &high) && word)
@@ -679,7 +731,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
         uint32_t *word;
         uint64_t *acc;
         int high;
-        if (!reg_ref(s, G.regsel, &word, &acc, &high)) break;
+        if (!reg_ref(s, G.regsel, &word, &acc, &high) || !*known_flag(G.regsel)) break;
         if ((G.regsel & 7u) == 7u) {
           uint32_t want = smg_sr_read(s, (int)((G.regsel >> 8) & 0xFFu));
           if (rdata != want) bad |= dbg_mismatch("system register", addr, rdata, want);

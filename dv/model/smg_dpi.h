@@ -98,6 +98,9 @@ int smg_dpi_done(void);
          and imag_offset (imaginary part address minus real part address) */
 int smg_dpi_result(const char *key, double *value);
 
+/* int unsigned smg_dpi_recent_access(int k); data address of the k-th latest access, 0 if none */
+unsigned int smg_dpi_recent_access(int k);
+
 /* void smg_dpi_dbg_reset(); dbg_rst_ni fell */
 void smg_dpi_dbg_reset(void);
 

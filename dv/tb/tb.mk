@@ -18,10 +18,10 @@ TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_i
   dab_circ dab_clear bank_contend dma_word mispredict delays refill_straddle irq_level dbg_step
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
-TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
+TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-random-debug \
   $(addprefix tb-case-,$(TB_CASES)) tb-fft
 
-.PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
+.PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-random-debug \
   $(addprefix tb-case-,$(TB_CASES)) tb-fft tb-verilator
 
 tb-fir-fp32 tb-fir-q15: tb-fir-%:
@@ -48,6 +48,11 @@ tb-reset-core:
 
 tb-reset-dbg:
 	$(call tb_run,noicache,reset_dbg,4)
+
+tb-random-debug:
+	$(call tb_run,full,random_debug,5)
+	$(call tb_run,full,random_debug,7)
+	$(call tb_run,min,random_debug,6)
 
 $(addprefix tb-case-,$(TB_CASES)): tb-case-%:
 	$(call tb_run,full,case_$*,1)

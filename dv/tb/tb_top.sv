@@ -754,6 +754,237 @@ module tb_top
     end_of_program(done);
   endtask
 
+  // random debug: breakpoints, ranged watchpoints, steps and debug accesses on a random program
+
+  localparam word_t EvecPc = 32'h0008_0040;
+  localparam word_t ExtDataBase = 32'h4000_0000;
+  localparam int DebugRounds = 16;
+
+  word_t recent_pcs[$];
+
+  function automatic word_t pick_recent_pc();
+    if (recent_pcs.size() == 0) return boot_addr;
+    return recent_pcs[$urandom_range(recent_pcs.size()-1)];
+  endfunction
+
+  // a recent data address the model can predict: data memory outside bank 3, or external data
+  function automatic word_t pick_data_addr();
+    for (int t = 0; t < 8; t++) begin
+      word_t a;
+      a = smg_dpi_recent_access($urandom_range(63));
+      a = {a[31:2], 2'b00};
+      if (in_dmem(a) && (a < DMA_WIN_LO || a >= DMA_WIN_HI) && a != PassAddr) return a;
+      if (a >= ExtDataBase && a < ExtDataBase + 32'h1000) return a;
+    end
+    return 32'h0000_1000 + 4 * $urandom_range(16'h3FFF);
+  endfunction
+
+  task automatic wait_halt_record(longint halts_before, int timeout, output bit ok);
+    ok = 1'b0;
+    for (int i = 0; i < timeout && !ok && !stop_request; i++) begin
+      @(posedge clk);
+      ok = halts > halts_before;
+    end
+    for (int i = 0; i < 20 && ok && !halted; i++) @(posedge clk);
+    ok = ok && halted;
+  endtask
+
+  task automatic debug_registers();
+    int files[7];
+    files = '{DREG_X, DREG_Y, DREG_J, DREG_K, DREG_BL, DREG_XA, DREG_SYS};
+    for (int i = 0; i < 6; i++) begin
+      int file;
+      int index;
+      word_t value;
+      file = files[$urandom_range(6)];
+      case (file)
+        DREG_X, DREG_Y: index = $urandom_range(63);
+        DREG_XA: index = $urandom_range(15);
+        DREG_SYS: index = $urandom_range(1) ? $urandom_range(8'h25) : 8'h40 + $urandom_range(10);
+        default: index = $urandom_range(31);
+      endcase
+      u_apb.reg_read(file, index, value);
+    end
+
+    // a write is read back, then the original value goes back so the program keeps its path
+    for (int i = 0; i < 2; i++) begin
+      int file;
+      int index;
+      word_t original;
+      word_t value;
+      file = files[$urandom_range(5)];
+      index = file inside {DREG_X, DREG_Y} ? $urandom_range(63) :
+          file == DREG_XA ? $urandom_range(15) : $urandom_range(31);
+      u_apb.reg_read(file, index, original);
+      u_apb.reg_write(file, index, $urandom());
+      u_apb.reg_read(file, index, value);
+      u_apb.reg_write(file, index, original);
+    end
+    begin
+      word_t original;
+      word_t value;
+      u_apb.reg_read(DREG_SYS, 8'h09, original);
+      u_apb.reg_write(DREG_SYS, 8'h09, $urandom());
+      u_apb.reg_read(DREG_SYS, 8'h09, value);
+      u_apb.reg_write(DREG_SYS, 8'h09, original);
+    end
+  endtask
+
+  task automatic debug_memory(word_t tcm_free);
+    word_t value;
+    word_t original;
+    word_t a;
+    for (int i = 0; i < 3; i++) begin
+      a = pick_data_addr();
+      u_apb.mem_read(a, value);
+    end
+    a = pick_data_addr();
+    u_apb.mem_read(a, original);
+    u_apb.mem_write(a, $urandom());
+    u_apb.mem_read(a, value);
+    u_apb.mem_write(a, original);
+    a = ExtDataBase + 4 * $urandom_range(1023);
+    u_apb.mem_read(a, original);
+    u_apb.mem_write(a, $urandom());
+    u_apb.mem_read(a, value);
+    u_apb.mem_write(a, original);
+    u_apb.mem_read(pick_recent_pc(), value);
+    if (tcm_free != 0) begin
+      u_apb.mem_write(tcm_free, $urandom());
+      u_apb.mem_read(tcm_free, value);
+    end
+    u_apb.mem_read(32'hE000_0000 + 4 * $urandom_range(255), value, 1'b1);
+  endtask
+
+  // breakpoints on lines that ran lately, watchpoints around data that was accessed lately; a
+  // fault-mode watchpoint comes with a breakpoint on the exception vector so its fault can be undone
+  task automatic debug_arm(output bit fault_armed);
+    word_t enables;
+    word_t control;
+    enables = '0;
+    fault_armed = 1'b0;
+    for (int b = 0; b < 3; b++) begin
+      u_apb.write(DBG_BPADDR0 + 12'(4 * b), pick_recent_pc());
+      if ($urandom_range(99) < 40) enables[b] = 1'b1;
+    end
+    control = '0;
+    for (int w = 0; w < 2; w++) begin
+      word_t a;
+      word_t lo;
+      if ($urandom_range(99) < 50) continue;
+      a  = pick_data_addr();
+      lo = a - 4 * $urandom_range(8);
+      u_apb.write(w == 0 ? DBG_WP0LO : DBG_WP1LO, lo);
+      u_apb.write(w == 0 ? DBG_WP0HI : DBG_WP1HI, a + $urandom_range(64));
+      control[4*w+:4] = {$urandom_range(99) < 70, 2'($urandom_range(2) + 1), 1'b1};
+      if (!control[4*w+3]) fault_armed = 1'b1;
+    end
+    if (fault_armed) begin
+      u_apb.write(DBG_BPADDR0 + 12'hC, EvecPc);
+      enables[3] = 1'b1;
+    end
+    u_apb.write(DBG_BPCTRL, enables);
+    u_apb.write(DBG_WPCTRL, control);
+  endtask
+
+  // a watchpoint fault stopped at the exception vector: retry the line without the watchpoint
+  task automatic undo_watch_fault(output bit undone);
+    word_t cause;
+    word_t epc;
+    word_t status;
+    undone = 1'b0;
+    u_apb.reg_read(DREG_SYS, 8'h04, cause);
+    if (cause[3:0] != 4'(EXC_WATCH)) return;
+    u_apb.reg_read(DREG_SYS, 8'h03, epc);
+    u_apb.reg_read(DREG_SYS, 8'h00, status);
+    u_apb.reg_write(DREG_SYS, 8'h00, status & ~32'h2);
+    u_apb.write(DBG_WPCTRL, 32'h0);
+    u_apb.write(DBG_DPC, epc);
+    undone = 1'b1;
+  endtask
+
+  task automatic run_random_debug();
+    int done;
+    bit ok;
+    bit fault_armed;
+    bit undone;
+    word_t value;
+    word_t dpc;
+    word_t status;
+    word_t tcm_free;
+    int halted_by[8];
+    int steps;
+    int undo_count;
+    program_name = "random";
+    power_on();
+    load_program();
+    tcm_free = end_pc() + 32'h100;
+    if (tcm_free >= DMA_TCM_LO || tcm_free < PTCM_BASE + 32'h100) tcm_free = '0;
+    u_dma.mode = DMA_RANDOM;
+    u_dma.tcm_on = tcm_window_free();
+    u_axi_mem.ready_pct = 70;
+    u_axi_mem.latency_max = 6;
+    halted_by = '{default: 0};
+    steps = 0;
+    undo_count = 0;
+    fork
+      forever begin
+        @(rec_event);
+        if (last_rec.kind == REC_COMMIT) begin
+          recent_pcs.push_back(last_rec.pc);
+          if (recent_pcs.size() > 256) void'(recent_pcs.pop_front());
+        end
+      end
+    join_none
+    release_core();
+    for (int round = 0; round < DebugRounds && !stop_request; round++) begin
+      for (int i = $urandom_range(400, 30); i > 0 && !halted; i--) @(posedge clk);
+      u_apb.halt(ok);
+      if (!ok || stop_request) break;
+      u_apb.status(status);
+      halted_by[status[3:1]]++;
+      u_apb.read(DBG_DPC, dpc);
+      u_apb.read(DBG_DLEVEL, value);
+      if (status[3:1] == 3'(HALT_BREAK) && dpc == EvecPc) begin
+        undo_watch_fault(undone);
+        if (undone) undo_count++;
+      end
+      debug_registers();
+      debug_memory(tcm_free);
+      debug_arm(fault_armed);
+      for (int k = $urandom_range(3); k > 0 && !stop_request; k--) begin
+        longint halts_before;
+        halts_before = halts;
+        u_apb.step();
+        wait_halt_record(halts_before, 2000, ok);
+        check(ok, "the core halts again after a step");
+        steps++;
+      end
+      resume_core();
+    end
+
+    // the rest of the program runs free
+    u_apb.halt(ok);
+    u_apb.write(DBG_BPCTRL, 32'h0);
+    u_apb.write(DBG_WPCTRL, 32'h0);
+    u_apb.status(value);
+    if (value[3:1] == 3'(HALT_BREAK)) begin
+      u_apb.read(DBG_DPC, dpc);
+      if (dpc == EvecPc) undo_watch_fault(undone);
+    end
+    resume_core();
+    wait_done(done);
+    u_dma.drain();
+    if (!stop_request) u_dma.sweep();
+    end_of_program(done);
+    $display(
+        "%s: halts by request %0d, step %0d, breakpoint %0d, watchpoint %0d; %0d steps, %0d watchpoint faults undone, %0d APB transfers checked by the model",
+        test_name, halted_by[HALT_REQ], halted_by[HALT_STEP], halted_by[HALT_BREAK],
+        halted_by[HALT_WATCH], steps, undo_count, u_apb.model_checked);
+    check(halted_by[HALT_BREAK] + halted_by[HALT_WATCH] > 0,
+          "a breakpoint or watchpoint stopped the core at least once");
+  endtask
+
   // directed cases
 
   function automatic word_t vector(int src);
@@ -1093,6 +1324,7 @@ module tb_top
       "fft256": run_fft();
       "reset_core": run_reset_core();
       "reset_dbg": run_reset_dbg();
+      "random_debug": run_random_debug();
       "smoke", "random", "random_irq", "random_long": run_random();
       default: run_case();
     endcase
