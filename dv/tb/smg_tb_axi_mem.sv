@@ -21,6 +21,16 @@ module smg_tb_axi_mem
   int latency_max = 2;
   bit slow = 1'b0;
 
+  // ready from the first cycle after a reset with no latency, for that many cycles
+  int eager_cycles = 0;
+  int eager_left = 0;
+  // no response starts while set
+  bit hold = 1'b0;
+  bit was_held = 1'b0;
+  bit unheld;
+  int since_reset = 0;
+  int first_ar_after = -1;
+
   byte unsigned mem[int unsigned];
   burst_t reads[2][$];
   axi_ax_t writes[$];
@@ -46,6 +56,7 @@ module smg_tb_axi_mem
   endfunction
 
   function automatic int pick_delay();
+    if (eager_left > 0) return 0;
     if (slow) return 10 + $urandom_range(50);
     return $urandom_range(latency_max);
   endfunction
@@ -90,6 +101,14 @@ module smg_tb_axi_mem
     if (!rst_ni) begin
       rsp_q <= '0;
       reset_state();
+      eager_left = eager_cycles;
+      since_reset = 0;
+      first_ar_after = -1;
+      if (eager_cycles > 0) begin
+        rsp_q.ar_ready <= 1'b1;
+        rsp_q.aw_ready <= 1'b1;
+        rsp_q.w_ready  <= 1'b1;
+      end
     end else begin
       axi_rsp_t next;
       next = rsp_q;
@@ -110,6 +129,11 @@ module smg_tb_axi_mem
       end
       if (trace && rsp_q.b_valid && req_i.b_ready)
         $display("axi %0d: B id %0d resp %0d", cycle, rsp_q.b.id, rsp_q.b.resp);
+
+      since_reset++;
+      unheld   = was_held && !hold;
+      was_held = hold;
+      if (req_i.ar_valid && rsp_q.ar_ready && first_ar_after < 0) first_ar_after = since_reset;
 
       // address and data acceptance
       if (req_i.ar_valid && rsp_q.ar_ready) begin
@@ -152,7 +176,9 @@ module smg_tb_axi_mem
             else cand.push_back(id);
           end
         end
-        if (cand.size() != 0 && $urandom_range(99) < ready_pct) begin
+        if (cand.size() != 0 && !hold && ($urandom_range(
+                99
+            ) < ready_pct || eager_left > 0 || unheld)) begin
           int id;
           word_t a;
           axi_ax_t ax;
@@ -215,16 +241,17 @@ module smg_tb_axi_mem
       end
       if (!next.b_valid && bresp.size() != 0) begin
         if (bdelay[0] > 0) bdelay[0]--;
-        else if ($urandom_range(99) < ready_pct) begin
+        else if (!hold && ($urandom_range(99) < ready_pct || eager_left > 0 || unheld)) begin
           next.b_valid = 1'b1;
           next.b = bresp.pop_front();
           void'(bdelay.pop_front());
         end
       end
 
-      next.ar_ready = $urandom_range(99) < ready_pct;
-      next.aw_ready = $urandom_range(99) < ready_pct;
-      next.w_ready  = $urandom_range(99) < ready_pct;
+      if (eager_left > 0) eager_left--;
+      next.ar_ready = $urandom_range(99) < ready_pct || eager_left > 0;
+      next.aw_ready = $urandom_range(99) < ready_pct || eager_left > 0;
+      next.w_ready  = $urandom_range(99) < ready_pct || eager_left > 0;
       rsp_q <= next;
     end
   end

@@ -18,10 +18,10 @@ TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_i
   dab_circ dab_clear bank_contend dma_word mispredict delays refill_straddle irq_level dbg_step
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
-TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-random-debug \
+TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
   $(addprefix tb-case-,$(TB_CASES)) tb-fft
 
-.PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-random-debug \
+.PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
   $(addprefix tb-case-,$(TB_CASES)) tb-fft tb-verilator
 
 tb-fir-fp32 tb-fir-q15: tb-fir-%:
@@ -48,6 +48,11 @@ tb-reset-core:
 
 tb-reset-dbg:
 	$(call tb_run,noicache,reset_dbg,4)
+
+tb-reset-full:
+	$(call tb_run,full,reset_full,8)
+	$(call tb_run,full,reset_core,9)
+	$(call tb_run,full,reset_dbg,10)
 
 tb-random-debug:
 	$(call tb_run,full,random_debug,5)

@@ -754,6 +754,210 @@ module tb_top
     end_of_program(done);
   endtask
 
+  // each reset alone on the build with the cache, at chosen traffic, then a new program in lockstep
+
+  typedef enum int {
+    INFLIGHT_REFILL,
+    INFLIGHT_UNCACHED,
+    INFLIGHT_DMA
+  } inflight_e;
+
+  function automatic bit inflight(inflight_e kind);
+    case (kind)
+      INFLIGHT_REFILL: return u_axi_mem.outstanding_rd[0] > 0;
+      INFLIGHT_UNCACHED: return u_axi_mem.outstanding_rd[1] + u_axi_mem.outstanding_wr > 0;
+      default: return u_dma.outstanding() >= 2;
+    endcase
+  endfunction
+
+  // rst_ni alone with the given traffic in flight; the next program has another seed, so a line or
+  // access kept from before the reset shows in the lockstep
+  task automatic core_reset_in_flight(inflight_e kind, output bit met);
+    word_t value;
+    bit err;
+    met = 1'b0;
+    for (int i = 0; i < 20000 && !met && !stop_request; i++) begin
+      @(posedge clk);
+      met = inflight(kind);
+    end
+    at_random_phase();
+    rst_n = 1'b0;
+    lockstep_on = 1'b0;
+    u_apb.background_on = 1'b0;
+
+    // the debug port answers and keeps its settings; what needs the core is refused
+    repeat (4) @(posedge clk);
+    u_apb.status(value);
+    check(value[8], $sformatf("DSTATUS %08h shows the core in reset", value));
+    u_apb.write(DBG_REGSEL, 32'(DREG_X) | 32'h500);
+    u_apb.read(DBG_REGDATA, value, 1'b1);
+    u_apb.mem_read(32'h0000_1000, value, 1'b1);
+    u_apb.read(DBG_PERF0, value, 1'b1);
+    u_apb.write(DBG_CTRL, 32'h1, 1'b1);
+    u_apb.read(DBG_BPADDR0 + 12'h4, value);
+    check(value == 32'h0008_FFF4, "BPADDR1 keeps its value across a core reset");
+
+    seed += 100;
+    load_program();
+    repeat ($urandom_range(6, 2)) @(posedge clk);
+
+    // every port busy in the first cycle after the release
+    fork
+      begin
+        word_t rdata;
+        u_apb.transfer(1'b1, DBG_CTRL, 32'h1, rdata, err);
+      end
+      release_core();
+    join_none
+    wait (rst_n);
+    @(posedge clk);
+    #1ps;
+    check(apb_req.psel && !apb_req.penable,
+          "an APB transfer starts in the first cycle after rst_ni");
+    check(axi_s_req.ar_valid, "a DMA read is presented in the first cycle after rst_ni");
+    check(axi_m_rsp.ar_ready && axi_m_rsp.aw_ready && axi_m_rsp.w_ready,
+          "the AXI memory is ready in the first cycle after rst_ni");
+    wait fork;
+
+    // the halt request of the first cycle may be refused or honoured; the model follows either way
+    repeat (20) @(posedge clk);
+    if (halted) resume_core();
+    u_apb.background_on = 1'b1;
+  endtask
+
+  // dbg_rst_ni alone: APB held in its access phase is never answered, settings clear, the core runs
+  // on or resumes at DPC, and DMA and the AXI master go on; a held AXI response, a DMA access and an
+  // APB transfer meet the first cycle after the release
+  task automatic debug_reset_alone(bit while_halted);
+    word_t value;
+    word_t dpc;
+    longint halts_before;
+    longint dma_before;
+    longint master_before;
+    bit ok;
+    bit read_pending;
+    rec_note_t first;
+    u_apb.write(DBG_BPADDR0 + 12'h8, 32'h0008_FFF8);
+    u_apb.write(DBG_BPCTRL, 32'h4);
+    u_apb.write(DBG_WP0LO, 32'h0003_F000);
+    u_apb.write(DBG_WP0HI, 32'h0003_F0FF);
+    u_apb.write(DBG_WPCTRL, 32'hF);
+    u_apb.set_halt_on_reset(1'b1);
+    if (while_halted) begin
+      u_apb.halt(ok);
+      u_apb.read(DBG_DPC, dpc);
+    end
+    // responses wait from here, so the next read stays outstanding through the reset
+    u_axi_mem.hold = 1'b1;
+    read_pending   = while_halted;
+    for (int i = 0; i < 20000 && !read_pending && !stop_request; i++) begin
+      @(posedge clk);
+      read_pending = u_axi_mem.busy;
+    end
+    check(read_pending, "an AXI master transaction was outstanding at the debug reset");
+    u_dma.issue_pct = 100;
+    halts_before = halts;
+    dma_before = u_dma.beats_checked + u_dma.w_beats;
+    fork
+      u_apb.read(DBG_STATUS, value);
+    join_none
+    wait (u_apb.in_access);
+    at_random_phase();
+    dbg_rst_n = 1'b0;
+    wait fork;
+    @(posedge clk);
+
+    // an access phase held through the reset is never completed
+    u_apb.req_q = '{psel: 1'b1, penable: 1'b1, pwrite: 1'b0, paddr: DBG_STATUS, pwdata: '0};
+    for (int i = 0; i < 6; i++) begin
+      @(posedge clk);
+      check(apb_rsp.pready !== 1'b1, "APB refuses transfers during the debug reset");
+    end
+    u_apb.req_q = '0;
+    at_random_phase();
+    master_before = u_axi_mem.reads_done + u_axi_mem.writes_done;
+    fork
+      next_record(first);
+    join_none
+    dbg_rst_n = 1'b1;
+    u_apb.halt_on_reset = 1'b0;
+    u_axi_mem.hold = 1'b0;
+    fork
+      u_apb.read(DBG_BPCTRL, value);
+    join_none
+    @(posedge clk);
+    #1ps;
+    check(apb_req.psel && !apb_req.penable,
+          "an APB transfer starts in the first cycle after dbg_rst_ni");
+    check(
+        axi_s_req.ar_valid || axi_s_req.aw_valid || axi_s_req.w_valid || axi_s_rsp.r_valid ||
+              axi_s_rsp.b_valid,
+        "a DMA transfer is under way in the first cycle after dbg_rst_ni");
+    check(while_halted || axi_m_rsp.r_valid || axi_m_rsp.b_valid,
+          "a held AXI master response is presented in the first cycle after dbg_rst_ni");
+    wait fork;
+    u_dma.issue_pct = 30;
+    check(value == 0, "the debug reset clears the breakpoint enables");
+    u_apb.read(DBG_WPCTRL, value);
+    check(value == 0, "the debug reset clears the watchpoints");
+    u_apb.read(DBG_CTRL, value);
+    check(value[3] == 1'b0, "the debug reset clears HALT_ON_RESET");
+    check(u_dma.beats_checked + u_dma.w_beats > dma_before, "DMA went on through the debug reset");
+    if (while_halted) begin
+      for (int i = 0; i < 100 && halted; i++) @(posedge clk);
+      check(!halted, "the debug reset resumes the halted core");
+      wait fork;
+      check(first.pc == dpc, $sformatf(
+            "after the debug reset the core resumes at %08h, DPC %08h", first.pc, dpc));
+    end else begin
+      repeat (20) @(posedge clk);
+      check(u_axi_mem.reads_done + u_axi_mem.writes_done > master_before,
+            "the held AXI master transaction completed");
+      check(halts == halts_before && !halted,
+            "a debug reset alone leaves the running core undisturbed");
+    end
+  endtask
+
+  task automatic run_reset_full();
+    int done;
+    bit met  [3];
+    program_name = "random_long";
+    power_on();
+    load_program();
+    u_dma.mode = DMA_RANDOM;
+    u_dma.probe_reset = 1'b1;
+    u_dma.read_at_release = 1'b1;
+    u_axi_mem.ready_pct = 60;
+    u_axi_mem.slow = 1'b1;
+    u_axi_mem.eager_cycles = 40;
+    u_apb.write(DBG_BPADDR0 + 12'h4, 32'h0008_FFF4);
+    release_core();
+    u_apb.background_on = 1'b1;
+    for (int k = 0; k < 3 && !stop_request; k++) begin
+      repeat ($urandom_range(1200, 200)) @(posedge clk);
+      core_reset_in_flight(inflight_e'(k), met[k]);
+      $display("%s: rst_ni with %s in flight: %s", test_name,
+               k == 0 ? "a refill" : k == 1 ? "an uncached access" : "DMA bursts",
+               met[k] ? "met" : "not met");
+    end
+    check(met[0] && met[1] && met[2],
+          "a core reset met a refill, an uncached access and DMA bursts in flight");
+    u_axi_mem.slow = 1'b0;
+    for (int k = 0; k < 2 && !stop_request; k++) begin
+      repeat ($urandom_range(800, 100)) @(posedge clk);
+      u_apb.background_on = 1'b0;
+      debug_reset_alone(k == 1);
+      u_apb.background_on = 1'b1;
+    end
+    u_apb.background_on = 1'b0;
+    wait_done(done);
+    u_dma.drain();
+    if (!stop_request) u_dma.sweep();
+    end_of_program(done);
+    check(u_dma.release_read_seen && u_dma.release_read_ok,
+          "the DMA read presented in the first cycle after reset is answered with its data");
+  endtask
+
   // random debug: breakpoints, ranged watchpoints, steps and debug accesses on a random program
 
   localparam word_t EvecPc = 32'h0008_0040;
@@ -1325,6 +1529,7 @@ module tb_top
       "reset_core": run_reset_core();
       "reset_dbg": run_reset_dbg();
       "random_debug": run_random_debug();
+      "reset_full": run_reset_full();
       "smoke", "random", "random_irq", "random_long": run_random();
       default: run_case();
     endcase
