@@ -19,7 +19,11 @@ Environment
    * - reference model
      - line-accurate model of the programming model in C, called over DPI;
        steps one line per commit record and compares every register write,
-       accumulator write, store, exception and interrupt entry
+       accumulator write, store, exception, interrupt entry and debug halt.
+       It also receives every completed APB transfer, from which it predicts
+       breakpoint, step, request and watchpoint halts, WATCH faults, PSLVERR
+       and the values read, and applies the debugger's register, memory and
+       DPC writes
    * - encoder library
      - one C function per instruction form and a program builder; directed
        kernels and the random line generator are written with it
@@ -35,7 +39,8 @@ Environment
        that the program does not touch, checking its own read-backs
    * - interrupt driver, APB driver
      - level and edge sources with random and directed timing; debug
-       register, memory and counter access
+       register, memory and counter access, each transfer checked by the
+       model
    * - commit monitor
      - bound to the commit record of ``smg_commit``; a mismatch ends the test
        with the test name, seed, cycle, PC, expected and seen values
@@ -44,7 +49,15 @@ Environment
 
 Every top-level test starts from a random state of all flip-flops without a
 reset, drawn from the test's seed. Programs initialise the registers they
-read.
+read. The model checks a debug read of a register only once the program or
+the debugger has written it since the core reset, and leaves unchecked the
+data memory of bank 3 and the top kilobyte of the program TCM, where DMA
+traffic writes.
+
+A breakpoint or watchpoint setting that changes while the core runs may or
+may not apply to lines already in the pipeline, which the manual leaves open.
+For the next 16 records after such a change the model accepts the outcome of
+either setting.
 
 Test hooks
 ----------
@@ -130,8 +143,30 @@ is run and counted, and does not fail the build.
      - each reset alone in mid-traffic at a random clock phase, then an
        access in the first cycle after it; nothing from before a reset is
        answered or written; a debug reset alone leaves the core running
+       (build without the cache)
+   * - tb-reset-full
+     - on the full build, the two tests above and three core resets, one
+       each with an instruction refill, an uncached access and two or more
+       DMA bursts in flight, each followed by a program of another seed in
+       lockstep, so that nothing kept from before the reset goes unseen;
+       two debug resets, one during an APB transfer with an AXI master
+       response held across it and one while the core is halted; and on
+       every port an access in the first cycle after each reset ends (an
+       APB transfer, a DMA read or transfer, and the AXI memory ready at
+       once with no latency or presenting the held response)
+   * - tb-random-debug
+     - a random program in lockstep under 16 rounds of debug: halts,
+       breakpoints on recently run lines, ranged watchpoints around recent
+       accesses in halt or fault mode, steps, register and memory reads and
+       writes, and resumes, every APB read checked against the model; a
+       WATCH fault is caught by a breakpoint on the exception vector and the
+       line retried. Seeds 5 and 7 on the full build, seed 6 on the build
+       without FP and cache
+   * - tb-case-irq_latency
+     - interrupt latency at issue, running and from IDLE, in the core's own
+       cycle counter (see below), limit 20 cycles
    * - tb-case-*
-     - directed cases: interrupt latency, interrupts in nested and one-line
+     - directed cases: interrupts in nested and one-line
        loops, an interrupt source disabled just before it fires, debug halt
        and debug reset inside a handler, a store with a faulting load, DAB
        loads at a circular wrap and after a store, both ports and DMA on one
@@ -144,6 +179,25 @@ concurrent assertions in the simulator. ``make mutants`` runs the 30
 one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. ``make model`` runs the ordering models of
 :doc:`ordering_model`.
+
+Interrupt latency
+-----------------
+
+The latency is counted from the cycle in which the source input rises to the
+cycle in which the handler's first line issues into E1, in values of
+CYCLE_LO, with the AXI master and DMA idle. A commit record is valid in the
+cycle in which its line commits, and an MFS reads its register at commit, so
+the record of an MFS of CYCLE_LO gives the counter value of the cycle in which
+the record is valid. The program reads CYCLE_LO into J10 shortly before the
+interrupt (value C_ref in cycle n_ref of the testbench), and the testbench
+raises the input at a random point of cycle n_ref + d, whose counter value
+is C_ref + d because the counter advances once a cycle while the core is not
+halted. The handler's first line reads CYCLE_LO into J12 (value C_h) at
+commit in E4, three stages after E1, and waits in none of them because it
+makes no memory access. The latency is then (C_h - 3) - (C_ref + d). The
+test also checks that C_h - C_ref equals the number of cycles between the
+two records, and prints the figure from the record times (the time from the
+input's rise to the start of the handler's issue cycle) as a cross-check.
 
 Cover points
 ------------
