@@ -160,11 +160,13 @@ is run and counted, and does not fail the build.
        accesses in halt or fault mode, steps, register and memory reads and
        writes, and resumes, every APB read checked against the model; a
        WATCH fault is caught by a breakpoint on the exception vector and the
-       line retried. Seeds 5 and 7 on the full build, seed 6 on the build
-       without FP and cache
+       line retried. Seeds 5 and 7 on the full build, seed 11 on the full
+       build with random interrupts, seed 6 on the build without FP and
+       cache
    * - tb-case-irq_latency
-     - interrupt latency at issue, running and from IDLE, in the core's own
-       cycle counter (see below), limit 20 cycles
+     - interrupt latency at issue, eight times at random points of a loop
+       and three times from IDLE, in the core's own cycle counter (see
+       below), limit 20 cycles
    * - tb-case-*
      - directed cases: interrupts in nested and one-line
        loops, an interrupt source disabled just before it fires, debug halt

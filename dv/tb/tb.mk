@@ -57,6 +57,7 @@ tb-reset-full:
 tb-random-debug:
 	$(call tb_run,full,random_debug,5)
 	$(call tb_run,full,random_debug,7)
+	$(call tb_run,full,random_debug_irq,11)
 	$(call tb_run,min,random_debug,6)
 
 $(addprefix tb-case-,$(TB_CASES)): tb-case-%:

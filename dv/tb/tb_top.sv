@@ -1119,7 +1119,7 @@ module tb_top
     int halted_by[8];
     int steps;
     int undo_count;
-    program_name = "random";
+    program_name = test_name == "random_debug_irq" ? "random_irq" : "random";
     power_on();
     load_program();
     tcm_free = end_pc() + 32'h100;
@@ -1140,6 +1140,7 @@ module tb_top
         end
       end
     join_none
+    u_irq.random_on = program_name == "random_irq";
     release_core();
     for (int round = 0; round < DebugRounds && !stop_request; round++) begin
       for (int i = $urandom_range(400, 30); i > 0 && !halted; i--) @(posedge clk);
@@ -1178,6 +1179,7 @@ module tb_top
     end
     resume_core();
     wait_done(done);
+    u_irq.random_on = 1'b0;
     u_dma.drain();
     if (!stop_request) u_dma.sweep();
     end_of_program(done);
@@ -1244,24 +1246,44 @@ module tb_top
              src, rise_count, issue_count);
   endtask
 
+  // eight entries at random points of a loop, then three from IDLE
   task automatic case_irq_latency();
     int issue;
+    int worst[2];
     real commit_based;
+    real commit_worst[2];
     string where[2];
     where = '{"running", "IDLE"};
-    for (int k = 0; k < 2; k++) begin
-      wait (mark == k + 1);
-      if (k == 1) wait (idle);
-      repeat (k == 0 ? $urandom_range(20, 5) : 10) @(posedge clk);
+    worst = '{0, 0};
+    commit_worst = '{0.0, 0.0};
+    wait (mark == 1);
+    for (int n = 0; n < 11 && !stop_request; n++) begin
+      int k;
+      k = n < 8 ? 0 : 1;
+      if (k == 1) begin
+        wait (mark == 2);
+        wait (idle);
+        repeat ($urandom_range(20, 8)) @(posedge clk);
+      end else begin
+        repeat ($urandom_range(60, 10)) @(posedge clk);
+      end
+      check(k == 1 || mark == 1, "the running measurement lands in the loop");
       measure_irq(5 + k, issue, commit_based);
       $display(
-          "%s: first handler line issued %0d cycles after the input rose (%s, CYCLE_LO), limit %0d %s; commit-based %0.1f",
-          test_name, issue, where[k], IrqLatencyMax, issue <= IrqLatencyMax ? "MET" : "MISSED",
-          commit_based);
+          "%s: first handler line issued %0d cycles after the input rose (%s, CYCLE_LO); commit-based %0.1f",
+          test_name, issue, where[k], commit_based);
       check(issue > 0 && issue <= IrqLatencyMax, $sformatf(
             "interrupt latency at issue %s: %0d cycles, limit %0d", where[k], issue, IrqLatencyMax
             ));
+      if (issue > worst[k]) worst[k] = issue;
+      if (commit_based > commit_worst[k]) commit_worst[k] = commit_based;
       u_irq.drive(5 + k, 1'b0);
+    end
+    for (int k = 0; k < 2; k++) begin
+      $display(
+          "%s: interrupt latency at issue, %s: at most %0d cycles, limit %0d %s; commit-based at most %0.1f",
+          test_name, where[k], worst[k], IrqLatencyMax,
+          worst[k] <= IrqLatencyMax ? "MET" : "MISSED", commit_worst[k]);
     end
   endtask
 
@@ -1528,7 +1550,7 @@ module tb_top
       "fft256": run_fft();
       "reset_core": run_reset_core();
       "reset_dbg": run_reset_dbg();
-      "random_debug": run_random_debug();
+      "random_debug", "random_debug_irq": run_random_debug();
       "reset_full": run_reset_full();
       "smoke", "random", "random_irq", "random_long": run_random();
       default: run_case();

@@ -137,14 +137,15 @@ static void case_irq_latency(case_t *c) {
   irq_setup(p, src, prio, 2);
   smg_line1(p, smg_e_mfs(R_CYCLE_REF, SMG_SR_CYCLE_LO));
   mark(p, 1);
-  loop_begin(p, 0, 300, end);
+  loop_begin(p, 0, 1000, end);
   alu_pair(p);
   smg_line1(p, smg_e_alu(SMG_BLK_XY, SMG_ADD_W, 42, 42, 3, SMG_SZ_1));
   smg_bind_last(p, end);
-  smg_line1(p, smg_e_mfs(R_CYCLE_REF, SMG_SR_CYCLE_LO));
   mark(p, 2);
-  smg_line1(p, smg_e_idle());
-  nops(p, 4);
+  for (int i = 0; i < 3; i++) {
+    smg_line1(p, smg_e_idle());
+    nops(p, 4);
+  }
 }
 
 static void case_irq_nested_loop(case_t *c) {
