@@ -770,11 +770,28 @@ module tb_top
     endcase
   endfunction
 
+  // bank 3, where DMA writes, to show that no write from before a reset lands later
+  logic [ROW_W-1:0] bank3_snap[2*HB_ROWS];
+
+  function automatic void bank3_save();
+    for (int r = 0; r < 2 * HB_ROWS; r++) bank3_snap[r] = hb_peek(6 + r / HB_ROWS, r % HB_ROWS);
+  endfunction
+
+  function automatic int bank3_changes();
+    int n;
+    n = 0;
+    for (int r = 0; r < 2 * HB_ROWS; r++) begin
+      if (hb_peek(6 + r / HB_ROWS, r % HB_ROWS) !== bank3_snap[r]) n++;
+    end
+    return n;
+  endfunction
+
   // rst_ni alone with the given traffic in flight; the next program has another seed, so a line or
   // access kept from before the reset shows in the lockstep
   task automatic core_reset_in_flight(inflight_e kind, output bit met);
     word_t value;
     bit err;
+    int writes_before;
     met = 1'b0;
     for (int i = 0; i < 20000 && !met && !stop_request; i++) begin
       @(posedge clk);
@@ -784,6 +801,10 @@ module tb_top
     rst_n = 1'b0;
     lockstep_on = 1'b0;
     u_apb.background_on = 1'b0;
+    writes_before = u_dma.wr_q.size();
+    #1ps;
+    bank3_save();
+    u_dma.mode = DMA_OFF;
 
     // the debug port answers and keeps its settings; what needs the core is refused
     repeat (4) @(posedge clk);
@@ -797,8 +818,11 @@ module tb_top
     u_apb.read(DBG_BPADDR0 + 12'h4, value);
     check(value == 32'h0008_FFF4, "BPADDR1 keeps its value across a core reset");
 
+    check(bank3_changes() == 0, "no DMA write lands in data memory during the core reset");
+
     seed += 100;
     load_program();
+    bank3_save();
     repeat ($urandom_range(6, 2)) @(posedge clk);
 
     // every port busy in the first cycle after the release
@@ -820,7 +844,12 @@ module tb_top
     wait fork;
 
     // the halt request of the first cycle may be refused or honoured; the model follows either way
-    repeat (20) @(posedge clk);
+    repeat (40) @(posedge clk);
+    $display("%s: halt request in the first cycle after rst_ni: %s", test_name,
+             err ? "refused" : halted ? "honoured" : "accepted, no halt yet");
+    check(bank3_changes() == 0, $sformatf(
+          "no DMA write from before the reset (%0d outstanding) lands after it", writes_before));
+    u_dma.mode = DMA_RANDOM;
     if (halted) resume_core();
     u_apb.background_on = 1'b1;
   endtask
