@@ -1120,6 +1120,23 @@ module tb_top
     u_apb.write(DBG_WPCTRL, control);
   endtask
 
+  // accesses the register map refuses or ignores; the model predicts each answer
+  task automatic debug_port_rules();
+    logic [APB_AW-1:0] unlisted[4];
+    word_t value;
+    unlisted = '{12'h024, 12'h044, 12'h070, 12'h0AC};
+    u_apb.read(unlisted[$urandom_range(3)], value, 1'b1);
+    u_apb.write(unlisted[$urandom_range(3)], $urandom(), 1'b1);
+    u_apb.write(DBG_STATUS, $urandom(), 1'b1);
+    u_apb.write(DBG_DLEVEL, $urandom(), 1'b1);
+    u_apb.write(DBG_PERF0 + 12'(4 * $urandom_range(10)), $urandom(), 1'b1);
+    u_apb.ctrl(32'h1);
+    u_apb.write(DBG_MEMADDR, 32'h0000_2000 + $urandom_range(3));
+    u_apb.read(DBG_MEMADDR, value);
+    u_apb.write(DBG_REGSEL, 32'(DREG_J) | 32'h300);
+    u_apb.read(DBG_REGSEL, value);
+  endtask
+
   // a watchpoint fault stopped at the exception vector: retry the line without the watchpoint
   task automatic undo_watch_fault(output bit undone);
     word_t cause;
@@ -1186,15 +1203,18 @@ module tb_top
       debug_registers();
       debug_memory(tcm_free);
       debug_arm(fault_armed);
+      debug_port_rules();
       for (int k = $urandom_range(3); k > 0 && !stop_request; k--) begin
         longint halts_before;
         halts_before = halts;
-        u_apb.step();
+        if ($urandom_range(1)) u_apb.step();
+        else u_apb.ctrl(32'h6);
         wait_halt_record(halts_before, 2000, ok);
         check(ok, "the core halts again after a step");
         steps++;
       end
       resume_core();
+      if ($urandom_range(3) == 0) u_apb.ctrl($urandom_range(1) ? 32'h2 : 32'h4);
     end
 
     // the rest of the program runs free
