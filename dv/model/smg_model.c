@@ -1264,8 +1264,8 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   }
   if (info) info->fp_flags = (int)l.fpfl;
 
-  // data watchpoints; a setting changed while the core ran may still meet lines already in flight,
-  // so the outcome of the previous setting is accepted when the core reports it
+  // data watchpoints. A setting changed while the core ran may still meet lines already in flight,
+  // so the outcome of the previous setting is accepted when the core reports it.
   {
     int wport = 0, whalt = 0, aport = 0, ahalt = 0;
     uint32_t waddr = 0, aaddr = 0;

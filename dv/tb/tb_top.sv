@@ -1256,10 +1256,10 @@ module tb_top
     return longint'(t / 1ps);
   endfunction
 
-  // Interrupt latency at issue, in the core's own cycle counter. A record is valid in the cycle in
-  // which its line commits, which is the cycle whose CYCLE_LO an MFS reads, so the reference read
-  // (J10) gives the counter value of every later cycle. The handler's first line reads CYCLE_LO
-  // into J12 in E4 and so issued into E1 three cycles before.
+  // latency at issue in CYCLE_LO terms. A record is valid in the cycle in which its line commits,
+  // the cycle whose CYCLE_LO an MFS reads, so the reference read (J10) gives the counter value of
+  // every later cycle. The handler's first line reads CYCLE_LO into J12 in E4, three cycles after
+  // it issued into E1.
   task automatic measure_irq(int src, output int issue_cycles, output real commit_based);
     longint ref_start;
     longint rise_offset;
