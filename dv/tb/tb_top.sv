@@ -1137,12 +1137,16 @@ module tb_top
     u_apb.read(DBG_REGSEL, value);
   endtask
 
-  // a watchpoint fault stopped at the exception vector: retry the line without the watchpoint
+  // a watchpoint fault entered the exception handler, by a breakpoint on its vector or by a step:
+  // retry the line without the watchpoint
   task automatic undo_watch_fault(output bit undone);
+    word_t dpc;
     word_t cause;
     word_t epc;
     word_t status;
     undone = 1'b0;
+    u_apb.read(DBG_DPC, dpc);
+    if (dpc != EvecPc) return;
     u_apb.reg_read(DREG_SYS, 8'h04, cause);
     if (cause[3:0] != 4'(EXC_WATCH)) return;
     u_apb.reg_read(DREG_SYS, 8'h03, epc);
@@ -1196,10 +1200,8 @@ module tb_top
       halted_by[status[3:1]]++;
       u_apb.read(DBG_DPC, dpc);
       u_apb.read(DBG_DLEVEL, value);
-      if (status[3:1] == 3'(HALT_BREAK) && dpc == EvecPc) begin
-        undo_watch_fault(undone);
-        if (undone) undo_count++;
-      end
+      undo_watch_fault(undone);
+      if (undone) undo_count++;
       debug_registers();
       debug_memory(tcm_free);
       debug_arm(fault_armed);
@@ -1212,6 +1214,8 @@ module tb_top
         wait_halt_record(halts_before, 2000, ok);
         check(ok, "the core halts again after a step");
         steps++;
+        undo_watch_fault(undone);
+        if (undone) undo_count++;
       end
       resume_core();
       if ($urandom_range(3) == 0) u_apb.ctrl($urandom_range(1) ? 32'h2 : 32'h4);
@@ -1221,11 +1225,7 @@ module tb_top
     u_apb.halt(ok);
     u_apb.write(DBG_BPCTRL, 32'h0);
     u_apb.write(DBG_WPCTRL, 32'h0);
-    u_apb.status(value);
-    if (value[3:1] == 3'(HALT_BREAK)) begin
-      u_apb.read(DBG_DPC, dpc);
-      if (dpc == EvecPc) undo_watch_fault(undone);
-    end
+    undo_watch_fault(undone);
     resume_core();
     wait_done(done);
     u_irq.random_on = 1'b0;
