@@ -159,8 +159,8 @@ is run and counted, and does not fail the build.
        breakpoints on recently run lines, ranged watchpoints around recent
        accesses in halt or fault mode, steps, register and memory reads and
        writes, and resumes, every APB read checked against the model; a
-       WATCH fault is caught by a breakpoint on the exception vector and the
-       line retried. Seeds 5 and 7 on the full build, seed 11 on the full
+       WATCH fault is caught by a breakpoint on the exception vector, or by a
+       step that entered the handler, and the line retried. Seeds 5 and 7 on the full build, seed 11 on the full
        build with random interrupts, seed 6 on the build without FP and
        cache
    * - tb-case-irq_latency
