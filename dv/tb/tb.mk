@@ -20,10 +20,10 @@ TB_CASES += dma_stream dma_limit
 TB_CASES += ras_exception ras_irq loop_nest
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
-TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
+TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
   $(addprefix tb-case-,$(TB_CASES)) tb-fft
 
-.PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \
+.PHONY: tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
   $(addprefix tb-case-,$(TB_CASES)) tb-fft tb-verilator
 
 tb-fir-fp32 tb-fir-q15: tb-fir-%:
@@ -50,6 +50,17 @@ tb-reset-core:
 
 tb-reset-dbg:
 	$(call tb_run,noicache,reset_dbg,4)
+
+tb-reset-full:
+	$(call tb_run,full,reset_full,8)
+	$(call tb_run,full,reset_core,9)
+	$(call tb_run,full,reset_dbg,10)
+
+tb-random-debug:
+	$(call tb_run,full,random_debug,5)
+	$(call tb_run,full,random_debug,7)
+	$(call tb_run,full,random_debug_irq,11)
+	$(call tb_run,min,random_debug,6)
 
 $(addprefix tb-case-,$(TB_CASES)): tb-case-%:
 	$(call tb_run,full,case_$*,1)

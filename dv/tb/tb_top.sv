@@ -36,6 +36,13 @@ module tb_top
   always #(Period / 2) clk = ~clk;
   always @(negedge clk) cycle++;
 
+  int core_reset_age = 0;
+  always @(rst_n) core_reset_age = 0;
+  always @(posedge clk) begin
+    if (core_reset_age < 8) core_reset_age++;
+    core_reset_view = core_reset_age < 6 ? 2 : rst_n ? 0 : 1;
+  end
+
   smg_core #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN)
@@ -747,45 +754,586 @@ module tb_top
     end_of_program(done);
   endtask
 
+  // each reset alone on the build with the cache, at chosen traffic, then a new program in lockstep
+
+  typedef enum int {
+    INFLIGHT_REFILL,
+    INFLIGHT_UNCACHED,
+    INFLIGHT_DMA
+  } inflight_e;
+
+  function automatic bit inflight(inflight_e kind);
+    case (kind)
+      INFLIGHT_REFILL: return u_axi_mem.outstanding_rd[0] > 0;
+      INFLIGHT_UNCACHED: return u_axi_mem.outstanding_rd[1] + u_axi_mem.outstanding_wr > 0;
+      default: return u_dma.outstanding() >= 2;
+    endcase
+  endfunction
+
+  // bank 3, where DMA writes, to show that no write from before a reset lands later
+  logic [ROW_W-1:0] bank3_snap[2*HB_ROWS];
+
+  function automatic void bank3_save();
+    for (int r = 0; r < 2 * HB_ROWS; r++) bank3_snap[r] = hb_peek(6 + r / HB_ROWS, r % HB_ROWS);
+  endfunction
+
+  function automatic int bank3_changes();
+    int n;
+    n = 0;
+    for (int r = 0; r < 2 * HB_ROWS; r++) begin
+      if (hb_peek(6 + r / HB_ROWS, r % HB_ROWS) !== bank3_snap[r]) n++;
+    end
+    return n;
+  endfunction
+
+  // rst_ni alone with the given traffic in flight; the next program has another seed, so a line or
+  // access kept from before the reset shows in the lockstep
+  task automatic core_reset_in_flight(inflight_e kind, output bit met);
+    word_t value;
+    bit err;
+    int writes_before;
+    met = 1'b0;
+    for (int i = 0; i < 20000 && !met && !stop_request; i++) begin
+      @(posedge clk);
+      met = inflight(kind);
+    end
+    at_random_phase();
+    rst_n = 1'b0;
+    lockstep_on = 1'b0;
+    u_apb.background_on = 1'b0;
+    writes_before = u_dma.wr_q.size();
+    #1ps;
+    bank3_save();
+    u_dma.mode = DMA_OFF;
+
+    // the debug port answers and keeps its settings; what needs the core is refused
+    repeat (4) @(posedge clk);
+    u_apb.status(value);
+    check(value[8], $sformatf("DSTATUS %08h shows the core in reset", value));
+    u_apb.write(DBG_REGSEL, 32'(DREG_X) | 32'h500);
+    u_apb.read(DBG_REGDATA, value, 1'b1);
+    u_apb.mem_read(32'h0000_1000, value, 1'b1);
+    u_apb.read(DBG_PERF0, value, 1'b1);
+    u_apb.write(DBG_CTRL, 32'h1, 1'b1);
+    u_apb.read(DBG_BPADDR0 + 12'h4, value);
+    check(value == 32'h0008_FFF4, "BPADDR1 keeps its value across a core reset");
+
+    check(bank3_changes() == 0, "no DMA write lands in data memory during the core reset");
+
+    seed += 100;
+    load_program();
+    bank3_save();
+    repeat ($urandom_range(6, 2)) @(posedge clk);
+
+    // every port busy in the first cycle after the release
+    fork
+      begin
+        word_t rdata;
+        u_apb.transfer(1'b1, DBG_CTRL, 32'h1, rdata, err);
+      end
+      release_core();
+    join_none
+    wait (rst_n);
+    @(posedge clk);
+    #1ps;
+    check(apb_req.psel && !apb_req.penable,
+          "an APB transfer starts in the first cycle after rst_ni");
+    check(axi_s_req.ar_valid, "a DMA read is presented in the first cycle after rst_ni");
+    check(axi_m_rsp.ar_ready && axi_m_rsp.aw_ready && axi_m_rsp.w_ready,
+          "the AXI memory is ready in the first cycle after rst_ni");
+    wait fork;
+
+    // the halt request of the first cycle may be refused or honoured; the model follows either way
+    repeat (40) @(posedge clk);
+    $display("%s: halt request in the first cycle after rst_ni: %s", test_name,
+             err ? "refused" : halted ? "honoured" : "accepted, no halt yet");
+    check(bank3_changes() == 0, $sformatf(
+          "no DMA write from before the reset (%0d outstanding) lands after it", writes_before));
+    u_dma.mode = DMA_RANDOM;
+    if (halted) resume_core();
+    u_apb.background_on = 1'b1;
+  endtask
+
+  // dbg_rst_ni alone: APB held in its access phase is never answered, settings clear, the core runs
+  // on or resumes at DPC, and DMA and the AXI master go on; a held AXI response, a DMA access and an
+  // APB transfer meet the first cycle after the release
+  task automatic debug_reset_alone(bit while_halted);
+    word_t value;
+    word_t dpc;
+    longint halts_before;
+    longint dma_before;
+    longint master_before;
+    bit ok;
+    bit read_pending;
+    rec_note_t first;
+    u_apb.write(DBG_BPADDR0 + 12'h8, 32'h0008_FFF8);
+    u_apb.write(DBG_BPCTRL, 32'h4);
+    u_apb.write(DBG_WP0LO, 32'h0003_F000);
+    u_apb.write(DBG_WP0HI, 32'h0003_F0FF);
+    u_apb.write(DBG_WPCTRL, 32'hF);
+    u_apb.set_halt_on_reset(1'b1);
+    if (while_halted) begin
+      u_apb.halt(ok);
+      u_apb.read(DBG_DPC, dpc);
+    end
+    // responses wait from here, so the next read stays outstanding through the reset
+    u_axi_mem.hold = 1'b1;
+    read_pending   = while_halted;
+    for (int i = 0; i < 20000 && !read_pending && !stop_request; i++) begin
+      @(posedge clk);
+      read_pending = u_axi_mem.busy;
+    end
+    check(read_pending, "an AXI master transaction was outstanding at the debug reset");
+    u_dma.issue_pct = 100;
+    halts_before = halts;
+    dma_before = u_dma.beats_checked + u_dma.w_beats;
+    fork
+      u_apb.read(DBG_STATUS, value);
+    join_none
+    wait (u_apb.in_access);
+    at_random_phase();
+    dbg_rst_n = 1'b0;
+    wait fork;
+    @(posedge clk);
+
+    // an access phase held through the reset is never completed
+    u_apb.req_q = '{psel: 1'b1, penable: 1'b1, pwrite: 1'b0, paddr: DBG_STATUS, pwdata: '0};
+    for (int i = 0; i < 6; i++) begin
+      @(posedge clk);
+      check(apb_rsp.pready !== 1'b1, "APB refuses transfers during the debug reset");
+    end
+    u_apb.req_q = '0;
+    at_random_phase();
+    master_before = u_axi_mem.reads_done + u_axi_mem.writes_done;
+    fork
+      next_record(first);
+    join_none
+    dbg_rst_n = 1'b1;
+    u_apb.halt_on_reset = 1'b0;
+    u_axi_mem.hold = 1'b0;
+    fork
+      u_apb.read(DBG_BPCTRL, value);
+    join_none
+    @(posedge clk);
+    #1ps;
+    check(apb_req.psel && !apb_req.penable,
+          "an APB transfer starts in the first cycle after dbg_rst_ni");
+    check(
+        axi_s_req.ar_valid || axi_s_req.aw_valid || axi_s_req.w_valid || axi_s_rsp.r_valid ||
+              axi_s_rsp.b_valid,
+        "a DMA transfer is under way in the first cycle after dbg_rst_ni");
+    check(while_halted || axi_m_rsp.r_valid || axi_m_rsp.b_valid,
+          "a held AXI master response is presented in the first cycle after dbg_rst_ni");
+    wait fork;
+    u_dma.issue_pct = 30;
+    check(value == 0, "the debug reset clears the breakpoint enables");
+    u_apb.read(DBG_WPCTRL, value);
+    check(value == 0, "the debug reset clears the watchpoints");
+    u_apb.read(DBG_CTRL, value);
+    check(value[3] == 1'b0, "the debug reset clears HALT_ON_RESET");
+    check(u_dma.beats_checked + u_dma.w_beats > dma_before, "DMA went on through the debug reset");
+    if (while_halted) begin
+      for (int i = 0; i < 100 && halted; i++) @(posedge clk);
+      check(!halted, "the debug reset resumes the halted core");
+      wait fork;
+      check(first.pc == dpc, $sformatf(
+            "after the debug reset the core resumes at %08h, DPC %08h", first.pc, dpc));
+    end else begin
+      repeat (20) @(posedge clk);
+      check(u_axi_mem.reads_done + u_axi_mem.writes_done > master_before,
+            "the held AXI master transaction completed");
+      check(halts == halts_before && !halted,
+            "a debug reset alone leaves the running core undisturbed");
+    end
+  endtask
+
+  task automatic run_reset_full();
+    int done;
+    bit met  [3];
+    program_name = "random_long";
+    power_on();
+    load_program();
+    u_dma.mode = DMA_RANDOM;
+    u_dma.probe_reset = 1'b1;
+    u_dma.read_at_release = 1'b1;
+    u_axi_mem.ready_pct = 60;
+    u_axi_mem.slow = 1'b1;
+    u_axi_mem.eager_cycles = 40;
+    u_apb.write(DBG_BPADDR0 + 12'h4, 32'h0008_FFF4);
+    release_core();
+    u_apb.background_on = 1'b1;
+    for (int k = 0; k < 3 && !stop_request; k++) begin
+      repeat ($urandom_range(1200, 200)) @(posedge clk);
+      core_reset_in_flight(inflight_e'(k), met[k]);
+      $display("%s: rst_ni with %s in flight: %s", test_name,
+               k == 0 ? "a refill" : k == 1 ? "an uncached access" : "DMA bursts",
+               met[k] ? "met" : "not met");
+    end
+    check(met[0] && met[1] && met[2],
+          "a core reset met a refill, an uncached access and DMA bursts in flight");
+    u_axi_mem.slow = 1'b0;
+    for (int k = 0; k < 2 && !stop_request; k++) begin
+      repeat ($urandom_range(800, 100)) @(posedge clk);
+      u_apb.background_on = 1'b0;
+      debug_reset_alone(k == 1);
+      u_apb.background_on = 1'b1;
+    end
+    u_apb.background_on = 1'b0;
+    wait_done(done);
+    u_dma.drain();
+    if (!stop_request) u_dma.sweep();
+    end_of_program(done);
+    check(u_dma.release_read_seen && u_dma.release_read_ok,
+          "the DMA read presented in the first cycle after reset is answered with its data");
+  endtask
+
+  // random debug: breakpoints, ranged watchpoints, steps and debug accesses on a random program
+
+  localparam word_t EvecPc = 32'h0008_0040;
+  localparam word_t ExtDataBase = 32'h4000_0000;
+  localparam int DebugRounds = 16;
+
+  word_t recent_pcs[$];
+
+  function automatic word_t pick_recent_pc();
+    if (recent_pcs.size() == 0) return boot_addr;
+    return recent_pcs[$urandom_range(recent_pcs.size()-1)];
+  endfunction
+
+  // a recent data address the model can predict: data memory outside bank 3, or external data
+  function automatic word_t pick_data_addr();
+    for (int t = 0; t < 8; t++) begin
+      word_t a;
+      a = smg_dpi_recent_access($urandom_range(63));
+      a = {a[31:2], 2'b00};
+      if (in_dmem(a) && (a < DMA_WIN_LO || a >= DMA_WIN_HI) && a != PassAddr) return a;
+      if (a >= ExtDataBase && a < ExtDataBase + 32'h1000) return a;
+    end
+    return 32'h0000_1000 + 4 * $urandom_range(16'h3FFF);
+  endfunction
+
+  task automatic wait_halt_record(longint halts_before, int timeout, output bit ok);
+    ok = 1'b0;
+    for (int i = 0; i < timeout && !ok && !stop_request; i++) begin
+      @(posedge clk);
+      ok = halts > halts_before;
+    end
+    for (int i = 0; i < 20 && ok && !halted; i++) @(posedge clk);
+    ok = ok && halted;
+  endtask
+
+  task automatic debug_registers();
+    int files[7];
+    files = '{DREG_X, DREG_Y, DREG_J, DREG_K, DREG_BL, DREG_XA, DREG_SYS};
+    for (int i = 0; i < 6; i++) begin
+      int file;
+      int index;
+      word_t value;
+      file = files[$urandom_range(6)];
+      case (file)
+        DREG_X, DREG_Y: index = $urandom_range(63);
+        DREG_XA: index = $urandom_range(15);
+        DREG_SYS: index = $urandom_range(1) ? $urandom_range(8'h25) : 8'h40 + $urandom_range(10);
+        default: index = $urandom_range(31);
+      endcase
+      u_apb.reg_read(file, index, value);
+    end
+
+    // a write is read back, then the original value goes back so the program keeps its path
+    for (int i = 0; i < 2; i++) begin
+      int file;
+      int index;
+      word_t original;
+      word_t value;
+      file = files[$urandom_range(5)];
+      index = file inside {DREG_X, DREG_Y} ? $urandom_range(63) :
+          file == DREG_XA ? $urandom_range(15) : $urandom_range(31);
+      u_apb.reg_read(file, index, original);
+      u_apb.reg_write(file, index, $urandom());
+      u_apb.reg_read(file, index, value);
+      u_apb.reg_write(file, index, original);
+    end
+    begin
+      word_t original;
+      word_t value;
+      u_apb.reg_read(DREG_SYS, 8'h09, original);
+      u_apb.reg_write(DREG_SYS, 8'h09, $urandom());
+      u_apb.reg_read(DREG_SYS, 8'h09, value);
+      u_apb.reg_write(DREG_SYS, 8'h09, original);
+    end
+  endtask
+
+  task automatic debug_memory(word_t tcm_free);
+    word_t value;
+    word_t original;
+    word_t a;
+    for (int i = 0; i < 3; i++) begin
+      a = pick_data_addr();
+      u_apb.mem_read(a, value);
+    end
+    a = pick_data_addr();
+    u_apb.mem_read(a, original);
+    u_apb.mem_write(a, $urandom());
+    u_apb.mem_read(a, value);
+    u_apb.mem_write(a, original);
+    a = ExtDataBase + 4 * $urandom_range(1023);
+    u_apb.mem_read(a, original);
+    u_apb.mem_write(a, $urandom());
+    u_apb.mem_read(a, value);
+    u_apb.mem_write(a, original);
+    u_apb.mem_read(pick_recent_pc(), value);
+    if (tcm_free != 0) begin
+      u_apb.mem_write(tcm_free, $urandom());
+      u_apb.mem_read(tcm_free, value);
+    end
+    u_apb.mem_read(32'hE000_0000 + 4 * $urandom_range(255), value, 1'b1);
+  endtask
+
+  // breakpoints on lines that ran lately, watchpoints around data that was accessed lately; a
+  // fault-mode watchpoint comes with a breakpoint on the exception vector so its fault can be undone
+  task automatic debug_arm(output bit fault_armed);
+    word_t enables;
+    word_t control;
+    enables = '0;
+    fault_armed = 1'b0;
+    for (int b = 0; b < 3; b++) begin
+      u_apb.write(DBG_BPADDR0 + 12'(4 * b), pick_recent_pc());
+      if ($urandom_range(99) < 40) enables[b] = 1'b1;
+    end
+    control = '0;
+    for (int w = 0; w < 2; w++) begin
+      word_t a;
+      word_t lo;
+      if ($urandom_range(99) < 50) continue;
+      a  = pick_data_addr();
+      lo = a - 4 * $urandom_range(8);
+      u_apb.write(w == 0 ? DBG_WP0LO : DBG_WP1LO, lo);
+      u_apb.write(w == 0 ? DBG_WP0HI : DBG_WP1HI, a + $urandom_range(64));
+      control[4*w+:4] = {$urandom_range(99) < 70, 2'($urandom_range(2) + 1), 1'b1};
+      if (!control[4*w+3]) fault_armed = 1'b1;
+    end
+    if (fault_armed) begin
+      u_apb.write(DBG_BPADDR0 + 12'hC, EvecPc);
+      enables[3] = 1'b1;
+    end
+    u_apb.write(DBG_BPCTRL, enables);
+    u_apb.write(DBG_WPCTRL, control);
+  endtask
+
+  // accesses the register map refuses or ignores; the model predicts each answer
+  task automatic debug_port_rules();
+    logic [APB_AW-1:0] unlisted[4];
+    word_t value;
+    unlisted = '{12'h024, 12'h044, 12'h070, 12'h0AC};
+    u_apb.read(unlisted[$urandom_range(3)], value, 1'b1);
+    u_apb.write(unlisted[$urandom_range(3)], $urandom(), 1'b1);
+    u_apb.write(DBG_STATUS, $urandom(), 1'b1);
+    u_apb.write(DBG_DLEVEL, $urandom(), 1'b1);
+    u_apb.write(DBG_PERF0 + 12'(4 * $urandom_range(10)), $urandom(), 1'b1);
+    u_apb.ctrl(32'h1);
+    u_apb.write(DBG_MEMADDR, 32'h0000_2000 + $urandom_range(3));
+    u_apb.read(DBG_MEMADDR, value);
+    u_apb.write(DBG_REGSEL, 32'(DREG_J) | 32'h300);
+    u_apb.read(DBG_REGSEL, value);
+  endtask
+
+  // a watchpoint fault entered the exception handler, by a breakpoint on its vector or by a step:
+  // retry the line without the watchpoint
+  task automatic undo_watch_fault(output bit undone);
+    word_t dpc;
+    word_t cause;
+    word_t epc;
+    word_t status;
+    undone = 1'b0;
+    u_apb.read(DBG_DPC, dpc);
+    if (dpc != EvecPc) return;
+    u_apb.reg_read(DREG_SYS, 8'h04, cause);
+    if (cause[3:0] != 4'(EXC_WATCH)) return;
+    u_apb.reg_read(DREG_SYS, 8'h03, epc);
+    u_apb.reg_read(DREG_SYS, 8'h00, status);
+    u_apb.reg_write(DREG_SYS, 8'h00, status & ~32'h2);
+    u_apb.write(DBG_WPCTRL, 32'h0);
+    u_apb.write(DBG_DPC, epc);
+    undone = 1'b1;
+  endtask
+
+  task automatic run_random_debug();
+    int done;
+    bit ok;
+    bit fault_armed;
+    bit undone;
+    word_t value;
+    word_t dpc;
+    word_t status;
+    word_t tcm_free;
+    int halted_by[8];
+    int steps;
+    int undo_count;
+    program_name = test_name == "random_debug_irq" ? "random_irq" : "random";
+    power_on();
+    load_program();
+    tcm_free = end_pc() + 32'h100;
+    if (tcm_free >= DMA_TCM_LO || tcm_free < PTCM_BASE + 32'h100) tcm_free = '0;
+    u_dma.mode = DMA_RANDOM;
+    u_dma.tcm_on = tcm_window_free();
+    u_axi_mem.ready_pct = 70;
+    u_axi_mem.latency_max = 6;
+    halted_by = '{default: 0};
+    steps = 0;
+    undo_count = 0;
+    fork
+      forever begin
+        @(rec_event);
+        if (last_rec.kind == REC_COMMIT) begin
+          recent_pcs.push_back(last_rec.pc);
+          if (recent_pcs.size() > 256) void'(recent_pcs.pop_front());
+        end
+      end
+    join_none
+    u_irq.random_on = program_name == "random_irq";
+    release_core();
+    for (int round = 0; round < DebugRounds && !stop_request; round++) begin
+      for (int i = $urandom_range(400, 30); i > 0 && !halted; i--) @(posedge clk);
+      u_apb.halt(ok);
+      if (!ok || stop_request) break;
+      u_apb.status(status);
+      halted_by[status[3:1]]++;
+      u_apb.read(DBG_DPC, dpc);
+      u_apb.read(DBG_DLEVEL, value);
+      undo_watch_fault(undone);
+      if (undone) undo_count++;
+      debug_registers();
+      debug_memory(tcm_free);
+      debug_arm(fault_armed);
+      debug_port_rules();
+      for (int k = $urandom_range(3); k > 0 && !stop_request; k--) begin
+        longint halts_before;
+        halts_before = halts;
+        if ($urandom_range(1)) u_apb.step();
+        else u_apb.ctrl(32'h6);
+        wait_halt_record(halts_before, 2000, ok);
+        check(ok, "the core halts again after a step");
+        steps++;
+        undo_watch_fault(undone);
+        if (undone) undo_count++;
+      end
+      resume_core();
+      if ($urandom_range(3) == 0) u_apb.ctrl($urandom_range(1) ? 32'h2 : 32'h4);
+    end
+
+    // the rest of the program runs free
+    u_apb.halt(ok);
+    u_apb.write(DBG_BPCTRL, 32'h0);
+    u_apb.write(DBG_WPCTRL, 32'h0);
+    undo_watch_fault(undone);
+    resume_core();
+    wait_done(done);
+    u_irq.random_on = 1'b0;
+    u_dma.drain();
+    if (!stop_request) u_dma.sweep();
+    end_of_program(done);
+    $display(
+        "%s: halts by request %0d, step %0d, breakpoint %0d, watchpoint %0d; %0d steps, %0d watchpoint faults undone, %0d APB transfers checked by the model",
+        test_name, halted_by[HALT_REQ], halted_by[HALT_STEP], halted_by[HALT_BREAK],
+        halted_by[HALT_WATCH], steps, undo_count, u_apb.model_checked);
+    check(halted_by[HALT_BREAK] + halted_by[HALT_WATCH] > 0,
+          "a breakpoint or watchpoint stopped the core at least once");
+  endtask
+
   // directed cases
 
   function automatic word_t vector(int src);
     return IvBase + 16 * src;
   endfunction
 
-  // first handler line issues four cycles before it commits
-  task automatic measure_irq(int src, output real latency);
-    forever begin
-      @(rec_event);
-      if (last_rec.kind == REC_COMMIT && last_rec.pc == vector(src)) break;
-    end
-    latency = (last_rec_time - u_irq.change_time) / Period - 4.0;
+  localparam longint PeriodPs = longint'(Period / 1ps);
+  localparam int RegCycleRef = 10;
+  localparam int RegCycleHandler = 12;
+  // an MFS reads its register at commit in E4, three stages after E1
+  localparam int MfsStagesAfterE1 = 3;
+
+  function automatic longint to_ps(realtime t);
+    return longint'(t / 1ps);
+  endfunction
+
+  // latency at issue in CYCLE_LO terms. A record is valid in the cycle in which its line commits,
+  // the cycle whose CYCLE_LO an MFS reads, so the reference read (J10) gives the counter value of
+  // every later cycle. The handler's first line reads CYCLE_LO into J12 in E4, three cycles after
+  // it issued into E1.
+  task automatic measure_irq(int src, output int issue_cycles, output real commit_based);
+    longint ref_start;
+    longint rise_offset;
+    longint ref_writes;
+    word_t  rise_count;
+    word_t  issue_count;
+    ref_writes = j_writes[RegCycleHandler];
+    fork
+      u_irq.drive(src, 1'b1);
+      forever begin
+        @(rec_event);
+        if (last_rec.kind == REC_COMMIT && last_rec.pc == vector(src)) break;
+      end
+    join
+    check(j_writes[RegCycleHandler] == ref_writes + 1, "the handler's first line read CYCLE_LO");
+    ref_start = to_ps(j_time[RegCycleRef]) - PeriodPs;
+    rise_offset = (to_ps(u_irq.change_time) - ref_start) / PeriodPs;
+    rise_count = j_value[RegCycleRef] + word_t'(rise_offset);
+    issue_count = j_value[RegCycleHandler] - MfsStagesAfterE1;
+    issue_cycles = int'(issue_count - rise_count);
+    check(j_value[RegCycleHandler] - j_value[RegCycleRef] == word_t'((to_ps(j_time[RegCycleHandler]
+          ) - to_ps(j_time[RegCycleRef])) / PeriodPs), $sformatf(
+          "CYCLE_LO advanced by %0d between the two reads, %0d cycles apart",
+          j_value[RegCycleHandler] - j_value[RegCycleRef],
+          (to_ps(
+              j_time[RegCycleHandler]
+          ) - to_ps(
+              j_time[RegCycleRef]
+          )) / PeriodPs
+          ));
+    commit_based = (j_time[RegCycleHandler] - u_irq.change_time) / Period - 4.0;
+    $display("%s: source %0d rose in the cycle of CYCLE_LO %0d, handler issued at %0d", test_name,
+             src, rise_count, issue_count);
   endtask
 
+  // eight entries at random points of a loop, then three from IDLE
   task automatic case_irq_latency();
-    real latency;
+    int issue;
+    int worst[2];
+    real commit_based;
+    real commit_worst[2];
+    string where[2];
+    where = '{"running", "IDLE"};
+    worst = '{0, 0};
+    commit_worst = '{0.0, 0.0};
     wait (mark == 1);
-    repeat ($urandom_range(20, 5)) @(posedge clk);
-    fork
-      u_irq.drive(5, 1'b1);
-      measure_irq(5, latency);
-    join
-    $display(
-        "%s: first handler line issued %0.1f cycles after the input rose (running), limit %0d %s",
-        test_name, latency, IrqLatencyMax, latency <= IrqLatencyMax ? "MET" : "MISSED");
-    check(latency <= IrqLatencyMax, "interrupt latency while running");
-    u_irq.drive(5, 1'b0);
-    wait (mark == 2);
-    wait (idle);
-    repeat (10) @(posedge clk);
-    fork
-      u_irq.drive(6, 1'b1);
-      measure_irq(6, latency);
-    join
-    $display("%s: first handler line issued %0.1f cycles after the input rose (IDLE), limit %0d %s",
-             test_name, latency, IrqLatencyMax, latency <= IrqLatencyMax ? "MET" : "MISSED");
-    check(latency <= IrqLatencyMax, "interrupt latency from IDLE");
-    u_irq.drive(6, 1'b0);
+    for (int n = 0; n < 11 && !stop_request; n++) begin
+      int k;
+      k = n < 8 ? 0 : 1;
+      if (k == 1) begin
+        wait (mark == 2);
+        wait (idle);
+        repeat ($urandom_range(20, 8)) @(posedge clk);
+      end else begin
+        repeat ($urandom_range(60, 10)) @(posedge clk);
+      end
+      check(k == 1 || mark == 1, "the running measurement lands in the loop");
+      measure_irq(5 + k, issue, commit_based);
+      $display(
+          "%s: first handler line issued %0d cycles after the input rose (%s, CYCLE_LO); commit-based %0.1f",
+          test_name, issue, where[k], commit_based);
+      check(issue > 0 && issue <= IrqLatencyMax, $sformatf(
+            "interrupt latency at issue %s: %0d cycles, limit %0d", where[k], issue, IrqLatencyMax
+            ));
+      if (issue > worst[k]) worst[k] = issue;
+      if (commit_based > commit_worst[k]) commit_worst[k] = commit_based;
+      u_irq.drive(5 + k, 1'b0);
+    end
+    for (int k = 0; k < 2; k++) begin
+      $display(
+          "%s: interrupt latency at issue, %s: at most %0d cycles, limit %0d %s; commit-based at most %0.1f",
+          test_name, where[k], worst[k], IrqLatencyMax,
+          worst[k] <= IrqLatencyMax ? "MET" : "MISSED", commit_worst[k]);
+    end
   endtask
 
   // an interrupt at a swept offset after each mark
@@ -1059,6 +1607,8 @@ module tb_top
       "fft256": run_fft();
       "reset_core": run_reset_core();
       "reset_dbg": run_reset_dbg();
+      "random_debug", "random_debug_irq": run_random_debug();
+      "reset_full": run_reset_full();
       "smoke", "random", "random_irq", "random_long": run_random();
       default: run_case();
     endcase
