@@ -38,6 +38,12 @@ of the next line to execute, and DLEVEL the value of STATUS.ACT.
    * - reset with DCTRL.HALT_ON_RESET set
      - before the first line after ``rst_ni`` is released
 
+A breakpoint or watchpoint setting written while the core runs applies to
+every line fetched after the APB transfer that writes it has completed. A
+line fetched before that may be checked against the old or the new setting.
+At most 30 lines are in flight at once: 16 in the alignment buffer, 8 in
+the fetch stages and 6 from DE to E4.
+
 While halted the core takes no interrupt, counters stop, the store queue
 drains, and DMA continues. DCTRL.RESUME continues at DPC, which the debugger
 may write while the core is halted.

@@ -58,9 +58,9 @@ data memory of bank 3 and the top kilobyte of the program TCM, where DMA
 traffic writes.
 
 A breakpoint or watchpoint setting that changes while the core runs may or
-may not apply to lines already in the pipeline, which the manual leaves open.
-For the next 16 records after such a change the model accepts the outcome of
-either setting.
+may not apply to lines already fetched (:doc:`debug`). For the next 30
+records after such a change, the bound on lines in flight, the model accepts
+the outcome of either setting.
 
 Test hooks
 ----------

@@ -40,7 +40,8 @@ static struct {
 /* the debug unit as the debugger set it: kept across a core reset, cleared by the debug reset */
 enum { R_NONE, R_REQ, R_STEP, R_BREAK, R_WATCH, R_DOUBLE, R_RESET };
 
-#define DBG_ALT_RECORDS 16
+/* lines in flight: 16 in the alignment buffer, 8 in F1 and F2, 6 from DE to E4 */
+#define DBG_ALT_RECORDS 30
 
 static struct {
   uint32_t bp[4];
