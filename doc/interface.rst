@@ -126,7 +126,10 @@ read-modify-write.
 
 At most eight transactions, reads and writes together, are accepted and not
 yet finished. A write is finished by its B handshake and a read by the R
-handshake of its last beat. While seven are open, only one of AWREADY and
+handshake of its last beat. The B response of a write is sent only after the
+last beat of its burst has been granted at its half-bank or at the program
+TCM arbiter, so a fetch, load or DMA read that starts after the B handshake
+sees the written data. While seven are open, only one of AWREADY and
 ARREADY is asserted. It goes to the channel whose turn it is, unless only the
 other channel has had its address waiting since the cycle before, and the
 turn passes to the other channel each time the eighth slot is taken. While
