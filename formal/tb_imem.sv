@@ -26,6 +26,7 @@ module tb_imem;
       .fetch_rvalid_o(fetch_rvalid_o),
       .fetch_err_o   (fetch_err_o),
       .fetch_flush_i (1'b0),
+      .icache_inv_i  (1'b0),
       .dma_req_i     (dma_req_i),
       .dma_gnt_o     (dma_gnt_o),
       .dma_rsp_o     (dma_rsp_o),

@@ -46,6 +46,7 @@ module smg_commit
     output logic         [       2:0]      loop_wr_idx_o,
     output word_t                          loop_wr_data_o,
     input  loop_regs_t                     commit_loop_i,
+    output logic                           icache_inv_o,
     // interrupt controller and counters
     input  logic                           irq_req_i,
     input  logic         [       5:0]      irq_src_i,
@@ -454,7 +455,8 @@ module smg_commit
       .evec_o       (evec),
       .ivbase_o     (ivbase),
       .reti_o       (reti),
-      .act_top_o    (act_top)
+      .act_top_o    (act_top),
+      .icache_inv_o (icache_inv_o)
   );
 
   assign status_o = status;

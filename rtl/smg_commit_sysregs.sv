@@ -46,7 +46,8 @@ module smg_commit_sysregs
     output word_t                        evec_o,
     output word_t                        ivbase_o,
     output word_t       [IRQ_LEVELS-1:0] reti_o,
-    output logic        [           2:0] act_top_o
+    output logic        [           2:0] act_top_o,
+    output logic                         icache_inv_o
 );
 
   localparam word_t EVEC_RESET = PTCM_BASE + 32'h40;
@@ -89,6 +90,10 @@ module smg_commit_sysregs
       [SR_IEN0 : SR_IPEND1]: ;
       [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: wr_rec_data_o = wr_data_i & 32'h7777_7777;
       [SR_CYCLE_LO : SR_MAC_OPS]: ;
+      SR_ICCTL: begin
+        wr_rec_o = wr_i && ICACHE_EN;
+        wr_rec_data_o = {31'd0, wr_data_i[0]};
+      end
       default: wr_rec_o = 1'b0;
     endcase
   end
@@ -178,6 +183,16 @@ module smg_commit_sysregs
   assign evec_o = evec_q;
   assign ivbase_o = ivbase_q;
   assign reti_o = reti_q;
+
+  // cache invalidate, registered so that it leaves from a flip-flop
+  logic icache_inv_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) icache_inv_q <= 1'b0;
+    else icache_inv_q <= ICACHE_EN && wr_i && (wr_idx_i == SR_ICCTL) && wr_data_i[0];
+  end
+
+  assign icache_inv_o = icache_inv_q;
 
   `SMG_ASSERT(one_entry_at_a_time, $onehot0({exc_i, irq_i, rti_i, rte_i}))
   `SMG_ASSERT(status_reserved_zero, status_q.reserved == '0)

@@ -54,6 +54,7 @@ module smg_core
   logic         [127:0] imem_rdata;
   logic                 imem_err;
   logic                 imem_flush;
+  logic                 icache_inv;
   fetch_line_t          de_line;
   logic                 de_ready;
   redirect_t            e1_redirect;
@@ -121,6 +122,7 @@ module smg_core
       .fetch_rvalid_o(imem_rvalid),
       .fetch_err_o   (imem_err),
       .fetch_flush_i (imem_flush),
+      .icache_inv_i  (icache_inv),
       .dma_req_i     (dma_tcm_req),
       .dma_gnt_o     (dma_tcm_gnt),
       .dma_rsp_o     (dma_tcm_rsp),
@@ -548,6 +550,7 @@ module smg_core
       .loop_wr_idx_o   (loop_wr_idx),
       .loop_wr_data_o  (loop_wr_data),
       .commit_loop_i   (commit_loop),
+      .icache_inv_o    (icache_inv),
       .irq_req_i       (irq_req),
       .irq_src_i       (irq_src),
       .irq_prio_i      (irq_prio),

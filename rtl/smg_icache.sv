@@ -2,7 +2,9 @@
 
 module smg_icache
   import smg_pkg::*;
-(
+#(
+    parameter int unsigned SETS = 128
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       req_i,
@@ -12,24 +14,34 @@ module smg_icache
     output logic         [FETCH_W-1:0] rdata_o,
     output logic                       err_o,
     input  logic                       flush_i,
+    input  logic                       inv_i,
     output refill_req_t                refill_req_o,
     input  logic                       refill_gnt_i,
     input  refill_beat_t               refill_beat_i
 );
 
   localparam int unsigned WAYS = 4;
-  localparam int unsigned SETS = 128;
+  localparam int unsigned OFFSET_W = 6;
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned ROW_AW = SET_W + 1;
-  localparam int unsigned TAG_W = XLEN - SET_W - 6;
+  localparam int unsigned TAG_W = XLEN - SET_W - OFFSET_W;
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [WAYS-1:0] way_vec_t;
   typedef logic [$clog2(WAYS)-1:0] way_t;
 
+  // pseudo-LRU tree: bit 0 picks the pair, bit 1 the way in pair 0-1, bit 2 the way in pair 2-3;
+  // each bit points at the less recently used side
+  typedef logic [2:0] plru_t;
+
+  function automatic way_t plru_victim(plru_t tree);
+    return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
+  endfunction
+
   // tags in flip-flops, read in the request cycle and compared in the next
   way_vec_t valid_q[SETS];
+  plru_t plru_q[SETS];
   tag_t [WAYS-1:0] rd_tag;
 
   // lookup pipeline
@@ -42,13 +54,13 @@ module smg_icache
 
   // refill
   logic refill_active_q;
+  logic refill_drop_q;
   logic refill_req_q;
   word_t refill_addr_q;
   way_t refill_way_q;
   logic [1:0] rows_done_q;
   logic [1:0] rows_err_q;
   logic refill_err_q;
-  way_t victim_q;
 
   // request waiting for a refill beat or for the refill to finish
   logic wait_beat_q;
@@ -65,8 +77,6 @@ module smg_icache
   assign lookup = (req_i && gnt_o) || replay;
   assign lookup_addr = replay ? wait_addr_q : addr_i;
 
-
-
   // data RAMs, one per way, one row per half line
   logic [WAYS-1:0] ram_req;
   logic [WAYS-1:0] ram_we;
@@ -81,7 +91,7 @@ module smg_icache
       ram_we[w]  = beat && (refill_way_q == way_t'(w));
       ram_req[w] = lookup || ram_we[w];
     end
-    ram_addr = beat ? {refill_addr_q[12:6], beat_row} : lookup_addr[12:5];
+    ram_addr = beat ? {refill_addr_q[OFFSET_W+:SET_W], beat_row} : {lookup_addr[OFFSET_W+:SET_W], lookup_addr[5]};
   end
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
@@ -100,6 +110,7 @@ module smg_icache
     );
   end
 
+  // a lookup in the cycle of an invalidate already sees every way invalid
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_valid_q <= 1'b0;
@@ -111,7 +122,7 @@ module smg_icache
       if (lookup) begin
         look_addr_q <= lookup_addr;
         look_tag_q <= rd_tag;
-        look_valid_way_q <= valid_q[lookup_addr[12:6]];
+        look_valid_way_q <= inv_i ? '0 : valid_q[lookup_addr[OFFSET_W+:SET_W]];
       end
     end
   end
@@ -127,16 +138,17 @@ module smg_icache
   logic row_err;
   logic [ROW_W-1:0] hit_row;
 
-  assign look_tag  = look_addr_q[XLEN-1:SET_W+6];
-  assign look_set  = look_addr_q[12:6];
-  assign look_row  = look_addr_q[5];
-  assign on_refill = refill_active_q && (refill_addr_q[XLEN-1:6] == look_addr_q[XLEN-1:6]);
+  assign look_tag = look_addr_q[XLEN-1-:TAG_W];
+  assign look_set = look_addr_q[OFFSET_W+:SET_W];
+  assign look_row = look_addr_q[5];
+  assign on_refill = refill_active_q && !refill_drop_q && !inv_i &&
+      (refill_addr_q[XLEN-1:OFFSET_W] == look_addr_q[XLEN-1:OFFSET_W]);
   assign row_ready = (look_row == refill_addr_q[5]) ? rows_done_q[0] : rows_done_q[1];
-  assign row_err   = (look_row == refill_addr_q[5]) ? rows_err_q[0] : rows_err_q[1];
+  assign row_err = (look_row == refill_addr_q[5]) ? rows_err_q[0] : rows_err_q[1];
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      hit_way[w] = look_valid_way_q[w] && (look_tag_q[w] == look_tag);
+      hit_way[w] = look_valid_way_q[w] && !inv_i && (look_tag_q[w] == look_tag);
     end
     hit = |hit_way || (on_refill && row_ready);
     hit_row = '0;
@@ -163,7 +175,8 @@ module smg_icache
 
   assign wait_row = (look_valid_q && on_refill && !row_ready) ? look_row : wait_addr_q[5];
   assign beat_is_wait_row = beat && (beat_row == wait_row);
-  assign forward = beat_is_wait_row && (wait_beat_q || (look_valid_q && on_refill && !row_ready));
+  assign forward = beat_is_wait_row && !inv_i &&
+      (wait_beat_q || (look_valid_q && on_refill && !row_ready));
   assign forward_row = refill_beat_i.data;
 
   logic forward_addr4;
@@ -184,7 +197,8 @@ module smg_icache
     end
   end
 
-  // waiting requests
+  // Waiting requests. A request that waits for a beat of a refill that an invalidate drops
+  // waits for that refill to end instead and then looks up again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_beat_q   <= 1'b0;
@@ -193,6 +207,10 @@ module smg_icache
     end else begin
       if (flush_i || forward) wait_beat_q <= 1'b0;
       if (flush_i || replay) wait_replay_q <= 1'b0;
+      if (inv_i && wait_beat_q && !flush_i) begin
+        wait_beat_q   <= 1'b0;
+        wait_replay_q <= 1'b1;
+      end
       if (look_live && !hit && !forward) begin
         wait_addr_q <= look_addr_q;
         if (start_refill || on_refill) wait_beat_q <= 1'b1;
@@ -201,28 +219,31 @@ module smg_icache
     end
   end
 
-  // refill of one line in two beats, critical beat first. A line with an error stays invalid.
+  // Refill of one line in two beats, critical beat first. A line with an error stays invalid.
+  // A refill in flight at an invalidate may hold old code, so it runs to its end and its line
+  // is left invalid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refill_active_q <= 1'b0;
+      refill_drop_q <= 1'b0;
       refill_req_q <= 1'b0;
       refill_addr_q <= '0;
       refill_way_q <= '0;
       rows_done_q <= '0;
       rows_err_q <= '0;
       refill_err_q <= 1'b0;
-      victim_q <= '0;
     end else begin
       if (refill_req_q && refill_gnt_i) refill_req_q <= 1'b0;
+      if (inv_i && refill_active_q) refill_drop_q <= 1'b1;
       if (start_refill) begin
         refill_active_q <= 1'b1;
+        refill_drop_q <= 1'b0;
         refill_req_q <= 1'b1;
         refill_addr_q <= {look_addr_q[XLEN-1:5], 5'd0};
         refill_way_q <= alloc_way;
         rows_done_q <= '0;
         rows_err_q <= '0;
         refill_err_q <= 1'b0;
-        victim_q <= victim_q + way_t'(1);
       end else if (beat) begin
         rows_done_q  <= {rows_done_q[0], 1'b1};
         rows_err_q   <= {rows_err_q[0], refill_beat_i.err};
@@ -232,10 +253,36 @@ module smg_icache
     end
   end
 
+  // victim: the lowest invalid way, else the pseudo-LRU way of the set
   always_comb begin
-    alloc_way = victim_q;
+    alloc_way = plru_victim(plru_q[look_set]);
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (!look_valid_way_q[w]) alloc_way = way_t'(w);
+    end
+  end
+
+  // a hit or an allocation makes its way the most recently used of the set
+  logic touch;
+  way_t touch_way;
+
+  always_comb begin
+    touch = start_refill;
+    touch_way = alloc_way;
+    for (int w = 0; w < WAYS; w++) begin
+      if (look_valid_q && hit_way[w]) begin
+        touch = 1'b1;
+        touch_way = way_t'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < SETS; s++) plru_q[s] <= '0;
+    end else if (touch) begin
+      plru_q[look_set][0] <= !touch_way[1];
+      if (touch_way[1]) plru_q[look_set][2] <= !touch_way[0];
+      else plru_q[look_set][1] <= !touch_way[0];
     end
   end
 
@@ -244,7 +291,7 @@ module smg_icache
   for (genvar w = 0; w < WAYS; w++) begin : g_tag_way
     tag_t tag_q[SETS];
 
-    assign rd_tag[w] = tag_q[lookup_addr[12:6]];
+    assign rd_tag[w] = tag_q[lookup_addr[OFFSET_W+:SET_W]];
 
     always_ff @(posedge clk_i) begin
       if (start_refill && alloc_way == way_t'(w)) tag_q[look_set] <= look_tag;
@@ -257,10 +304,13 @@ module smg_icache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < SETS; s++) valid_q[s] <= '0;
+    end else if (inv_i) begin
+      for (int s = 0; s < SETS; s++) valid_q[s] <= '0;
     end else begin
       if (start_refill) valid_q[look_set][alloc_way] <= 1'b0;
       if (refill_done) begin
-        valid_q[refill_addr_q[12:6]][refill_way_q] <= !(refill_err_q || refill_beat_i.err);
+        valid_q[refill_addr_q[OFFSET_W+:SET_W]][refill_way_q] <=
+            !(refill_drop_q || refill_err_q || refill_beat_i.err);
       end
     end
   end
@@ -268,13 +318,19 @@ module smg_icache
   assign refill_req_o.valid = refill_req_q;
   assign refill_req_o.addr  = refill_addr_q;
 
+  `SMG_ASSERT_STATIC(SetsShape_A, SETS >= 16 && SETS <= 128 && (SETS & (SETS - 1)) == 0)
+  `SMG_ASSERT_STATIC(AddressSplit_A, TAG_W + SET_W + OFFSET_W == XLEN && 2 ** ROW_AW == 2 * SETS)
+  `SMG_ASSERT(Decode_A,
+              look_valid_q |-> {look_tag, look_set, look_addr_q[OFFSET_W-1:0]} == look_addr_q)
   `SMG_ASSERT(OneHit_A, look_valid_q |-> $onehot0(hit_way))
   `SMG_ASSERT(BeatExpected_A, refill_beat_i.valid |-> refill_active_q && !refill_req_q)
   `SMG_ASSERT(RefillHeld_A, refill_req_q && !refill_gnt_i |=> refill_req_q)
   `SMG_ASSERT(OneRefill_A, start_refill |-> !refill_active_q)
   `SMG_ASSERT(OneWait_A, !(wait_beat_q && wait_replay_q))
   `SMG_ASSERT(NoLookupInBeat_A, beat |-> !(req_i && gnt_o))
+  `SMG_ASSERT(DroppedNotAnswered_A, refill_drop_q |-> !forward && !on_refill)
   `SMG_ASSERT(DataKnown_A, rvalid_o |-> !$isunknown(rdata_o))
   `SMG_ASSERT(AddrKnown_A, req_i |-> !$isunknown(addr_i))
+  `SMG_ASSERT_KNOWN(InvKnown_A, inv_i)
 
 endmodule

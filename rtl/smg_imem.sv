@@ -13,9 +13,10 @@ module smg_imem #(
     output logic                  [127:0] fetch_rdata_o,
     output logic                          fetch_rvalid_o,
     output logic                          fetch_err_o,
-    // a build without the cache leaves the flush and the refill port idle
+    // a build without the cache leaves the flush, the invalidate and the refill port idle
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          fetch_flush_i,
+    input  logic                          icache_inv_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  smg_pkg::tcm_req_t             dma_req_i,
     output logic                          dma_gnt_o,
@@ -223,6 +224,7 @@ module smg_imem #(
         .rdata_o      (cache_rdata),
         .err_o        (cache_err),
         .flush_i      (fetch_flush_i),
+        .inv_i        (icache_inv_i),
         .refill_req_o (refill_req_o),
         .refill_gnt_i (refill_gnt_i),
         .refill_beat_i(refill_beat_i)

@@ -362,6 +362,7 @@ module tb_fetch #(
       .fetch_rdata_o (imem_rdata),
       .fetch_err_o   (imem_err),
       .fetch_flush_i (imem_flush),
+      .icache_inv_i  (1'b0),
       .dma_req_i     (dma_req),
       .dma_gnt_o     (dma_gnt),
       .dma_rsp_o     (dma_rsp),

@@ -56,6 +56,7 @@ module tb_imem;
       .fetch_rdata_o (fetch_rdata),
       .fetch_err_o   (fetch_err),
       .fetch_flush_i (1'b0),
+      .icache_inv_i  (1'b0),
       .dma_req_i     (dma_req),
       .dma_gnt_o     (dma_gnt),
       .dma_rsp_o     (dma_rsp),
