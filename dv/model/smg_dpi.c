@@ -95,6 +95,7 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     return rc ? rc : -1;
   }
   smg_copy(D.st, D.img);
+  smg_icache_invalidate(D.st);
   return 0;
 }
 
@@ -254,6 +255,13 @@ int smg_dpi_rec_end(void) {
   uint32_t pc = s->pc;
   smg_step(s, &D.seen, &exp, &info);
   int bad = smg_compare(&exp, &D.seen, msg, sizeof(msg));
+  if (!bad && s->fetch_undefined) {
+    snprintf(msg, sizeof(msg),
+             "fetch of external word %08x, which a store changed after the last cache invalidate "
+             "(undefined)",
+             s->fetch_undefined_addr);
+    bad = 1;
+  }
   if (bad) {
     report(msg, &exp, info.words, info.count);
     D.mismatches++;

@@ -84,11 +84,40 @@ void smg_wr32(smg_state_t *s, uint32_t a, uint32_t v) {
 
 /* state */
 
+static void ext_clear(smg_ext_t *e) {
+  for (int i = 0; i < e->n; i++) free(e->page[i]);
+  free(e->tag);
+  free(e->page);
+  memset(e, 0, sizeof(*e));
+}
+
+static void ext_clone(smg_ext_t *dst, const smg_ext_t *src) {
+  dst->n = src->n;
+  dst->cap = src->n;
+  dst->tag = NULL;
+  dst->page = NULL;
+  if (!src->n) return;
+  dst->tag = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)src->n);
+  dst->page = (uint8_t **)malloc(sizeof(uint8_t *) * (size_t)src->n);
+  for (int i = 0; i < src->n; i++) {
+    dst->tag[i] = src->tag[i];
+    dst->page[i] = (uint8_t *)malloc(4096);
+    memcpy(dst->page[i], src->page[i], 4096);
+  }
+}
+
+/* keeps the page of a store to external memory as it was at the last invalidate */
+static void ext_keep_old(smg_state_t *s, uint32_t addr) {
+  if (ext_find(&s->fetch_old, addr >> 12) >= 0) return;
+  uint32_t base = addr & ~0xFFFu;
+  for (uint32_t k = 0; k < 4096; k++) smg_ext_wr8(&s->fetch_old, base + k, smg_ext_rd8(&s->ext, base + k));
+}
+
+void smg_icache_invalidate(smg_state_t *s) { ext_clear(&s->fetch_old); }
+
 void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
-  smg_ext_t ext = s->ext;
-  for (int i = 0; i < ext.n; i++) free(ext.page[i]);
-  free(ext.tag);
-  free(ext.page);
+  ext_clear(&s->ext);
+  ext_clear(&s->fetch_old);
   memset(s, 0, sizeof(*s));
   s->sr[SMG_SR_EVEC] = 0x00080040u;
   s->sr[SMG_SR_IVBASE] = 0x00080100u;
@@ -99,31 +128,16 @@ void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
 }
 
 void smg_copy(smg_state_t *dst, const smg_state_t *src) {
-  smg_ext_t old = dst->ext;
-  for (int i = 0; i < old.n; i++) free(old.page[i]);
-  free(old.tag);
-  free(old.page);
+  ext_clear(&dst->ext);
+  ext_clear(&dst->fetch_old);
   memcpy(dst, src, sizeof(*dst));
-  dst->ext.n = src->ext.n;
-  dst->ext.cap = src->ext.n;
-  dst->ext.tag = NULL;
-  dst->ext.page = NULL;
-  if (src->ext.n) {
-    dst->ext.tag = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)src->ext.n);
-    dst->ext.page = (uint8_t **)malloc(sizeof(uint8_t *) * (size_t)src->ext.n);
-    for (int i = 0; i < src->ext.n; i++) {
-      dst->ext.tag[i] = src->ext.tag[i];
-      dst->ext.page[i] = (uint8_t *)malloc(4096);
-      memcpy(dst->ext.page[i], src->ext.page[i], 4096);
-    }
-  }
+  ext_clone(&dst->ext, &src->ext);
+  ext_clone(&dst->fetch_old, &src->fetch_old);
 }
 
 void smg_free(smg_state_t *s) {
-  for (int i = 0; i < s->ext.n; i++) free(s->ext.page[i]);
-  free(s->ext.tag);
-  free(s->ext.page);
-  memset(&s->ext, 0, sizeof(s->ext));
+  ext_clear(&s->ext);
+  ext_clear(&s->fetch_old);
 }
 
 int smg_sr_volatile(int i) { return i == SMG_SR_IPEND0 || i == SMG_SR_IPEND1 || (i >= 0x40 && i <= 0x4A); }
@@ -178,6 +192,7 @@ typedef struct {
   int idle;
   int trap;
   int trap_code;
+  int icache_inv;
   int ext_n;
   int ext_valid[2];
   uint32_t ext_addr[2];
@@ -1014,7 +1029,10 @@ static void exec_seq(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
       uint32_t mk = sr_mask(idx);
       if (smg_sr_volatile(idx))
         wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v;
-      else if (mk)
+      else if (idx == SMG_SR_ICCTL && s->icache_en) {
+        wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v & SMG_ICCTL_INV;
+        l->icache_inv = (v & SMG_ICCTL_INV) != 0;
+      } else if (mk)
         wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v & mk;
       break;
     }
@@ -1077,13 +1095,22 @@ static int has_imm_field(uint32_t w) {
   }
 }
 
-static int fetch_word(const smg_state_t *s, uint32_t a, uint32_t *w) {
+static int fetch_word(smg_state_t *s, uint32_t a, uint32_t *w) {
   if (in_range(a, SMG_PTCM_BASE, SMG_PTCM_SIZE)) {
     *w = smg_rd32(s, a);
     return 1;
   }
   if (!s->icache_en || smg_ext_error(a) || in_range(a, SMG_DMEM_BASE, SMG_DMEM_SIZE)) return 0;
   *w = smg_rd32(s, a);
+  if (ext_find(&s->fetch_old, a >> 12) >= 0) {
+    uint32_t old = 0;
+    for (uint32_t i = 0; i < 4; i++) old |= (uint32_t)smg_ext_rd8(&s->fetch_old, a + i) << (8 * i);
+    if (old != *w && !s->fetch_undefined) {
+      s->fetch_undefined = 1;
+      s->fetch_undefined_addr = a;
+    }
+    *w = old;
+  }
   return 1;
 }
 
@@ -1115,7 +1142,11 @@ static void apply(smg_state_t *s, const smg_rec_t *r) {
   for (int p = 0; p < 2; p++) {
     const smg_st_t *st = &r->st[p];
     if (!st->valid) continue;
-    for (int i = 0; i < st->count; i++) smg_wr32(s, st->addr + 4u * (uint32_t)i, st->data[i]);
+    for (int i = 0; i < st->count; i++) {
+      uint32_t a = st->addr + 4u * (uint32_t)i;
+      if (st->uncached && !smg_ext_error(a)) ext_keep_old(s, a);
+      smg_wr32(s, a, st->data[i]);
+    }
   }
 }
 
@@ -1144,6 +1175,7 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   l.info = info;
   l.pc = s->pc;
   l.rm = (int)(s->sr[SMG_SR_FPCR] & 7);
+  s->fetch_undefined = 0;
   if (l.rm > 4) l.rm = 0;
   r->kind = SMG_REC_COMMIT;
   r->pc = s->pc;
@@ -1306,6 +1338,7 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   r->next_pc = next;
 
   apply(s, r);
+  if (l.icache_inv) smg_icache_invalidate(s);
   s->pc = next;
   s->idle = l.idle;
   s->lines++;

@@ -72,6 +72,7 @@ enum {
   SMG_SR_IPEND0 = 0x24,
   SMG_SR_IPEND1 = 0x25,
   SMG_SR_IPRIO0 = 0x28,
+  SMG_SR_ICCTL = 0x30,
   SMG_SR_CYCLE_LO = 0x40,
   SMG_SR_CYCLE_HI = 0x41,
   SMG_SR_LINES = 0x42,
@@ -88,6 +89,7 @@ enum {
 
 #define SMG_STATUS_IE 0x1u
 #define SMG_STATUS_EXC 0x2u
+#define SMG_ICCTL_INV 0x1u
 
 typedef struct {
   uint8_t file;
@@ -155,6 +157,12 @@ typedef struct {
   uint8_t dmem[SMG_DMEM_SIZE];
   uint8_t ptcm[SMG_PTCM_SIZE];
   smg_ext_t ext;
+  /* fetch sees external memory as at the last cache invalidate: each page that a store has
+     changed since then, as it was at the invalidate */
+  smg_ext_t fetch_old;
+  /* the last line fetched a word changed since the last invalidate, whose value is undefined */
+  int fetch_undefined;
+  uint32_t fetch_undefined_addr;
 } smg_state_t;
 
 /* what a line did, for the generator and the tests */
@@ -182,6 +190,7 @@ void smg_irq_enter(smg_state_t *s, int src, int level);
 int smg_compare(const smg_rec_t *exp, const smg_rec_t *seen, char *msg, size_t len);
 void smg_rec_print(const smg_rec_t *r, char *buf, size_t len);
 int smg_sr_volatile(int index);
+void smg_icache_invalidate(smg_state_t *s);
 
 /* memory */
 uint32_t smg_ext_default(uint32_t addr);

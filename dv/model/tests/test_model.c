@@ -991,6 +991,63 @@ static void dump_fft(const char *dir) {
   smg_free(&s);
 }
 
+/* code rewritten in external memory is fetched as it was at the last ICCTL invalidate */
+static void icctl_program(int invalidate, int *undefined, int *icctl_recs) {
+  const uint32_t routine = SMG_EXT_CODE + 0x3000u;
+  smg_prog_t x, y;
+  prog(0);
+  smg_prog_init(&x, routine);
+  smg_line1(&x, smg_e_agui(SMG_J, SMG_A_ADD, 10, 10, 1));
+  smg_line1(&x, smg_e_ret());
+  smg_prog_init(&y, routine);
+  smg_line1(&y, smg_e_agui(SMG_J, SMG_A_ADD, 10, 10, 5));
+  smg_line1(&y, smg_e_ret());
+  smg_prog_finish(&x);
+  smg_prog_finish(&y);
+  kconst(SMG_J, 10, 0);
+  kconst(SMG_J, 7, routine);
+  kconst(SMG_J, 11, y.words[0]);
+  smg_line1(&P, smg_e_callr(0, 7));
+  smg_line1(&P, smg_e_st(SMG_J, 1, SMG_RT_J, 11, 7, SMG_AM_OFF, 0));
+  if (invalidate) {
+    kconst(SMG_J, 12, SMG_ICCTL_INV | 0xFFFF0000u);
+    smg_line1(&P, smg_e_mts(SMG_SR_ICCTL, 12));
+  }
+  smg_line1(&P, smg_e_callr(0, 7));
+  smg_gen_end(&P);
+  smg_prog_finish(&P);
+  smg_gen_load(&S, &P);
+  smg_gen_load(&S, &x);
+  smg_prog_free(&P);
+  smg_prog_free(&x);
+  smg_prog_free(&y);
+  smg_icache_invalidate(&S);
+  *undefined = 0;
+  *icctl_recs = 0;
+  for (int n = 0; n < 200; n++) {
+    smg_rec_t r;
+    smg_info_t in;
+    uint32_t pc = S.pc;
+    smg_step(&S, NULL, &r, &in);
+    *undefined += S.fetch_undefined;
+    for (int e = 0; e < r.nwr; e++)
+      if (r.wr[e].file == SMG_RF_SYS && r.wr[e].index == SMG_SR_ICCTL) *icctl_recs += (int)r.wr[e].data[0];
+    if (r.kind != SMG_REC_COMMIT || (r.next_pc == pc && in.count == 1)) break;
+  }
+}
+
+static void test_icctl(void) {
+  int undefined, recs;
+  icctl_program(1, &undefined, &recs);
+  CHECK("icctl: the routine runs its new code after the invalidate", J(10) == 6u);
+  CHECK("icctl: no fetch of changed code", undefined == 0);
+  CHECK("icctl: the MTS is listed with the INV bit", recs == 1);
+  CHECK("icctl: reads as 0", S.sr[SMG_SR_ICCTL] == 0);
+  icctl_program(0, &undefined, &recs);
+  CHECK("icctl: without an invalidate the fetch of changed code is flagged", undefined > 0);
+  CHECK("icctl: and returns the code of the last invalidate", J(10) == 2u);
+}
+
 int main(int argc, char **argv) {
   const char *vectors = argc > 1 ? argv[1] : NULL;
   const char *dump = argc > 2 ? argv[2] : NULL;
@@ -1006,6 +1063,7 @@ int main(int argc, char **argv) {
   test_immx_and_loops();
   test_builds();
   test_record_rules();
+  test_icctl();
   test_generator();
   test_dpi();
   if (vectors)
