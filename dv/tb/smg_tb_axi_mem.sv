@@ -14,6 +14,8 @@ module smg_tb_axi_mem
     axi_ax_t ax;
     int beat;
     int delay;
+    bit first_refill;
+    logic [1:0][ROW_W-1:0] data;
   } burst_t;
 
   // traffic shape, set by the test
@@ -33,6 +35,14 @@ module smg_tb_axi_mem
   longint writes_done = 0;
   longint errors_sent = 0;
   int refills[word_t];
+
+  // For code changed in external memory: a read may take its data when it is accepted, and the
+  // first refill of a listed line may be held back by a number of cycles. The cycles at which
+  // the first refill of each line was accepted and ended are kept.
+  bit read_at_accept = 1'b0;
+  int refill_hold[word_t];
+  longint refill_first_ar[word_t];
+  longint refill_first_end[word_t];
   bit busy;
   bit trace = 1'b0;
 
@@ -117,12 +127,24 @@ module smg_tb_axi_mem
         b.ax = req_i.ar;
         b.beat = 0;
         b.delay = pick_delay();
-        reads[req_i.ar.id[0]].push_back(b);
-        if (req_i.ar.id == AXI_ID_REFILL) begin
-          if (!refills.exists({req_i.ar.addr[31:6], 6'd0}))
-            refills[{req_i.ar.addr[31:6], 6'd0}] = 0;
-          refills[{req_i.ar.addr[31:6], 6'd0}]++;
+        b.first_refill = 1'b0;
+        for (int k = 0; k <= int'(req_i.ar.len) && k < 2; k++) begin
+          word_t a;
+          a = beat_addr(req_i.ar, k);
+          for (int i = 0; i < 32; i++) b.data[k][8*i+:8] = rd8({a[31:5], 5'd0} + i);
         end
+        if (req_i.ar.id == AXI_ID_REFILL) begin
+          word_t line;
+          line = {req_i.ar.addr[31:6], 6'd0};
+          if (!refills.exists(line)) refills[line] = 0;
+          refills[line]++;
+          if (!refill_first_ar.exists(line)) begin
+            refill_first_ar[line] = cycle;
+            b.first_refill = 1'b1;
+            if (refill_hold.exists(line)) b.delay += refill_hold[line];
+          end
+        end
+        reads[req_i.ar.id[0]].push_back(b);
         outstanding_rd[req_i.ar.id[0]]++;
       end
       if (req_i.aw_valid && rsp_q.aw_ready) begin
@@ -136,6 +158,9 @@ module smg_tb_axi_mem
         int id;
         id = int'(rsp_q.r.id[0]);
         reads[id][0].beat++;
+        if (rsp_q.r.last && reads[id][0].first_refill) begin
+          refill_first_end[{reads[id][0].ax.addr[31:6], 6'd0}] = cycle;
+        end
         if (rsp_q.r.last) begin
           void'(reads[id].pop_front());
           outstanding_rd[id]--;
@@ -162,7 +187,8 @@ module smg_tb_axi_mem
           next.r_valid = 1'b1;
           next.r.id = ax.id;
           next.r.last = reads[id][0].beat == int'(ax.len);
-          for (int i = 0; i < 32; i++) next.r.data[8*i+:8] = rd8({a[31:5], 5'd0} + i);
+          if (read_at_accept) next.r.data = reads[id][0].data[reads[id][0].beat];
+          else for (int i = 0; i < 32; i++) next.r.data[8*i+:8] = rd8({a[31:5], 5'd0} + i);
           next.r.resp = is_err(a) ? (($urandom_range(3) == 0) ? AXI_RESP_DECERR : AXI_RESP_SLVERR) :
               AXI_RESP_OKAY;
           if (next.r.resp != AXI_RESP_OKAY) errors_sent++;

@@ -16,6 +16,7 @@ tb_run = $(call sim_run_rand,$(call tb_sources,$(1)) +test=$(2) +seed=$(3) +max_
 
 TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_irq store_fault \
   dab_circ dab_clear bank_contend dma_word mispredict delays refill_straddle irq_level dbg_step
+TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg \

@@ -974,6 +974,42 @@ module tb_top
           "DMA served at least once in every 4 cycles against a store loop");
   endtask
 
+  // instruction-cache cases: the lines of the C cases and the hot-line bound of case_icache_plru
+  localparam word_t IcInvLine = 32'h2000_1000;
+  localparam word_t IcRefillLine = 32'h2000_2040;
+  localparam word_t IcMtsPc = 32'h2000_2008;
+  localparam word_t IcHotLine = 32'h2001_0000;
+  localparam word_t IcSetStride = 32'h2000;
+  localparam int IcHotRefillsMax = 6;
+  longint ic_mts_cycle = 0;
+
+  task automatic watch_commit(word_t pc, ref longint at);
+    forever begin
+      @(rec_event);
+      if (last_rec.kind == REC_COMMIT && last_rec.pc == pc) begin
+        at = cycle;
+        break;
+      end
+    end
+  endtask
+
+  task automatic case_icache_plru();
+    longint start;
+    int hot;
+    wait (mark == 1);
+    start = cycle;
+    wait (mark == 2);
+    hot = 0;
+    for (int h = 0; h < 3; h++) begin
+      if (u_axi_mem.refills.exists(IcHotLine + IcSetStride * h))
+        hot += u_axi_mem.refills[IcHotLine+IcSetStride*h];
+    end
+    $display("%s: %0d refills of the three hot lines, %0d cycles for 24 passes", test_name, hot,
+             cycle - start);
+    check(hot >= 3 && hot <= IcHotRefillsMax, $sformatf(
+          "hot lines refilled %0d times, at most %0d", hot, IcHotRefillsMax));
+  endtask
+
   task automatic run_case();
     int done;
     power_on();
@@ -992,6 +1028,10 @@ module tb_top
       end
       "case_dma_word": skip_lo = 32'h0003_0100;
       "case_refill_straddle": u_axi_mem.slow = 1'b1;
+      "case_icache_inv_refill": begin
+        u_axi_mem.read_at_accept = 1'b1;
+        u_axi_mem.refill_hold[IcRefillLine] = 150;
+      end
       default: ;
     endcase
     if (test_name == "case_dma_word") skip_hi = 32'h0003_0104;
@@ -1006,6 +1046,8 @@ module tb_top
         "case_dma_word": case_dma_word();
         "case_irq_level": case_irq_level();
         "case_dbg_step": case_dbg_step();
+        "case_icache_inv_refill": watch_commit(IcMtsPc, ic_mts_cycle);
+        "case_icache_plru": case_icache_plru();
         default: ;
       endcase
     join_none
@@ -1025,6 +1067,20 @@ module tb_top
     if (test_name == "case_refill_straddle") begin
       check(u_axi_mem.refills.exists(32'h2000_0080) && u_axi_mem.refills[32'h2000_0080] >= 3,
             "the line after the jump target was refilled in each of the three passes");
+    end
+    if (test_name == "case_icache_inv") begin
+      check(u_axi_mem.refills.exists(IcInvLine) && u_axi_mem.refills[IcInvLine] >= 2,
+            "the rewritten routine was refilled after the invalidate");
+    end
+    if (test_name == "case_icache_inv_refill") begin
+      $display("%s: MTS committed at cycle %0d, first refill of %08h from %0d to %0d, %0d refills",
+               test_name, ic_mts_cycle, IcRefillLine, u_axi_mem.refill_first_ar[IcRefillLine],
+               u_axi_mem.refill_first_end[IcRefillLine], u_axi_mem.refills[IcRefillLine]);
+      check(
+          ic_mts_cycle > u_axi_mem.refill_first_ar[IcRefillLine] &&
+                ic_mts_cycle + 2 < u_axi_mem.refill_first_end[IcRefillLine],
+          "the first refill of the next line was in flight when the invalidate took effect");
+      check(u_axi_mem.refills[IcRefillLine] >= 2, "the line was refilled after the invalidate");
     end
     if (test_name == "case_store_fault")
       check(exceptions >= 4, "the faulting lines raised exceptions");

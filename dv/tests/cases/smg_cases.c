@@ -449,6 +449,131 @@ static void case_refill_straddle(case_t *c) {
 }
 
 
+/* external routines whose code the program changes with uncached stores */
+#define EXT_INV 0x20001000u
+#define EXT_INV_T 0x20002000u
+#define EXT_INV_L2 (EXT_INV_T + 0x40u)
+#define EXT_LRU 0x20010000u
+#define EXT_SET_STRIDE 0x2000u
+
+static int load_ext(case_t *c, smg_prog_t *x) {
+  int rc = smg_prog_finish(x);
+  if (rc == 0) smg_gen_load(c->img, x);
+  return rc;
+}
+
+/* stores every word that differs between two builds of the code at one address */
+static void rewrite_code(smg_prog_t *p, const smg_prog_t *now, const smg_prog_t *next) {
+  line_const(p, SMG_J, 15, next->base);
+  for (int i = 0; i < next->n && i < 16; i++) {
+    if (now->words[i] == next->words[i]) continue;
+    line_const(p, SMG_J, 11, next->words[i]);
+    smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 11, 15, SMG_AM_OFF, 2 * i));
+  }
+}
+
+static void call_ext(smg_prog_t *p, uint32_t addr) {
+  line_const(p, SMG_J, 7, addr);
+  smg_line1(p, smg_e_callr(0, 7));
+}
+
+/* two lines that count into J10 by amounts that differ between the two variants */
+static void inv_routine(smg_prog_t *x, int variant) {
+  smg_prog_init(x, EXT_INV);
+  smg_line1(x, smg_e_agui(SMG_J, SMG_A_ADD, 10, 10, variant ? 0x100 : 1));
+  smg_line2(x, smg_e_agui(SMG_J, SMG_A_ADD, 10, 10, variant ? 0x200 : 2),
+            smg_e_alu(SMG_BLK_X, SMG_ADD_W, 48, 48, 1, SMG_SZ_1));
+  smg_line1(x, smg_e_ret());
+}
+
+/* a cached routine is rewritten and run again after an invalidate */
+static void case_icache_inv(case_t *c) {
+  smg_prog_t *p = c->p;
+  smg_prog_t now, next;
+  inv_routine(&now, 0);
+  inv_routine(&next, 1);
+  if (load_ext(c, &now) || smg_prog_finish(&next)) p->error = 1;
+  line_const(p, SMG_J, 10, 0);
+  for (int k = 0; k < 3; k++) call_ext(p, EXT_INV);
+  rewrite_code(p, &now, &next);
+  set_sysreg(p, SMG_SR_ICCTL, SMG_ICCTL_INV);
+  for (int k = 0; k < 3; k++) call_ext(p, EXT_INV);
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 10, R_RES_PTR, SMG_AM_OFF, 0));
+  smg_prog_free(&now);
+  smg_prog_free(&next);
+}
+
+/* External code that rewrites the line after its own MTS and the first line of the next cache
+   line, which is refilling while the MTS commits. J11 and J12 hold the new words, J15 and J16
+   their addresses, J17 the INV bit. */
+static void inv_refill_routine(smg_prog_t *x, int variant) {
+  smg_prog_init(x, EXT_INV_T);
+  smg_line1(x, smg_e_st(SMG_J, 1, SMG_RT_J, 11, 15, SMG_AM_OFF, 0));
+  smg_line1(x, smg_e_st(SMG_J, 1, SMG_RT_J, 12, 16, SMG_AM_OFF, 0));
+  smg_line1(x, smg_e_mts(SMG_SR_ICCTL, 17));
+  smg_line1(x, smg_e_agui(SMG_J, SMG_A_ADD, 10, 10, variant ? 0x10 : 1));
+  smg_pad_to(x, EXT_INV_L2);
+  smg_line1(x, smg_e_agui(SMG_J, SMG_A_ADD, 10, 10, variant ? 0x20 : 2));
+  smg_line1(x, smg_e_ret());
+}
+
+static void case_icache_inv_refill(case_t *c) {
+  smg_prog_t *p = c->p;
+  smg_prog_t now, next;
+  const int after_mts = 3, l2 = (int)((EXT_INV_L2 - EXT_INV_T) / 4u);
+  inv_refill_routine(&now, 0);
+  inv_refill_routine(&next, 1);
+  if (load_ext(c, &now) || smg_prog_finish(&next)) p->error = 1;
+  line_const(p, SMG_J, 10, 0);
+  line_const(p, SMG_J, 11, next.words[after_mts]);
+  line_const(p, SMG_J, 12, next.words[l2]);
+  line_const(p, SMG_J, 15, EXT_INV_T + 4u * after_mts);
+  line_const(p, SMG_J, 16, EXT_INV_L2);
+  line_const(p, SMG_J, 17, SMG_ICCTL_INV);
+  call_ext(p, EXT_INV_T);
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 10, R_RES_PTR, SMG_AM_OFF, 0));
+  smg_prog_free(&now);
+  smg_prog_free(&next);
+}
+
+/* A loop over three hot lines of one set, each pass with a miss in that set and one in
+   another: the hot lines must stay cached. */
+static void case_icache_plru(case_t *c) {
+  smg_prog_t *p = c->p;
+  smg_prog_t x;
+  const int passes = 24;
+  for (uint32_t h = 0; h < 3; h++) {
+    uint32_t at = EXT_LRU + EXT_SET_STRIDE * h;
+    smg_prog_init(&x, at);
+    smg_line1(&x, smg_e_agui(SMG_J, SMG_A_ADD, 10, 10, 1));
+    if (h < 2)
+      smg_line1(&x, smg_e_jump((int32_t)(EXT_SET_STRIDE / 4u) - 1));
+    else
+      smg_line1(&x, smg_e_ret());
+    if (load_ext(c, &x)) p->error = 1;
+    smg_prog_free(&x);
+  }
+  for (int i = 0; i < passes; i++) {
+    uint32_t other[2] = {EXT_LRU + EXT_SET_STRIDE * (uint32_t)(3 + i),
+                         EXT_LRU + 0x40u * (uint32_t)(1 + i % 7) + EXT_SET_STRIDE * (uint32_t)(i / 7)};
+    for (int k = 0; k < 2; k++) {
+      smg_prog_init(&x, other[k]);
+      smg_line1(&x, smg_e_ret());
+      if (load_ext(c, &x)) p->error = 1;
+      smg_prog_free(&x);
+    }
+  }
+  line_const(p, SMG_J, 10, 0);
+  mark(p, 1);
+  for (int i = 0; i < passes; i++) {
+    call_ext(p, EXT_LRU);
+    call_ext(p, EXT_LRU + EXT_SET_STRIDE * (uint32_t)(3 + i));
+    call_ext(p, EXT_LRU + 0x40u * (uint32_t)(1 + i % 7) + EXT_SET_STRIDE * (uint32_t)(i / 7));
+  }
+  mark(p, 2);
+  smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 10, R_RES_PTR, SMG_AM_OFF, 0));
+}
+
 typedef struct {
   const char *name;
   void (*build)(case_t *c);
@@ -470,6 +595,9 @@ static const case_entry_t cases[] = {
   {"case_refill_straddle", case_refill_straddle},
   {"case_irq_level", case_irq_level},
   {"case_dbg_step", case_dbg_step},
+  {"case_icache_inv", case_icache_inv},
+  {"case_icache_inv_refill", case_icache_inv_refill},
+  {"case_icache_plru", case_icache_plru},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
@@ -481,6 +609,7 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
     case_t c = {&p, img, fpu_en};
     int main_label;
     if (!strcmp(test, "case_refill_straddle") && !icache_en) return -1;
+    if (!strncmp(test, "case_icache_", 12) && !icache_en) return -1;
     smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
     for (uint32_t a = 0; a < SMG_DMEM_SIZE; a += 4) smg_wr32(img, a, a * 0x9E3779B1u + 0x7F4A7C15u);
     smg_wr32(img, SMG_RESULT_ADDR, 0);

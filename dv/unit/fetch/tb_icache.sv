@@ -2,8 +2,11 @@
 
 // instruction cache against a memory model: one request in flight as fetch makes them, a small
 // footprint that conflicts in its sets, refills with random grant and beat timing, error
-// responses, flushes and resets in mid-refill
-module tb_icache;
+// responses, flushes, invalidates with changed memory and resets in mid-refill; then a loop over
+// three hot lines of one set with misses beside it
+module tb_icache #(
+    parameter int unsigned SETS = 128
+);
   import smg_pkg::*;
 
   logic clk = 1'b0;
@@ -34,32 +37,36 @@ module tb_icache;
     return lo + int'(rnd() % unsigned'(hi - lo + 1));
   endfunction
 
-  // memory: every word holds a function of its address, and one region answers with an error
+  // Memory: every word holds a function of its address and of the number of invalidates so far,
+  // as if software rewrote all code before each one. One region answers with an error.
   localparam word_t ERR_REGION = 32'h0010_0000;
+  int unsigned generation = 0;
 
-  function automatic word_t mem_word(word_t addr);
-    return (addr * 32'h9E37_79B1) ^ (addr >> 3) ^ 32'h5A5A_0F0F;
+  function automatic word_t mem_word(word_t addr, int unsigned gen);
+    return (addr * 32'h9E37_79B1) ^ (addr >> 3) ^ 32'h5A5A_0F0F ^ (gen * 32'h0100_0193);
   endfunction
 
   function automatic bit mem_err(word_t addr);
     return (addr & ERR_REGION) != 0;
   endfunction
 
-  function automatic logic [ROW_W-1:0] mem_row(word_t addr);
+  function automatic logic [ROW_W-1:0] mem_row(word_t addr, int unsigned gen);
     logic [ROW_W-1:0] row;
-    for (int w = 0; w < 8; w++) row[w*32+:32] = mem_word({addr[31:5], 5'd0} + 4 * w);
+    for (int w = 0; w < 8; w++) row[w*32+:32] = mem_word({addr[31:5], 5'd0} + 4 * w, gen);
     return row;
   endfunction
 
   // device under test
-  logic req, gnt, rvalid, err, flush;
+  logic req, gnt, rvalid, err, flush, inv;
   word_t addr;
   logic [FETCH_W-1:0] rdata;
   refill_req_t refill_req;
   logic refill_gnt;
   refill_beat_t refill_beat;
 
-  smg_icache u_cache (
+  smg_icache #(
+      .SETS(SETS)
+  ) u_cache (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .req_i        (req),
@@ -69,6 +76,7 @@ module tb_icache;
       .rdata_o      (rdata),
       .err_o        (err),
       .flush_i      (flush),
+      .inv_i        (inv),
       .refill_req_o (refill_req),
       .refill_gnt_i (refill_gnt),
       .refill_beat_i(refill_beat)
@@ -88,12 +96,19 @@ module tb_icache;
     return base + 16 * rnd_range(0, 3);
   endfunction
 
-  // refill responder
+  // refill responder; a refill takes its data when granted, so one in flight at an invalidate
+  // carries the old contents
   bit rf_busy;
   word_t rf_addr;
+  int unsigned rf_gen;
   int rf_delay;
   int rf_beats;
-  int refills, errors_seen, hits, forwards, flushes, resets;
+  int refills, errors_seen, hits, forwards, flushes, resets, invalidates, dropped;
+
+  // directed phase: requests from a list, no flush or invalidate, refills counted by line
+  bit directed = 1'b0;
+  word_t script[$];
+  int line_refills[word_t];
 
   // requester: one request in flight
   bit outstanding;
@@ -109,8 +124,16 @@ module tb_icache;
       outstanding = 1'b0;
       req = 1'b0;
       flush = 1'b0;
+      inv = 1'b0;
       addr = '0;
     end else begin
+      inv = !directed && rnd_range(0, 300) == 0;
+      if (inv) begin
+        generation++;
+        invalidates++;
+        if (rf_busy) dropped++;
+      end
+
       // beats and grants of this cycle
       if (rf_busy) begin
         if (rf_delay > 0) begin
@@ -121,7 +144,7 @@ module tb_icache;
           refill_beat.valid = 1'b1;
           refill_beat.last = rf_beats == 1;
           refill_beat.err = mem_err(row_addr);
-          refill_beat.data = refill_beat.err ? '1 : mem_row(row_addr);
+          refill_beat.data = refill_beat.err ? '1 : mem_row(row_addr, rf_gen);
           rf_beats++;
           if (rf_beats == 2) rf_busy = 1'b0;
         end
@@ -129,12 +152,19 @@ module tb_icache;
         refill_gnt = 1'b1;
         rf_busy = 1'b1;
         rf_addr = refill_req.addr;
+        rf_gen = generation;
         rf_delay = rnd_range(0, 6);
+        if (directed) begin
+          word_t line;
+          line = {refill_req.addr[31:6], 6'd0};
+          if (!line_refills.exists(line)) line_refills[line] = 0;
+          line_refills[line]++;
+        end
         rf_beats = 0;
         refills++;
         check(refill_req.addr[4:0] == 5'd0, "refill address not row aligned");
       end
-      flush = rnd_range(0, 30) == 0;
+      flush = !directed && rnd_range(0, 30) == 0;
       #0.1;
 
       // the answer to the request in flight
@@ -142,7 +172,7 @@ module tb_icache;
         check(outstanding, "data without a request");
         if (outstanding) begin
           logic [ROW_W-1:0] row;
-          row = mem_row(out_addr);
+          row = mem_row(out_addr, generation);
           check(err == mem_err(out_addr), $sformatf("error flag for %h", out_addr));
           if (!mem_err(out_addr)) begin
             check(rdata == (out_addr[4] ? row[ROW_W-1:FETCH_W] : row[FETCH_W-1:0]), $sformatf(
@@ -164,10 +194,16 @@ module tb_icache;
       end
 
       // a new request when none is in flight
-      req = !outstanding && rnd_range(0, 4) != 0;
-      if (req) addr = rnd_range(0, 1) ? out_addr + 16 : pick_addr();
+      if (directed) begin
+        req = !outstanding && script.size() != 0;
+        if (req) addr = script[0];
+      end else begin
+        req = !outstanding && rnd_range(0, 4) != 0;
+        if (req) addr = rnd_range(0, 1) ? out_addr + 16 : pick_addr();
+      end
       #0.1;
       accepted = req && gnt;
+      if (accepted && directed) void'(script.pop_front());
       if (accepted) begin
         outstanding = 1'b1;
         out_addr = addr;
@@ -175,6 +211,35 @@ module tb_icache;
       end
     end
   end
+
+  // three hot lines of one set and, each pass, a new line of that set and one of another set;
+  // every 16-byte block of a line is fetched, as sequential fetch does
+  localparam word_t HOT_BASE = 32'h0100_0000;
+  localparam word_t WAY_STRIDE = 32'h2000;
+  localparam int PASSES = 24;
+  localparam int HOT_REFILLS_MAX = 6;
+
+  task automatic hot_loop();
+    int hot;
+    for (int i = 0; i < PASSES; i++) begin
+      word_t lines[5];
+      for (int h = 0; h < 3; h++) lines[h] = HOT_BASE + WAY_STRIDE * h;
+      lines[3] = HOT_BASE + WAY_STRIDE * (3 + i);
+      lines[4] = HOT_BASE + 32'h40 * (1 + i % 7) + WAY_STRIDE * (i / 7);
+      foreach (lines[k]) for (int b = 0; b < 4; b++) script.push_back(lines[k] + 16 * b);
+    end
+    directed = 1'b1;
+    wait (script.size() == 0 && !outstanding);
+    directed = 1'b0;
+    hot = 0;
+    for (int h = 0; h < 3; h++) begin
+      if (line_refills.exists(HOT_BASE + WAY_STRIDE * h))
+        hot += line_refills[HOT_BASE+WAY_STRIDE*h];
+    end
+    $display("hot loop: %0d refills of the three hot lines in %0d passes", hot, PASSES);
+    check(hot >= 3 && hot <= HOT_REFILLS_MAX, $sformatf(
+          "hot lines refilled %0d times, at most %0d", hot, HOT_REFILLS_MAX));
+  endtask
 
   initial begin
     int seed;
@@ -188,9 +253,15 @@ module tb_icache;
       repeat (rnd_range(2000, 6000)) @(posedge clk);
       resets++;
     end
-    $display("%0d refills, %0d hits, %0d answers after a wait, %0d errors, %0d flushes, %0d resets",
-             refills, hits, forwards, errors_seen, flushes, resets);
-    check(refills > 500 && hits > 1000 && forwards > 500 && errors_seen > 50, "too little traffic");
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    hot_loop();
+    $display(
+        "SETS %0d: %0d refills, %0d hits, %0d answers after a wait, %0d errors, %0d flushes, %0d invalidates (%0d in a refill), %0d resets",
+        SETS, refills, hits, forwards, errors_seen, flushes, invalidates, dropped, resets);
+    check(refills > 500 && hits > 1000 && forwards > 500 && errors_seen > 50 && dropped > 10,
+          "too little traffic");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_icache failed");
     $finish;

@@ -18,9 +18,10 @@ FETCH_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-st
 
 TESTS += test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-fetch-nocache \
   test-fetch-rand
+TESTS += test-icache-16
 
 .PHONY: test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-fetch-nocache \
-  test-fetch-rand test-fetch-verilator
+  test-fetch-rand test-fetch-verilator test-icache-16
 
 test-fetch-align:
 	$(call sim_run,$(FETCH_ALIGN_SOURCES) +seed=$(SEED),tb_fetch_align,$(SEED))
@@ -33,6 +34,10 @@ test-imem:
 
 test-icache:
 	$(call sim_run,$(FETCH_CACHE_SOURCES) +seed=$(SEED),tb_icache,$(SEED))
+
+# the smallest cache depth the layout may choose
+test-icache-16:
+	$(call sim_run,$(FETCH_CACHE_SOURCES) -GSETS=16 +seed=$(SEED),tb_icache,$(SEED))
 
 test-fetch:
 	$(call sim_run,$(FETCH_TOP_SOURCES) +seed=$(SEED),tb_fetch,$(SEED))
