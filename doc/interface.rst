@@ -164,7 +164,9 @@ including FPSR when it holds an FP instruction, the loop registers it sets
 or counts, and the link register. Exception and interrupt entries change
 only the registers stated in :doc:`exceptions`, which the record does not
 list. An MTS is listed with the value the register holds after the write,
-reserved bits cleared. MFS reads of volatile registers return their values
+reserved bits cleared. An MTS of ICCTL is listed instead with the INV bit as
+written, so that every invalidate shows in the record, and is not listed in
+a build without the cache. MFS reads of volatile registers return their values
 in ``wr``.
 
 Where requests meet
@@ -202,6 +204,11 @@ Where requests meet
        goes first
    * - refill and uncached data on the AXI master
      - separate IDs; their order on the bus is free
+   * - cache invalidate and a fetch lookup in the same cycle
+     - the lookup sees every line invalid
+   * - cache invalidate and a refill in flight
+     - the refill completes on the bus; its data answer no fetch and its
+       line stays invalid
    * - reset in mid-transfer
      - rst_ni ends every AXI transaction of both interfaces; after the
        reset nothing from before it is answered or written, and the

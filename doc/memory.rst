@@ -56,6 +56,42 @@ raise no other exception, as one single-beat AXI transfer with ID 1. It must
 not cross a 32-byte boundary, and a line may hold only one. An error
 response faults the line with cause AXI, and the line commits nothing.
 
+Instruction cache
+-----------------
+
+Fetch from an external address goes through a 4-way set-associative cache
+of 64-byte lines. It has 128 sets (32 KB) by default, and the ``SETS``
+parameter of ``smg_icache`` sets any power of two from 16 to 128. A miss
+refills its line with one wrapping two-beat AXI read, critical beat first.
+One refill is outstanding at a time, and fetches that hit go on while it
+runs. The refill goes into the lowest invalid way of the set, or, when every
+way is valid, into the way that the set's own pseudo-LRU tree names. The
+tree has three bits per set and is updated by every hit and every
+allocation, so misses in one set never choose the victim of another. A line
+whose refill answered with an error is left invalid and is refilled again
+when it is next fetched.
+
+The cache does not see stores. Software that changes code in external
+memory must write 1 to ICCTL.INV after the last store and before it runs the
+new code. The invalidate is ordered as follows.
+
+- The stores are complete when the MTS commits, because an uncached store
+  holds its line until the write response has arrived.
+- As after every MTS, the lines after the MTS line are flushed and fetched
+  again. The invalidate takes effect in the cycle after the MTS commits,
+  which is no later than the first of those fetches, so every line after the
+  MTS line is fetched from memory as it is at or after the invalidate.
+- A refill in flight at the invalidate completes on the bus, but its data
+  answer no fetch and its line stays invalid. A fetch of that line waits for
+  the refill to end and then refills the line again.
+- A fetch of an external word that a store has changed since the last
+  invalidate (or reset) returns the old or the new word, and which one is
+  undefined. The reference model reports such a fetch as a mismatch.
+
+A debugger write of ICCTL.INV while the core is halted has the same effect,
+and the resume fetches every line again. In a build without the cache,
+ICCTL reads as 0 and ignores writes.
+
 DMA and the core
 ----------------
 

@@ -98,8 +98,8 @@ their read values from the commit record.
      - ICCTL
      - 0
      - bit 0 INV: writing 1 invalidates every line of the instruction cache
-       (reads as 0); without the cache the register reads as 0 and ignores
-       writes
+       (reads as 0), ordered as :doc:`memory` states; without the cache the
+       register reads as 0 and ignores writes
    * - 0x40, 0x41
      - CYCLE_LO, CYCLE_HI
      - 0

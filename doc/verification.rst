@@ -98,12 +98,14 @@ is run and counted, and does not fail the build.
        (including a store loop against DMA on one word and DAB loads while
        DMA rewrites their rows), the DMA slave's bursts, DECERR, resets and
        streaming rate, on the behavioural RAMs and on the tiled macros
-   * - test-fetch-align, test-loop-ctrl, test-imem, test-icache, test-fetch,
-       test-fetch-nocache, test-fetch-rand
+   * - test-fetch-align, test-loop-ctrl, test-imem, test-icache,
+       test-icache-16, test-fetch, test-fetch-nocache, test-fetch-rand
      - line extraction at every offset, the three loop-register copies and
        their restores, the program TCM arbiter's DMA bound, cache refill and
-       hit-under-refill, and the whole front end against a line-level model
-       with mispredict penalty, zero-bubble loops and return prediction
+       hit-under-refill, invalidates with changed memory and refills in
+       flight, the hot-line loop of the victim choice at 128 and 16 sets, and
+       the whole front end against a line-level model with mispredict
+       penalty, zero-bubble loops and return prediction
    * - test-ctrl
      - the scoreboard against the delay table under random stalls, decode of
        random legal and illegal lines, and short core-level programs for
@@ -136,7 +138,10 @@ is run and counted, and does not fail the build.
        and debug reset inside a handler, a store with a faulting load, DAB
        loads at a circular wrap and after a store, both ports and DMA on one
        bank, DMA against a store loop, mispredict penalty, result delays,
-       a refill straddle, level interrupts and single-step
+       a refill straddle, level interrupts, single-step, external code
+       rewritten and run again after an invalidate, an invalidate while
+       the next line refills, and three hot lines of one set kept cached
+       while other lines miss (at most 6 refills of them in 24 passes)
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
