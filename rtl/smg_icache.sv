@@ -31,8 +31,8 @@ module smg_icache
   typedef logic [WAYS-1:0] way_vec_t;
   typedef logic [$clog2(WAYS)-1:0] way_t;
 
-  // pseudo-LRU tree: bit 0 picks the pair, bit 1 the way in pair 0-1, bit 2 the way in pair 2-3;
-  // each bit points at the less recently used side
+  // Pseudo-LRU tree of a set. Bit 0 points at the less recently used pair of ways, and bits 1
+  // and 2 at the less recently used way of pair 0-1 and of pair 2-3.
   typedef logic [2:0] plru_t;
 
   function automatic way_t plru_victim(plru_t tree);
