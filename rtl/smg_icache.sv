@@ -75,7 +75,9 @@ module smg_icache
   assign replay = wait_replay_q && !refill_active_q && !flush_i;
   assign gnt_o = !wait_beat_q && !wait_replay_q && !beat;
   assign lookup = (req_i && gnt_o) || replay;
-  assign lookup_addr = replay ? wait_addr_q : addr_i;
+  // a waiting request holds back the grant, so the wait flag alone can pick the address, which
+  // keeps the flush off the tag read
+  assign lookup_addr = wait_replay_q ? wait_addr_q : addr_i;
 
   // data RAMs, one per way, one row per half line
   logic [WAYS-1:0] ram_req;
@@ -110,7 +112,9 @@ module smg_icache
     );
   end
 
-  // a lookup in the cycle of an invalidate already sees every way invalid
+  // The lookup registers load in every cycle and look_valid_q qualifies them, which keeps the
+  // grant, and through it the fetch request, off their enables. A lookup in the cycle of an
+  // invalidate already sees every way invalid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_valid_q <= 1'b0;
@@ -119,11 +123,9 @@ module smg_icache
       look_valid_way_q <= '0;
     end else begin
       look_valid_q <= lookup;
-      if (lookup) begin
-        look_addr_q <= lookup_addr;
-        look_tag_q <= rd_tag;
-        look_valid_way_q <= inv_i ? '0 : valid_q[lookup_addr[OFFSET_W+:SET_W]];
-      end
+      look_addr_q <= lookup_addr;
+      look_tag_q <= rd_tag;
+      look_valid_way_q <= inv_i ? '0 : valid_q[lookup_addr[OFFSET_W+:SET_W]];
     end
   end
 
