@@ -207,6 +207,7 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
   smg_copy(D.st, D.img);
   memset(&K, 0, sizeof(K));
   dbg_core_reset();
+  smg_icache_invalidate(D.st);
   return 0;
 }
 
@@ -445,6 +446,13 @@ int smg_dpi_rec_end(void) {
   for (int k = 0; k < info.nacc; k++) recent_access[recent_next++ % RECENT_ACCESSES] = info.acc[k].addr;
   if (exp.kind == SMG_REC_COMMIT) known_from(&exp);
   int bad = smg_compare(&exp, &D.seen, msg, sizeof(msg));
+  if (!bad && s->fetch_undefined) {
+    snprintf(msg, sizeof(msg),
+             "fetch of external word %08x, which a store changed after the last cache invalidate "
+             "(undefined)",
+             s->fetch_undefined_addr);
+    bad = 1;
+  }
   if (bad) {
     report(msg, &exp, info.words, info.count);
     D.mismatches++;

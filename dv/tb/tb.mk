@@ -18,6 +18,7 @@ TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_i
   dab_circ dab_clear bank_contend dma_word mispredict delays refill_straddle irq_level dbg_step
 TB_CASES += dma_stream dma_limit
 TB_CASES += ras_exception ras_irq loop_nest
+TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
