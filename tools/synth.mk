@@ -11,7 +11,7 @@ NPROC ?= $(shell nproc)
 GATESYN ?= gatesyn
 LAYPNR ?= $(shell command -v laypnr)
 
-SYNTH_DIR = $(BUILD_DIR)/synth
+SYNTH_DIR ?= $(BUILD_DIR)/synth
 PNR_DIR = $(BUILD_DIR)/pnr
 
 # slow corner, RVT, macros last
@@ -26,6 +26,9 @@ SYNTH_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 SYNTH_FLIST ?= rtl/smg_core.f
 SYNTH_TOP ?= smg_core
 SYNTH_MEM_BITS ?=
+# extra path report: cell or port patterns at either end, either may be empty
+SYNTH_FROM ?=
+SYNTH_TO ?=
 
 synth_env = SYNTH_OUT=$(abspath $(SYNTH_DIR)) \
             SYNTH_TOP=$(SYNTH_TOP) \
@@ -37,9 +40,11 @@ synth_env = SYNTH_OUT=$(abspath $(SYNTH_DIR)) \
             SYNTH_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
             SYNTH_DEFINES=SMG_ASAP7_MACROS \
             SYNTH_THREADS=$(NPROC) \
-            SYNTH_MEM_BITS=$(SYNTH_MEM_BITS)
+            SYNTH_MEM_BITS=$(SYNTH_MEM_BITS) \
+            SYNTH_FROM="$(SYNTH_FROM)" \
+            SYNTH_TO="$(SYNTH_TO)"
 
-.PHONY: synth pnr
+.PHONY: synth synth-unit pnr
 
 synth:
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
@@ -50,6 +55,13 @@ synth:
 	test $$rc -eq 0 || { grep ERROR $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -v "^#" $(SYNTH_DIR)/results.rpt
 	@cat $(SYNTH_DIR)/units.rpt
+
+# one module alone, e.g. make synth-unit SYNTH_TOP=smg_cblock NPROC=2, results in
+# $(BUILD_DIR)/synth_<top>; paths.rpt holds the paths of SYNTH_FROM and SYNTH_TO and
+# the worst paths between registers
+synth-unit:
+	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(BUILD_DIR)/synth_$(SYNTH_TOP)
+	@head -12 $(BUILD_DIR)/synth_$(SYNTH_TOP)/paths.rpt
 
 # layout, one block at a time, each from syn/config.mk and syn/smg_core.sdc
 PNR_BLOCKS ?= smg_fetch smg_fetch_align smg_ras smg_loop_ctrl smg_imem smg_decode smg_dispatch \

@@ -93,4 +93,27 @@ foreach {unit patterns} $units {
 }
 close $summary
 
+# chosen paths, then the worst between registers
+proc pick {patterns} {
+  set objects {}
+  foreach pattern $patterns {
+    lappend objects {*}[get_cells -quiet $pattern] {*}[get_ports -quiet $pattern]
+  }
+  return $objects
+}
+set ends {}
+if {[info exists env(SYNTH_FROM)] && [llength $env(SYNTH_FROM)] > 0} {
+  lappend ends -from [pick $env(SYNTH_FROM)]
+}
+if {[info exists env(SYNTH_TO)] && [llength $env(SYNTH_TO)] > 0} {
+  lappend ends -to [pick $env(SYNTH_TO)]
+}
+if {[llength $ends] > 0} {
+  report_checks {*}$ends -path_count 10 -format end > $out/paths.rpt
+  report_checks {*}$ends -path_count 1 >> $out/paths.rpt
+  report_checks -from [all_registers] -to [all_registers] -path_count 20 -format end >> $out/paths.rpt
+} else {
+  report_checks -from [all_registers] -to [all_registers] -path_count 20 -format end > $out/paths.rpt
+}
+
 write_netlist $out/$top.v
