@@ -63,10 +63,11 @@ module smg_cblock
   localparam int unsigned WR_PORTS = 5;
 
   typedef struct packed {
-    logic line;
-    logic dead;
-    logic alu;
-    logic shf;
+    logic       line;
+    logic       dead;
+    logic       alu;
+    logic       shf;
+    logic [1:0] ld;
   } stage_valid_t;
 
   logic advance;
@@ -80,21 +81,22 @@ module smg_cblock
 
   assign is_dead = is_line_i.illegal || is_line_i.fetch_err;
 
+  // groups are aligned, so word i takes the low index bits from i and reads fewer registers
   always_comb begin
     for (int i = 0; i < QUAD_WORDS; i++) begin
-      is_idx[RD_ALU_A+i] = is_line_i.alu[OWN].rs1 + cb_idx_t'(i);
-      is_idx[RD_ALU_B+i] = is_line_i.alu[OWN].rs2 + cb_idx_t'(i);
-      is_idx[RD_SHF_A+i] = is_line_i.shf[OWN].rs1 + cb_idx_t'(i);
-      is_idx[RD_SHF_B+i] = is_line_i.shf[OWN].rs2 + cb_idx_t'(i);
-      is_idx[RD_SHF_C+i] = is_line_i.shf[OWN].rd + cb_idx_t'(i);
-      is_idx[RD_MAC_A+i] = is_line_i.mac[OWN].rs1 + cb_idx_t'(i);
-      is_idx[RD_MAC_B+i] = is_line_i.mac[OWN].rs2 + cb_idx_t'(i);
-      is_idx[RD_MAC_C+i] = is_line_i.mac[OWN].rd + cb_idx_t'(i);
-      is_idx[RD_XY+i]    = is_line_i.alu[OTHER].rs1 + cb_idx_t'(i);
+      is_idx[RD_ALU_A+i] = pos_idx(is_line_i.alu[OWN].rs1, i);
+      is_idx[RD_ALU_B+i] = pos_idx(is_line_i.alu[OWN].rs2, i);
+      is_idx[RD_SHF_A+i] = pos_idx(is_line_i.shf[OWN].rs1, i);
+      is_idx[RD_SHF_B+i] = pos_idx(is_line_i.shf[OWN].rs2, i);
+      is_idx[RD_SHF_C+i] = pos_idx(is_line_i.shf[OWN].rd, i);
+      is_idx[RD_MAC_A+i] = pos_idx(is_line_i.mac[OWN].rs1, i);
+      is_idx[RD_MAC_B+i] = pos_idx(is_line_i.mac[OWN].rs2, i);
+      is_idx[RD_MAC_C+i] = pos_idx(is_line_i.mac[OWN].rd, i);
+      is_idx[RD_XY+i]    = pos_idx(is_line_i.alu[OTHER].rs1, i);
     end
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < VEC_WORDS; i++) begin
-        is_idx[RD_ST+VEC_WORDS*p+i] = is_line_i.mem[p].reg_idx + cb_idx_t'(i);
+        is_idx[RD_ST+VEC_WORDS*p+i] = pos_idx(is_line_i.mem[p].reg_idx, i);
       end
       is_idx[RD_AG+p] = is_line_i.agu[p].xreg;
     end
@@ -120,7 +122,7 @@ module smg_cblock
       .dbg_rdata_o(dbg_rf_rdata)
   );
 
-  // E1 operand registers and bypass
+  // E1 operand registers, the bypass selects made in IS
 
   stage_valid_t                e1_valid_q;
   stage_valid_t                e2_valid_q;
@@ -135,9 +137,11 @@ module smg_cblock
   cb_idx_t                     e1_shf_rd_q;
   logic         [         4:0] e1_shf_rs2_q;
   mac_dec_t                    e1_mac_q;
-  cb_idx_t      [RD_WORDS-1:0] e1_idx_q;
-  word_t        [RD_WORDS-1:0] e1_opnd_q;
   word_t        [RD_WORDS-1:0] e1_opnd;
+  byp_grp_t     [         1:0] is_ld_grp;
+  byp_grp_t     [         1:0] e1_ld_grp_q;
+  byp_grp_t     [         1:0] e2_ld_grp_q;
+  byp_grp_t     [         1:0] e3_ld_grp_q;
 
   stage_valid_t                is_valid;
   always_comb begin
@@ -146,6 +150,24 @@ module smg_cblock
     is_valid.dead = is_valid.line && is_dead;
     is_valid.alu  = is_valid.line && !is_dead && is_line_i.alu[OWN].valid;
     is_valid.shf  = is_valid.line && !is_dead && is_line_i.shf[OWN].valid;
+    for (int p = 0; p < 2; p++) begin
+      is_valid.ld[p] = is_valid.line && !is_dead && is_line_i.mem[p].valid &&
+          !is_line_i.mem[p].store &&
+          (is_line_i.mem[p].route inside {OWN_ROUTE, ROUTE_SPLIT, ROUTE_BCAST});
+    end
+  end
+
+  // load groups as written in E4; a split gives X the low half and Y the high half
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      is_ld_grp[p].base   = is_line_i.mem[p].reg_idx;
+      is_ld_grp[p].lsz    = 2'(is_line_i.mem[p].n);
+      is_ld_grp[p].offset = '0;
+      if (is_line_i.mem[p].route == ROUTE_SPLIT) begin
+        is_ld_grp[p].lsz = 2'(is_line_i.mem[p].n) - 2'd1;
+        if (BLOCK_Y) is_ld_grp[p].offset = 3'(grp_count(is_line_i.mem[p].n) >> 1);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,7 +190,6 @@ module smg_cblock
     end
   end
 
-  // a held line keeps the values it took from the bypass in its first E1 cycle
   always_ff @(posedge clk_i) begin
     if (advance) begin
       e1_alu_op_q  <= is_line_i.alu[OWN].op;
@@ -180,45 +201,18 @@ module smg_cblock
       e1_shf_rd_q  <= is_line_i.shf[OWN].rd;
       e1_shf_rs2_q <= is_line_i.shf[OWN].rs2[4:0];
       e1_mac_q     <= is_line_i.mac[OWN];
-      e1_idx_q     <= is_idx;
-      e1_opnd_q    <= is_data;
-    end else begin
-      e1_opnd_q <= e1_opnd;
+      e1_ld_grp_q  <= is_ld_grp;
+      e2_ld_grp_q  <= e1_ld_grp_q;
+      e3_ld_grp_q  <= e2_ld_grp_q;
     end
   end
 
-  // bypass sources: E3 results, then E4 results and loads
-  grp_wr_t e3_alu_wr;
-  grp_wr_t e3_shf_wr;
-  grp_wr_t e4_alu_wr;
-  grp_wr_t e4_shf_wr;
-  grp_wr_t e4_mac_wr;
+  grp_wr_t       e3_alu_wr;
+  grp_wr_t       e3_shf_wr;
+  grp_wr_t       e4_alu_wr;
+  grp_wr_t       e4_shf_wr;
+  grp_wr_t       e4_mac_wr;
   grp_wr_t [1:0] e4_ld_wr;
-  grp_wr_t [1:0][3:0] bypass_src;
-
-  always_comb begin
-    bypass_src       = '0;
-    bypass_src[0][0] = e3_alu_wr;
-    bypass_src[0][1] = e3_shf_wr;
-    bypass_src[1][0] = e4_alu_wr;
-    bypass_src[1][1] = e4_shf_wr;
-    bypass_src[1][2] = e4_ld_wr[0];
-    bypass_src[1][3] = e4_ld_wr[1];
-  end
-
-  for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
-    smg_bypass #(
-        .STAGES(2),
-        .SLOTS (4)
-    ) u_bypass (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .idx_i  (e1_idx_q[i]),
-        .value_i(e1_opnd_q[i]),
-        .src_i  (bypass_src),
-        .value_o(e1_opnd[i])
-    );
-  end
 
   // exports to the other block, the LSU and the address units
   assign e1_xy_o = e1_opnd[RD_XY+:QUAD_WORDS];
@@ -415,6 +409,131 @@ module smg_cblock
     end
   end
 
+  // Bypass sources. A line in IS enters E1 as the lines now in E2 and E3 move to
+  // E3 and E4, so their writes give the positions of the producers for the selects.
+  byp_pos_t [BYP_SRCS-1:0] is_byp_pos;
+  byp_pos_t [BYP_SRCS-1:0] e1_byp_pos;
+  vec_t     [BYP_SRCS-1:0] e1_byp_data;
+  logic                    e1_byp_check;
+
+  always_comb begin
+    is_byp_pos                      = '0;
+    is_byp_pos[BYP_E3_ALU].valid    = e2_valid_q.alu && e2_alu_ctl_q.we;
+    is_byp_pos[BYP_E3_ALU].grp.base = e2_alu_rd_q;
+    is_byp_pos[BYP_E3_ALU].grp.lsz  = e2_alu_ctl_q.lsz;
+    is_byp_pos[BYP_E3_SHF].valid    = e2_valid_q.shf;
+    is_byp_pos[BYP_E3_SHF].grp.base = e2_shf_rd_q;
+    is_byp_pos[BYP_E3_SHF].grp.lsz  = e2_shf_ctl_q.lsz;
+    is_byp_pos[BYP_E4_ALU].valid    = e3_valid_q.alu && e3_alu_we_q;
+    is_byp_pos[BYP_E4_ALU].grp.base = e3_alu_rd_q;
+    is_byp_pos[BYP_E4_ALU].grp.lsz  = e3_alu_lsz_q;
+    is_byp_pos[BYP_E4_SHF].valid    = e3_valid_q.shf;
+    is_byp_pos[BYP_E4_SHF].grp.base = e3_shf_rd_q;
+    is_byp_pos[BYP_E4_SHF].grp.lsz  = e3_shf_lsz_q;
+    for (int p = 0; p < 2; p++) begin
+      is_byp_pos[BYP_LD0+p].valid = e3_valid_q.ld[p];
+      is_byp_pos[BYP_LD0+p].grp   = e3_ld_grp_q[p];
+    end
+  end
+
+  // loads are taken as they come from the LSU, so a split needs no shift in E1
+  always_comb begin
+    e1_byp_data             = '0;
+    e1_byp_data[BYP_E3_ALU] = vec_t'(e3_alu_data);
+    e1_byp_data[BYP_E3_SHF] = vec_t'(e3_shf_data);
+    e1_byp_data[BYP_E4_ALU] = e4_alu_q.data;
+    e1_byp_data[BYP_E4_SHF] = e4_shf_q.data;
+    for (int p = 0; p < 2; p++) begin
+      e1_byp_data[BYP_LD0+p] = e4_ld_i[p].data;
+    end
+  end
+
+  // the same positions from the E3 and E4 writes, for the checks
+  function automatic byp_pos_t wr_pos(logic valid, cb_idx_t base, logic [1:0] lsz);
+    byp_pos_t pos;
+    pos.valid      = valid;
+    pos.grp.base   = base;
+    pos.grp.lsz    = lsz;
+    pos.grp.offset = '0;
+    return pos;
+  endfunction
+
+  always_comb begin
+    e1_byp_pos[BYP_E3_ALU] = wr_pos(e3_alu_wr.valid, e3_alu_wr.base, e3_alu_wr.lsz);
+    e1_byp_pos[BYP_E3_SHF] = wr_pos(e3_shf_wr.valid, e3_shf_wr.base, e3_shf_wr.lsz);
+    e1_byp_pos[BYP_E4_ALU] = wr_pos(e4_alu_wr.valid, e4_alu_wr.base, e4_alu_wr.lsz);
+    e1_byp_pos[BYP_E4_SHF] = wr_pos(e4_shf_wr.valid, e4_shf_wr.base, e4_shf_wr.lsz);
+    for (int p = 0; p < 2; p++) begin
+      e1_byp_pos[BYP_LD0+p] = wr_pos(e4_ld_wr[p].valid, e4_ld_wr[p].base, e4_ld_wr[p].lsz);
+      if (BLOCK_Y && e4_ld_i[p].route == ROUTE_SPLIT) begin
+        e1_byp_pos[BYP_LD0+p].grp.offset = 3'(grp_count(e4_ld_i[p].n) >> 1);
+      end
+    end
+  end
+
+  assign e1_byp_check = e1_valid_q.line && !e1_valid_q.dead && !ctrl_i.kill[0];
+
+  // A held line takes its operand register alone from its second E1 cycle on,
+  // because its producers move on while it waits.
+  for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
+    localparam int unsigned POS = (i >= RD_ST && i < RD_XY) ? (i - RD_ST) % VEC_WORDS :
+        (i >= RD_AG) ? 0 : i % QUAD_WORDS;
+    localparam byp_sel_t CAND = byp_cand_table(POS, BLOCK_Y);
+
+    byp_sel_t is_sel;
+    byp_sel_t e1_sel_q;
+    logic     e1_keep_q;
+    word_t    e1_opnd_q;
+
+    assign is_sel = byp_select(is_byp_pos, is_idx[i], CAND);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        e1_sel_q  <= '0;
+        e1_keep_q <= 1'b1;
+      end else if (advance) begin
+        e1_sel_q  <= is_sel;
+        e1_keep_q <= is_sel == '0;
+      end else begin
+        e1_sel_q  <= '0;
+        e1_keep_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      e1_opnd_q <= advance ? is_data[i] : e1_opnd[i];
+    end
+
+    // and-or mux on the registered selects
+    always_comb begin
+      e1_opnd[i] = e1_keep_q ? e1_opnd_q : '0;
+      for (int unsigned s = 0; s < BYP_SRCS; s++) begin
+        for (int unsigned w = 0; w < VEC_WORDS; w++) begin
+          if (CAND[s][w]) e1_opnd[i] |= {XLEN{e1_sel_q[s][w]}} & e1_byp_data[s][w];
+        end
+      end
+    end
+
+    `SMG_ASSERT(SelectOnehot_A, $onehot({e1_keep_q, e1_sel_q}))
+
+`ifndef SYNTHESIS
+    cb_idx_t e1_idx_q;
+    logic    e1_first_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) e1_first_q <= 1'b0;
+      else e1_first_q <= advance;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (advance) e1_idx_q <= is_idx[i];
+    end
+
+    `SMG_ASSERT(SelectMatchesStage_A,
+                e1_first_q && e1_byp_check |-> e1_sel_q == byp_select(e1_byp_pos, e1_idx_q, CAND))
+`endif
+  end
+
   // MAC and FP unit
 
   logic                    mac_rf_we;
@@ -557,5 +676,8 @@ module smg_cblock
   `SMG_ASSERT(SplitSize_A,
               e4_ld_wr[0].valid && e4_ld_i[0].route == ROUTE_SPLIT |-> e4_ld_i[0].n != SZ_SINGLE)
   `SMG_ASSERT(FlagsKnown_A, ctrl_i.commit && e4_flags_we_o |-> !$isunknown(e4_flags_o))
+  for (genvar p = 0; p < 2; p++) begin : gen_load_check
+    `SMG_ASSERT(LoadTracked_A, e4_valid_q.line |-> e4_valid_q.ld[p] == e4_ld_wr[p].valid)
+  end
 
 endmodule

@@ -264,6 +264,97 @@ package smg_exec_pkg;
     return data[offset];
   endfunction
 
+  // operand bypass into E1: sources by stage and slot, the younger stage first
+  localparam int unsigned BYP_E3_ALU = 0;
+  localparam int unsigned BYP_E3_SHF = 1;
+  localparam int unsigned BYP_E4_ALU = 2;
+  localparam int unsigned BYP_E4_SHF = 3;
+  localparam int unsigned BYP_LD0 = 4;
+  localparam int unsigned BYP_E3_SRCS = 2;
+  localparam int unsigned BYP_SRCS = 6;
+
+  // where a source's group sits in the register file and in its data words
+  typedef struct packed {
+    cb_idx_t    base;
+    logic [1:0] lsz;
+    logic [2:0] offset;
+  } byp_grp_t;
+
+  typedef struct packed {
+    logic     valid;
+    byp_grp_t grp;
+  } byp_pos_t;
+
+  typedef logic [BYP_SRCS-1:0][VEC_WORDS-1:0] byp_sel_t;
+
+  // the data word of a source that holds register idx, one-hot, or none
+  function automatic logic [VEC_WORDS-1:0] byp_word(byp_pos_t pos, cb_idx_t idx);
+    logic [2:0] word;
+    word = (idx[2:0] & ((3'(1) << pos.grp.lsz) - 3'(1))) + pos.grp.offset;
+    return grp_hit(pos.valid, pos.grp.base, pos.grp.lsz, idx) ? (VEC_WORDS'(1) << word) : '0;
+  endfunction
+
+  // Operand groups are aligned to their size, so word pos of a group fixes the low bits
+  // of its register index for every size that uses the word.
+  function automatic int unsigned pos_bits(int unsigned pos);
+    return pos == 0 ? 0 : pos == 1 ? 1 : pos < 4 ? 2 : 3;
+  endfunction
+
+  function automatic cb_idx_t pos_idx(cb_idx_t base, int unsigned pos);
+    cb_idx_t low;
+    low = cb_idx_t'((1 << pos_bits(pos)) - 1);
+    return (base & ~low) | (cb_idx_t'(pos) & low);
+  endfunction
+
+  // words of a source that can reach word pos of an operand group; the split load of
+  // block Y takes the upper half of its data
+  function automatic logic [VEC_WORDS-1:0] byp_cand(int unsigned pos, int unsigned src,
+                                                    bit block_y);
+    logic        [VEC_WORDS-1:0] words;
+    int unsigned                 known;
+    int unsigned                 lsz_max;
+    int unsigned                 low;
+
+    known   = pos_bits(pos);
+    lsz_max = src >= BYP_LD0 ? 3 : 2;
+    words   = '0;
+    for (int unsigned idx = 0; idx < VEC_WORDS; idx++) begin
+      if (((idx ^ pos) & ((1 << known) - 1)) == 0) begin
+        for (int unsigned lsz = 0; lsz <= lsz_max; lsz++) begin
+          low = idx & ((1 << lsz) - 1);
+          words[low] = 1'b1;
+          if (src >= BYP_LD0 && block_y && lsz < 3) words[low+(1<<lsz)] = 1'b1;
+        end
+      end
+    end
+    return words;
+  endfunction
+
+  function automatic byp_sel_t byp_cand_table(int unsigned pos, bit block_y);
+    byp_sel_t cand;
+    for (int unsigned s = 0; s < BYP_SRCS; s++) begin
+      cand[s] = byp_cand(pos, s, block_y);
+    end
+    return cand;
+  endfunction
+
+  // the youngest producer wins; at most one slot of a stage writes a register
+  function automatic byp_sel_t byp_select(byp_pos_t [BYP_SRCS-1:0] pos, cb_idx_t idx,
+                                          byp_sel_t cand);
+    byp_sel_t                 sel;
+    logic                     younger;
+    logic     [VEC_WORDS-1:0] word;
+    sel     = '0;
+    younger = 1'b0;
+    for (int unsigned s = 0; s < BYP_SRCS; s++) begin
+      word = byp_word(pos[s], idx);
+      if (s >= BYP_E3_SRCS && younger) word = '0;
+      if (s < BYP_E3_SRCS) younger |= |word;
+      sel[s] = word & cand[s];
+    end
+    return sel;
+  endfunction
+
   function automatic logic [1:0] lsz_of_count(logic [3:0] count);
     unique case (count)
       4'd1:    return 2'd0;
