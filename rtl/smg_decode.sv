@@ -128,8 +128,31 @@ module smg_decode
     dec_o.fetch_err = line_i.fetch_err;
   end
 
-  // sources are expanded from the merged fields, beside the slot rules, and cleared after
-  assign src_o = (illegal || line_i.fetch_err) ? '0 : line_sources(merged);
+  // a slot's own operations; its rule bits are read by the slot rules only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dec_line_t slot_ops(slot_dec_t s);
+    dec_line_t l;
+    l = '0;
+    for (int b = 0; b < 2; b++) begin
+      if (s.is_alu && s.blk[b]) l.alu[b] = s.alu;
+      if (s.is_shf && s.blk[b]) l.shf[b] = s.shf;
+      if (s.is_mac && s.blk[b]) l.mac[b] = s.mac;
+      if (s.is_agu && s.unit_k == 1'(b)) l.agu[b] = s.agu;
+      if (s.is_mem && s.unit_k == 1'(b)) l.mem[b] = s.mem;
+    end
+    if (s.is_seq) l.seq = s.seq;
+    return l;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sources are expanded from each slot alone, so they wait neither for the merge nor for
+  // the slot rules. The scoreboard ignores them on a faulting line.
+  always_comb begin
+    src_o = '0;
+    for (int i = 0; i < LINE_MAX; i++) begin
+      if (slot_valid[i]) src_o |= line_sources(slot_ops(slot[i]));
+    end
+  end
 
   `SMG_ASSERT(count_in_range,
               line_i.valid |-> (line_i.count != 3'd0 && line_i.count <= 3'(LINE_MAX)))

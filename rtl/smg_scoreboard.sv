@@ -99,7 +99,8 @@ module smg_scoreboard
         (~e1_wr_q & ~e2_wr_q & e3_long_q);
   end
 
-  assign ready_o = ~|(is_src_i & busy);
+  // a faulting line reads nothing, and its sources are not cleared in decode
+  assign ready_o = is_line_i.illegal || is_line_i.fetch_err || ~|(is_src_i & busy);
 
   `SMG_ASSERT(issue_only_when_ready, is_issue_i |-> ready_o)
   `SMG_ASSERT(issue_only_when_e1_moves, is_issue_i |-> e1_adv)
