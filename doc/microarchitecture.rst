@@ -29,7 +29,7 @@ Pipeline
      - decode, slot rules, register addresses
    * - IS
      - scoreboard check, interlock, register read (write-through from the
-       committing line)
+       committing line), bypass selects of the compute blocks
    * - E1
      - bypass into operands, branch and loop resolution, address generation
        and post-modify, store-overlap check, half-bank arbitration with the
@@ -47,9 +47,18 @@ A result is forwarded from the stage register that holds it to the operand
 inputs of E1. ALU and shifter results are forwarded from E3 and E4, load data
 from E4, and address-unit results from E2, E3 and E4. MAC and FP results reach
 a consumer through the register file, whose read in IS returns a value being
-written in the same cycle. Each compute block and address unit forwards by
-matching register numbers against its own stage registers. The scoreboard in
-IS only decides whether the line may enter E1.
+written in the same cycle. The address units forward by matching register
+numbers against their own stage registers.
+
+A compute block chooses its bypass sources while the line is still in IS.
+The lines in E2 and E3 will be in E3 and E4 when the line enters E1, so their
+destination groups give the stage, the unit and the data word of the youngest
+producer of every operand word. The choice is made again in every cycle that
+the line waits in IS and is registered with the line as a one-hot select.
+E1 then holds only an AND-OR mux in front of the ALU, shifter, MAC and FP
+lanes, the stores and the operands passed to the other block and the address
+units. Operand groups are aligned to their size, so each operand word reads
+only the registers and the source words that can hold it.
 
 Scoreboard
 ----------
@@ -64,6 +73,10 @@ FP, accumulator read, external load, system register read) only after
 commit. Because the rule depends only on position, it holds under every
 pattern of stalls. A load whose address turns out to be external is
 reclassed as long from E2 on.
+
+Decode expands the registers that each slot reads into the source mask of
+the line without waiting for the slot rules. A faulting line therefore
+reaches IS with a mask, which the scoreboard ignores.
 
 Stalls
 ------
@@ -81,7 +94,7 @@ Stalls
        older store, is flagged in a register; the line waits in E2 and asks
        again; E1, IS and the front end wait with it and a bubble enters E3,
        while older lines commit; a line held in E1 keeps the operands it
-       captured
+       selected in its first E1 cycle
    * - freeze
      - a line in E4 that cannot commit yet (store queue without room, an
        external access in progress) stops the whole pipeline; a frozen
