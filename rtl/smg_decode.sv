@@ -156,6 +156,8 @@ module smg_decode
 
   `SMG_ASSERT(count_in_range,
               line_i.valid |-> (line_i.count != 3'd0 && line_i.count <= 3'(LINE_MAX)))
+  `SMG_ASSERT(src_matches_merge,
+              line_i.valid && !illegal && !line_i.fetch_err |-> src_o == line_sources(merged))
   `SMG_ASSERT_KNOWN(line_known, line_i.valid ? {line_i.pc, line_i.count, line_i.fetch_err} : '0)
   `SMG_ASSERT(
       ops_only_if_legal,
