@@ -855,6 +855,7 @@ module tb_cblock #(
   int wait_pct;
   int kill_pct;
   int fault_pct;
+  int hold_pct;
   bit scripted;
   // the youngest producer of each source decides: ALU class from E2 on,
   // loads from E3 on, MAC results only from E4
@@ -993,7 +994,7 @@ module tb_cblock #(
     e1_cycles  = 0;
     cycles     = 0;
     while (committed < last && cycles < 40 * (last - first) + 100) begin
-      bit freeze, wait_e2, fault, issue, adv, commit;
+      bit freeze, wait_e2, fault, hold, issue, adv, commit;
       logic [2:0] kill;
       int oldest_killed;
 
@@ -1021,7 +1022,10 @@ module tb_cblock #(
       end
       commit        = stage[4] >= 0 && !freeze && !fault;
       adv           = !freeze && !wait_e2;
-      issue         = adv && kill == '0 && next_issue < last && ready(next_issue);
+      // a ready line is also held in IS at random, as by an interlock of the other
+      // block, while its producers move on
+      hold          = $urandom_range(0, 99) < hold_pct;
+      issue         = adv && kill == '0 && next_issue < last && ready(next_issue) && !hold;
 
       ctrl.freeze   = freeze;
       ctrl.e2_wait  = wait_e2;
@@ -1158,6 +1162,7 @@ module tb_cblock #(
     wait_pct   = 0;
     kill_pct   = 0;
     fault_pct  = 0;
+    hold_pct   = 0;
     run(0, DIRECTED);
     scripted = 1'b0;
     check_final_state();
@@ -1170,6 +1175,7 @@ module tb_cblock #(
     run(DIRECTED, DIRECTED + LINES / 3);
     freeze_pct = 15;
     wait_pct   = 25;
+    hold_pct   = 20;
     run(DIRECTED + LINES / 3, DIRECTED + 2 * LINES / 3);
     kill_pct  = 40;
     fault_pct = 40;
