@@ -103,14 +103,14 @@ module smg_alu
       x    = a;
       y    = b;
       cin  = 1'b0;
-      if (is_sub(kind)) begin
+      if (e2_ctl_i.sub[w]) begin
         y   = ~b;
         cin = 1'b1;
-      end else if (kind == AK_NEG || kind == AK_ABS) begin
+      end else if (e2_ctl_i.negate[w]) begin
         x   = '0;
         y   = ~a;
         cin = 1'b1;
-      end else if (kind == AK_AVG) begin
+      end else if (e2_ctl_i.avg[w]) begin
         cin = 1'b1;
       end
 
@@ -129,7 +129,7 @@ module smg_alu
           y_ext[9*k+8] = split[k] ? cin : 1'b0;
         end
       end
-      sum = {1'b0, x_ext} + {1'b0, y_ext} + 36'(cin);
+      sum = select_add(x_ext, y_ext, cin);
       for (int k = 0; k < LANE_BYTES; k++) begin
         r[8*k+:8] = sum[9*k+:8];
         co[k]     = sum[9*k+8];
@@ -202,6 +202,18 @@ module smg_alu
     end
   end
 
+  // The upper half of the adder is summed for both carries at the halfword separator,
+  // so the carry of the lower half only selects one.
+  function automatic logic [35:0] select_add(logic [34:0] x_ext, logic [34:0] y_ext, logic cin);
+    logic [18:0] low;
+    logic [17:0] high_0;
+    logic [17:0] high_1;
+    low    = {1'b0, x_ext[17:0]} + {1'b0, y_ext[17:0]} + 19'(cin);
+    high_0 = {1'b0, x_ext[34:18]} + {1'b0, y_ext[34:18]};
+    high_1 = {1'b0, x_ext[34:18]} + {1'b0, y_ext[34:18]} + 18'd1;
+    return {low[18] ? high_1 : high_0, low[17:0]};
+  endfunction
+
   // compare flags over the words of the group
   always_comb begin
     logic [QUAD_WORDS-1:0] active;
@@ -222,7 +234,21 @@ module smg_alu
     end
   end
 
+  function automatic logic forms_match(alu_kind_e [QUAD_WORDS-1:0] kind, logic [QUAD_WORDS-1:0] sub,
+                                       logic [QUAD_WORDS-1:0] negate, logic [QUAD_WORDS-1:0] avg);
+    logic match;
+    match = 1'b1;
+    for (int w = 0; w < QUAD_WORDS; w++) begin
+      match &= sub[w] == is_sub(kind[w]);
+      match &= negate[w] == (kind[w] inside {AK_NEG, AK_ABS});
+      match &= avg[w] == (kind[w] == AK_AVG);
+    end
+    return match;
+  endfunction
+
   `SMG_ASSERT(CtlKnown_A, e3_load_i |-> !$isunknown(e2_ctl_i))
+  `SMG_ASSERT(FormsMatchKind_A, e3_load_i |-> forms_match(e2_ctl_i.kind, e2_ctl_i.sub,
+                                                          e2_ctl_i.negate, e2_ctl_i.avg))
   `SMG_ASSERT(DualSize_A, e3_load_i && e2_ctl_i.lsz > 2'(e2_ctl_i.sz) |-> e2_ctl_i.sz != SZ_QUAD)
 
 endmodule

@@ -82,6 +82,9 @@ package smg_exec_pkg;
 
   typedef struct packed {
     alu_kind_e [QUAD_WORDS-1:0] kind;
+    logic [QUAD_WORDS-1:0]      sub;
+    logic [QUAD_WORDS-1:0]      negate;
+    logic [QUAD_WORDS-1:0]      avg;
     lane_e                      lane;
     arrange_e                   arrange;
     grp_size_e                  sz;
@@ -190,6 +193,14 @@ package smg_exec_pkg;
         end
         default:  ctl.kind = {QUAD_WORDS{AK_PASS}};
       endcase
+    end
+
+    // adder operand forms, decoded in E1 to keep the decode out of the E2 adder path
+    for (int w = 0; w < QUAD_WORDS; w++) begin
+      ctl.sub[w] = ctl.kind[w] inside {AK_SUB, AK_SUBS, AK_SUBU, AK_MIN, AK_MAX, AK_MINU, AK_MAXU,
+                                       AK_CMP, AK_CMPU};
+      ctl.negate[w] = ctl.kind[w] inside {AK_NEG, AK_ABS};
+      ctl.avg[w] = ctl.kind[w] == AK_AVG;
     end
     return ctl;
   endfunction
