@@ -79,13 +79,42 @@ module smg_fma_lane
     endcase
   endfunction
 
+  // A tree of pairs, the upper half first, so the count is not a chain through every
+  // bit. Ones below the field stop the count at FMA_W.
   function automatic logic [FMA_LZC_W-1:0] lead_zeros(logic [FMA_W-1:0] v);
-    logic [FMA_LZC_W-1:0] count;
-    count = FMA_LZC_W'(FMA_W);
-    for (int i = 0; i < FMA_W; i++) begin
-      if (v[i]) count = FMA_LZC_W'(FMA_W - 1 - i);
+    localparam int unsigned PAD_W = 1 << FMA_LZC_W;
+    logic [    PAD_W-1:0]                padded;
+    logic [    PAD_W-1:0]                any;
+    logic [    PAD_W-1:0][FMA_LZC_W-1:0] count;
+    logic                                any_next;
+    logic [FMA_LZC_W-1:0]                count_next;
+
+    padded = {v, {(PAD_W - FMA_W) {1'b1}}};
+    for (int j = 0; j < PAD_W; j++) begin
+      any[j]   = padded[PAD_W-1-j];
+      count[j] = '0;
     end
-    return count;
+    for (int level = 1; level <= FMA_LZC_W; level++) begin
+      for (int j = 0; j < (PAD_W >> level); j++) begin
+        any_next   = any[2*j] || any[2*j+1];
+        count_next = any[2*j] ? count[2*j] : (count[2*j+1] | FMA_LZC_W'(1 << (level - 1)));
+        any[j]     = any_next;
+        count[j]   = count_next;
+      end
+    end
+    return count[0];
+  endfunction
+
+  function automatic logic [FMA_W:0] select_add(logic [FMA_W-1:0] a, logic [FMA_W-1:0] b,
+                                                logic cin);
+    localparam int unsigned LOW_W = FMA_W / 2;
+    logic [LOW_W:0] low;
+    logic [FMA_W-LOW_W:0] high_0;
+    logic [FMA_W-LOW_W:0] high_1;
+    low    = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(cin);
+    high_0 = {1'b0, a[FMA_W-1:LOW_W]} + {1'b0, b[FMA_W-1:LOW_W]};
+    high_1 = {1'b0, a[FMA_W-1:LOW_W]} + {1'b0, b[FMA_W-1:LOW_W]} + (FMA_W - LOW_W + 1)'(1);
+    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
   endfunction
 
   // total order with -0 below +0, NaNs excluded by the caller
@@ -282,8 +311,7 @@ module smg_fma_lane
   // an effective subtraction with addend bits below the field borrows one, and the
   // remainder of that unit stays in the sticky bit
   logic e2_sub;
-  logic [FMA_W:0] prod_field;
-  logic [FMA_W:0] add_field;
+  logic [FMA_W-1:0] prod_field;
   logic [FMA_W-1:0] sum;
   logic [FMA_W:0] diff_prod;
   logic [FMA_W-1:0] diff_add;
@@ -293,11 +321,22 @@ module smg_fma_lane
   logic [FMA_LZC_W-1:0] e2_lzc;
 
   assign e2_sub = e2_sign_prod_q ^ e2_sign_add_q;
-  assign prod_field = {{(FMA_W - FP_PROD_W - 1) {1'b0}}, e2_prod_q, 2'b00};
-  assign add_field = {1'b0, e2_add_q};
-  assign sum = prod_field[FMA_W-1:0] + e2_add_q;
-  assign diff_prod = prod_field - add_field - (FMA_W + 1)'(e2_sticky_q);
-  assign diff_add = e2_add_q - prod_field[FMA_W-1:0];
+  assign prod_field = {{(FMA_W - FP_PROD_W - 2) {1'b0}}, e2_prod_q, 2'b00};
+
+  // The three adders select their upper halves by the carry of the lower ones. The
+  // carries out of the sum and of the reversed difference are not used.
+  logic [FMA_W:0] prod_minus_add;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FMA_W:0] add_minus_prod;
+  logic [FMA_W:0] prod_plus_add;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign prod_plus_add = select_add(prod_field, e2_add_q, 1'b0);
+  assign prod_minus_add = select_add(prod_field, ~e2_add_q, !e2_sticky_q);
+  assign add_minus_prod = select_add(e2_add_q, ~prod_field, 1'b1);
+  assign sum = prod_plus_add[FMA_W-1:0];
+  assign diff_prod = {!prod_minus_add[FMA_W], prod_minus_add[FMA_W-1:0]};
+  assign diff_add = add_minus_prod[FMA_W-1:0];
   assign e2_neg = e2_sub && diff_prod[FMA_W];
 
   always_comb begin
