@@ -58,7 +58,8 @@ the line waits in IS and is registered with the line as a one-hot select.
 E1 then holds only an AND-OR mux in front of the ALU, shifter, MAC and FP
 lanes, the stores and the operands passed to the other block and the address
 units. Operand groups are aligned to their size, so each operand word reads
-only the registers and the source words that can hold it.
+only the registers and the source words that can hold it. A word beyond the
+size of its group therefore holds no defined value, and no unit uses it.
 
 Scoreboard
 ----------
