@@ -124,26 +124,27 @@ module smg_cblock
 
   // E1 operand registers, the bypass selects made in IS
 
-  stage_valid_t                e1_valid_q;
-  stage_valid_t                e2_valid_q;
-  stage_valid_t                e3_valid_q;
-  stage_valid_t                e4_valid_q;
-  alu_op_e                     e1_alu_op_q;
-  grp_size_e                   e1_alu_sz_q;
-  cb_idx_t                     e1_alu_rd_q;
-  word_t                       e1_alu_imm_q;
-  shf_op_e                     e1_shf_op_q;
-  grp_size_e                   e1_shf_sz_q;
-  cb_idx_t                     e1_shf_rd_q;
-  logic         [         4:0] e1_shf_rs2_q;
-  mac_dec_t                    e1_mac_q;
-  word_t        [RD_WORDS-1:0] e1_opnd;
-  byp_grp_t     [         1:0] is_ld_grp;
-  byp_grp_t     [         1:0] e1_ld_grp_q;
-  byp_grp_t     [         1:0] e2_ld_grp_q;
-  byp_grp_t     [         1:0] e3_ld_grp_q;
+  stage_valid_t                         e1_valid_q;
+  stage_valid_t                         e2_valid_q;
+  stage_valid_t                         e3_valid_q;
+  stage_valid_t                         e4_valid_q;
+  alu_op_e                              e1_alu_op_q;
+  grp_size_e                            e1_alu_sz_q;
+  cb_idx_t                              e1_alu_rd_q;
+  word_t                                e1_alu_imm_q;
+  shf_op_e                              e1_shf_op_q;
+  grp_size_e                            e1_shf_sz_q;
+  cb_idx_t                              e1_shf_rd_q;
+  logic                  [         4:0] e1_shf_rs2_q;
+  mac_dec_t                             e1_mac_q;
+  smg_mac_pkg::mac_ctl_t                e1_mac_ctl_q;
+  word_t                 [RD_WORDS-1:0] e1_opnd;
+  byp_grp_t              [         1:0] is_ld_grp;
+  byp_grp_t              [         1:0] e1_ld_grp_q;
+  byp_grp_t              [         1:0] e2_ld_grp_q;
+  byp_grp_t              [         1:0] e3_ld_grp_q;
 
-  stage_valid_t                is_valid;
+  stage_valid_t                         is_valid;
   always_comb begin
     is_valid      = '0;
     is_valid.line = is_issue_i && is_line_i.valid;
@@ -201,6 +202,7 @@ module smg_cblock
       e1_shf_rd_q  <= is_line_i.shf[OWN].rd;
       e1_shf_rs2_q <= is_line_i.shf[OWN].rs2[4:0];
       e1_mac_q     <= is_line_i.mac[OWN];
+      e1_mac_ctl_q <= smg_mac_pkg::mac_decode(is_line_i.mac[OWN]);
       e1_ld_grp_q  <= is_ld_grp;
       e2_ld_grp_q  <= e1_ld_grp_q;
       e3_ld_grp_q  <= e2_ld_grp_q;
@@ -554,6 +556,7 @@ module smg_cblock
       .ctrl_i        (ctrl_i),
       .e1_valid_i    (e1_mac_q.valid && e1_valid_q.line && !e1_valid_q.dead),
       .e1_op_i       (e1_mac_q),
+      .e1_ctl_i      (e1_mac_ctl_q),
       .e1_a_i        (e1_opnd[RD_MAC_A+:QUAD_WORDS]),
       .e1_b_i        (e1_opnd[RD_MAC_B+:QUAD_WORDS]),
       .e1_c_i        (e1_opnd[RD_MAC_C+:QUAD_WORDS]),

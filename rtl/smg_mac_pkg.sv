@@ -96,4 +96,170 @@ package smg_mac_pkg;
     logic eq;
   } fp_cmp_t;
 
+  function automatic logic [ACC_NUM-1:0] acc_range(logic [2:0] base, logic [3:0] count);
+    logic [ACC_NUM-1:0] mask;
+    logic [2:0] offset;
+    for (int i = 0; i < ACC_NUM; i++) begin
+      offset  = 3'(i) - base;
+      mask[i] = 4'(offset) < count;
+    end
+    return mask;
+  endfunction
+
+  // control of one MAC instruction, the rounding mode filled in later; the source
+  // registers play no part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mac_ctl_t mac_decode(mac_dec_t op);
+    mac_ctl_t ctl;
+    logic [3:0] words;
+    logic [3:0] lanes;
+
+    words = grp_count(op.sz);
+    lanes = words << 1;
+    ctl = '0;
+    ctl.fpc.kind = FK_ARITH;
+
+    unique case (op.op)
+      MAC_FADD:  ctl.fpc.add_op = 1'b1;
+      MAC_FSUB: begin
+        ctl.fpc.add_op  = 1'b1;
+        ctl.fpc.neg_add = 1'b1;
+      end
+      MAC_FMUL:  ctl.fpc.mul_op = 1'b1;
+      MAC_FMA:   ;
+      MAC_FMS:   ctl.fpc.neg_prod = 1'b1;
+      MAC_FNMA: begin
+        ctl.fpc.neg_prod = 1'b1;
+        ctl.fpc.neg_add  = 1'b1;
+      end
+      MAC_FNMS:  ctl.fpc.neg_add = 1'b1;
+      MAC_FMUL_B: begin
+        ctl.fpc.mul_op = 1'b1;
+        ctl.fpc.bcast  = 1'b1;
+      end
+      MAC_FMA_B: ctl.fpc.bcast = 1'b1;
+      MAC_FMS_B: begin
+        ctl.fpc.bcast = 1'b1;
+        ctl.fpc.neg_prod = 1'b1;
+      end
+      MAC_FNMA_B: begin
+        ctl.fpc.bcast = 1'b1;
+        ctl.fpc.neg_prod = 1'b1;
+        ctl.fpc.neg_add = 1'b1;
+      end
+      MAC_FNMS_B: begin
+        ctl.fpc.bcast   = 1'b1;
+        ctl.fpc.neg_add = 1'b1;
+      end
+      MAC_FMIN:  ctl.fpc.kind = FK_MIN;
+      MAC_FMAX:  ctl.fpc.kind = FK_MAX;
+      MAC_FABS:  ctl.fpc.kind = FK_ABS;
+      MAC_FNEG:  ctl.fpc.kind = FK_NEG;
+      MAC_FCMP:  ctl.fpc.kind = FK_CMP;
+      MAC_FTOI:  ctl.fpc.kind = FK_F2I;
+      MAC_ITOF:  ctl.fpc.kind = FK_I2F;
+      MAC_FTOQ: begin
+        ctl.fpc.kind  = FK_F2I;
+        ctl.fpc.fixed = 1'b1;
+      end
+      MAC_QTOF: begin
+        ctl.fpc.kind  = FK_I2F;
+        ctl.fpc.fixed = 1'b1;
+      end
+      default:   ;
+    endcase
+
+    unique case (op.op)
+      MAC_FADD, MAC_FSUB, MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B,
+      MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B, MAC_FMIN, MAC_FMAX, MAC_FABS, MAC_FNEG, MAC_FTOI,
+      MAC_ITOF, MAC_FTOQ, MAC_QTOF: begin
+        ctl.fp = 1'b1;
+        ctl.rf_we = 1'b1;
+      end
+      MAC_FCMP: begin
+        ctl.fp = 1'b1;
+        ctl.flags_we = 1'b1;
+      end
+      default: ;
+    endcase
+
+    unique case (op.op)
+      MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B, MAC_FMS_B, MAC_FNMA_B,
+      MAC_FNMS_B:
+      ctl.fma = 1'b1;
+      default: ;
+    endcase
+
+    // complex MACs
+    unique case (op.op)
+      MAC_CMPY, MAC_CMAC, MAC_CMSU, MAC_CMPYJ, MAC_CMACJ, MAC_CMSUJ: begin
+        ctl.imac = 1'b1;
+        ctl.imc.cplx = 1'b1;
+        ctl.imc.conj = op.op inside {MAC_CMPYJ, MAC_CMACJ, MAC_CMSUJ};
+        if (op.op inside {MAC_CMAC, MAC_CMACJ}) ctl.imc.amode = ACC_ADD;
+        else if (op.op inside {MAC_CMSU, MAC_CMSUJ}) ctl.imc.amode = ACC_SUB;
+        else ctl.imc.amode = ACC_SET;
+      end
+      default: ;
+    endcase
+
+    // 16-bit MAC mode, format and coefficient
+    unique case (op.op)
+      MAC_MPY_SS, MAC_MPY_UU, MAC_MPY_Q, MAC_MPYL_SS, MAC_MPYL_UU, MAC_MPYL_Q, MAC_MPYH_SS,
+      MAC_MPYH_UU, MAC_MPYH_Q: begin
+        ctl.imac = 1'b1;
+        ctl.imc.amode = ACC_SET;
+      end
+      MAC_MAC_SS, MAC_MAC_UU, MAC_MAC_Q, MAC_MACL_SS, MAC_MACL_UU, MAC_MACL_Q, MAC_MACH_SS,
+      MAC_MACH_UU, MAC_MACH_Q: begin
+        ctl.imac = 1'b1;
+        ctl.imc.amode = ACC_ADD;
+      end
+      MAC_MSU_SS, MAC_MSU_UU, MAC_MSU_Q, MAC_MSUL_SS, MAC_MSUL_UU, MAC_MSUL_Q, MAC_MSUH_SS,
+      MAC_MSUH_UU, MAC_MSUH_Q: begin
+        ctl.imac = 1'b1;
+        ctl.imc.amode = ACC_SUB;
+      end
+      default: ;
+    endcase
+
+    unique case (op.op)
+      MAC_MPY_UU, MAC_MAC_UU, MAC_MSU_UU, MAC_MPYL_UU, MAC_MACL_UU, MAC_MSUL_UU, MAC_MPYH_UU,
+      MAC_MACH_UU, MAC_MSUH_UU:
+      ctl.imc.pmode = PM_UU;
+      MAC_MPY_Q, MAC_MAC_Q, MAC_MSU_Q, MAC_MPYL_Q, MAC_MACL_Q, MAC_MSUL_Q, MAC_MPYH_Q, MAC_MACH_Q,
+      MAC_MSUH_Q:
+      ctl.imc.pmode = PM_Q;
+      default: ctl.imc.pmode = PM_SS;
+    endcase
+
+    unique case (op.op)
+      MAC_MPYL_SS, MAC_MACL_SS, MAC_MSUL_SS, MAC_MPYL_UU, MAC_MACL_UU, MAC_MSUL_UU, MAC_MPYL_Q,
+      MAC_MACL_Q, MAC_MSUL_Q:
+      ctl.imc.bsel = BS_LOW;
+      MAC_MPYH_SS, MAC_MACH_SS, MAC_MSUH_SS, MAC_MPYH_UU, MAC_MACH_UU, MAC_MSUH_UU, MAC_MPYH_Q,
+      MAC_MACH_Q, MAC_MSUH_Q:
+      ctl.imc.bsel = BS_HIGH;
+      default: ctl.imc.bsel = BS_LANE;
+    endcase
+
+    // accumulator reads and writes
+    unique case (op.op)
+      MAC_EXTR_H: ctl.imc.ext_kind = EX_RND;
+      MAC_EXTT_H: ctl.imc.ext_kind = EX_TRUNC;
+      MAC_EXTS_W: ctl.imc.ext_kind = EX_SAT32;
+      MAC_ACCRD_L: ctl.imc.ext_kind = EX_LOW;
+      MAC_ACCRD_H: ctl.imc.ext_kind = EX_HIGH;
+      default: ;
+    endcase
+    ctl.ext = op.op inside {MAC_EXTR_H, MAC_EXTT_H, MAC_EXTS_W, MAC_ACCRD_L, MAC_ACCRD_H};
+    ctl.rf_we = ctl.rf_we || ctl.ext;
+    ctl.imc.accwr = op.op == MAC_ACCWR;
+
+    if (ctl.imac) ctl.acc_mask = acc_range(op.rd[2:0], lanes);
+    else if (ctl.imc.accwr) ctl.acc_mask = acc_range(op.rd[2:0], words);
+    return ctl;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -11,6 +11,7 @@ module smg_mac_unit
     input  pipe_ctrl_t               ctrl_i,
     input  logic                     e1_valid_i,
     input  mac_dec_t                 e1_op_i,
+    input  mac_ctl_t                 e1_ctl_i,
     input  quad_t                    e1_a_i,
     input  quad_t                    e1_b_i,
     input  quad_t                    e1_c_i,
@@ -31,17 +32,7 @@ module smg_mac_unit
     input  acc_t                     dbg_acc_data_i
 );
 
-  function automatic logic [ACC_NUM-1:0] acc_range(logic [2:0] base, logic [3:0] count);
-    logic [ACC_NUM-1:0] mask;
-    logic [2:0] offset;
-    for (int i = 0; i < ACC_NUM; i++) begin
-      offset  = 3'(i) - base;
-      mask[i] = 4'(offset) < count;
-    end
-    return mask;
-  endfunction
-
-  // E1 decode
+  // E1 control, decoded in IS but for the rounding mode, which is read in E1
 
   mac_ctl_t e1_ctl;
   logic [3:0] e1_words;
@@ -51,149 +42,8 @@ module smg_mac_unit
   assign e1_lanes = e1_words << 1;
 
   always_comb begin
-    e1_ctl = '0;
+    e1_ctl = e1_ctl_i;
     e1_ctl.fpc.rm = e1_rm_i;
-    e1_ctl.fpc.kind = FK_ARITH;
-
-    unique case (e1_op_i.op)
-      MAC_FADD:  e1_ctl.fpc.add_op = 1'b1;
-      MAC_FSUB: begin
-        e1_ctl.fpc.add_op  = 1'b1;
-        e1_ctl.fpc.neg_add = 1'b1;
-      end
-      MAC_FMUL:  e1_ctl.fpc.mul_op = 1'b1;
-      MAC_FMA:   ;
-      MAC_FMS:   e1_ctl.fpc.neg_prod = 1'b1;
-      MAC_FNMA: begin
-        e1_ctl.fpc.neg_prod = 1'b1;
-        e1_ctl.fpc.neg_add  = 1'b1;
-      end
-      MAC_FNMS:  e1_ctl.fpc.neg_add = 1'b1;
-      MAC_FMUL_B: begin
-        e1_ctl.fpc.mul_op = 1'b1;
-        e1_ctl.fpc.bcast  = 1'b1;
-      end
-      MAC_FMA_B: e1_ctl.fpc.bcast = 1'b1;
-      MAC_FMS_B: begin
-        e1_ctl.fpc.bcast = 1'b1;
-        e1_ctl.fpc.neg_prod = 1'b1;
-      end
-      MAC_FNMA_B: begin
-        e1_ctl.fpc.bcast = 1'b1;
-        e1_ctl.fpc.neg_prod = 1'b1;
-        e1_ctl.fpc.neg_add = 1'b1;
-      end
-      MAC_FNMS_B: begin
-        e1_ctl.fpc.bcast   = 1'b1;
-        e1_ctl.fpc.neg_add = 1'b1;
-      end
-      MAC_FMIN:  e1_ctl.fpc.kind = FK_MIN;
-      MAC_FMAX:  e1_ctl.fpc.kind = FK_MAX;
-      MAC_FABS:  e1_ctl.fpc.kind = FK_ABS;
-      MAC_FNEG:  e1_ctl.fpc.kind = FK_NEG;
-      MAC_FCMP:  e1_ctl.fpc.kind = FK_CMP;
-      MAC_FTOI:  e1_ctl.fpc.kind = FK_F2I;
-      MAC_ITOF:  e1_ctl.fpc.kind = FK_I2F;
-      MAC_FTOQ: begin
-        e1_ctl.fpc.kind  = FK_F2I;
-        e1_ctl.fpc.fixed = 1'b1;
-      end
-      MAC_QTOF: begin
-        e1_ctl.fpc.kind  = FK_I2F;
-        e1_ctl.fpc.fixed = 1'b1;
-      end
-      default:   ;
-    endcase
-
-    unique case (e1_op_i.op)
-      MAC_FADD, MAC_FSUB, MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B,
-      MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B, MAC_FMIN, MAC_FMAX, MAC_FABS, MAC_FNEG, MAC_FTOI,
-      MAC_ITOF, MAC_FTOQ, MAC_QTOF: begin
-        e1_ctl.fp = 1'b1;
-        e1_ctl.rf_we = 1'b1;
-      end
-      MAC_FCMP: begin
-        e1_ctl.fp = 1'b1;
-        e1_ctl.flags_we = 1'b1;
-      end
-      default: ;
-    endcase
-
-    unique case (e1_op_i.op)
-      MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B, MAC_FMS_B, MAC_FNMA_B,
-      MAC_FNMS_B:
-      e1_ctl.fma = 1'b1;
-      default: ;
-    endcase
-
-    // complex MACs
-    unique case (e1_op_i.op)
-      MAC_CMPY, MAC_CMAC, MAC_CMSU, MAC_CMPYJ, MAC_CMACJ, MAC_CMSUJ: begin
-        e1_ctl.imac = 1'b1;
-        e1_ctl.imc.cplx = 1'b1;
-        e1_ctl.imc.conj = e1_op_i.op inside {MAC_CMPYJ, MAC_CMACJ, MAC_CMSUJ};
-        if (e1_op_i.op inside {MAC_CMAC, MAC_CMACJ}) e1_ctl.imc.amode = ACC_ADD;
-        else if (e1_op_i.op inside {MAC_CMSU, MAC_CMSUJ}) e1_ctl.imc.amode = ACC_SUB;
-        else e1_ctl.imc.amode = ACC_SET;
-      end
-      default: ;
-    endcase
-
-    // 16-bit MAC mode, format and coefficient
-    unique case (e1_op_i.op)
-      MAC_MPY_SS, MAC_MPY_UU, MAC_MPY_Q, MAC_MPYL_SS, MAC_MPYL_UU, MAC_MPYL_Q, MAC_MPYH_SS,
-      MAC_MPYH_UU, MAC_MPYH_Q: begin
-        e1_ctl.imac = 1'b1;
-        e1_ctl.imc.amode = ACC_SET;
-      end
-      MAC_MAC_SS, MAC_MAC_UU, MAC_MAC_Q, MAC_MACL_SS, MAC_MACL_UU, MAC_MACL_Q, MAC_MACH_SS,
-      MAC_MACH_UU, MAC_MACH_Q: begin
-        e1_ctl.imac = 1'b1;
-        e1_ctl.imc.amode = ACC_ADD;
-      end
-      MAC_MSU_SS, MAC_MSU_UU, MAC_MSU_Q, MAC_MSUL_SS, MAC_MSUL_UU, MAC_MSUL_Q, MAC_MSUH_SS,
-      MAC_MSUH_UU, MAC_MSUH_Q: begin
-        e1_ctl.imac = 1'b1;
-        e1_ctl.imc.amode = ACC_SUB;
-      end
-      default: ;
-    endcase
-
-    unique case (e1_op_i.op)
-      MAC_MPY_UU, MAC_MAC_UU, MAC_MSU_UU, MAC_MPYL_UU, MAC_MACL_UU, MAC_MSUL_UU, MAC_MPYH_UU,
-      MAC_MACH_UU, MAC_MSUH_UU:
-      e1_ctl.imc.pmode = PM_UU;
-      MAC_MPY_Q, MAC_MAC_Q, MAC_MSU_Q, MAC_MPYL_Q, MAC_MACL_Q, MAC_MSUL_Q, MAC_MPYH_Q, MAC_MACH_Q,
-      MAC_MSUH_Q:
-      e1_ctl.imc.pmode = PM_Q;
-      default: e1_ctl.imc.pmode = PM_SS;
-    endcase
-
-    unique case (e1_op_i.op)
-      MAC_MPYL_SS, MAC_MACL_SS, MAC_MSUL_SS, MAC_MPYL_UU, MAC_MACL_UU, MAC_MSUL_UU, MAC_MPYL_Q,
-      MAC_MACL_Q, MAC_MSUL_Q:
-      e1_ctl.imc.bsel = BS_LOW;
-      MAC_MPYH_SS, MAC_MACH_SS, MAC_MSUH_SS, MAC_MPYH_UU, MAC_MACH_UU, MAC_MSUH_UU, MAC_MPYH_Q,
-      MAC_MACH_Q, MAC_MSUH_Q:
-      e1_ctl.imc.bsel = BS_HIGH;
-      default: e1_ctl.imc.bsel = BS_LANE;
-    endcase
-
-    // accumulator reads and writes
-    unique case (e1_op_i.op)
-      MAC_EXTR_H: e1_ctl.imc.ext_kind = EX_RND;
-      MAC_EXTT_H: e1_ctl.imc.ext_kind = EX_TRUNC;
-      MAC_EXTS_W: e1_ctl.imc.ext_kind = EX_SAT32;
-      MAC_ACCRD_L: e1_ctl.imc.ext_kind = EX_LOW;
-      MAC_ACCRD_H: e1_ctl.imc.ext_kind = EX_HIGH;
-      default: ;
-    endcase
-    e1_ctl.ext = e1_op_i.op inside {MAC_EXTR_H, MAC_EXTT_H, MAC_EXTS_W, MAC_ACCRD_L, MAC_ACCRD_H};
-    e1_ctl.rf_we = e1_ctl.rf_we || e1_ctl.ext;
-    e1_ctl.imc.accwr = e1_op_i.op == MAC_ACCWR;
-
-    if (e1_ctl.imac) e1_ctl.acc_mask = acc_range(e1_op_i.rd[2:0], e1_lanes);
-    else if (e1_ctl.imc.accwr) e1_ctl.acc_mask = acc_range(e1_op_i.rd[2:0], e1_words);
   end
 
   // stage control
@@ -425,6 +275,7 @@ module smg_mac_unit
   `SMG_ASSERT(E1Decoded, e1_valid_i |-> e1_op_i.op inside {[MAC_FADD : MAC_ACCRD_L]})
   `SMG_ASSERT(E1AccBaseAligned,
               e1_valid_i && (e1_ctl.imac || e1_ctl.imc.accwr) |-> e1_acc_align == '0)
+  `SMG_ASSERT(E1CtlDecoded, e1_valid_i |-> e1_ctl_i == mac_decode(e1_op_i))
   `SMG_ASSERT(E1MacRegister, e1_valid_i && e1_ctl.imac |-> e1_op_i.rd[5:3] == '0)
   `SMG_ASSERT(E1ReadBaseAligned, e1_valid_i && e1_ctl.ext |-> e1_read_align == '0)
   `SMG_ASSERT(CommitNotFrozen, ctrl_i.commit |-> !ctrl_i.freeze)

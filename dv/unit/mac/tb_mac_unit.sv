@@ -73,6 +73,7 @@ module tb_mac_unit;
       .ctrl_i        (ctrl),
       .e1_valid_i    (e1_valid),
       .e1_op_i       (e1_op),
+      .e1_ctl_i      (smg_mac_pkg::mac_decode(e1_op)),
       .e1_a_i        (e1_a),
       .e1_b_i        (e1_b),
       .e1_c_i        (e1_c),
