@@ -29,7 +29,8 @@ Pipeline
      - decode, slot rules, register addresses
    * - IS
      - scoreboard check, interlock, register read (write-through from the
-       committing line), bypass selects of the compute blocks
+       committing line), bypass selects and MAC control of the compute
+       blocks
    * - E1
      - bypass into operands, branch and loop resolution, address generation
        and post-modify, store-overlap check, half-bank arbitration with the
