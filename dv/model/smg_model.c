@@ -891,7 +891,8 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
     smg_wr_t *wr = wr_add(l, SMG_RF_J + u, 0, ptr, 1, 1);
     wr->data[0] = np;
   }
-  if (faulted) return;
+  /* a faulting load still names its targets, so that a second write to one of them is illegal */
+  if (faulted && st) return;
 
   uint32_t data[8];
   if (st) {
@@ -920,7 +921,7 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
   }
 
   // load from the state before the line
-  for (int i = 0; i < n; i++) data[i] = smg_rd32(s, addr + 4u * (uint32_t)i);
+  for (int i = 0; i < n; i++) data[i] = faulted ? 0u : smg_rd32(s, addr + 4u * (uint32_t)i);
   smg_wr_t *wr;
   switch (route) {
     case 0:
@@ -947,7 +948,7 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
   }
 
   // external loads may be taken from the record
-  if (ext && ext_volatile && l->seen) {
+  if (ext && !faulted && ext_volatile && l->seen) {
     int first = l->r->nwr - (route == 2 || route == 3 ? 2 : 1);
     for (int e = first; e < l->r->nwr; e++) {
       smg_wr_t *x = &l->r->wr[e];
