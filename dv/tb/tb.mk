@@ -60,3 +60,19 @@ tb-verilator:
 	  --Mdir $(TB_VL_DIR) -o tb_top -Irtl -F $(call tb_flist,full) $(TB_SV) $(abspath $(TB_C)) \
 	  -CFLAGS "-I$(abspath dv/model) -O1"
 	$(TB_VL_DIR)/tb_top +test=smoke +seed=1 +max_cycles=$(TB_MAX_CYCLES)
+
+# front-door boot: program and data in through the DMA slave, results out through DMA and the debug port
+BOOT_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
+  $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/smg_tb_boot_pkg.sv $(TB_DIR)/smg_tb_boot.sv
+BOOT_C := $(MODEL_DPI_SRC) $(TB_DIR)/smg_tb_boot.c
+TB_BOOT := tb-boot-full tb-boot-min
+
+# $(call boot_run,BUILD,PROGRAM,SEED)
+boot_run = $(call sim_run_rand,-Irtl -Idv/model -F $(call tb_flist,$(1)) $(BOOT_SV) $(BOOT_C) +test=$(2) +seed=$(3),smg_tb_boot,$(3))
+
+TESTS += $(TB_BOOT)
+.PHONY: $(TB_BOOT)
+
+$(TB_BOOT): tb-boot-%:
+	$(call boot_run,$*,fir_q15,1)
+	$(call boot_run,$*,random,1)
