@@ -37,14 +37,9 @@ module smg_tb_boot
   always #(Period / 2) clk = ~clk;
   always @(negedge clk) cycle++;
 
+  // a netlist is built for one configuration and takes no parameters
 `ifdef SMG_GATE
   smg_core u_core (
-`else
-  smg_core #(
-      .FPU_EN   (FPU_EN),
-      .ICACHE_EN(ICACHE_EN)
-  ) u_core (
-`endif
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .dbg_rst_ni (dbg_rst_n),
@@ -59,6 +54,26 @@ module smg_tb_boot
       .halted_o   (halted_core),
       .idle_o     (idle_core)
   );
+`else
+  smg_core #(
+      .FPU_EN   (FPU_EN),
+      .ICACHE_EN(ICACHE_EN)
+  ) u_core (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .dbg_rst_ni (dbg_rst_n),
+      .boot_addr_i(boot_addr),
+      .irq_i      (irq),
+      .axi_m_req_o(axi_m_req_core),
+      .axi_m_rsp_i(axi_m_rsp),
+      .axi_s_req_i(axi_s_req),
+      .axi_s_rsp_o(axi_s_rsp_core),
+      .apb_req_i  (apb_req),
+      .apb_rsp_o  (apb_rsp_core),
+      .halted_o   (halted_core),
+      .idle_o     (idle_core)
+  );
+`endif
 
 `ifdef SMG_GATE
   assign #(OutputDelay) axi_m_req = axi_m_req_core;
@@ -103,9 +118,9 @@ module smg_tb_boot
       .rsp_i (apb_rsp)
   );
 
-  // known control outputs once both resets are released
+  // known outputs once both resets are released
 
-  wire [9:0] control_outputs = {
+  wire [9:0] handshakes = {
     axi_m_req.aw_valid,
     axi_m_req.w_valid,
     axi_m_req.b_ready,
@@ -117,40 +132,50 @@ module smg_tb_boot
     axi_s_rsp.ar_ready,
     axi_s_rsp.r_valid
   };
+  logic control_known;
+  logic apb_known;
+  logic master_known;
+  logic slave_known;
+
+  always_comb begin
+    control_known = !$isunknown({handshakes, apb_rsp.pready, halted, idle});
+    apb_known = !$isunknown(apb_rsp.pready);
+    if (apb_rsp.pready) apb_known &= !$isunknown(apb_rsp.pslverr);
+    if (apb_rsp.pready && !apb_req.pwrite) apb_known &= !$isunknown(apb_rsp.prdata);
+    master_known = 1'b1;
+    if (axi_m_req.aw_valid) master_known &= !$isunknown(axi_m_req.aw);
+    if (axi_m_req.ar_valid) master_known &= !$isunknown(axi_m_req.ar);
+    if (axi_m_req.w_valid) master_known &= !$isunknown({axi_m_req.w.strb, axi_m_req.w.last});
+    slave_known = 1'b1;
+    if (axi_s_rsp.b_valid) slave_known &= !$isunknown(axi_s_rsp.b);
+    if (axi_s_rsp.r_valid) slave_known &= !$isunknown({axi_s_rsp.r.id, axi_s_rsp.r.resp});
+    if (axi_s_rsp.r_valid) slave_known &= !$isunknown(axi_s_rsp.r.last);
+  end
 
   a_control_known :
-  assert property (@(posedge clk) rst_n && dbg_rst_n |->
-                   !$isunknown({control_outputs, apb_rsp.pready, halted, idle}))
+  assert property (@(posedge clk) rst_n && dbg_rst_n |-> control_known)
   else
     $error(
-        "cycle %0d: control output unknown: AXI master valid/ready %b, DMA slave ready/valid %b, PREADY %b, halted %b, idle %b",
+        "cycle %0d: unknown control output: AXI master valid/ready %b, DMA slave ready/valid %b, PREADY %b, halted %b, idle %b",
         cycle,
-        control_outputs[9:5],
-        control_outputs[4:0],
+        handshakes[9:5],
+        handshakes[4:0],
         apb_rsp.pready,
         halted,
         idle
     );
 
   a_apb_known :
-  assert property (@(posedge clk) dbg_rst_n |->
-                   !$isunknown(apb_rsp.pready) &&
-                   (!apb_rsp.pready || !$isunknown(apb_rsp.pslverr) &&
-                    (apb_req.pwrite || !$isunknown(apb_rsp.prdata))))
-  else $error("cycle %0d: APB response unknown: %h", cycle, apb_rsp);
+  assert property (@(posedge clk) dbg_rst_n |-> apb_known)
+  else $error("cycle %0d: unknown APB response %h", cycle, apb_rsp);
 
-  a_master_payload_known :
-  assert property (@(posedge clk) rst_n && dbg_rst_n |->
-                   (!axi_m_req.aw_valid || !$isunknown(axi_m_req.aw)) &&
-                   (!axi_m_req.ar_valid || !$isunknown(axi_m_req.ar)) &&
-                   (!axi_m_req.w_valid || !$isunknown({axi_m_req.w.strb, axi_m_req.w.last})))
-  else $error("cycle %0d: AXI master address or strobes unknown while valid", cycle);
+  a_master_known :
+  assert property (@(posedge clk) rst_n && dbg_rst_n |-> master_known)
+  else $error("cycle %0d: unknown AXI master address or strobes while valid", cycle);
 
-  a_slave_payload_known :
-  assert property (@(posedge clk) rst_n && dbg_rst_n |->
-                   (!axi_s_rsp.b_valid || !$isunknown(axi_s_rsp.b)) &&
-                   (!axi_s_rsp.r_valid || !$isunknown({axi_s_rsp.r.id, axi_s_rsp.r.resp, axi_s_rsp.r.last})))
-  else $error("cycle %0d: DMA slave response unknown while valid", cycle);
+  a_slave_known :
+  assert property (@(posedge clk) rst_n && dbg_rst_n |-> slave_known)
+  else $error("cycle %0d: unknown DMA slave response while valid", cycle);
 
   // read beats of the DMA slave, in the order the reads were issued
 
@@ -186,9 +211,11 @@ module smg_tb_boot
       if (seen !== want) begin
         data_mismatches++;
         if (data_mismatches <= 8) begin
-          note_fail($sformatf("data memory %08h read back %08h, the model ends with %08h%s", a,
-                              seen, want, smg_boot_written(a) != 0 ? " (written by the program)" : ""
-                              ));
+          string note;
+          note = smg_boot_written(a) != 0 ? " (written by the program)" : "";
+          note_fail(
+              $sformatf(
+              "data memory %08h read back %08h, the model ends with %08h%s", a, seen, want, note));
         end
       end
     end
@@ -205,7 +232,7 @@ module smg_tb_boot
     @(negedge clk);
     while (u_dma.in_flight >= u_dma.max_outstanding ||
            (write ? u_dma.req_q.aw_valid : u_dma.req_q.ar_valid))
-    @(negedge clk);
+      @(negedge clk);
   endtask
 
   function automatic axi_ax_t row_burst(word_t addr, int rows);
@@ -269,7 +296,7 @@ module smg_tb_boot
 
   task automatic load_tcm();
     logic [ROW_W-1:0] rows[$];
-    for (int unsigned base = 0; base < PTCM_SIZE; base += BURST_ROWS * ROW_BYTES) begin
+    for (int unsigned base = 0; base < PTCM_SIZE; base += BURST_BYTES) begin
       bit used;
       rows.delete();
       used = load_mode == "all";
@@ -286,13 +313,15 @@ module smg_tb_boot
 
   function automatic bit dmem_burst_used(word_t base);
     if (load_mode == "all") return 1'b1;
-    for (int r = 0; r < BURST_ROWS; r++) if (smg_boot_row_used(base + ROW_BYTES * r) != 0) return 1'b1;
+    for (int r = 0; r < BURST_ROWS; r++) begin
+      if (smg_boot_row_used(base + ROW_BYTES * r) != 0) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
   task automatic load_dmem();
     logic [ROW_W-1:0] rows[$];
-    for (word_t base = DMEM_BASE; base < DMEM_BASE + DMEM_SIZE; base += BURST_ROWS * ROW_BYTES) begin
+    for (word_t base = DMEM_BASE; base < DMEM_END; base += BURST_BYTES) begin
       if (!dmem_burst_used(base)) continue;
       rows.delete();
       for (int r = 0; r < BURST_ROWS; r++) rows.push_back(dmem_row(base + ROW_BYTES * r));
@@ -313,11 +342,12 @@ module smg_tb_boot
   endtask
 
   task automatic read_back_dmem();
-    for (word_t base = DMEM_BASE; base < DMEM_BASE + DMEM_SIZE; base += BURST_ROWS * ROW_BYTES) begin
+    for (word_t base = DMEM_BASE; base < DMEM_END; base += BURST_BYTES) begin
       if (dmem_burst_used(base)) dma_read(base, BURST_ROWS, 1'b0);
     end
     dma_wait_idle();
-    check(beat_q.size() == 0, $sformatf("every DMA read beat arrived (%0d missing)", beat_q.size()));
+    check(beat_q.size() == 0, $sformatf("every DMA read beat arrived (%0d missing)", beat_q.size()
+          ));
     check(data_mismatches == 0, $sformatf(
           "data memory matches the model (%0d of %0d words differ)", data_mismatches, compared));
   endtask
@@ -336,8 +366,15 @@ module smg_tb_boot
         checked++;
         if (seen !== want) begin
           bad++;
-          note_fail($sformatf("register %s index %0d reads %08h, the model ends with %08h",
-                              reg_file_name(file), index, seen, want));
+          note_fail($sformatf(
+                    "register %s index %0d reads %08h, the model ends with %08h",
+                    reg_file_name(
+                        file
+                    ),
+                    index,
+                    seen,
+                    want
+                    ));
         end
       end
     end
@@ -356,8 +393,14 @@ module smg_tb_boot
       u_apb.mem_read(addr, seen);
       if (seen !== smg_boot_final_word(addr)) begin
         bad++;
-        note_fail($sformatf("external word %08h reads %08h through the debug port, the model ends with %08h",
-                            addr, seen, smg_boot_final_word(addr)));
+        note_fail($sformatf(
+                  "external word %08h reads %08h through the debug port, the model ends with %08h",
+                  addr,
+                  seen,
+                  smg_boot_final_word(
+                      addr
+                  )
+                  ));
       end
     end
     $display("%s: %0d external words compared through the debug port, %0d differ", test_name,
@@ -398,7 +441,8 @@ module smg_tb_boot
     u_apb.read(DBG_CTRL, value);
     check(value[3] == 1'b1, $sformatf("DCTRL reads %08h, HALT_ON_RESET set", value));
     u_apb.read(DBG_STATUS, value);
-    check(value[8] == 1'b1, $sformatf("DSTATUS reads %08h while rst_ni is low, core in reset", value));
+    check(value[8] == 1'b1, $sformatf("DSTATUS reads %08h while rst_ni is low, core in reset", value
+          ));
 
     // release the core; it halts before its first line
     lockstep_on = 1'b1;
@@ -411,8 +455,8 @@ module smg_tb_boot
     check(value[0] && value[3:1] == 3'(HALT_RESET), $sformatf(
           "DSTATUS %08h, expected halted with reason reset", value));
     u_apb.read(DBG_DPC, value);
-    check(value == boot_addr, $sformatf("DPC %08h after reset, the boot address is %08h", value,
-                                        boot_addr));
+    check(value == boot_addr, $sformatf(
+          "DPC %08h after reset, the boot address is %08h", value, boot_addr));
 
     // program and data through the DMA slave
     load_tcm();
@@ -424,8 +468,8 @@ module smg_tb_boot
     // start PC, then resume
     u_apb.write(DBG_DPC, smg_boot_start_pc());
     u_apb.read(DBG_DPC, value);
-    check(value == smg_boot_start_pc(), $sformatf("DPC reads %08h after a write of %08h", value,
-                                                  smg_boot_start_pc()));
+    check(value == smg_boot_start_pc(), $sformatf(
+          "DPC reads %08h after a write of %08h", value, smg_boot_start_pc()));
     u_apb.set_halt_on_reset(1'b0);
     run_start = cycle;
     u_apb.resume();
@@ -442,8 +486,8 @@ module smg_tb_boot
     check(value[0] && value[3:1] == 3'(HALT_REQ), $sformatf(
           "DSTATUS %08h, expected halted on request", value));
     u_apb.read(DBG_DPC, value);
-    check(value == smg_boot_end_pc(), $sformatf("DPC %08h at the halt, the end line is %08h", value,
-                                                smg_boot_end_pc()));
+    check(value == smg_boot_end_pc(), $sformatf(
+          "DPC %08h at the halt, the end line is %08h", value, smg_boot_end_pc()));
 
     // results through DMA and the debug port
     start = cycle;
@@ -477,7 +521,7 @@ module smg_tb_boot
     u_dma.err_pct = 0;
     void'($value$plusargs("dma_ready=%d", u_dma.ready_pct));
     void'($value$plusargs("dma_gap=%d", u_dma.w_gap_pct));
-    u_axi_mem.ready_pct = 70;
+    u_axi_mem.ready_pct   = 70;
     u_axi_mem.latency_max = 6;
     boot_run();
     finish();

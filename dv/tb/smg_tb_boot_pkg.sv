@@ -28,6 +28,8 @@ package smg_tb_boot_pkg;
 
   localparam int unsigned ROW_BYTES = ROW_W / 8;
   localparam int unsigned BURST_ROWS = 16;
+  localparam int unsigned BURST_BYTES = BURST_ROWS * ROW_BYTES;
+  localparam word_t DMEM_END = DMEM_BASE + DMEM_SIZE;
   localparam word_t PASS_WORD = 32'h600D_C0DE;
   localparam word_t RESULT_ADDR = 32'h0000_0000;
 
