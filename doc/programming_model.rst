@@ -120,3 +120,32 @@ accumulation into the same accumulators runs every line without a wait.
 
 Sequential semantics hold in every other respect: a line reads what the
 previous line wrote, whatever the delay.
+
+Booting
+-------
+
+The core has no boot ROM. The SoC loads it through its ports while the
+debug port holds it at its first line:
+
+#. With ``rst_ni`` held low, release ``dbg_rst_ni`` and write DCTRL with
+   HALT_ON_RESET set. This write does not need the core, so it is accepted
+   during the core reset.
+#. Release ``rst_ni``. The core halts before its first line, with DSTATUS
+   showing halted and reason 6 (reset) and DPC equal to ``boot_addr_i``.
+#. Write the program into the program TCM and the data into the data memory
+   through the AXI slave. Full 32-byte beats avoid the read-modify-write of
+   partial beats. Wait for every write response before the next step, because
+   fetch sees only what the TCM holds.
+#. Write DPC if the program starts elsewhere than ``boot_addr_i``, and clear
+   HALT_ON_RESET so that a later core reset does not halt again.
+#. Write DCTRL with RESUME set.
+
+A program shows its end through memory, because no port signals it. The
+convention of the project's programs is a completion word stored to a fixed
+data-memory address (0x0000_0000), which the SoC polls with DMA reads, followed
+by a line that jumps to itself. The SoC then writes DCTRL.HALT and waits for
+DSTATUS.halted before it reads the results. While the core is halted the store
+queue drains, so DMA reads of the data memory return every committed store,
+and registers can be read through REGSEL and REGDATA and external memory
+through MEMADDR and MEMDATA (:doc:`debug`). A breakpoint on the last line
+(BPADDR) halts the core there instead, and ``halted_o`` shows it.
