@@ -1,0 +1,9 @@
+# gate-level simulation: the kit's cell models in four states, timing paths and checks off,
+# every flip-flop from X
+
+GATE_CELL_DIR ?= $(ASAP7_DIR)/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
+GATE_SIM_FLAGS ?= --timescale 1ns/1ps -nospecify --threads 2
+
+# $(call gate_sim_run,SOURCES,TOP,SEED)
+gate_sim_run = $(SIM) $(GATE_SIM_FLAGS) $(addprefix -v ,$(GATE_CELLS)) -DSMG_GATE $(1) --top $(2) --seed $(3)
