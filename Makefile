@@ -6,6 +6,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/gate.mk
 
 RTL_BUILDS := full nofpu noicache min
 # shell snippet: file list of build $$b
@@ -58,6 +59,9 @@ include dv/coverage/coverage.mk
 
 # formal: SymbiYosys proofs and the same properties in the simulator
 include formal/formal.mk
+
+# gate: a netlist in the simulator from X, with the front-door FIR (outside CI)
+include dv/gate/gate.mk
 
 # model: Murphi models of the data-memory ordering protocol (outside CI)
 -include model/model.mk

@@ -289,30 +289,24 @@ module smg_tb_boot
 
   // boot flow
 
-  string load_mode = "all";
+  string dmem_load = "all";
   longint max_cycles = 200000;
   int tcm_rows_loaded = 0;
   int dmem_rows_loaded = 0;
 
+  // every row of the program TCM, because fetch reads ahead of the program
   task automatic load_tcm();
     logic [ROW_W-1:0] rows[$];
     for (int unsigned base = 0; base < PTCM_SIZE; base += BURST_BYTES) begin
-      bit used;
       rows.delete();
-      used = load_mode == "all";
-      for (int r = 0; r < BURST_ROWS; r++) begin
-        rows.push_back(tcm_row(base + ROW_BYTES * r));
-        if (rows[r] != '0) used = 1'b1;
-      end
-      if (used) begin
-        dma_write(PTCM_BASE + base, rows);
-        tcm_rows_loaded += BURST_ROWS;
-      end
+      for (int r = 0; r < BURST_ROWS; r++) rows.push_back(tcm_row(base + ROW_BYTES * r));
+      dma_write(PTCM_BASE + base, rows);
+      tcm_rows_loaded += BURST_ROWS;
     end
   endtask
 
   function automatic bit dmem_burst_used(word_t base);
-    if (load_mode == "all") return 1'b1;
+    if (dmem_load == "all") return 1'b1;
     for (int r = 0; r < BURST_ROWS; r++) begin
       if (smg_boot_row_used(base + ROW_BYTES * r) != 0) return 1'b1;
     end
@@ -449,6 +443,7 @@ module smg_tb_boot
     at_random_phase();
     rst_n = 1'b1;
     start = cycle;
+    $display("%s: rst_ni released at %0t, in cycle %0d", test_name, $realtime, cycle);
     u_apb.wait_halted(400, ok);
     check(ok, "the core halts on reset");
     u_apb.read(DBG_STATUS, value);
@@ -502,9 +497,9 @@ module smg_tb_boot
     if (!$value$plusargs("test=%s", test_name)) test_name = "fir_q15";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($value$plusargs("load=%s", load_mode));
-    $display("%s: seed %0d, FPU_EN %0d, ICACHE_EN %0d, load %s", test_name, seed, FPU_EN,
-             ICACHE_EN, load_mode);
+    void'($value$plusargs("dmem_load=%s", dmem_load));
+    $display("%s: seed %0d, FPU_EN %0d, ICACHE_EN %0d, data-memory load %s", test_name, seed,
+             FPU_EN, ICACHE_EN, dmem_load);
     rc = smg_boot_build(test_name, seed, int'(FPU_EN), int'(ICACHE_EN));
     check(rc == 0, $sformatf("the model runs program %s to its end line", test_name));
     if (rc != 0) finish();
