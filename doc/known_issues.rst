@@ -3,8 +3,7 @@ Known issues
 
 Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
-in ``dv/known_failures.txt``, which is empty at this revision, without
-failing the build.
+in ``dv/known_failures.txt`` without failing the build.
 
 Missed targets and sign-off
 ---------------------------
@@ -32,10 +31,26 @@ Missed targets and sign-off
        out. The memory depths are package constants, so the core cannot be
        built at reduced depth for a whole-core layout.
    * - netlist simulation
-     - The synthesized netlist left reset with every control output known
-       in a trial run outside the project. No top-level test runs on the
-       netlist, because the testbench loads programs through the RAM
-       models, which a netlist does not have.
+     - ``make gate`` fails. Started from X and halted on reset, the
+       synthesized netlist takes X into reset registers at the second clock edge
+       after ``rst_ni`` is released, from registers without a reset:
+       ``u_sequencer.seq_q``, ``pc_q``, ``illegal_q`` and ``fetch_err_q``,
+       ``u_lsu.e4_acc_q`` and ``u_cblock_x/y.u_mac.e4_fflags_q`` into
+       ``u_commit.e2_q``, then ``e3_q`` and ``e4_q``,
+       ``u_fetch.u_loop_ctrl.fetch_q``, ``u_fetch.f1_pc_q``,
+       ``u_imem.g_cache.u_icache.refill_req_q`` and ``u_axi.ar_valid_q``,
+       which drives AR valid of the AXI master from cycle 26. Through the
+       refill address the X reaches ``u_imem.dma_rsp_q`` and
+       ``u_dma.u_wq.count_q`` and W ready of the DMA slave at cycle 38, and
+       the first DMA write into the program TCM is never answered.
+       ``u_imem.rsp_read_q`` also turns X at the same time from
+       ``u_dma.port_q``, which has no reset. The same FIR boot in the RTL
+       from X (tb-boot-x) fails the fetch assertions ``ReqKnown_A``,
+       ``DataKnown_A``, ``OneUndo_A``, ``FetchReqKnown_A``,
+       ``FetchDataKnown_A``, ``CountInRange_A`` and ``PopsAvailable_A`` from
+       the fifth clock edge after the release until the core resumes, while its
+       ports stay known and its results match. No routed netlist has been
+       simulated.
 
 Weaknesses
 ----------

@@ -43,8 +43,8 @@ Environment
      - a cycle limit per test; a test that reaches it fails
 
 Every top-level test starts from a random state of all flip-flops without a
-reset, drawn from the test's seed. Programs initialise the registers they
-read.
+reset, drawn from the test's seed, except tb-boot-x and the gate-level run,
+which start them at X. Programs initialise the registers they read.
 
 Test hooks
 ----------
@@ -65,7 +65,8 @@ in bits 32i + 31 to 32i.
      - data-memory half-bank h = 2 x bank + odd, 1024 rows; row r holds
        bytes bank x 0x10000 + 64r + 32 x odd onwards
 
-Nothing else in the design exists for the testbench.
+Nothing else in the design exists for the testbench. The boot tests and the
+gate-level run use no hook: they load and read everything through the ports.
 
 Tests
 -----
@@ -130,6 +131,18 @@ is run and counted, and does not fail the build.
      - each reset alone in mid-traffic at a random clock phase, then an
        access in the first cycle after it; nothing from before a reset is
        answered or written; a debug reset alone leaves the core running
+   * - tb-boot-full, tb-boot-min
+     - the 16-bit FIR and a random program of 2,000 lines booted through the
+       ports as in :doc:`programming_model` (halt on reset, program TCM and
+       data memory written by DMA, DPC written, resume), the end seen by
+       polling the pass word through DMA; then every data-memory word read
+       back through DMA, and every register the program wrote and every
+       system register that is not volatile read through the debug port,
+       against the reference model run alone to the program's end line;
+       the lockstep monitor runs alongside
+   * - tb-boot-x
+     - the FIR boot of tb-boot-full with every flip-flop without a reset
+       starting at X
    * - tb-case-*
      - directed cases: interrupt latency, interrupts in nested and one-line
        loops, an interrupt source disabled just before it fires, debug halt
@@ -144,6 +157,38 @@ concurrent assertions in the simulator. ``make mutants`` runs the 30
 one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. ``make model`` runs the ordering models of
 :doc:`ordering_model`.
+
+Gate-level simulation
+---------------------
+
+``make gate`` runs outside CI. It simulates the netlist of ``make synth``
+(``build/synth/smg_core.v``), or a routed netlist given as ``GATE_NETLIST``,
+with the PDK's cell models without timing and with behavioural models of
+the two memory macros from ``dv/gate``. Every flip-flop and memory word
+starts at X. The boot testbench runs the 16-bit FIR of tb-boot-full,
+loading only the data-memory rows that the program uses. It asserts that the
+AXI handshakes, PREADY, ``halted_o`` and ``idle_o`` are known at every clock
+edge once both resets are released, and that addresses, strobes and
+responses are known while their valid is high. The netlist's outputs reach
+the testbench 0.2 ns late, because without delays they change in the same
+time step as the clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Netlist
+     - Result
+     - Run time
+   * - synthesized, 603,765 cells
+     - fails: AR valid of the AXI master is unknown from cycle 26, the tenth
+       clock edge after ``rst_ni`` is released, and W ready of the DMA slave from
+       cycle 38, so the first DMA write into the program TCM is never
+       answered and the FIR does not start (see :doc:`known_issues`)
+     - 8 s to compile, 69 s in all to the 40,000-cycle limit
+   * - routed
+     - not run, because the whole core has not been laid out
+     - none
 
 Cover points
 ------------

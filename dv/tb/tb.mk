@@ -70,9 +70,13 @@ TB_BOOT := tb-boot-full tb-boot-min
 # $(call boot_run,BUILD,PROGRAM,SEED)
 boot_run = $(call sim_run_rand,-Irtl -Idv/model -F $(call tb_flist,$(1)) $(BOOT_SV) $(BOOT_C) +test=$(2) +seed=$(3),smg_tb_boot,$(3))
 
-TESTS += $(TB_BOOT)
-.PHONY: $(TB_BOOT)
+TESTS += $(TB_BOOT) tb-boot-x
+.PHONY: $(TB_BOOT) tb-boot-x
 
 $(TB_BOOT): tb-boot-%:
 	$(call boot_run,$*,fir_q15,1)
 	$(call boot_run,$*,random,1)
+
+# the same FIR boot from X in every flip-flop without a reset, as a netlist starts
+tb-boot-x:
+	$(call sim_run,-Irtl -Idv/model -F $(call tb_flist,full) $(BOOT_SV) $(BOOT_C) +test=fir_q15 +seed=1,smg_tb_boot,1)
