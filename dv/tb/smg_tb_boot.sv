@@ -336,10 +336,16 @@ module smg_tb_boot
   endtask
 
   task automatic read_back_dmem();
+    int rows;
+    rows = 0;
     for (word_t base = DMEM_BASE; base < DMEM_END; base += BURST_BYTES) begin
-      if (dmem_burst_used(base)) dma_read(base, BURST_ROWS, 1'b0);
+      if (!dmem_burst_used(base)) continue;
+      dma_read(base, BURST_ROWS, 1'b0);
+      rows += BURST_ROWS;
     end
     dma_wait_idle();
+    check(compared == VEC_WORDS * rows, $sformatf(
+          "%0d of %0d words read back with an OKAY response", compared, VEC_WORDS * rows));
     check(beat_q.size() == 0, $sformatf("every DMA read beat arrived (%0d missing)", beat_q.size()
           ));
     check(data_mismatches == 0, $sformatf(
