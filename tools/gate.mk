@@ -7,3 +7,6 @@ GATE_SIM_FLAGS ?= --timescale 1ns/1ps -nospecify --threads 2
 
 # $(call gate_sim_run,SOURCES,TOP,SEED)
 gate_sim_run = $(SIM) $(GATE_SIM_FLAGS) $(addprefix -v ,$(GATE_CELLS)) -DSMG_GATE $(1) --top $(2) --seed $(3)
+
+# the same from a random value in every flip-flop and memory word of module $(4), drawn from the seed
+gate_sim_run_rand = $(call gate_sim_run,--two-state=random:$(3) --two-state-module $(4) $(1),$(2),$(3))
