@@ -49,6 +49,7 @@ module smg_core
 
   typedef logic [XLEN-3:0] link_addr_t;
 
+  logic                 halted;
   logic                 imem_req;
   word_t                imem_addr;
   logic                 imem_gnt;
@@ -89,6 +90,7 @@ module smg_core
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
       .boot_addr_i     (boot_addr_i),
+      .halted_i        (halted),
       .imem_req_o      (imem_req),
       .imem_addr_o     (imem_addr),
       .imem_gnt_i      (imem_gnt),
@@ -507,7 +509,6 @@ module smg_core
   word_t        [  BP_NUM-1:0] bp_addr;
   logic                        dpc_we;
   word_t                       dpc_wdata;
-  logic                        halted;
   halt_reason_e                halt_reason;
   word_t                       dpc;
   logic         [         7:0] dlevel;

@@ -12,6 +12,7 @@ module smg_fetch
     input  logic                clk_i,
     input  logic                rst_ni,
     input  word_t               boot_addr_i,
+    input  logic                halted_i,
     output logic                imem_req_o,
     output word_t               imem_addr_o,
     input  logic                imem_gnt_i,
@@ -70,7 +71,8 @@ module smg_fetch
 
   // one request in flight, and room in the buffer for every block in flight
   // no fetch in the first cycle after reset, to keep the boot address off the F1 paths
-  assign imem_req_o = !boot_q && (!f2_valid_q || imem_rvalid_i) &&
+  // no fetch while halted, because resume refetches and the program may not be loaded yet
+  assign imem_req_o = !boot_q && !halted_i && (!f2_valid_q || imem_rvalid_i) &&
       ({1'b0, ab_count} + (AB_CNT_W + 1)'(f2_valid_q) < (AB_CNT_W + 1)'(AB_DEPTH));
   assign imem_addr_o = {f1_blk, 4'b0000};
   assign f1_accept = imem_req_o && imem_gnt_i;

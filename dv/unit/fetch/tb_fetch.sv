@@ -329,6 +329,7 @@ module tb_fetch #(
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .boot_addr_i     (boot_addr),
+      .halted_i        (1'b0),
       .imem_req_o      (imem_req),
       .imem_addr_o     (imem_addr),
       .imem_gnt_i      (imem_gnt),
