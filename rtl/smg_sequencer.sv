@@ -54,8 +54,20 @@ module smg_sequencer
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (e1_adv && is_issue_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_q <= '0;
+      npc_seq_q <= '0;
+      last_pc_q <= '0;
+      pred_npc_q <= '0;
+      count_q <= '0;
+      illegal_q <= 1'b0;
+      fetch_err_q <= 1'b0;
+      seq_q <= '0;
+      has_fp_q <= 1'b0;
+      mem_valid_q <= '0;
+      mem_q <= '0;
+    end else if (e1_adv && is_issue_i) begin
       pc_q <= is_line_i.pc;
       npc_seq_q <= is_line_i.npc_seq;
       last_pc_q <= is_line_i.npc_seq - 32'd4;
