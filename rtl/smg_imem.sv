@@ -189,7 +189,7 @@ module smg_imem #(
       fetch_half_q  <= fetch_addr_i[4];
       dbg_rsp_q     <= grant_dbg && !start_rmw;
       dma_rsp_q     <= grant_dma && !start_rmw;
-      rsp_read_q    <= !port_write;
+      rsp_read_q    <= (grant_dbg || grant_dma) && !port_write;
       rmw_q         <= start_rmw;
       rmw_dbg_q     <= grant_dbg;
       rmw_ack_q     <= rmw_q;
