@@ -376,7 +376,8 @@ module smg_fetch
   // could not set up from its block, and its loop end may be corrected in E1 anyway.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) al_setup_q <= '0;
-    else al_setup_q <= al_setup;
+    else if (al_setup.valid) al_setup_q <= al_setup;
+    else al_setup_q.valid <= 1'b0;
   end
 
   always_comb begin
