@@ -44,8 +44,9 @@ line fetched before that may be checked against the old or the new setting.
 At most 30 lines are in flight at once: 16 in the alignment buffer, 8 in
 the fetch stages and 6 from DE to E4.
 
-While halted the core takes no interrupt, counters stop, the store queue
-drains, and DMA continues. DCTRL.RESUME continues at DPC, which the debugger
+While halted the core takes no interrupt and makes no fetch request (a
+refill already under way completes), counters stop, the store queue drains,
+and DMA continues. DCTRL.RESUME continues at DPC, which the debugger
 may write while the core is halted.
 
 Register map
