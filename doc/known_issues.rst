@@ -31,25 +31,18 @@ Missed targets and sign-off
        out. The memory depths are package constants, so the core cannot be
        built at reduced depth for a whole-core layout.
    * - netlist simulation
-     - ``make gate`` fails. Started from X and halted on reset, the
-       synthesized netlist takes X into reset registers at the second clock edge
-       after ``rst_ni`` is released, from registers without a reset:
-       ``u_sequencer.seq_q``, ``pc_q``, ``illegal_q`` and ``fetch_err_q``,
-       ``u_lsu.e4_acc_q`` and ``u_cblock_x/y.u_mac.e4_fflags_q`` into
-       ``u_commit.e2_q``, then ``e3_q`` and ``e4_q``,
-       ``u_fetch.u_loop_ctrl.fetch_q``, ``u_fetch.f1_pc_q``,
-       ``u_imem.g_cache.u_icache.refill_req_q`` and ``u_axi.ar_valid_q``,
-       which drives AR valid of the AXI master from cycle 26. Through the
-       refill address the X reaches ``u_imem.dma_rsp_q`` and
-       ``u_dma.u_wq.count_q`` and W ready of the DMA slave at cycle 38, and
-       the first DMA write into the program TCM is never answered.
-       ``u_imem.rsp_read_q`` also turns X at the same time from
-       ``u_dma.port_q``, which has no reset. The same FIR boot in the RTL
-       from X (tb-boot-x) fails the fetch assertions ``ReqKnown_A``,
-       ``DataKnown_A``, ``OneUndo_A``, ``FetchReqKnown_A``,
-       ``FetchDataKnown_A``, ``CountInRange_A`` and ``PopsAvailable_A`` from
-       the fifth clock edge after the release until the core resumes, while its
-       ports stay known and its results match. No routed netlist has been
+     - ``make gate`` fails in the testbench. Started from X and halted on
+       reset, the synthesized netlist leaves reset with every control output
+       known, takes its program and data through DMA and runs the 16-bit
+       FIR. Every data-memory word and register read back matches the
+       model. The run then fails on PSLVERR of the 134 debug reads of
+       REGDATA after the final halt, where the model expects an error.
+       Without the commit monitor of the RTL runs the model is never told
+       that the core halted, while the netlist answers as the RTL does. A
+       waveform dump of the same run shows reset registers that still hold X
+       in fields masked by their valid bits: the operand-match bits of the
+       address units until the first line issues, and the BTB's read
+       register for ways never written. No routed netlist has been
        simulated.
 
 Weaknesses

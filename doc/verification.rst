@@ -243,12 +243,12 @@ time step as the clock edge.
    * - Netlist
      - Result
      - Run time
-   * - synthesized, 603,765 cells
-     - fails: AR valid of the AXI master is unknown from cycle 26, the tenth
-       clock edge after ``rst_ni`` is released, and W ready of the DMA slave from
-       cycle 38, so the first DMA write into the program TCM is never
-       answered and the FIR does not start (see :doc:`known_issues`)
-     - 8 s to compile, 69 s in all to the 40,000-cycle limit
+   * - synthesized, 607,660 cells
+     - fails on PSLVERR of the 134 REGDATA reads after the final halt,
+       which the model predicts wrongly without the commit monitor. Every
+       control output is known from the release of reset on, and every
+       result read back matches (see :doc:`known_issues`)
+     - 25 s to 54 s in all over three runs, to the end of the test
    * - routed
      - not run, because the whole core has not been laid out
      - none
