@@ -3,8 +3,7 @@ Known issues
 
 Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
-in ``dv/known_failures.txt``, which is empty at this revision, without
-failing the build.
+in ``dv/known_failures.txt`` without failing the build.
 
 Missed targets and sign-off
 ---------------------------
@@ -32,10 +31,19 @@ Missed targets and sign-off
        out. The memory depths are package constants, so the core cannot be
        built at reduced depth for a whole-core layout.
    * - netlist simulation
-     - The synthesized netlist left reset with every control output known
-       in a trial run outside the project. No top-level test runs on the
-       netlist, because the testbench loads programs through the RAM
-       models, which a netlist does not have.
+     - ``make gate`` fails in the testbench. Started from X and halted on
+       reset, the synthesized netlist leaves reset with every control output
+       known, takes its program and data through DMA and runs the 16-bit
+       FIR. Every data-memory word and register read back matches the
+       model. The run then fails on PSLVERR of the 134 debug reads of
+       REGDATA after the final halt, where the model expects an error.
+       Without the commit monitor of the RTL runs the model is never told
+       that the core halted, while the netlist answers as the RTL does. A
+       waveform dump of the same run shows reset registers that still hold X
+       in fields masked by their valid bits: the operand-match bits of the
+       address units until the first line issues, and the BTB's read
+       register for ways never written. No routed netlist has been
+       simulated.
 
 Weaknesses
 ----------

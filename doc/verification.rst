@@ -51,8 +51,8 @@ Environment
      - a cycle limit per test; a test that reaches it fails
 
 Every top-level test starts from a random state of all flip-flops without a
-reset, drawn from the test's seed. Programs initialise the registers they
-read. The model checks a debug read of a register only once the program or
+reset, drawn from the test's seed, except tb-boot-x and the gate-level run,
+which start them at X. Programs initialise the registers they read. The model checks a debug read of a register only once the program or
 the debugger has written it since the core reset, and leaves unchecked the
 data memory of bank 3 and the top kilobyte of the program TCM, where DMA
 traffic writes.
@@ -81,7 +81,8 @@ in bits 32i + 31 to 32i.
      - data-memory half-bank h = 2 x bank + odd, 1024 rows; row r holds
        bytes bank x 0x10000 + 64r + 32 x odd onwards
 
-Nothing else in the design exists for the testbench.
+Nothing else in the design exists for the testbench. The boot tests and the
+gate-level run use no hook: they load and read everything through the ports.
 
 Tests
 -----
@@ -172,6 +173,18 @@ is run and counted, and does not fail the build.
      - interrupt latency at issue, eight times at random points of a loop
        and three times from IDLE, in the core's own cycle counter (see
        below), limit 20 cycles
+   * - tb-boot-full, tb-boot-min
+     - the 16-bit FIR and a random program of 2,000 lines booted through the
+       ports as in :doc:`programming_model` (halt on reset, program TCM and
+       data memory written by DMA, DPC written, resume), the end seen by
+       polling the pass word through DMA; then every data-memory word read
+       back through DMA, and every register the program wrote and every
+       system register that is not volatile read through the debug port,
+       against the reference model run alone to the program's end line;
+       the lockstep monitor runs alongside
+   * - tb-boot-x
+     - the FIR boot of tb-boot-full with every flip-flop without a reset
+       starting at X
    * - tb-case-*
      - directed cases: interrupts in nested and one-line
        loops, an interrupt source disabled just before it fires, debug halt
@@ -213,6 +226,37 @@ makes no memory access. The latency is then (C_h - 3) - (C_ref + d). The
 test also checks that C_h - C_ref equals the number of cycles between the
 two records, and prints the figure from the record times (the time from the
 input's rise to the start of the handler's issue cycle) as a cross-check.
+Gate-level simulation
+---------------------
+
+``make gate`` runs outside CI. It simulates the netlist of ``make synth``
+(``build/synth/smg_core.v``), or a routed netlist given as ``GATE_NETLIST``,
+with the PDK's cell models without timing and with behavioural models of
+the two memory macros from ``dv/gate``. Every flip-flop and memory word
+starts at X. The boot testbench runs the 16-bit FIR of tb-boot-full,
+loading only the data-memory rows that the program uses. It asserts that the
+AXI handshakes, PREADY, ``halted_o`` and ``idle_o`` are known at every clock
+edge once both resets are released, and that addresses, strobes and
+responses are known while their valid is high. The netlist's outputs reach
+the testbench 0.2 ns late, because without delays they change in the same
+time step as the clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Netlist
+     - Result
+     - Run time
+   * - synthesized, 607,660 cells
+     - fails on PSLVERR of the 134 REGDATA reads after the final halt,
+       which the model predicts wrongly without the commit monitor. Every
+       control output is known from the release of reset on, and every
+       result read back matches (see :doc:`known_issues`)
+     - 25 s to 54 s in all over three runs, to the end of the test
+   * - routed
+     - not run, because the whole core has not been laid out
+     - none
 
 Cover points
 ------------
