@@ -185,3 +185,76 @@ Second review
      - major
      - DPC and DLEVEL are core state on rst_ni and survive a debug reset.
      - tb-reset-dbg
+
+Third review
+------------
+
+The changes that shortened the E1 paths, the front end's loop setup and
+return stack, the cache invalidate, the memory depths and the boot flow were
+reviewed in the same way, from the requirements, the plan and the changed
+manual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - A core held halted from reset, with its flip-flops at X, took X from
+       unreset sequencer fields into the commit pipeline and from there
+       into the fetch address and the AXI master's AR valid, and a DMA
+       write into the program TCM was never answered.
+     - major
+     - The sequencer's E1 line fields are reset, the program memory's
+       response flag follows a grant only, the loop setup register loads
+       only when valid, and a halted core makes no fetch request.
+     - tb-boot-x; make gate (outside CI)
+   * - T2
+     - The list of known issues still named faults that the changes had
+       closed, and missed the new weaknesses.
+     - minor
+     - The list was rewritten with the changes.
+     - none; a fault of the manual only
+   * - T3
+     - Two rules gave the instruction-cache depth, one of which allowed a
+       64 KB cache and the other a depth that no macro could build.
+     - minor
+     - One parameter of the core, a power of two from 16 to 128, exactly
+       128 with the ASAP7 macros.
+     - test-icache-16; make lint
+   * - T4
+     - A return in E2 when an interrupt is placed in front of it has
+       already popped the return stack, so after the handler returns it
+       pops again.
+     - minor
+     - At the cut the stack is restored from its committed copy, which
+       lacks only the calls and returns of older lines still committing;
+       this costs mispredicts inside the handler only and is listed in
+       :doc:`known_issues`.
+     - tb-case-ras_irq
+   * - T5
+     - A LOOP that takes its count from a J register cannot be set up from
+       the fetch block, so its exit is corrected in E1 at the cost of a
+       mispredict, against the claim that loop setup costs no cycle.
+     - minor
+     - The claim is limited to LOOPs with an immediate count, and the
+       exception is listed in :doc:`known_issues`.
+     - tb-case-loop_nest (immediate counts)
+   * - T6
+     - A breakpoint written while the line at its address is in E1 had no
+       stated outcome.
+     - minor
+     - A setting applies to every line fetched after its APB transfer, and
+       a line fetched earlier may see either setting (:doc:`debug`).
+     - tb-random-debug
+   * - T7
+     - The boot flow resumed the core after the last DMA write response,
+       but the manual did not say that the response follows the write.
+     - minor
+     - A write's B response is sent only after the grant of its last beat
+       (:doc:`interface`).
+     - tb-boot-full; tb-boot-min
