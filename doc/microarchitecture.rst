@@ -132,7 +132,9 @@ themselves when each body starts on a 16-byte boundary
 block, a LOOP line that ends in a later block, or a possible prefix in an
 earlier block) is set up in the cycle after its line leaves the alignment
 buffer, and a loop end that fetch has already passed is then corrected in
-E1.
+E1. A LOOP whose count comes from a J register is set up with a count that
+fetch treats as unbounded, so the exit from its last pass is corrected in E1
+with the mispredict penalty.
 
 The return stack has the same three copies. Fetch pushes and pops its own
 copy on predicted calls and returns, the E1 copy follows the calls and
