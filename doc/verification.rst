@@ -171,7 +171,9 @@ AXI handshakes, PREADY, ``halted_o`` and ``idle_o`` are known at every clock
 edge once both resets are released, and that addresses, strobes and
 responses are known while their valid is high. The netlist's outputs reach
 the testbench 0.2 ns late, because without delays they change in the same
-time step as the clock edge.
+time step as the clock edge. ``make gate-rand`` runs the same test from a
+random start state instead of X. It shows whether the netlist computes
+correctly where unknown values stop ``make gate``, and does not replace it.
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +187,14 @@ time step as the clock edge.
        clock edge after ``rst_ni`` is released, and W ready of the DMA slave from
        cycle 38, so the first DMA write into the program TCM is never
        answered and the FIR does not start (see :doc:`known_issues`)
-     - 8 s to compile, 69 s in all to the 40,000-cycle limit
+     - 8 to 10 s to compile, 69 to 214 s in all to the 40,000-cycle
+       limit, with the machine's load
+   * - synthesized, from a random start state (``make gate-rand``)
+     - passes: the pass word 3,322 cycles after RESUME, 1,536 data words
+       (521 written by the program) and 134 registers equal to the model,
+       no assertion failed
+     - 22 minutes, because the simulator's random-start mode runs at its
+       plain pace
    * - routed
      - not run, because the whole core has not been laid out
      - none
