@@ -193,7 +193,7 @@ correctly where unknown values stop ``make gate``, and does not replace it.
      - passes: the pass word 3,322 cycles after RESUME, 1,536 data words
        (521 written by the program) and 134 registers equal to the model,
        no assertion failed
-     - 22 minutes, because the simulator's random-start mode runs at its
+     - 22 to 23 minutes, because the simulator's random-start mode runs at its
        plain pace
    * - routed
      - not run, because the whole core has not been laid out
