@@ -239,7 +239,9 @@ AXI handshakes, PREADY, ``halted_o`` and ``idle_o`` are known at every clock
 edge once both resets are released, and that addresses, strobes and
 responses are known while their valid is high. The netlist's outputs reach
 the testbench 0.2 ns late, because without delays they change in the same
-time step as the clock edge.
+time step as the clock edge. ``make gate-rand`` runs the same test from a
+random start state instead of X. It shows whether the netlist computes
+correctly where unknown values stop ``make gate``, and does not replace it.
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +256,12 @@ time step as the clock edge.
        control output is known from the release of reset on, and every
        result read back matches (see :doc:`known_issues`)
      - 25 s to 54 s in all over three runs, to the end of the test
+   * - synthesized, from a random start state (``make gate-rand``)
+     - passes: the pass word 3,322 cycles after RESUME, 1,536 data words
+       (521 written by the program) and 134 registers equal to the model,
+       no assertion failed
+     - 22 to 23 minutes, because the simulator's random-start mode runs at its
+       plain pace
    * - routed
      - not run, because the whole core has not been laid out
      - none
