@@ -445,7 +445,10 @@ module smg_tb_boot
           ));
 
     // release the core; it halts before its first line
+`ifndef SMG_GATE
+    // a netlist has no commit monitor, so the model would not learn of its commits and halts
     lockstep_on = 1'b1;
+`endif
     at_random_phase();
     rst_n = 1'b1;
     start = cycle;
