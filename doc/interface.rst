@@ -100,7 +100,9 @@ Ports
 The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 ``axi_rsp_t``, ``apb_req_t`` and ``apb_rsp_t`` of ``smg_pkg``, whose fields
 carry the protocol names (``aw_valid``, ``aw.addr``, ``w.strb``, ``r.resp``
-and so on).
+and so on). Every output is known from the first clock edge after both
+resets are released, and the payload of an AXI channel is zero while its
+valid is low.
 
 AXI master
 ----------

@@ -235,13 +235,12 @@ with the PDK's cell models without timing and with behavioural models of
 the two memory macros from ``dv/gate``. Every flip-flop and memory word
 starts at X. The boot testbench runs the 16-bit FIR of tb-boot-full,
 loading only the data-memory rows that the program uses. It asserts that the
-AXI handshakes, PREADY, ``halted_o`` and ``idle_o`` are known at every clock
-edge once both resets are released, and that addresses, strobes and
-responses are known while their valid is high. The netlist's outputs reach
+AXI handshakes, PREADY, ``halted_o`` and ``idle_o``, and every other bit of
+every output port, are known at every clock edge once both resets are
+released. The netlist's outputs reach
 the testbench 0.2 ns late, because without delays they change in the same
 time step as the clock edge. ``make gate-rand`` runs the same test from a
-random start state instead of X. It shows whether the netlist computes
-correctly where unknown values stop ``make gate``, and does not replace it.
+random start state instead of X, and does not replace it.
 
 .. list-table::
    :header-rows: 1
@@ -250,13 +249,13 @@ correctly where unknown values stop ``make gate``, and does not replace it.
    * - Netlist
      - Result
      - Run time
-   * - synthesized, 607,660 cells
-     - fails on PSLVERR of the 134 REGDATA reads after the final halt,
-       which the model predicts wrongly without the commit monitor. Every
-       control output is known from the release of reset on, and every
-       result read back matches (see :doc:`known_issues`)
-     - 25 s to 54 s in all over three runs, to the end of the test
-   * - synthesized, from a random start state (``make gate-rand``)
+   * - synthesized, 552,242 cells
+     - passes: every control output known from the release of reset on,
+       the pass word 3,322 cycles after RESUME, 1,536 data words (521
+       written by the program) and 134 registers equal to the model
+     - 24 s, compile included
+   * - synthesized, from a random start state (``make gate-rand``), on an
+       earlier netlist of 603,765 cells
      - passes: the pass word 3,322 cycles after RESUME, 1,536 data words
        (521 written by the program) and 134 registers equal to the model,
        no assertion failed

@@ -116,14 +116,15 @@ module smg_axi_master
     end
   end
 
+  // payloads are zero while their valid is low, so no unreset register shows at the port
   always_comb begin
     axi_req_o          = '0;
     axi_req_o.ar_valid = ar_valid_q;
-    axi_req_o.ar       = ar_q;
+    axi_req_o.ar       = ar_valid_q ? ar_q : '0;
     axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.aw       = aw_q;
+    axi_req_o.aw       = aw_valid_q ? aw_q : '0;
     axi_req_o.w_valid  = w_valid_q;
-    axi_req_o.w        = w_q;
+    axi_req_o.w        = w_valid_q ? w_q : '0;
     axi_req_o.b_ready  = ready_q;
     axi_req_o.r_ready  = ready_q;
   end

@@ -396,7 +396,8 @@ module smg_dma_slave
   );
 
   assign axi_rsp_o.r_valid = active_q && !r_empty;
-  assign axi_rsp_o.r = r_head;
+  // payloads are zero while their valid is low, so no unreset entry shows at the port
+  assign axi_rsp_o.r = axi_rsp_o.r_valid ? r_head : '0;
   assign r_hs = axi_rsp_o.r_valid && axi_req_i.r_ready;
 
   // write responses, once the last beat is granted
@@ -425,7 +426,7 @@ module smg_dma_slave
   );
 
   assign axi_rsp_o.b_valid = active_q && !b_empty;
-  assign axi_rsp_o.b = b_head;
+  assign axi_rsp_o.b = axi_rsp_o.b_valid ? b_head : '0;
   assign b_hs = axi_rsp_o.b_valid && axi_req_i.b_ready;
 
   // outstanding transactions

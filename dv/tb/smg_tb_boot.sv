@@ -133,12 +133,14 @@ module smg_tb_boot
     axi_s_rsp.r_valid
   };
   logic control_known;
+  logic ports_known;
   logic apb_known;
   logic master_known;
   logic slave_known;
 
   always_comb begin
     control_known = !$isunknown({handshakes, apb_rsp.pready, halted, idle});
+    ports_known = !$isunknown({axi_m_req, axi_s_rsp, apb_rsp, halted, idle});
     apb_known = !$isunknown(apb_rsp.pready);
     if (apb_rsp.pready) apb_known &= !$isunknown(apb_rsp.pslverr);
     if (apb_rsp.pready && !apb_req.pwrite) apb_known &= !$isunknown(apb_rsp.prdata);
@@ -161,6 +163,19 @@ module smg_tb_boot
         handshakes[9:5],
         handshakes[4:0],
         apb_rsp.pready,
+        halted,
+        idle
+    );
+
+  a_ports_known :
+  assert property (@(posedge clk) rst_n && dbg_rst_n |-> ports_known)
+  else
+    $error(
+        "cycle %0d: unknown output: AXI master %h, DMA slave %h, APB %h, halted %b, idle %b",
+        cycle,
+        axi_m_req,
+        axi_s_rsp,
+        apb_rsp,
         halted,
         idle
     );
