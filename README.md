@@ -40,10 +40,17 @@ on one clock, with a 360 MHz target in ASAP7.
 - Two load/store ports of 1, 2, 4 or 8 words with direct, split and
   broadcast routing, data alignment buffers, a 4-entry store queue, and a
   half-bank arbiter per half-bank between the ports, the queue and DMA.
-- Two nested zero-overhead loops, a BTB and a return stack.
+- Two nested zero-overhead loops set up from the fetch block, a BTB and a
+  return stack restored from a committed copy after a flush.
+- A 64 KB program TCM and a 32 KB 4-way instruction cache with 64-byte
+  lines, critical-beat-first refill, hit-under-refill, a pseudo-LRU victim
+  per set and a whole-cache invalidate by the system register ICCTL.
 - 64 interrupt sources with 8 nested levels, APB debug with breakpoints and
   watchpoints, performance counters.
-- Build options: `FPU_EN` and `ICACHE_EN`.
+- Boot through the ports: halt on reset through APB, program and data
+  loaded by DMA, resume through APB.
+- Build options: `FPU_EN` and `ICACHE_EN`; the memory depths are parameters
+  of `smg_core`, with the full sizes as defaults.
 
 The specification is in `doc/` (reStructuredText, starting at
 `doc/index.rst`). `doc/known_issues.rst` lists what is missing or failing.
@@ -66,10 +73,20 @@ runs, in order:
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
 `.ci/run` installs the packages the checks use (softfloatpy and NumPy in a
-virtual environment) and runs `make ci`. Outside CI, `make model` runs the
-Murphi models of the data-memory ordering, `make synth` synthesizes the full
-core, and `make pnr` lays out each unit. The simulator, synthesis, layout and
-equivalence tools and their versions are named in `tools/README.rst`.
+virtual environment) and runs `make ci`. Outside CI:
+
+| Target | What it does |
+|---|---|
+| `make model` | the Murphi models of the data-memory ordering |
+| `make synth` | synthesis of the full-size core, with the worst path into each unit |
+| `make synth-unit SYNTH_TOP=...` | synthesis of one module alone |
+| `make pnr` | layout of the whole core at reduced memory depths, with sign-off timing and equivalence (`syn/README.rst`) |
+| `make pnr-units` | layouts of single units, as aids |
+| `make gate` | the netlist of `make synth` in the simulator from X: every output known after reset, and the 16-bit FIR booted through the ports against the model |
+| `make gate-rand` | the same FIR on the netlist from a random start state |
+
+The simulator, synthesis, layout and equivalence tools and their versions
+are named in `tools/README.rst`.
 
 ## Measured results
 
