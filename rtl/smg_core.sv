@@ -5,12 +5,16 @@ module smg_core
   import smg_ctrl_pkg::*;
   import smg_mem_pkg::*;
 #(
-    parameter bit          FPU_EN    = 1'b1,
-    parameter bit          ICACHE_EN = 1'b1,
+    parameter bit                 FPU_EN      = 1'b1,
+    parameter bit                 ICACHE_EN   = 1'b1,
     // the build parameters keep the names of the package defaults they override
     /* verilator lint_off VARHIDDEN */
-    parameter logic [31:0] DMEM_BASE = smg_pkg::DMEM_BASE,
-    parameter logic [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
+    parameter logic        [31:0] DMEM_BASE   = smg_pkg::DMEM_BASE,
+    parameter logic        [31:0] PTCM_BASE   = smg_pkg::PTCM_BASE,
+    // memory depths, reduced only for layout trials
+    parameter int unsigned        HB_ROWS     = smg_pkg::HB_ROWS,
+    parameter int unsigned        PTCM_ROWS   = smg_pkg::PTCM_ROWS,
+    parameter int unsigned        ICACHE_SETS = smg_pkg::ICACHE_SETS
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                   clk_i,
@@ -108,9 +112,11 @@ module smg_core
   );
 
   smg_imem #(
-      .ICACHE_EN(ICACHE_EN),
-      .PTCM_BASE(PTCM_BASE),
-      .DMEM_BASE(DMEM_BASE)
+      .ICACHE_EN  (ICACHE_EN),
+      .PTCM_BASE  (PTCM_BASE),
+      .DMEM_BASE  (DMEM_BASE),
+      .TCM_ROWS   (PTCM_ROWS),
+      .ICACHE_SETS(ICACHE_SETS)
   ) u_imem (
       .clk_i         (clk_i),
       .rst_ni        (core_rst_n),
@@ -377,7 +383,8 @@ module smg_core
 
   smg_lsu #(
       .DMEM_ADDR(DMEM_BASE),
-      .PTCM_ADDR(PTCM_BASE)
+      .PTCM_ADDR(PTCM_BASE),
+      .DMEM_ROWS(HB_ROWS)
   ) u_lsu (
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
@@ -422,7 +429,9 @@ module smg_core
       .dma_overlap_o       (dma_overlap)
   );
 
-  smg_dmem u_dmem (
+  smg_dmem #(
+      .DMEM_ROWS(HB_ROWS)
+  ) u_dmem (
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
       .port_req_i     (dmem_port_req),
@@ -443,7 +452,9 @@ module smg_core
 
   smg_dma_slave #(
       .DMEM_ADDR(DMEM_BASE),
-      .PTCM_ADDR(PTCM_BASE)
+      .PTCM_ADDR(PTCM_BASE),
+      .DMEM_ROWS(HB_ROWS),
+      .TCM_ROWS (PTCM_ROWS)
   ) u_dma (
       .clk_i    (clk_i),
       .rst_ni   (core_rst_n),
@@ -643,7 +654,8 @@ module smg_core
   end
 
   smg_debug #(
-      .PTCM_ADDR(PTCM_BASE)
+      .PTCM_ADDR(PTCM_BASE),
+      .TCM_ROWS (PTCM_ROWS)
   ) u_debug (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -689,5 +701,13 @@ module smg_core
   `SMG_ASSERT(record_known, !$isunknown(rec.valid), clk_i, core_rst_n)
   `SMG_ASSERT_STATIC(dmem_aligned, DMEM_BASE[17:0] == '0)
   `SMG_ASSERT_STATIC(ptcm_aligned, PTCM_BASE[15:0] == '0)
+
+  // depths are powers of two no larger than the address map allows
+  `SMG_ASSERT_STATIC(hb_rows_fit,
+                     HB_ROWS >= 2 && HB_ROWS <= smg_pkg::HB_ROWS && (HB_ROWS & (HB_ROWS - 1)) == 0)
+  `SMG_ASSERT_STATIC(
+      ptcm_rows_fit,
+      PTCM_ROWS >= 2 && PTCM_ROWS <= smg_pkg::PTCM_ROWS && (PTCM_ROWS & (PTCM_ROWS - 1)) == 0)
+  `SMG_ASSERT_STATIC(icache_sets_fit, ICACHE_SETS >= 2 && (ICACHE_SETS & (ICACHE_SETS - 1)) == 0)
 
 endmodule

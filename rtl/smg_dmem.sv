@@ -3,7 +3,9 @@
 module smg_dmem
   import smg_pkg::*;
   import smg_mem_pkg::*;
-(
+#(
+    parameter int unsigned DMEM_ROWS = HB_ROWS
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  port_req_t [           1:0]      port_req_i,
@@ -43,6 +45,8 @@ module smg_dmem
     dma_rows_o.even_mask = dma_req_i.write ? dma_any_words : '1;
     dma_rows_o.odd_mask  = dma_rows_o.even_mask;
   end
+
+  localparam int unsigned ROW_AW = $clog2(DMEM_ROWS);
 
   logic [HALF_BANKS-1:0][REQUESTERS-1:0] gnt;
   logic [HALF_BANKS-1:0] rmw_write;
@@ -128,14 +132,14 @@ module smg_dmem
     end
 
     smg_ram_sp #(
-        .DEPTH (HB_ROWS),
+        .DEPTH (DMEM_ROWS),
         .WIDTH (ROW_W),
         .WORD_W(XLEN)
     ) u_ram (
         .clk_i  (clk_i),
         .en_i   (en_q),
         .we_i   (we_q),
-        .addr_i (row_q),
+        .addr_i (row_q[ROW_AW-1:0]),
         .wmask_i(wmask_q),
         .wdata_i(ram_wdata),
         .rdata_o(rdata[h])
@@ -149,6 +153,7 @@ module smg_dmem
     `SMG_ASSERT(GrantedWriteDone_A, hb_write_o[h].valid |=> en_q && (we_q || rmw_write[h]))
     `SMG_ASSERT(MergeWrites_A, merge_q |-> en_q && we_q)
     `SMG_ASSERT_KNOWN(RamEnKnown_A, en_q)
+    `SMG_ASSERT(RowInDepth_A, en_q |-> 32'(row_q) < DMEM_ROWS)
   end
 
   // grants to the requesters

@@ -3,7 +3,9 @@
 module smg_imem #(
     parameter bit ICACHE_EN = 1'b1,
     parameter smg_pkg::word_t PTCM_BASE = smg_pkg::PTCM_BASE,
-    parameter smg_pkg::word_t DMEM_BASE = smg_pkg::DMEM_BASE
+    parameter smg_pkg::word_t DMEM_BASE = smg_pkg::DMEM_BASE,
+    parameter int unsigned TCM_ROWS = smg_pkg::PTCM_ROWS,
+    parameter int unsigned ICACHE_SETS = smg_pkg::ICACHE_SETS
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -35,6 +37,7 @@ module smg_imem #(
   import smg_pkg::FETCH_W;
   import smg_pkg::PTCM_ROW_AW;
   import smg_pkg::DMEM_SIZE;
+  import smg_pkg::ptcm_row_present;
 
   localparam int unsigned STRB_W = ROW_W / 8;
   localparam int unsigned DMA_WAIT_MAX = 3;
@@ -45,6 +48,7 @@ module smg_imem #(
 
   // requests
   logic  fetch_tcm;
+  logic  fetch_hole;
   logic  fetch_dmem;
   logic  fetch_ext;
   logic  dma_partial;
@@ -53,12 +57,19 @@ module smg_imem #(
   wait_t dma_wait_q;
   logic  rmw_q;
 
-  assign fetch_tcm   = fetch_req_i && (fetch_addr_i[XLEN-1:16] == PTCM_BASE[XLEN-1:16]);
-  assign fetch_dmem  = fetch_req_i && ((fetch_addr_i & ~(DMEM_SIZE - 1)) == DMEM_BASE);
-  assign fetch_ext   = fetch_req_i && !fetch_tcm && !fetch_dmem;
+  assign fetch_tcm   = fetch_req_i && (fetch_addr_i[XLEN-1:16] == PTCM_BASE[XLEN-1:16]) &&
+      ptcm_row_present(
+      fetch_addr_i, TCM_ROWS
+  );
+  assign fetch_hole  = fetch_req_i && (fetch_addr_i[XLEN-1:16] == PTCM_BASE[XLEN-1:16]) &&
+      !ptcm_row_present(
+      fetch_addr_i, TCM_ROWS
+  );
+  assign fetch_dmem = fetch_req_i && ((fetch_addr_i & ~(DMEM_SIZE - 1)) == DMEM_BASE);
+  assign fetch_ext = fetch_req_i && !fetch_tcm && !fetch_hole && !fetch_dmem;
   assign dma_partial = dma_req_i.write && (dma_req_i.strb != '1);
   assign dbg_partial = dbg_req_i.write && (dbg_req_i.strb != '1);
-  assign dma_urgent  = dma_req_i.valid && (dma_wait_q == wait_t'(DMA_WAIT_MAX));
+  assign dma_urgent = dma_req_i.valid && (dma_wait_q == wait_t'(DMA_WAIT_MAX));
 
   // no request is taken before the first cycle after reset
   logic active_q;
@@ -90,14 +101,14 @@ module smg_imem #(
 
   logic cache_gnt;
   assign fetch_gnt_o = grant_fetch || (active_q && fetch_ext && cache_gnt) ||
-      (active_q && fetch_dmem);
+      (active_q && (fetch_dmem || fetch_hole));
 
-  // fetch from the data memory answers an error one cycle later
+  // fetch from the data memory or a program TCM hole answers an error one cycle later
   logic fetch_dmem_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fetch_dmem_q <= 1'b0;
-    else fetch_dmem_q <= active_q && fetch_dmem;
+    else fetch_dmem_q <= active_q && (fetch_dmem || fetch_hole);
   end
   assign dbg_gnt_o = grant_dbg;
   assign dma_gnt_o = grant_dma;
@@ -149,7 +160,9 @@ module smg_imem #(
     end
   end
 
-  smg_ptcm u_ptcm (
+  smg_ptcm #(
+      .TCM_ROWS(TCM_ROWS)
+  ) u_ptcm (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (ram_req),
@@ -213,7 +226,9 @@ module smg_imem #(
   logic cache_err;
 
   if (ICACHE_EN) begin : g_cache
-    smg_icache u_icache (
+    smg_icache #(
+        .SETS(ICACHE_SETS)
+    ) u_icache (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (fetch_ext),
@@ -265,6 +280,8 @@ module smg_imem #(
   `SMG_ASSERT(PortReqKnown_A, !$isunknown(dma_req_i.valid) && !$isunknown(dbg_req_i.valid))
   `SMG_ASSERT(FetchDataKnown_A, fetch_rvalid_o |-> !$isunknown(fetch_rdata_o))
   `SMG_ASSERT(RmwReadKnown_A, rmw_q |-> !$isunknown(ram_rdata))
+  `SMG_ASSERT(PortRowInDepth_A, (grant_dbg || grant_dma) |-> ptcm_row_present(
+                                XLEN'(grant_dbg ? dbg_req_i.addr : dma_req_i.addr), TCM_ROWS))
   `SMG_ASSERT_KNOWN(RspKnown_A, {dbg_rsp_o.valid, dma_rsp_o.valid, fetch_rvalid_o})
 
 endmodule

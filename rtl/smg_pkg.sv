@@ -40,6 +40,19 @@ package smg_pkg;
   localparam int unsigned HB_ROW_AW = 10;
   localparam int unsigned PTCM_ROWS = 2048;
   localparam int unsigned PTCM_ROW_AW = 11;
+  localparam int unsigned ICACHE_SETS = 128;
+
+  // A build at reduced depth keeps the address map. Rows at or above the depth are holes that
+  // every requester refuses, because the RAMs would otherwise alias them onto the rows below.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic dmem_row_present(word_t addr, int unsigned rows);
+    return 32'(addr[6+:HB_ROW_AW]) < rows;
+  endfunction
+
+  function automatic logic ptcm_row_present(word_t addr, int unsigned rows);
+    return 32'(addr[5+:PTCM_ROW_AW]) < rows;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // instruction encoding

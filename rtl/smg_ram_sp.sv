@@ -62,11 +62,16 @@ module smg_ram_sp #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) sel_q <= sel_d;
-  end
+  if (ROWS > 1) begin : g_rows
+    always_ff @(posedge clk_i) begin
+      if (en_i) sel_q <= sel_d;
+    end
 
-  assign rdata_o = tile_rdata[sel_q];
+    assign rdata_o = tile_rdata[sel_q];
+  end else begin : g_one_row
+    assign sel_q   = '0;
+    assign rdata_o = tile_rdata[0];
+  end
 
   `SMG_ASSERT_STATIC(
       ValidMacroShape_A,
