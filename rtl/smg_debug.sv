@@ -4,7 +4,8 @@ module smg_debug
   import smg_pkg::*;
   import smg_sys_pkg::*;
 #(
-    parameter word_t PTCM_ADDR = PTCM_BASE
+    parameter word_t PTCM_ADDR = PTCM_BASE,
+    parameter int unsigned TCM_ROWS = PTCM_ROWS
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -181,8 +182,11 @@ module smg_debug
               (dec_halted && !stopped);
   end
 
-  assign mem_addr   = {memaddr_q, 2'b00};
-  assign mem_in_tcm = (mem_addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR;
+  assign mem_addr = {memaddr_q, 2'b00};
+  // a row past the program TCM depth goes to the load-store unit, which refuses it
+  assign mem_in_tcm = (mem_addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR && ptcm_row_present(
+      mem_addr, TCM_ROWS
+  );
 
   // transfer sequencing
   // An access that is waiting on the core ends with an error when the core enters reset.

@@ -5,7 +5,9 @@ module smg_dma_slave
   import smg_mem_pkg::*;
 #(
     parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
-    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
+    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE,
+    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS,
+    parameter int unsigned TCM_ROWS = smg_pkg::PTCM_ROWS
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -72,8 +74,9 @@ module smg_dma_slave
   end
 
   function automatic target_e target_of(word_t addr);
-    if ((addr & ~(DMEM_SIZE - 1)) == DMEM_ADDR) return TGT_DMEM;
-    if ((addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR) return TGT_TCM;
+    if ((addr & ~(DMEM_SIZE - 1)) == DMEM_ADDR && dmem_row_present(addr, DMEM_ROWS))
+      return TGT_DMEM;
+    if ((addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR && ptcm_row_present(addr, TCM_ROWS)) return TGT_TCM;
     return TGT_NONE;
   endfunction
 

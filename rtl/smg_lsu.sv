@@ -5,7 +5,8 @@ module smg_lsu
   import smg_mem_pkg::*;
 #(
     parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
-    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
+    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE,
+    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -61,7 +62,8 @@ module smg_lsu
     smg_lsu_port #(
         .PORT     (1'(p)),
         .DMEM_ADDR(DMEM_ADDR),
-        .PTCM_ADDR(PTCM_ADDR)
+        .PTCM_ADDR(PTCM_ADDR),
+        .DMEM_ROWS(DMEM_ROWS)
     ) u_port (
         .mem_i        (e1_mem_i[p]),
         .addr_i       (e1_addr_i[p]),
@@ -504,7 +506,10 @@ module smg_lsu
                                                   e4_valid_q[0], e4_valid_q[1]});
   assign dbg_dmem = (dbg_req_i.addr & ~(DMEM_SIZE - 1)) == DMEM_ADDR;
   assign dbg_ext = !dbg_dmem && ((dbg_req_i.addr & ~(PTCM_SIZE - 1)) != PTCM_ADDR);
-  assign dbg_err = |dbg_req_i.addr[1:0] || (!dbg_dmem && !dbg_ext);
+  assign dbg_err = |dbg_req_i.addr[1:0] || (!dbg_dmem && !dbg_ext) ||
+                   (dbg_dmem && !dmem_row_present(
+      dbg_req_i.addr, DMEM_ROWS
+  ));
   assign dbg_accept = dbg_req_i.valid && dbg_state_q == DBG_IDLE && pipe_empty && sq_empty &&
                       unc_state_q == UNC_IDLE && active;
   assign dbg_unc_start = dbg_accept && !dbg_err && dbg_ext;

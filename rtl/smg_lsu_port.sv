@@ -4,9 +4,10 @@ module smg_lsu_port
   import smg_pkg::*;
   import smg_mem_pkg::*;
 #(
-    parameter logic  PORT      = 1'b0,
-    parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
-    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
+    parameter logic        PORT      = 1'b0,
+    parameter word_t       DMEM_ADDR = smg_pkg::DMEM_BASE,
+    parameter word_t       PTCM_ADDR = smg_pkg::PTCM_BASE,
+    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS
 ) (
     input  mem_dec_t                     mem_i,
     input  word_t                        addr_i,
@@ -26,7 +27,7 @@ module smg_lsu_port
 
   logic [3:0] count, half;
   logic [5:0] bytes;
-  logic dab_load, misalign, crosses_row, start_dmem, start_ptcm, last_row;
+  logic dab_load, misalign, crosses_row, start_dmem, start_ptcm, last_row, hole;
   word_t last_byte;
   logic [WP_NUM-1:0] wp_hit;
 
@@ -42,6 +43,11 @@ module smg_lsu_port
   assign start_ptcm = (addr_i & ~(PTCM_SIZE - 1)) == PTCM_ADDR;
   assign last_row = &addr_i[$clog2(DMEM_SIZE)-1:5];
   assign last_byte = addr_i + word_t'(bytes) - word_t'(1);
+  assign hole = start_dmem && !(dmem_row_present(
+      addr_i, DMEM_ROWS
+  ) && dmem_row_present(
+      last_byte, DMEM_ROWS
+  ));
 
   // watchpoints, any byte of the access in the inclusive range
   for (genvar w = 0; w < WP_NUM; w++) begin : g_wp
@@ -58,7 +64,7 @@ module smg_lsu_port
     acc_o.route        = mem_i.route;
     acc_o.reg_idx      = mem_i.reg_idx;
     acc_o.addr         = addr_i;
-    acc_o.dmem         = start_dmem && !(crosses_row && last_row);
+    acc_o.dmem         = start_dmem && !(crosses_row && last_row) && !hole;
     acc_o.ext          = !start_dmem && !start_ptcm;
     acc_o.wp_halt      = wp_hit & ~wp_fault_i;
 
@@ -70,7 +76,7 @@ module smg_lsu_port
     end else if (misalign) begin
       acc_o.fault.valid = mem_i.valid;
       acc_o.fault.cause = EXC_MISALIGN;
-    end else if (start_ptcm || (crosses_row && !acc_o.dmem)) begin
+    end else if (start_ptcm || (crosses_row && !acc_o.dmem) || hole) begin
       acc_o.fault.valid = mem_i.valid;
       acc_o.fault.cause = EXC_ACCESS;
     end
