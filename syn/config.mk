@@ -1,6 +1,6 @@
-# one unit of the core on ASAP7, picked by DESIGN_NAME
+# the core or one of its units on ASAP7, picked by DESIGN_NAME
 export PLATFORM    = asap7
-export DESIGN_NAME ?= smg_mac_unit
+export DESIGN_NAME ?= smg_core
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export VERILOG_FILES = $(addprefix $(DESIGN_DIR)/../rtl/,$(filter %.sv,$(file < $(DESIGN_DIR)/../rtl/smg_files.f)))
@@ -40,4 +40,14 @@ endif
 # the data memory is 256 macros, and their pins need routing channels
 ifeq ($(DESIGN_NAME),smg_dmem)
   export CORE_UTILIZATION = 15
+endif
+
+# the whole core, at the memory depths given here and all logic at full size
+SMG_HB_ROWS ?= 256
+SMG_PTCM_ROWS ?= 256
+SMG_ICACHE_SETS ?= 128
+ifeq ($(DESIGN_NAME),smg_core)
+  export VERILOG_TOP_PARAMS = HB_ROWS $(SMG_HB_ROWS) PTCM_ROWS $(SMG_PTCM_ROWS) ICACHE_SETS $(SMG_ICACHE_SETS)
+  export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macro_place.tcl
+  export CORE_UTILIZATION = 40
 endif

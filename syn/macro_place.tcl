@@ -1,0 +1,112 @@
+# data memory macros as one compact array at the centre of the core, the program TCM and
+# instruction cache macros in a row along the top edge
+
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set core [$block getCoreArea]
+set core_lx [expr {[$core xMin] / double($dbu)}]
+set core_ly [expr {[$core yMin] / double($dbu)}]
+set core_ux [expr {[$core xMax] / double($dbu)}]
+set core_uy [expr {[$core yMax] / double($dbu)}]
+
+# ASAP7 placement grid, so that macro edges fall on rows and sites
+set site_w 0.054
+set row_h 0.270
+
+proc snap {value step} {
+  return [expr {floor($value / $step) * $step}]
+}
+
+proc macro_size {inst} {
+  set master [$inst getMaster]
+  set dbu [[ord::get_db_block] getDefUnits]
+  return [list [expr {[$master getWidth] / double($dbu)}] [expr {[$master getHeight] / double($dbu)}]]
+}
+
+proc put {inst x y orient} {
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient -exact
+  $inst setPlacementStatus LOCKED
+}
+
+# sort the macros
+set dmem {}
+set others {}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set name [$inst getName]
+  # the database keeps the backslashes of escaped names
+  if {[regexp {u_dmem.*g_hb\\?\[(\d+)\\?\].*g_row\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]} $name -> hb tile col]} {
+    lappend dmem [list $hb $tile $col $inst]
+  } else {
+    lappend others $inst
+  }
+}
+
+# Within a half-bank the eight word columns stand in pairs, back to back with their pins
+# facing a routing channel, and the 256-row tiles of a column are stacked. The half-banks
+# form a grid whose columns count is chosen to keep the array near square.
+if {[llength $dmem] > 0} {
+  set gap 2.0
+  set tiles 0
+  set cols 0
+  set hbs 0
+  foreach entry $dmem {
+    lassign $entry hb tile col inst
+    set tiles [expr {max($tiles, $tile + 1)}]
+    set cols [expr {max($cols, $col + 1)}]
+    set hbs [expr {max($hbs, $hb + 1)}]
+  }
+
+  # a channel serves the pins of two macros in every tile
+  set channel [expr {10.0 + 4.0 * ($tiles - 1)}]
+  lassign [macro_size [lindex $dmem 0 3]] macro_w macro_h
+  set pair_w [expr {2 * $macro_w + $channel + $gap}]
+  set hb_w [expr {($cols / 2) * $pair_w}]
+  set hb_h [expr {$tiles * ($macro_h + $gap)}]
+
+  set grid_cols 1
+  set best 1e9
+  foreach across {1 2 4 8} {
+    if {$hbs % $across != 0} {
+      continue
+    }
+    set skew [expr {abs($across * $hb_w - ($hbs / $across) * $hb_h)}]
+    if {$skew < $best} {
+      set best $skew
+      set grid_cols $across
+    }
+  }
+  set array_w [expr {$grid_cols * ($hb_w + $channel)}]
+  set array_h [expr {($hbs / $grid_cols) * ($hb_h + $channel)}]
+  set origin_x [snap [expr {($core_lx + $core_ux - $array_w) / 2}] $site_w]
+  set origin_y [snap [expr {($core_ly + $core_uy - $array_h) / 2}] $row_h]
+  puts "data memory array: $hbs half-banks, $grid_cols across, [format %.1f $array_w] x [format %.1f $array_h] um"
+
+  foreach entry $dmem {
+    lassign $entry hb tile col inst
+    set hb_x [expr {$origin_x + ($hb % $grid_cols) * ($hb_w + $channel)}]
+    set hb_y [expr {$origin_y + ($hb / $grid_cols) * ($hb_h + $channel)}]
+    set pair [expr {$col / 2}]
+    # the even column of a pair is mirrored, so that both face the channel between them
+    if {$col % 2 == 0} {
+      set x [expr {$hb_x + $pair * $pair_w}]
+      set orient MY
+    } else {
+      set x [expr {$hb_x + $pair * $pair_w + $macro_w + $channel}]
+      set orient R0
+    }
+    set y [expr {$hb_y + $tile * ($macro_h + $gap)}]
+    put $inst [snap $x $site_w] [snap $y $row_h] $orient
+  }
+}
+
+# the other macros along the top edge from the left, pins facing right into the core
+set x [expr {$core_lx + 10.0}]
+foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $others] {
+  lassign [macro_size $inst] macro_w macro_h
+  set y [snap [expr {$core_uy - $macro_h - 10.0}] $row_h]
+  put $inst [snap $x $site_w] $y MY
+  set x [expr {$x + $macro_w + 12.0}]
+}
