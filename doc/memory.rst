@@ -71,3 +71,41 @@ is made only after the store queue has drained.
 
 The detailed rules of the half-bank arbiters, the store queue and the data
 alignment buffers, as model-checked, are in :doc:`ordering_model`.
+
+Memory depths
+-------------
+
+The depths of the memories are parameters of ``smg_core``. The defaults are
+the sizes above, and only a layout trial builds anything smaller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Allowed values
+   * - ``HB_ROWS``, rows of each data memory half-bank
+     - 1024
+     - a power of two up to 1024, at least 256 with the ASAP7 macros
+   * - ``PTCM_ROWS``, 32-byte rows of the program TCM
+     - 2048
+     - a power of two up to 2048, at least 256 with the ASAP7 macros
+   * - ``ICACHE_SETS``, sets of the instruction cache
+     - 128
+     - a power of two, at least 128 with the ASAP7 macros
+
+A reduced depth leaves the address map as it is. Each bank keeps its 64 KB
+range, of which the first ``HB_ROWS`` times 64 bytes are built, and the
+program TCM keeps its 64 KB range, of which the first ``PTCM_ROWS`` times 32
+bytes are built. The rest of each range is a hole. An access that touches a
+hole in any byte is refused as follows, and never reaches a RAM, because the
+RAM would take it to a lower row:
+
+* a load or store faults with cause ACCESS, and its line commits nothing;
+* an instruction fetch faults with cause FETCH, as a fetch from the data
+  memory does;
+* a DMA burst whose first or last byte lies in a hole is answered DECERR
+  whole;
+* a debug memory access ends with PSLVERR.
+
+The cache depth changes only the tag width and does not change the map.
