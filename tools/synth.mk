@@ -51,16 +51,26 @@ synth:
 	@grep -v "^#" $(SYNTH_DIR)/results.rpt
 	@cat $(SYNTH_DIR)/units.rpt
 
-# layout, one block at a time, each from syn/config.mk and syn/smg_core.sdc
-PNR_BLOCKS ?= smg_fetch smg_fetch_align smg_ras smg_loop_ctrl smg_imem smg_decode smg_dispatch \
+# layout, one block at a time, each from syn/config.mk and syn/smg_core.sdc; the whole core
+# signs off, the units are aids
+PNR_CORES ?= 4
+PNR_BLOCKS ?= smg_core
+PNR_UNITS ?= smg_fetch smg_fetch_align smg_ras smg_loop_ctrl smg_imem smg_decode smg_dispatch \
               smg_sequencer smg_exec_regfile smg_alu smg_shifter smg_mac_unit smg_addr_unit smg_lsu \
               smg_dmem smg_commit smg_commit_sysregs smg_intc smg_debug smg_perf_counters \
               smg_axi_master smg_dma_slave
 
-pnr:
-	@status=0; for block in $(PNR_BLOCKS); do \
-	  FLOW_HOME=$(FLOW_HOME) bash tools/pnr_block.sh $$block $(abspath $(PNR_DIR))/$$block \
-	    $(abspath syn/config.mk) "$(LAYPNR)" || status=1; \
+pnr_blocks = status=0; for block in $(1); do \
+	  FLOW_HOME=$(FLOW_HOME) PNR_CORES=$(PNR_CORES) bash tools/pnr_block.sh $$block \
+	    $(abspath $(PNR_DIR))/$$block $(abspath syn/config.mk) "$(LAYPNR)" || status=1; \
 	done; exit $$status
+
+.PHONY: pnr-units
+
+pnr:
+	@$(call pnr_blocks,$(PNR_BLOCKS))
+
+pnr-units:
+	@$(call pnr_blocks,$(PNR_UNITS))
 
 .DEFAULT_GOAL := $(synth_default_goal)

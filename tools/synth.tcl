@@ -93,4 +93,11 @@ foreach {unit patterns} $units {
 }
 close $summary
 
+# data memory read path, from the macros to the load registers
+set macros [get_cells -quiet u_dmem.*u_macro]
+if {[llength $macros] > 0} {
+  report_checks -from $macros -path_count 1 > $out/dmem_read.rpt
+  report_checks -from $macros -path_count 10 -format end >> $out/dmem_read.rpt
+}
+
 write_netlist $out/$top.v
