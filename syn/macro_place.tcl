@@ -59,8 +59,8 @@ if {[llength $dmem] > 0} {
     set hbs [expr {max($hbs, $hb + 1)}]
   }
 
-  # a channel serves the pins of two macros in every tile
-  set channel [expr {10.0 + 4.0 * ($tiles - 1)}]
+  # the macros block M1 to M4 only, so wires leave the channels over them on M5 to M7
+  set channel 10.0
   lassign [macro_size [lindex $dmem 0 3]] macro_w macro_h
   set pair_w [expr {2 * $macro_w + $channel + $gap}]
   set hb_w [expr {($cols / 2) * $pair_w}]
