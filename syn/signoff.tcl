@@ -22,3 +22,8 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "unrouted nets $unrouted"
 puts "instances [llength [[ord::get_db_block] getInsts]]"
+
+# worst path into each unit and from the data memory
+if {[catch {source [file join [file dirname [info script]] paths.tcl]} message]} {
+  puts "path report failed: $message"
+}
