@@ -23,8 +23,15 @@ proc macro_size {inst} {
   return [list [expr {[$master getWidth] / double($dbu)}] [expr {[$master getHeight] / double($dbu)}]]
 }
 
+# The left edge moves down to a multiple of 0.432 um, which holds both the sites (0.054 um)
+# and the M5 tracks (0.048 um), because the router finds no access to pins off the tracks.
 proc put {inst x y orient} {
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient -exact
+  set dbu [[ord::get_db_block] getDefUnits]
+  set grid [expr {int(round(0.432 * $dbu))}]
+  set left [[$inst getBBox] xMin]
+  $inst setPlacementStatus PLACED
+  $inst setLocation [expr {($left / $grid) * $grid}] [[$inst getBBox] yMin]
   $inst setPlacementStatus LOCKED
 }
 
@@ -44,9 +51,10 @@ foreach inst [$block getInsts] {
   }
 }
 
-# Within a half-bank the eight word columns stand in pairs, back to back with their pins
-# facing a routing channel, and the 256-row tiles of a column are stacked. The half-banks
-# form a grid whose columns count is chosen to keep the array near square.
+# Within a half-bank the eight word columns stand in pairs with a routing channel between
+# them, and the 256-row tiles of a column are stacked. The half-banks form a grid whose
+# number of columns keeps the array near square. Every macro keeps its pins on the left,
+# because mirrored pins fall off the tracks.
 if {[llength $dmem] > 0} {
   set gap 2.0
   set tiles 0
@@ -89,24 +97,20 @@ if {[llength $dmem] > 0} {
     set hb_x [expr {$origin_x + ($hb % $grid_cols) * ($hb_w + $channel)}]
     set hb_y [expr {$origin_y + ($hb / $grid_cols) * ($hb_h + $channel)}]
     set pair [expr {$col / 2}]
-    # the even column of a pair is mirrored, so that both face the channel between them
-    if {$col % 2 == 0} {
-      set x [expr {$hb_x + $pair * $pair_w}]
-      set orient MY
-    } else {
-      set x [expr {$hb_x + $pair * $pair_w + $macro_w + $channel}]
-      set orient R0
+    set x [expr {$hb_x + $pair * $pair_w}]
+    if {$col % 2 == 1} {
+      set x [expr {$x + $macro_w + $channel}]
     }
     set y [expr {$hb_y + $tile * ($macro_h + $gap)}]
-    put $inst [snap $x $site_w] [snap $y $row_h] $orient
+    put $inst [snap $x $site_w] [snap $y $row_h] R0
   }
 }
 
-# the other macros along the top edge from the left, pins facing right into the core
+# the other macros along the top edge from the left
 set x [expr {$core_lx + 10.0}]
 foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $others] {
   lassign [macro_size $inst] macro_w macro_h
   set y [snap [expr {$core_uy - $macro_h - 10.0}] $row_h]
-  put $inst [snap $x $site_w] $y MY
+  put $inst [snap $x $site_w] $y R0
   set x [expr {$x + $macro_w + 12.0}]
 }
