@@ -23,15 +23,19 @@ proc macro_size {inst} {
   return [list [expr {[$master getWidth] / double($dbu)}] [expr {[$master getHeight] / double($dbu)}]]
 }
 
-# The left edge moves down to a multiple of 0.432 um, which holds both the sites (0.054 um)
-# and the M5 tracks (0.048 um), because the router finds no access to pins off the tracks.
+# The router finds no access to macro pins that lie off the M4 and M5 tracks (pitch 0.048 um,
+# offset 0.012 um). The corner moves down and left onto a grid of 0.432 um by 2.16 um, which
+# holds the sites and rows as well as the tracks, so that every pin centre lies on a track.
 proc put {inst x y orient} {
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient -exact
   set dbu [[ord::get_db_block] getDefUnits]
-  set grid [expr {int(round(0.432 * $dbu))}]
-  set left [[$inst getBBox] xMin]
+  set grid_x [expr {int(round(0.432 * $dbu))}]
+  set grid_y [expr {int(round(2.16 * $dbu))}]
+  set box [$inst getBBox]
+  set left [expr {([$box xMin] / $grid_x) * $grid_x}]
+  set bottom [expr {([$box yMin] / $grid_y) * $grid_y}]
   $inst setPlacementStatus PLACED
-  $inst setLocation [expr {($left / $grid) * $grid}] [[$inst getBBox] yMin]
+  $inst setLocation $left $bottom
   $inst setPlacementStatus LOCKED
 }
 
@@ -72,7 +76,9 @@ if {[llength $dmem] > 0} {
   lassign [macro_size [lindex $dmem 0 3]] macro_w macro_h
   set pair_w [expr {2 * $macro_w + $channel + $gap}]
   set hb_w [expr {($cols / 2) * $pair_w}]
-  set hb_h [expr {$tiles * ($macro_h + $gap)}]
+  # stacked tiles keep a pitch on the 2.16 um grid, so that the corners stay apart
+  set tile_pitch [expr {ceil(($macro_h + $gap) / 2.16) * 2.16}]
+  set hb_h [expr {$tiles * $tile_pitch}]
 
   set grid_cols 1
   set best 1e9
@@ -101,7 +107,7 @@ if {[llength $dmem] > 0} {
     if {$col % 2 == 1} {
       set x [expr {$x + $macro_w + $channel}]
     }
-    set y [expr {$hb_y + $tile * ($macro_h + $gap)}]
+    set y [expr {$hb_y + $tile * $tile_pitch}]
     put $inst [snap $x $site_w] [snap $y $row_h] R0
   }
 }
