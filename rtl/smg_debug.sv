@@ -67,6 +67,7 @@ module smg_debug
   word_t dec_rdata;
   word_t mem_addr;
   logic  mem_in_tcm;
+  logic  mem_tcm_row;
   logic  mem_outstanding_q;
 
   logic halt_on_reset_q, halt_pend_q, resume_pend_q, resume_q, step_q, dpc_we_q;
@@ -183,10 +184,10 @@ module smg_debug
   end
 
   assign mem_addr = {memaddr_q, 2'b00};
+  assign mem_tcm_row = ptcm_row_present(mem_addr, TCM_ROWS);
+
   // a row past the program TCM depth goes to the load-store unit, which refuses it
-  assign mem_in_tcm = (mem_addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR && ptcm_row_present(
-      mem_addr, TCM_ROWS
-  );
+  assign mem_in_tcm = (mem_addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR && mem_tcm_row;
 
   // transfer sequencing
   // An access that is waiting on the core ends with an error when the core enters reset.

@@ -424,7 +424,7 @@ module smg_lsu
   dbg_state_e dbg_state_q, dbg_state_d;
   word_t dbg_addr_q;
   logic  dbg_err_q;
-  logic dbg_accept, dbg_err, dbg_dmem, dbg_ext, dbg_unc_start, pipe_empty;
+  logic dbg_accept, dbg_err, dbg_dmem, dbg_hole, dbg_ext, dbg_unc_start, pipe_empty;
   dbg_mem_rsp_t dbg_rsp_d;
 
   function automatic unc_req_t unc_of(logic write, word_t addr, logic [3:0] count, vec_t data);
@@ -506,10 +506,8 @@ module smg_lsu
                                                   e4_valid_q[0], e4_valid_q[1]});
   assign dbg_dmem = (dbg_req_i.addr & ~(DMEM_SIZE - 1)) == DMEM_ADDR;
   assign dbg_ext = !dbg_dmem && ((dbg_req_i.addr & ~(PTCM_SIZE - 1)) != PTCM_ADDR);
-  assign dbg_err = |dbg_req_i.addr[1:0] || (!dbg_dmem && !dbg_ext) ||
-                   (dbg_dmem && !dmem_row_present(
-      dbg_req_i.addr, DMEM_ROWS
-  ));
+  assign dbg_hole = dbg_dmem && !dmem_row_present(dbg_req_i.addr, DMEM_ROWS);
+  assign dbg_err = |dbg_req_i.addr[1:0] || (!dbg_dmem && !dbg_ext) || dbg_hole;
   assign dbg_accept = dbg_req_i.valid && dbg_state_q == DBG_IDLE && pipe_empty && sq_empty &&
                       unc_state_q == UNC_IDLE && active;
   assign dbg_unc_start = dbg_accept && !dbg_err && dbg_ext;
