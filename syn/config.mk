@@ -49,5 +49,7 @@ SMG_ICACHE_SETS ?= 128
 ifeq ($(DESIGN_NAME),smg_core)
   export VERILOG_TOP_PARAMS = HB_ROWS $(SMG_HB_ROWS) PTCM_ROWS $(SMG_PTCM_ROWS) ICACHE_SETS $(SMG_ICACHE_SETS)
   export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macro_place.tcl
-  export CORE_UTILIZATION = 40
+  # at 40% and the default density a quarter of the die was over the routing capacity
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY = 0.45
 endif
