@@ -4,7 +4,8 @@ module smg_debug
   import smg_pkg::*;
   import smg_sys_pkg::*;
 #(
-    parameter word_t PTCM_ADDR = PTCM_BASE
+    parameter word_t PTCM_ADDR = PTCM_BASE,
+    parameter int unsigned TCM_ROWS = PTCM_ROWS
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -66,6 +67,7 @@ module smg_debug
   word_t dec_rdata;
   word_t mem_addr;
   logic  mem_in_tcm;
+  logic  mem_tcm_row;
   logic  mem_outstanding_q;
 
   logic halt_on_reset_q, halt_pend_q, resume_pend_q, resume_q, step_q, dpc_we_q;
@@ -185,8 +187,11 @@ module smg_debug
               (dec_halted && !stopped);
   end
 
-  assign mem_addr   = {memaddr_q, 2'b00};
-  assign mem_in_tcm = (mem_addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR;
+  assign mem_addr = {memaddr_q, 2'b00};
+  assign mem_tcm_row = ptcm_row_present(mem_addr, TCM_ROWS);
+
+  // a row past the program TCM depth goes to the load-store unit, which refuses it
+  assign mem_in_tcm = (mem_addr & ~(PTCM_SIZE - 1)) == PTCM_ADDR && mem_tcm_row;
 
   // transfer sequencing
   // An access that is waiting on the core ends with an error when the core enters reset.

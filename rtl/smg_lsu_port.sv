@@ -4,9 +4,10 @@ module smg_lsu_port
   import smg_pkg::*;
   import smg_mem_pkg::*;
 #(
-    parameter logic  PORT      = 1'b0,
-    parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
-    parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE
+    parameter logic        PORT      = 1'b0,
+    parameter word_t       DMEM_ADDR = smg_pkg::DMEM_BASE,
+    parameter word_t       PTCM_ADDR = smg_pkg::PTCM_BASE,
+    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -34,7 +35,7 @@ module smg_lsu_port
 
   logic [3:0] count, half;
   logic [5:0] bytes;
-  logic dab_load, misalign, crosses_row, start_dmem, start_ptcm, last_row;
+  logic dab_load, misalign, crosses_row, start_dmem, start_ptcm, last_row, hole;
 
   assign count = grp_count(mem_i.n);
   assign half = count >> 1;
@@ -47,6 +48,14 @@ module smg_lsu_port
   assign start_ptcm = (addr_i & ~(PTCM_SIZE - 1)) == PTCM_ADDR;
   assign last_row = &addr_i[$clog2(DMEM_SIZE)-1:5];
 
+  // rows past the built depth; the last byte of a crossing access lies in the row of the
+  // address plus 32
+  assign hole = start_dmem && !(dmem_row_present(
+      addr_i, DMEM_ROWS
+  ) && (!crosses_row || dmem_row_present(
+      addr_up_i, DMEM_ROWS
+  )));
+
   // A load that only a watchpoint will fault still asks for its rows. The read changes
   // nothing, and it keeps the range compares off the request path.
   always_comb begin
@@ -58,7 +67,7 @@ module smg_lsu_port
     acc_o.route   = mem_i.route;
     acc_o.reg_idx = mem_i.reg_idx;
     acc_o.addr    = addr_i;
-    acc_o.dmem    = start_dmem && !(crosses_row && last_row);
+    acc_o.dmem    = start_dmem && !(crosses_row && last_row) && !hole;
     acc_o.ext     = !start_dmem && !start_ptcm;
     acc_o.load    = mem_i.valid && !mem_i.store && acc_o.dmem && !misalign;
   end
@@ -135,7 +144,8 @@ module smg_lsu_port
     end else if (e2_misalign) begin
       e2_acc_o.fault.valid = e2_acc_i.valid;
       e2_acc_o.fault.cause = EXC_MISALIGN;
-    end else if (e2_start_ptcm || (e2_crosses_row && !e2_acc_i.dmem) || e2_two_ext_i) begin
+    end else if (e2_start_ptcm || (e2_crosses_row && !e2_acc_i.dmem) ||
+                 (!e2_acc_i.dmem && !e2_acc_i.ext) || e2_two_ext_i) begin
       e2_acc_o.fault.valid = e2_acc_i.valid;
       e2_acc_o.fault.cause = EXC_ACCESS;
     end

@@ -116,4 +116,11 @@ if {[llength $ends] > 0} {
   report_checks -from [all_registers] -to [all_registers] -path_count 20 -format end > $out/paths.rpt
 }
 
+# data memory read path, from the macros to the load registers
+set macros [get_cells -quiet u_dmem.*u_macro]
+if {[llength $macros] > 0} {
+  report_checks -from $macros -path_count 1 > $out/dmem_read.rpt
+  report_checks -from $macros -path_count 10 -format end >> $out/dmem_read.rpt
+}
+
 write_netlist $out/$top.v

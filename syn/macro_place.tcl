@@ -1,0 +1,122 @@
+# data memory macros as one compact array at the centre of the core, the program TCM and
+# instruction cache macros in a row along the top edge
+
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set core [$block getCoreArea]
+set core_lx [expr {[$core xMin] / double($dbu)}]
+set core_ly [expr {[$core yMin] / double($dbu)}]
+set core_ux [expr {[$core xMax] / double($dbu)}]
+set core_uy [expr {[$core yMax] / double($dbu)}]
+
+# ASAP7 placement grid, so that macro edges fall on rows and sites
+set site_w 0.054
+set row_h 0.270
+
+proc snap {value step} {
+  return [expr {floor($value / $step) * $step}]
+}
+
+proc macro_size {inst} {
+  set master [$inst getMaster]
+  set dbu [[ord::get_db_block] getDefUnits]
+  return [list [expr {[$master getWidth] / double($dbu)}] [expr {[$master getHeight] / double($dbu)}]]
+}
+
+# The router finds no access to macro pins that lie off the M4 and M5 tracks (pitch 0.048 um,
+# offset 0.012 um). The corner moves down and left onto a grid of 0.432 um by 2.16 um, which
+# holds the sites and rows as well as the tracks, so that every pin centre lies on a track.
+proc put {inst x y orient} {
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient -exact
+  set dbu [[ord::get_db_block] getDefUnits]
+  set grid_x [expr {int(round(0.432 * $dbu))}]
+  set grid_y [expr {int(round(2.16 * $dbu))}]
+  set box [$inst getBBox]
+  set left [expr {([$box xMin] / $grid_x) * $grid_x}]
+  set bottom [expr {([$box yMin] / $grid_y) * $grid_y}]
+  $inst setPlacementStatus PLACED
+  $inst setLocation $left $bottom
+  $inst setPlacementStatus LOCKED
+}
+
+# sort the macros
+set dmem {}
+set others {}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set name [$inst getName]
+  # the database keeps the backslashes of escaped names
+  if {[regexp {u_dmem.*g_hb\\?\[(\d+)\\?\].*g_row\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]} $name -> hb tile col]} {
+    lappend dmem [list $hb $tile $col $inst]
+  } else {
+    lappend others $inst
+  }
+}
+
+# Within a half-bank the eight word columns stand in pairs with a routing channel between
+# them, and the 256-row tiles of a column are stacked. The half-banks form a grid whose
+# number of columns keeps the array near square. Every macro keeps its pins on the left,
+# because mirrored pins fall off the tracks.
+if {[llength $dmem] > 0} {
+  set gap 2.0
+  set tiles 0
+  set cols 0
+  set hbs 0
+  foreach entry $dmem {
+    lassign $entry hb tile col inst
+    set tiles [expr {max($tiles, $tile + 1)}]
+    set cols [expr {max($cols, $col + 1)}]
+    set hbs [expr {max($hbs, $hb + 1)}]
+  }
+
+  # the macros block M1 to M4 only, so wires leave the channels over them on M5 to M7
+  set channel 10.0
+  lassign [macro_size [lindex $dmem 0 3]] macro_w macro_h
+  set pair_w [expr {2 * $macro_w + $channel + $gap}]
+  set hb_w [expr {($cols / 2) * $pair_w}]
+  # stacked tiles keep a pitch on the 2.16 um grid, so that the corners stay apart
+  set tile_pitch [expr {ceil(($macro_h + $gap) / 2.16) * 2.16}]
+  set hb_h [expr {$tiles * $tile_pitch}]
+
+  set grid_cols 1
+  set best 1e9
+  foreach across {1 2 4 8} {
+    if {$hbs % $across != 0} {
+      continue
+    }
+    set skew [expr {abs($across * $hb_w - ($hbs / $across) * $hb_h)}]
+    if {$skew < $best} {
+      set best $skew
+      set grid_cols $across
+    }
+  }
+  set array_w [expr {$grid_cols * ($hb_w + $channel)}]
+  set array_h [expr {($hbs / $grid_cols) * ($hb_h + $channel)}]
+  set origin_x [snap [expr {($core_lx + $core_ux - $array_w) / 2}] $site_w]
+  set origin_y [snap [expr {($core_ly + $core_uy - $array_h) / 2}] $row_h]
+  puts "data memory array: $hbs half-banks, $grid_cols across, [format %.1f $array_w] x [format %.1f $array_h] um"
+
+  foreach entry $dmem {
+    lassign $entry hb tile col inst
+    set hb_x [expr {$origin_x + ($hb % $grid_cols) * ($hb_w + $channel)}]
+    set hb_y [expr {$origin_y + ($hb / $grid_cols) * ($hb_h + $channel)}]
+    set pair [expr {$col / 2}]
+    set x [expr {$hb_x + $pair * $pair_w}]
+    if {$col % 2 == 1} {
+      set x [expr {$x + $macro_w + $channel}]
+    }
+    set y [expr {$hb_y + $tile * $tile_pitch}]
+    put $inst [snap $x $site_w] [snap $y $row_h] R0
+  }
+}
+
+# the other macros along the top edge from the left
+set x [expr {$core_lx + 10.0}]
+foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $others] {
+  lassign [macro_size $inst] macro_w macro_h
+  set y [snap [expr {$core_uy - $macro_h - 10.0}] $row_h]
+  put $inst [snap $x $site_w] $y R0
+  set x [expr {$x + $macro_w + 12.0}]
+}
