@@ -10,6 +10,7 @@ module smg_imac
     input  logic                    e3_load_i,
     input  logic                    e4_load_i,
     input  imac_ctl_t               e1_ctl_i,
+    input  mul_sel_t                e1_mul_i,
     input  imac_ctl_t               e2_ctl_i,
     input  imac_ctl_t               e3_ctl_i,
     input  logic      [ACC_NUM-1:0] e2_acc_mask_i,
@@ -18,6 +19,7 @@ module smg_imac
     input  quad_t                   e1_a_i,
     input  quad_t                   e1_b_i,
     input  logic      [ACC_NUM-1:0] e4_acc_we_i,
+    input  logic      [ACC_NUM-1:0] e4_acc_fwd_i,
     input  logic                    commit_i,
     input  logic                    dbg_acc_we_i,
     input  logic      [        2:0] dbg_acc_idx_i,
@@ -39,29 +41,30 @@ module smg_imac
   // complex MAC k uses multipliers 4k to 4k+3 for ar*br, ai*bi, ar*bi, ai*br
   logic [MUL_NUM-1:0][HALF_W-1:0] a_half;
   logic [MUL_NUM-1:0][HALF_W-1:0] b_half;
-  logic ext_sign;
+  logic [HALF_W-1:0] a_lane;
+  logic [HALF_W-1:0] a_cplx;
+  logic [HALF_W-1:0] b_lane;
+  logic [HALF_W-1:0] b_cplx;
   mul_in_t [MUL_NUM-1:0] mul_a;
   mul_in_t [MUL_NUM-1:0] mul_b;
   mul_out_t [MUL_NUM-1:0] e1_prod;
 
-  assign ext_sign = e1_ctl_i.pmode != PM_UU;
-
   always_comb begin
     for (int m = 0; m < MUL_NUM; m++) begin
-      a_half[m] = e1_a_i[m/2][(m%2)*HALF_W+:HALF_W];
-      unique case (e1_ctl_i.bsel)
-        BS_LOW:  b_half[m] = e1_b_i[0][HALF_W-1:0];
-        BS_HIGH: b_half[m] = e1_b_i[0][XLEN-1:HALF_W];
-        default: b_half[m] = e1_b_i[m/2][(m%2)*HALF_W+:HALF_W];
-      endcase
+      a_lane = e1_a_i[m/2][(m%2)*HALF_W+:HALF_W];
+      a_cplx = e1_a_i[m/4][((m%4==0||m%4==2)?0 : HALF_W)+:HALF_W];
+      b_lane = e1_b_i[m/2][(m%2)*HALF_W+:HALF_W];
+      b_cplx = e1_b_i[m/4][((m%4==0||m%4==3)?0 : HALF_W)+:HALF_W];
 
-      if (e1_ctl_i.cplx) begin
-        a_half[m] = e1_a_i[m/4][((m%4==0||m%4==2)?0 : HALF_W)+:HALF_W];
-        b_half[m] = e1_b_i[m/4][((m%4==0||m%4==3)?0 : HALF_W)+:HALF_W];
-      end
+      a_half[m] = ({HALF_W{e1_mul_i.a_src[m][ASRC_LANE]}} & a_lane) |
+                  ({HALF_W{e1_mul_i.a_src[m][ASRC_CPLX]}} & a_cplx);
+      b_half[m] = ({HALF_W{e1_mul_i.b_src[m][BSRC_LANE]}} & b_lane) |
+                  ({HALF_W{e1_mul_i.b_src[m][BSRC_LOW]}} & e1_b_i[0][HALF_W-1:0]) |
+                  ({HALF_W{e1_mul_i.b_src[m][BSRC_HIGH]}} & e1_b_i[0][XLEN-1:HALF_W]) |
+                  ({HALF_W{e1_mul_i.b_src[m][BSRC_CPLX]}} & b_cplx);
 
-      mul_a[m]   = {ext_sign && a_half[m][HALF_W-1], a_half[m]};
-      mul_b[m]   = {ext_sign && b_half[m][HALF_W-1], b_half[m]};
+      mul_a[m] = {e1_mul_i.sign && a_half[m][HALF_W-1], a_half[m]};
+      mul_b[m] = {e1_mul_i.sign && b_half[m][HALF_W-1], b_half[m]};
       e1_prod[m] = mul_a[m] * mul_b[m];
     end
   end
@@ -136,7 +139,8 @@ module smg_imac
   // accumulate and extract in E3
 
   // accumulator i comes from E4 while E4 holds an op that writes it, so this forward
-  // and the 40-bit add form a one-cycle loop, the longest path of the unit
+  // and the 40-bit add form a one-cycle loop; its select is a registered copy of the
+  // E4 write mask
   acc_t [ACC_NUM-1:0] acc_q;
   acc_t [ACC_NUM-1:0] e4_acc_q;
   acc_t [ACC_NUM-1:0] acc_in;
@@ -144,7 +148,7 @@ module smg_imac
 
   always_comb begin
     for (int i = 0; i < ACC_NUM; i++) begin
-      acc_in[i] = e4_acc_we_i[i] ? e4_acc_q[i] : acc_q[i];
+      acc_in[i] = e4_acc_fwd_i[i] ? e4_acc_q[i] : acc_q[i];
       unique case (e3_ctl_i.amode)
         ACC_ADD: acc_sum[i] = acc_in[i] + e3_addend_q[i];
         ACC_SUB: acc_sum[i] = acc_in[i] - e3_addend_q[i];
@@ -232,6 +236,15 @@ module smg_imac
     for (int i = 0; i < ACC_NUM; i++) acc_written[i] = e4_acc_we_i[i] ? e4_acc_q[i] : '0;
   end
 
+  logic [MUL_NUM-1:0] src_onehot;
+
+  always_comb begin
+    for (int m = 0; m < MUL_NUM; m++) begin
+      src_onehot[m] = $onehot(e1_mul_i.a_src[m]) && $onehot(e1_mul_i.b_src[m]);
+    end
+  end
+
+  `SMG_ASSERT(OperandSelectOnehot, e2_load_i && !e1_ctl_i.accwr |-> &src_onehot)
   `SMG_ASSERT(NoDebugWriteAtCommit, !(dbg_acc_we_i && commit_i && e4_acc_we_i != '0))
   `SMG_ASSERT(AccWriteKnown, e4_acc_we_i != '0 |-> !$isunknown(acc_written))
   `SMG_ASSERT(AccKnown, !$isunknown(acc_q))

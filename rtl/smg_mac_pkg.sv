@@ -78,6 +78,22 @@ package smg_mac_pkg;
     ext_e       ext_kind;
   } imac_ctl_t;
 
+  // operand sources of each multiplier, one-hot
+  localparam int unsigned ASRC_NUM = 2;
+  localparam int unsigned ASRC_LANE = 0;
+  localparam int unsigned ASRC_CPLX = 1;
+  localparam int unsigned BSRC_NUM = 4;
+  localparam int unsigned BSRC_LANE = 0;
+  localparam int unsigned BSRC_LOW = 1;
+  localparam int unsigned BSRC_HIGH = 2;
+  localparam int unsigned BSRC_CPLX = 3;
+
+  typedef struct packed {
+    logic [MUL_NUM-1:0][ASRC_NUM-1:0] a_src;
+    logic [MUL_NUM-1:0][BSRC_NUM-1:0] b_src;
+    logic                             sign;
+  } mul_sel_t;
+
   typedef struct packed {
     logic               fp;
     logic               fma;
@@ -88,6 +104,7 @@ package smg_mac_pkg;
     logic [ACC_NUM-1:0] acc_mask;
     fp_ctl_t            fpc;
     imac_ctl_t          imc;
+    mul_sel_t           mul;
   } mac_ctl_t;
 
   typedef struct packed {
@@ -255,6 +272,23 @@ package smg_mac_pkg;
     ctl.ext = op.op inside {MAC_EXTR_H, MAC_EXTT_H, MAC_EXTS_W, MAC_ACCRD_L, MAC_ACCRD_H};
     ctl.rf_we = ctl.rf_we || ctl.ext;
     ctl.imc.accwr = op.op == MAC_ACCWR;
+
+
+    // multiplier operands, decoded here so that E1 holds only the operand select
+    ctl.mul.sign = ctl.imc.pmode != PM_UU;
+    for (int m = 0; m < MUL_NUM; m++) begin
+      if (ctl.imc.cplx) begin
+        ctl.mul.a_src[m][ASRC_CPLX] = 1'b1;
+        ctl.mul.b_src[m][BSRC_CPLX] = 1'b1;
+      end else begin
+        ctl.mul.a_src[m][ASRC_LANE] = 1'b1;
+        unique case (ctl.imc.bsel)
+          BS_LOW:  ctl.mul.b_src[m][BSRC_LOW] = 1'b1;
+          BS_HIGH: ctl.mul.b_src[m][BSRC_HIGH] = 1'b1;
+          default: ctl.mul.b_src[m][BSRC_LANE] = 1'b1;
+        endcase
+      end
+    end
 
     if (ctl.imac) ctl.acc_mask = acc_range(op.rd[2:0], lanes);
     else if (ctl.imc.accwr) ctl.acc_mask = acc_range(op.rd[2:0], words);

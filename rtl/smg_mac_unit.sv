@@ -157,6 +157,7 @@ module smg_mac_unit
   logic im_e3_load;
   logic im_e4_load;
   logic [ACC_NUM-1:0] e4_acc_we;
+  logic [ACC_NUM-1:0] e4_acc_fwd_q;
   quad_t acc_result;
   acc_t [ACC_NUM-1:0] e4_acc_data;
 
@@ -166,6 +167,16 @@ module smg_mac_unit
   assign im_e4_load = !ctrl_i.freeze && e3_valid_q && e3_ctl_q.acc_mask != '0;
   assign e4_acc_we = e4_valid_q ? e4_ctl_q.acc_mask : '0;
 
+  // E3 takes its accumulator from E4 by this copy of e4_acc_we, registered with E4 so
+  // that the select does not wait for the valid bit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e4_acc_fwd_q <= '0;
+    end else if (!ctrl_i.freeze) begin
+      e4_acc_fwd_q <= e3_valid_q && !ctrl_i.kill[2] ? e3_ctl_q.acc_mask : '0;
+    end
+  end
+
   smg_imac u_imac (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -173,6 +184,7 @@ module smg_mac_unit
       .e3_load_i     (im_e3_load),
       .e4_load_i     (im_e4_load),
       .e1_ctl_i      (e1_ctl.imc),
+      .e1_mul_i      (e1_ctl.mul),
       .e2_ctl_i      (e2_ctl_q.imc),
       .e3_ctl_i      (e3_ctl_q.imc),
       .e2_acc_mask_i (e2_ctl_q.acc_mask),
@@ -181,6 +193,7 @@ module smg_mac_unit
       .e1_a_i        (e1_a_i),
       .e1_b_i        (e1_b_i),
       .e4_acc_we_i   (e4_acc_we),
+      .e4_acc_fwd_i  (e4_acc_fwd_q),
       .commit_i      (ctrl_i.commit),
       .dbg_acc_we_i  (dbg_acc_we_i),
       .dbg_acc_idx_i (dbg_acc_idx_i),
@@ -292,6 +305,7 @@ module smg_mac_unit
   `SMG_ASSERT(E4SingleWriter, e4_valid_q |-> !(e4_ctl_q.rf_we && e4_ctl_q.flags_we))
   `SMG_ASSERT(E4HoldWhileFrozen, ctrl_i.freeze && e4_valid_q |=> e4_valid_q && $stable(e4_op_q))
   `SMG_ASSERT(E4DataHoldWhileFrozen, ctrl_i.freeze && e4_rf_we_o |=> $stable(e4_data_active))
+  `SMG_ASSERT(AccForwardCopy, e4_acc_fwd_q == e4_acc_we)
   `SMG_COVER(AccForwardUsed, e3_valid_q && e3_ctl_q.imac && (e4_acc_we & e3_ctl_q.acc_mask) != '0)
   `SMG_COVER(FrozenCommitLater, ctrl_i.freeze && e4_valid_q && e4_acc_we != '0)
 
