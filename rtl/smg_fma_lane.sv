@@ -289,6 +289,7 @@ module smg_fma_lane
   logic [FP_PROD_W-1:0] e2_prod_q;
   logic [FMA_W-1:0] e2_add_q;
   logic e2_sticky_q;
+  logic e2_sub_q;
   logic e2_sign_prod_q;
   logic e2_sign_add_q;
   exp_t e2_exp_q;
@@ -299,6 +300,7 @@ module smg_fma_lane
       e2_prod_q <= e1_prod;
       e2_add_q <= e1_add;
       e2_sticky_q <= e1_sticky;
+      e2_sub_q <= sign_prod ^ sign_add;
       e2_sign_prod_q <= sign_prod;
       e2_sign_add_q <= sign_add;
       e2_exp_q <= e1_exp;
@@ -310,7 +312,6 @@ module smg_fma_lane
 
   // an effective subtraction with addend bits below the field borrows one, and the
   // remainder of that unit stays in the sticky bit
-  logic e2_sub;
   logic [FMA_W-1:0] prod_field;
   logic [FMA_W-1:0] sum;
   logic [FMA_W:0] diff_prod;
@@ -320,7 +321,6 @@ module smg_fma_lane
   logic e2_sign;
   logic [FMA_LZC_W-1:0] e2_lzc;
 
-  assign e2_sub = e2_sign_prod_q ^ e2_sign_add_q;
   assign prod_field = {{(FMA_W - FP_PROD_W - 2) {1'b0}}, e2_prod_q, 2'b00};
 
   // The three adders select their upper halves by the carry of the lower ones. The
@@ -337,16 +337,45 @@ module smg_fma_lane
   assign sum = prod_plus_add[FMA_W-1:0];
   assign diff_prod = {!prod_minus_add[FMA_W], prod_minus_add[FMA_W-1:0]};
   assign diff_add = add_minus_prod[FMA_W-1:0];
-  assign e2_neg = e2_sub && diff_prod[FMA_W];
+  assign e2_neg = e2_sub_q && diff_prod[FMA_W];
 
   always_comb begin
-    if (!e2_sub) e2_mag = sum;
+    if (!e2_sub_q) e2_mag = sum;
     else if (e2_neg) e2_mag = diff_add;
     else e2_mag = diff_prod[FMA_W-1:0];
   end
 
   assign e2_sign = e2_neg ? e2_sign_add_q : e2_sign_prod_q;
-  assign e2_lzc  = lead_zeros(e2_mag);
+
+  // normalization shift limit, where the exponent reaches 1
+  exp_t e2_limit;
+  logic [FMA_W-1:0] e2_marker;
+
+  assign e2_limit = e2_exp_q + exp_t'(ALIGN_GAP - 1);
+
+  always_comb begin
+    e2_marker = '0;
+    if (e2_limit >= 0 && e2_limit < exp_t'(FMA_W)) begin
+      e2_marker = {1'b1, (FMA_W - 1)'(0)} >> e2_limit[FMA_LZC_W-1:0];
+    end
+  end
+
+  // A marker one at the limit stops the count there, which makes the count the
+  // normalization shift itself. Each candidate is counted before the sign of the
+  // difference selects one, so the counts do not wait for the adder carry.
+  logic [FMA_LZC_W-1:0] lzc_sum;
+  logic [FMA_LZC_W-1:0] lzc_diff_prod;
+  logic [FMA_LZC_W-1:0] lzc_diff_add;
+
+  assign lzc_sum = lead_zeros(sum | e2_marker);
+  assign lzc_diff_prod = lead_zeros(diff_prod[FMA_W-1:0] | e2_marker);
+  assign lzc_diff_add = lead_zeros(diff_add | e2_marker);
+
+  always_comb begin
+    if (!e2_sub_q) e2_lzc = lzc_sum;
+    else if (e2_neg) e2_lzc = lzc_diff_add;
+    else e2_lzc = lzc_diff_prod;
+  end
 
   // E3 registers
   logic [FMA_W-1:0] e3_mag_q;
@@ -354,7 +383,7 @@ module smg_fma_lane
   logic e3_sticky_q;
   logic e3_sign_q;
   logic e3_sub_q;
-  exp_t e3_exp_q;
+  exp_t e3_limit_q;
   fixed_t e3_fixed_q;
 
   always_ff @(posedge clk_i) begin
@@ -363,8 +392,8 @@ module smg_fma_lane
       e3_lzc_q <= e2_lzc;
       e3_sticky_q <= e2_sticky_q;
       e3_sign_q <= e2_sign;
-      e3_sub_q <= e2_sub;
-      e3_exp_q <= e2_exp_q;
+      e3_sub_q <= e2_sub_q;
+      e3_limit_q <= e2_limit;
       e3_fixed_q <= e2_fixed_q;
     end
   end
@@ -373,9 +402,8 @@ module smg_fma_lane
 
   // the shift stops where the exponent reaches 1, which leaves subnormals in place
   fp_rm_e rm;
-  exp_t shift_limit;
-  logic [FMA_LZC_W-1:0] norm_shift;
   logic [FMA_W-1:0] norm;
+  exp_t exp_less;
   exp_t exp_res;
   logic [FP_MANT_W-1:0] mant;
   logic rnd_bit;
@@ -393,11 +421,9 @@ module smg_fma_lane
   assign rm = e3_rm_i;
 
   always_comb begin
-    shift_limit = e3_exp_q + exp_t'(ALIGN_GAP - 1);
-    if (shift_limit < exp_t'(e3_lzc_q)) norm_shift = shift_limit[FMA_LZC_W-1:0];
-    else norm_shift = e3_lzc_q;
-    norm = e3_mag_q << norm_shift;
-    exp_res = exp_t'(ALIGN_GAP) + e3_exp_q - exp_t'(norm_shift);
+    norm = e3_mag_q << e3_lzc_q;
+    exp_less = e3_limit_q - exp_t'(e3_lzc_q);
+    exp_res = exp_less + exp_t'(1);
 
     mant = norm[FMA_W-1-:FP_MANT_W];
     rnd_bit = norm[ADD_LSB-1];
@@ -407,9 +433,8 @@ module smg_fma_lane
     inexact = rnd_bit || stk_bit;
 
     // exponent minus one plus the hidden bit yields the biased exponent or zero
-    packed_sum = {10'(exp_res - exp_t'(1)), {(FP_MANT_W - 1) {1'b0}}} + (XLEN + 1)'(mant) +
-                 (XLEN + 1)'(inc);
-    overflow = exp_res >= exp_t'(EXP_ONES) || packed_sum[XLEN:FP_MANT_W-1] >= 10'(EXP_ONES);
+    packed_sum = {10'(exp_less), {(FP_MANT_W - 1) {1'b0}}} + (XLEN + 1)'(mant) + (XLEN + 1)'(inc);
+    overflow = exp_less >= exp_t'(EXP_ONES - 1) || packed_sum[XLEN:FP_MANT_W-1] >= 10'(EXP_ONES);
 
     // tininess after rounding, as if the exponent range were unbounded
     tiny = !norm[FMA_W-1] &&
