@@ -37,7 +37,7 @@ Pipeline
        grant registered, ALU and MAC first stage
    * - E2
      - the granted address drives the SRAM, ALU and shifter results, MAC
-       second stage
+       second stage, FP add and leading-zero count
    * - E3
      - SRAM data, load alignment and routing, MAC accumulate, FP normalize
        and round
@@ -61,6 +61,18 @@ lanes, the stores and the operands passed to the other block and the address
 units. Operand groups are aligned to their size, so each operand word reads
 only the registers and the source words that can hold it. A word beyond the
 size of its group therefore holds no defined value, and no unit uses it.
+
+The MAC/FP unit takes its control from IS too. With the rest of the MAC
+control, decode gives each 16-bit multiplier a one-hot choice of its operand
+halves (its own lane, the low or high half of the first word, or the complex
+pair) and the sign extension, so E1 holds only the operand mux and the
+multiply. In an FP lane, E2 adds the aligned addend and counts the leading
+zeros of each candidate sum. A marker bit at the position where the exponent
+would reach 1 stops the count there, so the count registered into E3 is the
+normalization shift itself, and E3 only shifts, rounds and packs. A MAC in E3
+takes its accumulator from E4 while E4 holds an operation that writes it. The
+select of that forward is a copy of the E4 write mask in a register of its
+own, so it does not wait for the E4 valid bit.
 
 Scoreboard
 ----------
