@@ -80,22 +80,57 @@ module smg_fma_lane
   endfunction
 
   // A tree of pairs, the upper half first, so the count is not a chain through every
-  // bit. Ones below the field stop the count at FMA_W.
-  function automatic logic [FMA_LZC_W-1:0] lead_zeros(logic [FMA_W-1:0] v);
-    localparam int unsigned PAD_W = 1 << FMA_LZC_W;
-    logic [    PAD_W-1:0]                padded;
-    logic [    PAD_W-1:0]                any;
-    logic [    PAD_W-1:0][FMA_LZC_W-1:0] count;
-    logic                                any_next;
-    logic [FMA_LZC_W-1:0]                count_next;
+  // bit. Ones below the field stop the count at FMA_W. E2 runs the first LZC_SPLIT
+  // levels and E3 the rest.
+  localparam int unsigned LZC_PAD_W = 1 << FMA_LZC_W;
+  localparam int unsigned LZC_SPLIT = 4;
+  localparam int unsigned LZC_BLOCKS = LZC_PAD_W >> LZC_SPLIT;
 
-    padded = {v, {(PAD_W - FMA_W) {1'b1}}};
-    for (int j = 0; j < PAD_W; j++) begin
-      any[j]   = padded[PAD_W-1-j];
+  typedef struct packed {
+    logic [LZC_BLOCKS-1:0]                any;
+    logic [LZC_BLOCKS-1:0][LZC_SPLIT-1:0] count;
+  } lzc_part_t;
+
+  function automatic lzc_part_t lead_zeros_part(logic [FMA_W-1:0] v);
+    logic      [LZC_PAD_W-1:0]                padded;
+    logic      [LZC_PAD_W-1:0]                any;
+    logic      [LZC_PAD_W-1:0][LZC_SPLIT-1:0] count;
+    logic                                     any_next;
+    logic      [LZC_SPLIT-1:0]                count_next;
+    lzc_part_t                                part;
+
+    padded = {v, {(LZC_PAD_W - FMA_W) {1'b1}}};
+    for (int j = 0; j < LZC_PAD_W; j++) begin
+      any[j]   = padded[LZC_PAD_W-1-j];
       count[j] = '0;
     end
-    for (int level = 1; level <= FMA_LZC_W; level++) begin
-      for (int j = 0; j < (PAD_W >> level); j++) begin
+    for (int level = 1; level <= LZC_SPLIT; level++) begin
+      for (int j = 0; j < (LZC_PAD_W >> level); j++) begin
+        any_next   = any[2*j] || any[2*j+1];
+        count_next = any[2*j] ? count[2*j] : (count[2*j+1] | LZC_SPLIT'(1 << (level - 1)));
+        any[j]     = any_next;
+        count[j]   = count_next;
+      end
+    end
+    for (int j = 0; j < LZC_BLOCKS; j++) begin
+      part.any[j]   = any[j];
+      part.count[j] = count[j];
+    end
+    return part;
+  endfunction
+
+  function automatic logic [FMA_LZC_W-1:0] lead_zeros_done(lzc_part_t part);
+    logic [LZC_BLOCKS-1:0]                any;
+    logic [LZC_BLOCKS-1:0][FMA_LZC_W-1:0] count;
+    logic                                 any_next;
+    logic [ FMA_LZC_W-1:0]                count_next;
+
+    for (int j = 0; j < LZC_BLOCKS; j++) begin
+      any[j]   = part.any[j];
+      count[j] = FMA_LZC_W'(part.count[j]);
+    end
+    for (int level = LZC_SPLIT + 1; level <= FMA_LZC_W; level++) begin
+      for (int j = 0; j < (LZC_PAD_W >> level); j++) begin
         any_next   = any[2*j] || any[2*j+1];
         count_next = any[2*j] ? count[2*j] : (count[2*j+1] | FMA_LZC_W'(1 << (level - 1)));
         any[j]     = any_next;
@@ -319,7 +354,7 @@ module smg_fma_lane
   logic e2_neg;
   logic [FMA_W-1:0] e2_mag;
   logic e2_sign;
-  logic [FMA_LZC_W-1:0] e2_lzc;
+  lzc_part_t e2_lzc;
 
   assign prod_field = {{(FMA_W - FP_PROD_W - 2) {1'b0}}, e2_prod_q, 2'b00};
 
@@ -363,13 +398,13 @@ module smg_fma_lane
   // A marker one at the limit stops the count there, which makes the count the
   // normalization shift itself. Each candidate is counted before the sign of the
   // difference selects one, so the counts do not wait for the adder carry.
-  logic [FMA_LZC_W-1:0] lzc_sum;
-  logic [FMA_LZC_W-1:0] lzc_diff_prod;
-  logic [FMA_LZC_W-1:0] lzc_diff_add;
+  lzc_part_t lzc_sum;
+  lzc_part_t lzc_diff_prod;
+  lzc_part_t lzc_diff_add;
 
-  assign lzc_sum = lead_zeros(sum | e2_marker);
-  assign lzc_diff_prod = lead_zeros(diff_prod[FMA_W-1:0] | e2_marker);
-  assign lzc_diff_add = lead_zeros(diff_add | e2_marker);
+  assign lzc_sum = lead_zeros_part(sum | e2_marker);
+  assign lzc_diff_prod = lead_zeros_part(diff_prod[FMA_W-1:0] | e2_marker);
+  assign lzc_diff_add = lead_zeros_part(diff_add | e2_marker);
 
   always_comb begin
     if (!e2_sub_q) e2_lzc = lzc_sum;
@@ -379,7 +414,7 @@ module smg_fma_lane
 
   // E3 registers
   logic [FMA_W-1:0] e3_mag_q;
-  logic [FMA_LZC_W-1:0] e3_lzc_q;
+  lzc_part_t e3_lzc_q;
   logic e3_sticky_q;
   logic e3_sign_q;
   logic e3_sub_q;
@@ -402,6 +437,7 @@ module smg_fma_lane
 
   // the shift stops where the exponent reaches 1, which leaves subnormals in place
   fp_rm_e rm;
+  logic [FMA_LZC_W-1:0] norm_shift;
   logic [FMA_W-1:0] norm;
   exp_t exp_less;
   exp_t exp_res;
@@ -421,8 +457,9 @@ module smg_fma_lane
   assign rm = e3_rm_i;
 
   always_comb begin
-    norm = e3_mag_q << e3_lzc_q;
-    exp_less = e3_limit_q - exp_t'(e3_lzc_q);
+    norm_shift = lead_zeros_done(e3_lzc_q);
+    norm = e3_mag_q << norm_shift;
+    exp_less = e3_limit_q - exp_t'(norm_shift);
     exp_res = exp_less + exp_t'(1);
 
     mant = norm[FMA_W-1-:FP_MANT_W];
