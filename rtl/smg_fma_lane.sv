@@ -140,16 +140,29 @@ module smg_fma_lane
     return count[0];
   endfunction
 
-  function automatic logic [FMA_W:0] select_add(logic [FMA_W-1:0] a, logic [FMA_W-1:0] b,
+  // Sklansky parallel prefix over the operand bits, with the carry in as bit 0
+  function automatic logic [FMA_W:0] prefix_add(logic [FMA_W-1:0] a, logic [FMA_W-1:0] b,
                                                 logic cin);
-    localparam int unsigned LOW_W = FMA_W / 2;
-    logic [LOW_W:0] low;
-    logic [FMA_W-LOW_W:0] high_0;
-    logic [FMA_W-LOW_W:0] high_1;
-    low    = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(cin);
-    high_0 = {1'b0, a[FMA_W-1:LOW_W]} + {1'b0, b[FMA_W-1:LOW_W]};
-    high_1 = {1'b0, a[FMA_W-1:LOW_W]} + {1'b0, b[FMA_W-1:LOW_W]} + (FMA_W - LOW_W + 1)'(1);
-    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
+    localparam int unsigned PREFIX_N = FMA_W + 1;
+    localparam int unsigned PREFIX_LEVELS = $clog2(PREFIX_N);
+    logic [PREFIX_N-1:0] half;
+    logic [PREFIX_N-1:0] gen;
+    logic [PREFIX_N-1:0] prop;
+    int unsigned low;
+
+    half = {a ^ b, 1'b0};
+    gen  = {a & b, cin};
+    prop = half;
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int unsigned i = 0; i < PREFIX_N; i++) begin
+        if (i[level]) begin
+          low = ((i >> level) << level) - 1;
+          gen[i] = gen[i] || (prop[i] && gen[low]);
+          prop[i] = prop[i] && prop[low];
+        end
+      end
+    end
+    return {gen[PREFIX_N-1], half[PREFIX_N-1:1] ^ gen[PREFIX_N-2:0]};
   endfunction
 
   // total order with -0 below +0, NaNs excluded by the caller
@@ -358,17 +371,18 @@ module smg_fma_lane
 
   assign prod_field = {{(FMA_W - FP_PROD_W - 2) {1'b0}}, e2_prod_q, 2'b00};
 
-  // The three adders select their upper halves by the carry of the lower ones. The
-  // carries out of the sum and of the reversed difference are not used.
+  // The three adders are written as prefix trees, which synthesis keeps, where an
+  // add operator was built as a carry chain. The carries out of the sum and of the
+  // reversed difference are not used.
   logic [FMA_W:0] prod_minus_add;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FMA_W:0] add_minus_prod;
   logic [FMA_W:0] prod_plus_add;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign prod_plus_add = select_add(prod_field, e2_add_q, 1'b0);
-  assign prod_minus_add = select_add(prod_field, ~e2_add_q, !e2_sticky_q);
-  assign add_minus_prod = select_add(e2_add_q, ~prod_field, 1'b1);
+  assign prod_plus_add = prefix_add(prod_field, e2_add_q, 1'b0);
+  assign prod_minus_add = prefix_add(prod_field, ~e2_add_q, !e2_sticky_q);
+  assign add_minus_prod = prefix_add(e2_add_q, ~prod_field, 1'b1);
   assign sum = prod_plus_add[FMA_W-1:0];
   assign diff_prod = {!prod_minus_add[FMA_W], prod_minus_add[FMA_W-1:0]};
   assign diff_add = add_minus_prod[FMA_W-1:0];
