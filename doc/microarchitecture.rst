@@ -66,10 +66,11 @@ The MAC/FP unit takes its control from IS too. With the rest of the MAC
 control, decode gives each 16-bit multiplier a one-hot choice of its operand
 halves (its own lane, the low or high half of the first word, or the complex
 pair) and the sign extension, so E1 holds only the operand mux and the
-multiply. In an FP lane, E2 adds the aligned addend and counts the leading
-zeros of each candidate sum. A marker bit at the position where the exponent
-would reach 1 stops the count there, so the count registered into E3 is the
-normalization shift itself, and E3 only shifts, rounds and packs. A MAC in E3
+multiply. In an FP lane, E2 adds the aligned addend with prefix adders and
+counts the leading zeros of each candidate sum in 16-bit blocks. A marker bit
+at the position where the exponent would reach 1 stops the count there. E3
+combines the block counts into the normalization shift, with no compare
+against the exponent, then shifts, rounds and packs. A MAC in E3
 takes its accumulator from E4 while E4 holds an operation that writes it. The
 select of that forward is a copy of the E4 write mask in a register of its
 own, so it does not wait for the E4 valid bit.
