@@ -148,7 +148,7 @@ module smg_fma_lane
     logic [PREFIX_N-1:0] half;
     logic [PREFIX_N-1:0] gen;
     logic [PREFIX_N-1:0] prop;
-    int unsigned low;
+    logic [PREFIX_LEVELS-1:0] low;
 
     half = {a ^ b, 1'b0};
     gen  = {a & b, cin};
@@ -156,7 +156,7 @@ module smg_fma_lane
     for (int level = 0; level < PREFIX_LEVELS; level++) begin
       for (int unsigned i = 0; i < PREFIX_N; i++) begin
         if (i[level]) begin
-          low = ((i >> level) << level) - 1;
+          low = PREFIX_LEVELS'(((i >> level) << level) - 1);
           gen[i] = gen[i] || (prop[i] && gen[low]);
           prop[i] = prop[i] && prop[low];
         end
