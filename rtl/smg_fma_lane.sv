@@ -80,22 +80,57 @@ module smg_fma_lane
   endfunction
 
   // A tree of pairs, the upper half first, so the count is not a chain through every
-  // bit. Ones below the field stop the count at FMA_W.
-  function automatic logic [FMA_LZC_W-1:0] lead_zeros(logic [FMA_W-1:0] v);
-    localparam int unsigned PAD_W = 1 << FMA_LZC_W;
-    logic [    PAD_W-1:0]                padded;
-    logic [    PAD_W-1:0]                any;
-    logic [    PAD_W-1:0][FMA_LZC_W-1:0] count;
-    logic                                any_next;
-    logic [FMA_LZC_W-1:0]                count_next;
+  // bit. Ones below the field stop the count at FMA_W. E2 runs the first LZC_SPLIT
+  // levels and E3 the rest.
+  localparam int unsigned LZC_PAD_W = 1 << FMA_LZC_W;
+  localparam int unsigned LZC_SPLIT = 4;
+  localparam int unsigned LZC_BLOCKS = LZC_PAD_W >> LZC_SPLIT;
 
-    padded = {v, {(PAD_W - FMA_W) {1'b1}}};
-    for (int j = 0; j < PAD_W; j++) begin
-      any[j]   = padded[PAD_W-1-j];
+  typedef struct packed {
+    logic [LZC_BLOCKS-1:0]                any;
+    logic [LZC_BLOCKS-1:0][LZC_SPLIT-1:0] count;
+  } lzc_part_t;
+
+  function automatic lzc_part_t lead_zeros_part(logic [FMA_W-1:0] v);
+    logic      [LZC_PAD_W-1:0]                padded;
+    logic      [LZC_PAD_W-1:0]                any;
+    logic      [LZC_PAD_W-1:0][LZC_SPLIT-1:0] count;
+    logic                                     any_next;
+    logic      [LZC_SPLIT-1:0]                count_next;
+    lzc_part_t                                part;
+
+    padded = {v, {(LZC_PAD_W - FMA_W) {1'b1}}};
+    for (int j = 0; j < LZC_PAD_W; j++) begin
+      any[j]   = padded[LZC_PAD_W-1-j];
       count[j] = '0;
     end
-    for (int level = 1; level <= FMA_LZC_W; level++) begin
-      for (int j = 0; j < (PAD_W >> level); j++) begin
+    for (int level = 1; level <= LZC_SPLIT; level++) begin
+      for (int j = 0; j < (LZC_PAD_W >> level); j++) begin
+        any_next   = any[2*j] || any[2*j+1];
+        count_next = any[2*j] ? count[2*j] : (count[2*j+1] | LZC_SPLIT'(1 << (level - 1)));
+        any[j]     = any_next;
+        count[j]   = count_next;
+      end
+    end
+    for (int j = 0; j < LZC_BLOCKS; j++) begin
+      part.any[j]   = any[j];
+      part.count[j] = count[j];
+    end
+    return part;
+  endfunction
+
+  function automatic logic [FMA_LZC_W-1:0] lead_zeros_done(lzc_part_t part);
+    logic [LZC_BLOCKS-1:0]                any;
+    logic [LZC_BLOCKS-1:0][FMA_LZC_W-1:0] count;
+    logic                                 any_next;
+    logic [ FMA_LZC_W-1:0]                count_next;
+
+    for (int j = 0; j < LZC_BLOCKS; j++) begin
+      any[j]   = part.any[j];
+      count[j] = FMA_LZC_W'(part.count[j]);
+    end
+    for (int level = LZC_SPLIT + 1; level <= FMA_LZC_W; level++) begin
+      for (int j = 0; j < (LZC_PAD_W >> level); j++) begin
         any_next   = any[2*j] || any[2*j+1];
         count_next = any[2*j] ? count[2*j] : (count[2*j+1] | FMA_LZC_W'(1 << (level - 1)));
         any[j]     = any_next;
@@ -105,16 +140,29 @@ module smg_fma_lane
     return count[0];
   endfunction
 
-  function automatic logic [FMA_W:0] select_add(logic [FMA_W-1:0] a, logic [FMA_W-1:0] b,
+  // Sklansky parallel prefix over the operand bits, with the carry in as bit 0
+  function automatic logic [FMA_W:0] prefix_add(logic [FMA_W-1:0] a, logic [FMA_W-1:0] b,
                                                 logic cin);
-    localparam int unsigned LOW_W = FMA_W / 2;
-    logic [LOW_W:0] low;
-    logic [FMA_W-LOW_W:0] high_0;
-    logic [FMA_W-LOW_W:0] high_1;
-    low    = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(cin);
-    high_0 = {1'b0, a[FMA_W-1:LOW_W]} + {1'b0, b[FMA_W-1:LOW_W]};
-    high_1 = {1'b0, a[FMA_W-1:LOW_W]} + {1'b0, b[FMA_W-1:LOW_W]} + (FMA_W - LOW_W + 1)'(1);
-    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
+    localparam int unsigned PREFIX_N = FMA_W + 1;
+    localparam int unsigned PREFIX_LEVELS = $clog2(PREFIX_N);
+    logic [PREFIX_N-1:0] half;
+    logic [PREFIX_N-1:0] gen;
+    logic [PREFIX_N-1:0] prop;
+    logic [PREFIX_LEVELS-1:0] low;
+
+    half = {a ^ b, 1'b0};
+    gen  = {a & b, cin};
+    prop = half;
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int unsigned i = 0; i < PREFIX_N; i++) begin
+        if (i[level]) begin
+          low = PREFIX_LEVELS'(((i >> level) << level) - 1);
+          gen[i] = gen[i] || (prop[i] && gen[low]);
+          prop[i] = prop[i] && prop[low];
+        end
+      end
+    end
+    return {gen[PREFIX_N-1], half[PREFIX_N-1:1] ^ gen[PREFIX_N-2:0]};
   endfunction
 
   // total order with -0 below +0, NaNs excluded by the caller
@@ -289,6 +337,7 @@ module smg_fma_lane
   logic [FP_PROD_W-1:0] e2_prod_q;
   logic [FMA_W-1:0] e2_add_q;
   logic e2_sticky_q;
+  logic e2_sub_q;
   logic e2_sign_prod_q;
   logic e2_sign_add_q;
   exp_t e2_exp_q;
@@ -299,6 +348,7 @@ module smg_fma_lane
       e2_prod_q <= e1_prod;
       e2_add_q <= e1_add;
       e2_sticky_q <= e1_sticky;
+      e2_sub_q <= sign_prod ^ sign_add;
       e2_sign_prod_q <= sign_prod;
       e2_sign_add_q <= sign_add;
       e2_exp_q <= e1_exp;
@@ -310,7 +360,6 @@ module smg_fma_lane
 
   // an effective subtraction with addend bits below the field borrows one, and the
   // remainder of that unit stays in the sticky bit
-  logic e2_sub;
   logic [FMA_W-1:0] prod_field;
   logic [FMA_W-1:0] sum;
   logic [FMA_W:0] diff_prod;
@@ -318,43 +367,72 @@ module smg_fma_lane
   logic e2_neg;
   logic [FMA_W-1:0] e2_mag;
   logic e2_sign;
-  logic [FMA_LZC_W-1:0] e2_lzc;
+  lzc_part_t e2_lzc;
 
-  assign e2_sub = e2_sign_prod_q ^ e2_sign_add_q;
   assign prod_field = {{(FMA_W - FP_PROD_W - 2) {1'b0}}, e2_prod_q, 2'b00};
 
-  // The three adders select their upper halves by the carry of the lower ones. The
-  // carries out of the sum and of the reversed difference are not used.
+  // The three adders are written as prefix trees, which synthesis keeps, where an
+  // add operator was built as a carry chain. The carries out of the sum and of the
+  // reversed difference are not used.
   logic [FMA_W:0] prod_minus_add;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FMA_W:0] add_minus_prod;
   logic [FMA_W:0] prod_plus_add;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign prod_plus_add = select_add(prod_field, e2_add_q, 1'b0);
-  assign prod_minus_add = select_add(prod_field, ~e2_add_q, !e2_sticky_q);
-  assign add_minus_prod = select_add(e2_add_q, ~prod_field, 1'b1);
+  assign prod_plus_add = prefix_add(prod_field, e2_add_q, 1'b0);
+  assign prod_minus_add = prefix_add(prod_field, ~e2_add_q, !e2_sticky_q);
+  assign add_minus_prod = prefix_add(e2_add_q, ~prod_field, 1'b1);
   assign sum = prod_plus_add[FMA_W-1:0];
   assign diff_prod = {!prod_minus_add[FMA_W], prod_minus_add[FMA_W-1:0]};
   assign diff_add = add_minus_prod[FMA_W-1:0];
-  assign e2_neg = e2_sub && diff_prod[FMA_W];
+  assign e2_neg = e2_sub_q && diff_prod[FMA_W];
 
   always_comb begin
-    if (!e2_sub) e2_mag = sum;
+    if (!e2_sub_q) e2_mag = sum;
     else if (e2_neg) e2_mag = diff_add;
     else e2_mag = diff_prod[FMA_W-1:0];
   end
 
   assign e2_sign = e2_neg ? e2_sign_add_q : e2_sign_prod_q;
-  assign e2_lzc  = lead_zeros(e2_mag);
+
+  // normalization shift limit, where the exponent reaches 1
+  exp_t e2_limit;
+  logic [FMA_W-1:0] e2_marker;
+
+  assign e2_limit = e2_exp_q + exp_t'(ALIGN_GAP - 1);
+
+  always_comb begin
+    e2_marker = '0;
+    if (e2_limit >= 0 && e2_limit < exp_t'(FMA_W)) begin
+      e2_marker = {1'b1, (FMA_W - 1)'(0)} >> e2_limit[FMA_LZC_W-1:0];
+    end
+  end
+
+  // A marker one at the limit stops the count there, which makes the count the
+  // normalization shift itself. Each candidate is counted before the sign of the
+  // difference selects one, so the counts do not wait for the adder carry.
+  lzc_part_t lzc_sum;
+  lzc_part_t lzc_diff_prod;
+  lzc_part_t lzc_diff_add;
+
+  assign lzc_sum = lead_zeros_part(sum | e2_marker);
+  assign lzc_diff_prod = lead_zeros_part(diff_prod[FMA_W-1:0] | e2_marker);
+  assign lzc_diff_add = lead_zeros_part(diff_add | e2_marker);
+
+  always_comb begin
+    if (!e2_sub_q) e2_lzc = lzc_sum;
+    else if (e2_neg) e2_lzc = lzc_diff_add;
+    else e2_lzc = lzc_diff_prod;
+  end
 
   // E3 registers
   logic [FMA_W-1:0] e3_mag_q;
-  logic [FMA_LZC_W-1:0] e3_lzc_q;
+  lzc_part_t e3_lzc_q;
   logic e3_sticky_q;
   logic e3_sign_q;
   logic e3_sub_q;
-  exp_t e3_exp_q;
+  exp_t e3_limit_q;
   fixed_t e3_fixed_q;
 
   always_ff @(posedge clk_i) begin
@@ -363,8 +441,8 @@ module smg_fma_lane
       e3_lzc_q <= e2_lzc;
       e3_sticky_q <= e2_sticky_q;
       e3_sign_q <= e2_sign;
-      e3_sub_q <= e2_sub;
-      e3_exp_q <= e2_exp_q;
+      e3_sub_q <= e2_sub_q;
+      e3_limit_q <= e2_limit;
       e3_fixed_q <= e2_fixed_q;
     end
   end
@@ -373,9 +451,9 @@ module smg_fma_lane
 
   // the shift stops where the exponent reaches 1, which leaves subnormals in place
   fp_rm_e rm;
-  exp_t shift_limit;
   logic [FMA_LZC_W-1:0] norm_shift;
   logic [FMA_W-1:0] norm;
+  exp_t exp_less;
   exp_t exp_res;
   logic [FP_MANT_W-1:0] mant;
   logic rnd_bit;
@@ -393,11 +471,10 @@ module smg_fma_lane
   assign rm = e3_rm_i;
 
   always_comb begin
-    shift_limit = e3_exp_q + exp_t'(ALIGN_GAP - 1);
-    if (shift_limit < exp_t'(e3_lzc_q)) norm_shift = shift_limit[FMA_LZC_W-1:0];
-    else norm_shift = e3_lzc_q;
+    norm_shift = lead_zeros_done(e3_lzc_q);
     norm = e3_mag_q << norm_shift;
-    exp_res = exp_t'(ALIGN_GAP) + e3_exp_q - exp_t'(norm_shift);
+    exp_less = e3_limit_q - exp_t'(norm_shift);
+    exp_res = exp_less + exp_t'(1);
 
     mant = norm[FMA_W-1-:FP_MANT_W];
     rnd_bit = norm[ADD_LSB-1];
@@ -407,9 +484,8 @@ module smg_fma_lane
     inexact = rnd_bit || stk_bit;
 
     // exponent minus one plus the hidden bit yields the biased exponent or zero
-    packed_sum = {10'(exp_res - exp_t'(1)), {(FP_MANT_W - 1) {1'b0}}} + (XLEN + 1)'(mant) +
-                 (XLEN + 1)'(inc);
-    overflow = exp_res >= exp_t'(EXP_ONES) || packed_sum[XLEN:FP_MANT_W-1] >= 10'(EXP_ONES);
+    packed_sum = {10'(exp_less), {(FP_MANT_W - 1) {1'b0}}} + (XLEN + 1)'(mant) + (XLEN + 1)'(inc);
+    overflow = exp_less >= exp_t'(EXP_ONES - 1) || packed_sum[XLEN:FP_MANT_W-1] >= 10'(EXP_ONES);
 
     // tininess after rounding, as if the exponent range were unbounded
     tiny = !norm[FMA_W-1] &&
