@@ -60,8 +60,8 @@ Instruction cache
 -----------------
 
 Fetch from an external address goes through a 4-way set-associative cache
-of 64-byte lines. It has 128 sets (32 KB) by default, and the ``SETS``
-parameter of ``smg_icache`` sets any power of two from 16 to 128. A miss
+of 64-byte lines. It has 128 sets (32 KB), which the core's parameter
+``ICACHE_SETS`` may reduce for a layout trial (see below). A miss
 refills its line with one wrapping two-beat AXI read, critical beat first.
 One refill is outstanding at a time, and fetches that hit go on while it
 runs. The refill goes into the lowest invalid way of the set, or, when every
@@ -128,7 +128,7 @@ the sizes above, and only a layout trial builds anything smaller.
      - a power of two up to 2048, at least 256 with the ASAP7 macros
    * - ``ICACHE_SETS``, sets of the instruction cache
      - 128
-     - a power of two, at least 128 with the ASAP7 macros
+     - a power of two from 16 to 128, exactly 128 with the ASAP7 macros
 
 A reduced depth leaves the address map as it is. Each bank keeps its 64 KB
 range, of which the first ``HB_ROWS`` times 64 bytes are built, and the

@@ -731,6 +731,8 @@ module smg_core
   `SMG_ASSERT_STATIC(
       ptcm_rows_fit,
       PTCM_ROWS >= 2 && PTCM_ROWS <= smg_pkg::PTCM_ROWS && (PTCM_ROWS & (PTCM_ROWS - 1)) == 0)
-  `SMG_ASSERT_STATIC(icache_sets_fit, ICACHE_SETS >= 2 && (ICACHE_SETS & (ICACHE_SETS - 1)) == 0)
+  `SMG_ASSERT_STATIC(
+      icache_sets_fit,
+      ICACHE_SETS >= 16 && ICACHE_SETS <= 128 && (ICACHE_SETS & (ICACHE_SETS - 1)) == 0)
 
 endmodule
