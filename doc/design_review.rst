@@ -258,3 +258,69 @@ manual.
      - A write's B response is sent only after the grant of its last beat
        (:doc:`interface`).
      - tb-boot-full; tb-boot-min
+
+Gaps closed after the reviews
+-----------------------------
+
+These weaknesses were found in testing and in the lists of known issues
+rather than by a review, and are kept here with their fixes and tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - The reset tests ran only on the build without the cache, so a core
+       reset during a refill, with an uncached access or with DMA bursts
+       outstanding was not seen at the top level.
+     - major
+     - Each reset alone on the full build with that traffic in flight,
+       and an access on each port in the first cycle after each reset.
+     - tb-reset-full
+   * - G2
+     - The model accepted any WATCH fault that the core reported and did
+       not apply the debugger's writes.
+     - major
+     - Every APB transfer reaches the model, which predicts watchpoints,
+       breakpoints, halts and the state after debug writes.
+     - tb-random-debug; test-model
+   * - G3
+     - Interrupt latency was measured at commit less the execute stages,
+       not at issue as the target states.
+     - minor
+     - Measured at issue with the core's cycle counter; the commit figure
+       is a cross-check.
+     - tb-case-irq_latency
+   * - G4
+     - The DMA slave accepted eight reads and eight writes at once, sixteen
+       transactions against the limit of eight.
+     - major
+     - One limit of eight over reads and writes together, with the last
+       slot taken in turns.
+     - tb-case-dma_limit; make formal (dma_slave)
+   * - G5
+     - Code changed in external memory could not be fetched anew, and one
+       round-robin victim counter let a miss in one set evict a hot line
+       of another.
+     - major
+     - ICCTL.INV invalidates the cache, a refill in flight is dropped, and
+       each set has its own pseudo-LRU tree.
+     - tb-case-icache_inv; tb-case-icache_inv_refill; tb-case-icache_plru
+   * - G6
+     - A flush from E4 left the calls and returns of discarded lines on the
+       return stack.
+     - minor
+     - A committed copy restores the E1 and fetch copies at a flush from
+       E4.
+     - tb-case-ras_exception; tb-case-ras_irq
+   * - G7
+     - Some LOOP lines restarted fetch at the body, about two cycles, on
+       every outer pass of a nest that shares its end line.
+     - minor
+     - Loops are set up from the fetch block in F2.
+     - tb-case-loop_nest

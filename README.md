@@ -90,20 +90,31 @@ are named in `tools/README.rst`.
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it, on the
-default build, with the reference model checking every committed line.
+Each figure below was measured by the make target named beside it. The
+simulation figures are of the default build, with the reference model
+checking every committed line; the boot, netlist and layout rows say what
+they ran on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | FP32 50-tap FIR, 1,024 samples | at least 85% of 8 FMAs a cycle | 93.6% (6,836 cycles) | tb-fir-fp32 |
 | 16-bit 50-tap FIR, 1,024 samples | at least 80% of 16 MACs a cycle | 97.1% (3,295 cycles) | tb-fir-q15 |
 | FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
-| first handler line after an interrupt, idle bus | at most 20 cycles | 13.5 running, 10.8 from IDLE | tb-case-irq_latency |
+| first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.8 and 11.0 at commit, as a cross-check) | tb-case-irq_latency |
 | mispredict penalty | at most 6 cycles | 5, or 6 when the target straddles two fetch blocks | tb-case-mispredict |
 | result delays 1, 2, 3, 4 | as specified | all 29 producer and distance pairs exact | tb-case-delays |
 | DMA against a store loop on the same word | once in every 4 cycles | 283 accesses in 1,088 cycles | tb-case-dma_word |
+| DMA streams of reads and of writes | one beat a cycle | 1.000 and 1.000 over 2,000 cycles | tb-case-dma_stream |
+| DMA transactions accepted and not finished | at most 8 | 8 with responses held; the 9th accepted one cycle after a response | tb-case-dma_limit |
+| nested zero-overhead loops, distinct and shared end lines | no cycle beyond the lines | cycles equal to lines in all six nests | tb-case-loop_nest |
+| calls and returns discarded by an exception or interrupt | no mispredict beyond each transfer's first BTB miss | 8 mispredicts for 8 transfers in each test | tb-case-ras_exception, tb-case-ras_irq |
+| three hot lines of one cache set against misses beside them, 24 passes | no target | 4 refills of the hot lines (36 with one global round-robin victim), 1,397 cycles | tb-case-icache_plru |
 | FP lanes against softfloat vectors | all pass | 31,500 vectors, 0 failures | test-mac |
-| one-line RTL faults | each caught or waived | 28 of 30 caught, 2 waived with reasons | mutants |
+| boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 28 s | gate |
+| one-line RTL faults | each caught or waived | 29 of 30 caught, 1 waived with its reason | mutants |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.7% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
-| clock, slow corner | 2,780 ps | met with 36 ps by the synthesis tool's layout estimate; -349 ps with ideal clocks before repair; not laid out whole (see known issues) | synth |
+| RTL line and branch coverage | 90% | COVERAGE | coverage |
+| compute block cells | no target | 126,897 (176,083 before the bypass selects moved to IS) | synth-unit SYNTH_TOP=smg_cblock |
+| clock, slow corner, full-size synthesis | 2,780 ps | -374 ps with ideal clocks before repair; met with 24 ps by the synthesis tool's layout estimate (see known issues) | synth |
+| whole-core layout at reduced memory depths | every net routed, no DRC, no negative slack, netlist equal to RTL | PNR_FIG | pnr |
