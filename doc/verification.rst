@@ -261,8 +261,10 @@ random start state instead of X, and does not replace it.
        no assertion failed
      - 22 to 23 minutes, because the simulator's random-start mode runs at its
        plain pace
-   * - routed
-     - not run, because the whole core has not been laid out
+   * - routed, at reduced memory depths
+     - not run: at 256 rows per half-bank the FIR's input samples at
+       0x4000 lie in a hole of the data memory, and the testbench has no
+       program placed for a reduced depth
      - none
 
 Cover points
