@@ -245,66 +245,66 @@ package smg_pkg;
   } shf_op_e;
 
   typedef enum logic [5:0] {
-    MAC_FADD     = 6'h00,
-    MAC_FSUB     = 6'h01,
-    MAC_FMUL     = 6'h02,
-    MAC_FMA      = 6'h03,
-    MAC_FMS      = 6'h04,
-    MAC_FNMA     = 6'h05,
-    MAC_FNMS     = 6'h06,
-    MAC_FMUL_B   = 6'h07,
-    MAC_FMA_B    = 6'h08,
-    MAC_FMS_B    = 6'h09,
-    MAC_FNMA_B   = 6'h0A,
-    MAC_FNMS_B   = 6'h0B,
-    MAC_FMIN     = 6'h0C,
-    MAC_FMAX     = 6'h0D,
-    MAC_FABS     = 6'h0E,
-    MAC_FNEG     = 6'h0F,
-    MAC_FCMP     = 6'h10,
-    MAC_FTOI     = 6'h11,
-    MAC_ITOF     = 6'h12,
-    MAC_FTOQ     = 6'h13,
-    MAC_QTOF     = 6'h14,
-    MAC_CMPY     = 6'h15,
-    MAC_CMAC     = 6'h16,
-    MAC_CMSU     = 6'h17,
-    MAC_CMPYJ    = 6'h18,
-    MAC_CMACJ    = 6'h19,
-    MAC_CMSUJ    = 6'h1A,
-    MAC_EXTR_H   = 6'h1B,
-    MAC_EXTT_H   = 6'h1C,
-    MAC_EXTS_W   = 6'h1D,
-    MAC_ACCRD_H  = 6'h1E,
-    MAC_ACCWR    = 6'h1F,
-    MAC_MPY_SS   = 6'h20,
-    MAC_MAC_SS   = 6'h21,
-    MAC_MSU_SS   = 6'h22,
-    MAC_MPY_UU   = 6'h23,
-    MAC_MAC_UU   = 6'h24,
-    MAC_MSU_UU   = 6'h25,
-    MAC_MPY_Q    = 6'h26,
-    MAC_MAC_Q    = 6'h27,
-    MAC_MSU_Q    = 6'h28,
-    MAC_MPYL_SS  = 6'h29,
-    MAC_MACL_SS  = 6'h2A,
-    MAC_MSUL_SS  = 6'h2B,
-    MAC_MPYL_UU  = 6'h2C,
-    MAC_MACL_UU  = 6'h2D,
-    MAC_MSUL_UU  = 6'h2E,
-    MAC_MPYL_Q   = 6'h2F,
-    MAC_MACL_Q   = 6'h30,
-    MAC_MSUL_Q   = 6'h31,
-    MAC_MPYH_SS  = 6'h32,
-    MAC_MACH_SS  = 6'h33,
-    MAC_MSUH_SS  = 6'h34,
-    MAC_MPYH_UU  = 6'h35,
-    MAC_MACH_UU  = 6'h36,
-    MAC_MSUH_UU  = 6'h37,
-    MAC_MPYH_Q   = 6'h38,
-    MAC_MACH_Q   = 6'h39,
-    MAC_MSUH_Q   = 6'h3A,
-    MAC_ACCRD_L  = 6'h3B
+    MAC_FADD    = 6'h00,
+    MAC_FSUB    = 6'h01,
+    MAC_FMUL    = 6'h02,
+    MAC_FMA     = 6'h03,
+    MAC_FMS     = 6'h04,
+    MAC_FNMA    = 6'h05,
+    MAC_FNMS    = 6'h06,
+    MAC_FMUL_B  = 6'h07,
+    MAC_FMA_B   = 6'h08,
+    MAC_FMS_B   = 6'h09,
+    MAC_FNMA_B  = 6'h0A,
+    MAC_FNMS_B  = 6'h0B,
+    MAC_FMIN    = 6'h0C,
+    MAC_FMAX    = 6'h0D,
+    MAC_FABS    = 6'h0E,
+    MAC_FNEG    = 6'h0F,
+    MAC_FCMP    = 6'h10,
+    MAC_FTOI    = 6'h11,
+    MAC_ITOF    = 6'h12,
+    MAC_FTOQ    = 6'h13,
+    MAC_QTOF    = 6'h14,
+    MAC_CMPY    = 6'h15,
+    MAC_CMAC    = 6'h16,
+    MAC_CMSU    = 6'h17,
+    MAC_CMPYJ   = 6'h18,
+    MAC_CMACJ   = 6'h19,
+    MAC_CMSUJ   = 6'h1A,
+    MAC_EXTR_H  = 6'h1B,
+    MAC_EXTT_H  = 6'h1C,
+    MAC_EXTS_W  = 6'h1D,
+    MAC_ACCRD_H = 6'h1E,
+    MAC_ACCWR   = 6'h1F,
+    MAC_MPY_SS  = 6'h20,
+    MAC_MAC_SS  = 6'h21,
+    MAC_MSU_SS  = 6'h22,
+    MAC_MPY_UU  = 6'h23,
+    MAC_MAC_UU  = 6'h24,
+    MAC_MSU_UU  = 6'h25,
+    MAC_MPY_Q   = 6'h26,
+    MAC_MAC_Q   = 6'h27,
+    MAC_MSU_Q   = 6'h28,
+    MAC_MPYL_SS = 6'h29,
+    MAC_MACL_SS = 6'h2A,
+    MAC_MSUL_SS = 6'h2B,
+    MAC_MPYL_UU = 6'h2C,
+    MAC_MACL_UU = 6'h2D,
+    MAC_MSUL_UU = 6'h2E,
+    MAC_MPYL_Q  = 6'h2F,
+    MAC_MACL_Q  = 6'h30,
+    MAC_MSUL_Q  = 6'h31,
+    MAC_MPYH_SS = 6'h32,
+    MAC_MACH_SS = 6'h33,
+    MAC_MSUH_SS = 6'h34,
+    MAC_MPYH_UU = 6'h35,
+    MAC_MACH_UU = 6'h36,
+    MAC_MSUH_UU = 6'h37,
+    MAC_MPYH_Q  = 6'h38,
+    MAC_MACH_Q  = 6'h39,
+    MAC_MSUH_Q  = 6'h3A,
+    MAC_ACCRD_L = 6'h3B
   } mac_op_e;
 
   typedef enum logic [4:0] {
@@ -467,10 +467,10 @@ package smg_pkg;
   localparam int unsigned PERF_NUM = 11;
 
   typedef struct packed {
-    logic [7:0]  act;
-    logic [5:0]  reserved;
-    logic        exc;
-    logic        ie;
+    logic [7:0] act;
+    logic [5:0] reserved;
+    logic       exc;
+    logic       ie;
   } status_t;
 
   typedef struct packed {
@@ -484,15 +484,15 @@ package smg_pkg;
 
   // listed in priority order within a line, highest first
   typedef enum logic [3:0] {
-    EXC_NONE      = 4'd0,
-    EXC_FETCH     = 4'd1,
-    EXC_ILLEGAL   = 4'd2,
-    EXC_WATCH     = 4'd3,
-    EXC_MISALIGN  = 4'd4,
-    EXC_ACCESS    = 4'd5,
-    EXC_FP        = 4'd6,
-    EXC_TRAP      = 4'd7,
-    EXC_AXI       = 4'd8
+    EXC_NONE     = 4'd0,
+    EXC_FETCH    = 4'd1,
+    EXC_ILLEGAL  = 4'd2,
+    EXC_WATCH    = 4'd3,
+    EXC_MISALIGN = 4'd4,
+    EXC_ACCESS   = 4'd5,
+    EXC_FP       = 4'd6,
+    EXC_TRAP     = 4'd7,
+    EXC_AXI      = 4'd8
   } exc_cause_e;
 
   typedef struct packed {
@@ -507,14 +507,14 @@ package smg_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                       valid;
-    word_t                      pc;
-    logic [2:0]                 count;
-    logic [LINE_MAX-1:0][31:0]  instr;
-    logic                       fetch_err;
-    word_t                      pred_npc;
-    logic                       pred_taken;
-    logic [1:0]                 pred_loop;
+    logic                      valid;
+    word_t                     pc;
+    logic [2:0]                count;
+    logic [LINE_MAX-1:0][31:0] instr;
+    logic                      fetch_err;
+    word_t                     pred_npc;
+    logic                      pred_taken;
+    logic [1:0]                pred_loop;
   } fetch_line_t;
 
   typedef struct packed {
@@ -541,13 +541,13 @@ package smg_pkg;
 
   // loop effects a line carries from E1 to commit
   typedef struct packed {
-    logic             setup;
-    logic             setup_idx;
-    word_t            setup_lc;
-    word_t            setup_ls;
-    word_t            setup_le;
-    logic [1:0]       dec;
-    logic [1:0]       exit;
+    logic       setup;
+    logic       setup_idx;
+    word_t      setup_lc;
+    word_t      setup_ls;
+    word_t      setup_le;
+    logic [1:0] dec;
+    logic [1:0] exit;
   } loop_fx_t;
 
   // ---------------------------------------------------------------------------
@@ -603,7 +603,7 @@ package smg_pkg;
     ag_idx_t    ptr;
     addr_mode_e mode;
     ag_idx_t    mreg;
-    word_t      offset;  // in halfwords
+    word_t      offset;   // in halfwords
   } mem_dec_t;
 
   typedef struct packed {
@@ -624,21 +624,21 @@ package smg_pkg;
 
   // decode clears every op of a line that is illegal or has a fetch error
   typedef struct packed {
-    logic                valid;
-    word_t               pc;
-    word_t               npc_seq;
-    word_t               pred_npc;
-    logic                pred_taken;
-    logic [1:0]          pred_loop;
-    logic [2:0]          count;
-    logic                illegal;
-    logic                fetch_err;
-    alu_dec_t [1:0]      alu;
-    shf_dec_t [1:0]      shf;
-    mac_dec_t [1:0]      mac;
-    agu_dec_t [1:0]      agu;
-    mem_dec_t [1:0]      mem;
-    seq_dec_t            seq;
+    logic           valid;
+    word_t          pc;
+    word_t          npc_seq;
+    word_t          pred_npc;
+    logic           pred_taken;
+    logic [1:0]     pred_loop;
+    logic [2:0]     count;
+    logic           illegal;
+    logic           fetch_err;
+    alu_dec_t [1:0] alu;
+    shf_dec_t [1:0] shf;
+    mac_dec_t [1:0] mac;
+    agu_dec_t [1:0] agu;
+    mem_dec_t [1:0] mem;
+    seq_dec_t       seq;
   } dec_line_t;
 
   // ---------------------------------------------------------------------------
@@ -676,12 +676,12 @@ package smg_pkg;
 
   // one group write, 1 to 8 consecutive registers
   typedef struct packed {
-    logic      valid;
-    rf_file_e  file;
-    logic      kbank;
+    logic       valid;
+    rf_file_e   file;
+    logic       kbank;
     logic [7:0] index;
     logic [3:0] count;
-    vec_t      data;
+    vec_t       data;
   } rf_wr_t;
 
   typedef struct packed {
@@ -702,11 +702,11 @@ package smg_pkg;
   } ld_data_t;
 
   typedef struct packed {
-    logic      valid;
-    word_t     addr;
+    logic       valid;
+    word_t      addr;
     logic [3:0] count;
-    vec_t      data;
-    logic      uncached;
+    vec_t       data;
+    logic       uncached;
   } st_rec_t;
 
   // debug memory access through core port 0 or the program TCM
@@ -743,11 +743,11 @@ package smg_pkg;
 
   // program TCM port (DMA and debug side)
   typedef struct packed {
-    logic                   valid;
-    logic                   write;
-    logic [15:0]            addr;
-    logic [ROW_W/8-1:0]     strb;
-    logic [ROW_W-1:0]       wdata;
+    logic               valid;
+    logic               write;
+    logic [15:0]        addr;
+    logic [ROW_W/8-1:0] strb;
+    logic [ROW_W-1:0]   wdata;
   } tcm_req_t;
 
   typedef struct packed {
@@ -795,19 +795,19 @@ package smg_pkg;
   } rec_kind_e;
 
   typedef struct packed {
-    logic                              valid;
-    rec_kind_e                         kind;
-    word_t                             pc;
-    word_t                             next_pc;
-    logic [2:0]                        count;
-    rf_wr_t [COMMIT_WR_SLOTS-1:0]      wr;
-    acc_wr_t [1:0]                     acc;
-    st_rec_t [1:0]                     st;
-    exc_cause_e                        cause;
-    logic [7:0]                        detail;
-    word_t                             fault_addr;
-    logic [5:0]                        irq_src;
-    logic [2:0]                        irq_level;
+    logic                         valid;
+    rec_kind_e                    kind;
+    word_t                        pc;
+    word_t                        next_pc;
+    logic [2:0]                   count;
+    rf_wr_t [COMMIT_WR_SLOTS-1:0] wr;
+    acc_wr_t [1:0]                acc;
+    st_rec_t [1:0]                st;
+    exc_cause_e                   cause;
+    logic [7:0]                   detail;
+    word_t                        fault_addr;
+    logic [5:0]                   irq_src;
+    logic [2:0]                   irq_level;
   } commit_rec_t;
 
   // ---------------------------------------------------------------------------
