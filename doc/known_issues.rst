@@ -15,35 +15,37 @@ Missed targets and sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Missed after two attempts. ``make synth`` meets 2.78 ns only by the
-       synthesis tool's own estimate of the layout (36 ps to spare); with
-       ideal clocks and wires by fan-out, before repair, the worst setup
-       slack is -349 ps (best figure of the two attempts: -334 ps). The
-       worst paths are the ALU in E2, the FP lanes' E2 and E3 stages, the
-       operand bypass into the multipliers in E1, and the E1 memory request
-       path from the address-unit bypass. The full core has not been laid
-       out. The figures are in the README of the ``syn`` folder.
+     - Met in the routed layout of the whole core at reduced memory depths
+       with all logic at full size (``make pnr``): setup +81.7 ps at WC,
+       hold +0.9 ps at BC. The full-size core is synthesized only
+       (``make synth``): the synthesis tool's estimate of the layout meets
+       2.78 ns with 24 ps to spare, and with ideal clocks and wires by
+       fan-out, before repair, the worst setup slack is -374 ps and the
+       total -59.7 ns (best figure of the attempts: -297 ps). Those
+       worst paths are all inside the MAC/FP unit: the 16-bit accumulate
+       from the E3 control into the accumulators, the FP lanes' E2 add and
+       leading-zero count, and their E3 rounding, whose adders synthesis
+       builds as carry chains. The figures move by up to 200 ps from one
+       run to the next and are in the README of the ``syn`` folder.
    * - ``make pnr``
-     - Runs unit by unit. The decode, commit and data-memory units fail
-       setup (commit also hold) in their own layouts, the debug unit fails
-       equivalence because of its early reset synchronizer, and the
-       compute block as a whole, the fetch unit and the core are not laid
-       out. The memory depths are package constants, so the core cannot be
-       built at reduced depth for a whole-core layout.
+     - Fails on equivalence alone. The whole core at reduced memory depths
+       with all logic at full size routes with no DRC violation and no
+       unrouted net, and meets setup and hold at WC and BC. The equivalence
+       tool ends at its 30-minute budget without an answer on the flat
+       netlist of 551,000 cells, and a proof unit by unit needs a
+       hierarchical layout flow, which is not built. The full-size
+       memories have not been laid out; their macro array has been placed
+       on a full-size floorplan only.
    * - netlist simulation
-     - ``make gate`` fails in the testbench. Started from X and halted on
-       reset, the synthesized netlist leaves reset with every control output
-       known, takes its program and data through DMA and runs the 16-bit
-       FIR. Every data-memory word and register read back matches the
-       model. The run then fails on PSLVERR of the 134 debug reads of
-       REGDATA after the final halt, where the model expects an error.
-       Without the commit monitor of the RTL runs the model is never told
-       that the core halted, while the netlist answers as the RTL does. A
-       waveform dump of the same run shows reset registers that still hold X
-       in fields masked by their valid bits: the operand-match bits of the
+     - ``make gate`` passes on the synthesized netlist: started from X and
+       halted on reset, every output is known from the release of reset
+       on, and the 16-bit FIR booted through the ports matches the model.
+       A waveform dump shows reset registers that still hold X only in
+       fields masked by their valid bits: the operand-match bits of the
        address units until the first line issues, and the BTB's read
-       register for ways never written. No routed netlist has been
-       simulated.
+       register for ways never written. The routed netlist has not been
+       simulated, because it is built at reduced memory depths, where the
+       FIR's input samples lie in a hole.
 
 Weaknesses
 ----------
@@ -62,40 +64,72 @@ Weaknesses
    * - formal proof of the DMA slave
      - Bounded at depths 10 and 13, with bursts of at most four beats.
    * - reference model
-     - It cannot see the watchpoint settings, so it accepts a WATCH fault
-       reported on a matching access without checking the setting, and it
-       does not model register or memory writes made by the debugger.
+     - It accepts either outcome for the 30 records after a breakpoint or
+       watchpoint setting changes while the core runs, as
+       :doc:`debug` allows. It does not predict DSTATUS bits 8 and 9 or the
+       counter values read over APB, and it does not check a register that
+       nothing has written since the core reset, data memory in bank 3 or
+       the top kilobyte of the program TCM, where DMA traffic writes. After
+       a resume followed at once by an interrupt entry it still exempts the
+       next line from breakpoints, which the manual leaves open.
+   * - random debug test
+     - Register and memory writes made by the debugger are put back after
+       they are read, so the program runs on changed state only for one
+       free program-TCM word and retried lines.
    * - lockstep
      - The monitor stops at the first mismatch, so later checks of a
        failing run are skipped.
-   * - interrupt latency
-     - Measured as the handler's first commit less the four execute
-       stages, not at issue.
    * - DMA service bound at the top level
      - Seen at the ports only as a rate; the per-beat bound of three
        cycles is checked in the arbiter's unit test and proved formally.
    * - AXI errors
      - Injected only for the fixed error region, because the model must
        predict them.
-   * - reset tests
-     - Run on the build without the instruction cache, so a reset during a
-       cache refill is not covered at the top level.
    * - decode and scoreboard tests
      - Their reference models were written by the designer of those units;
        the lockstep runs are the independent check.
-   * - return stack
-     - After a flush from E4 the return stack can hold the calls and
-       returns of up to three discarded lines, which costs mispredicts only.
+   * - reduced memory depths
+     - The top-level testbench runs at full depth only, because its random
+       data window and its preload assume it, so no top-level test drives
+       an access into a row past a reduced depth. Depths below 128 cache
+       sets build only with the behavioural RAM, because the RAM wrapper
+       maps to ASAP7 macros in multiples of 256 rows.
+   * - return stack inside a handler
+     - At an interrupt the return stack is restored from its committed
+       copy, which lacks the calls and returns of older lines that commit
+       after the cut. Returns inside the handler can then mispredict; the
+       handler's RTI puts the stack right.
    * - loop setup
-     - Some LOOP lines make the front end restart fetch at the body, about
-       two cycles; a nested loop that shares its end line pays this on
-       every outer pass.
+     - A LOOP that fetch cannot set up from its own fetch block (two LOOPs
+       in one block, a LOOP line ending in a later block, or a possible
+       prefix in an earlier block) is set up one cycle late, and the first
+       pass costs a mispredict if fetch has already passed its end. A LOOP
+       line that ends before its fetch block costs a refetch of the rest
+       of the block, which the alignment buffer hides when it holds enough
+       lines. A LOOP whose count comes from a J register pays the
+       mispredict penalty at its exit.
    * - instruction cache
-     - It has no invalidate, and a line whose refill failed is refetched on
-       every access.
-   * - DMA read streaming
-     - Reads stream at about 0.95 beats a cycle, limited by the slave's
-       six-beat read buffer.
+     - The cache does not see stores, so software must write ICCTL.INV
+       after changing code in external memory and before running it
+       (:doc:`memory`). A line whose refill failed stays invalid and is
+       refilled on every fetch of it.
+   * - watchpoint-only faults
+     - A load that only a watchpoint will fault still reads its rows and
+       may fill its DAB, because the range compares are made in E2. No
+       architectural state changes.
+   * - DMA read buffer
+     - It holds exactly the beats of its loop (five), sized from the data
+       memory's read latency; an assertion fails if that latency changes
+       without the buffer.
+   * - debug unit reset
+     - The debug unit's registers are cleared synchronously while its
+       early reset is low, and its outputs toward the core are forced idle
+       by that reset, because the equivalence tool finds no partner for an
+       asynchronous clear driven by a flip-flop. Its port still refuses
+       transfers at once, as :doc:`debug` states.
+   * - boot testbench
+     - The boot tasks drive the DMA driver through its internal variables,
+       because the driver has no burst tasks.
    * - unit testbench start state
      - The unit testbenches start from zero; the top-level tests start from
        a random state. In a unit testbench whose reset is low from time 0,
