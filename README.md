@@ -115,6 +115,6 @@ they ran on.
 | one-line RTL faults | each caught or waived | 29 of 30 caught, 1 waived with its reason | mutants |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
 | RTL line and branch coverage | 90% | 98.1% of lines, 97.0% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
-| compute block cells | no target | 126,897 (176,083 before the bypass selects moved to IS) | synth-unit SYNTH_TOP=smg_cblock |
+| compute block cells | no target | 126,897 with the bypass selects made in IS, before the MAC rework added about 3,200 (176,083 before) | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,780 ps | -374 ps with ideal clocks before repair; met with 24 ps by the synthesis tool's layout estimate; met after layout at reduced depths (row below) | synth |
 | whole-core layout at reduced memory depths | every net routed, no DRC, no negative slack, netlist equal to RTL | every net routed, 0 DRC, setup +81.7 ps at WC, hold +0.9 ps at BC; equivalence gave no answer within 30 minutes, so not passed | pnr |
