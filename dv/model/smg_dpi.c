@@ -156,6 +156,14 @@ static uint32_t bits_at(const svBitVecVal *v, int lo, int width) {
   return (uint32_t)x;
 }
 
+/* memory depths of the core under test; 0 is the full depth */
+static uint32_t depth_hb_rows, depth_ptcm_rows;
+
+void smg_dpi_depths(int hb_rows, int ptcm_rows) {
+  depth_hb_rows = hb_rows > 0 ? (uint32_t)hb_rows : 0u;
+  depth_ptcm_rows = ptcm_rows > 0 ? (uint32_t)ptcm_rows : 0u;
+}
+
 int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
   smg_gen_stats_t gs;
   int rc = -1;
@@ -165,6 +173,8 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     D.img = (smg_state_t *)calloc(1, sizeof(smg_state_t));
     D.st = (smg_state_t *)calloc(1, sizeof(smg_state_t));
   }
+  D.img->hb_rows = depth_hb_rows;
+  D.img->ptcm_rows = depth_ptcm_rows;
   snprintf(D.test, sizeof(D.test), "%s", test);
   D.seed = seed;
   D.done = 0;
@@ -644,6 +654,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
     uint32_t a = G.memaddr & ~3u;
     int internal = a - SMG_DMEM_BASE < SMG_DMEM_SIZE || a - SMG_PTCM_BASE < SMG_PTCM_SIZE;
     if (!internal && smg_ext_error(a)) want_err = 1;
+    if (s && smg_in_hole(s, a)) want_err = 1;
   }
   if (want_err >= 0 && err != want_err) {
     fprintf(stderr, "MISMATCH test %s seed %d debug port %s %03x: PSLVERR %d, model %d\n", D.test, D.seed,

@@ -51,6 +51,11 @@ extern "C" {
 /* int smg_dpi_init(string test, int seed, int fpu_en, int icache_en); 0 ok */
 int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en);
 
+/* void smg_dpi_depths(int hb_rows, int ptcm_rows); the core's HB_ROWS and PTCM_ROWS, 0 for the
+   full depth; applies from the next smg_dpi_init. An access to a row that a reduced depth leaves
+   out is refused as Memory, Memory depths states (ACCESS, FETCH, PSLVERR). */
+void smg_dpi_depths(int hb_rows, int ptcm_rows);
+
 /* int unsigned smg_dpi_boot(); */
 unsigned int smg_dpi_boot(void);
 

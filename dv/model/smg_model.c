@@ -58,6 +58,14 @@ void smg_ext_wr8(smg_ext_t *e, uint32_t addr, uint8_t v) {
 
 static int in_range(uint32_t a, uint32_t base, uint32_t size) { return a - base < size; }
 
+/* a byte past the rows that a reduced depth builds: each bank keeps its first HB_ROWS times 64
+   bytes and the program TCM its first PTCM_ROWS times 32 */
+int smg_in_hole(const smg_state_t *s, uint32_t a) {
+  if (s->hb_rows && in_range(a, SMG_DMEM_BASE, SMG_DMEM_SIZE)) return ((a - SMG_DMEM_BASE) & 0xFFFFu) >= 64u * s->hb_rows;
+  if (s->ptcm_rows && in_range(a, SMG_PTCM_BASE, SMG_PTCM_SIZE)) return a - SMG_PTCM_BASE >= 32u * s->ptcm_rows;
+  return 0;
+}
+
 static uint8_t rd8(const smg_state_t *s, uint32_t a) {
   if (in_range(a, SMG_DMEM_BASE, SMG_DMEM_SIZE)) return s->dmem[a - SMG_DMEM_BASE];
   if (in_range(a, SMG_PTCM_BASE, SMG_PTCM_SIZE)) return s->ptcm[a - SMG_PTCM_BASE];
@@ -116,9 +124,12 @@ static void ext_keep_old(smg_state_t *s, uint32_t addr) {
 void smg_icache_invalidate(smg_state_t *s) { ext_clear(&s->fetch_old); }
 
 void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
+  uint32_t hb_rows = s->hb_rows, ptcm_rows = s->ptcm_rows;
   ext_clear(&s->ext);
   ext_clear(&s->fetch_old);
   memset(s, 0, sizeof(*s));
+  s->hb_rows = hb_rows;
+  s->ptcm_rows = ptcm_rows;
   s->sr[SMG_SR_EVEC] = 0x00080040u;
   s->sr[SMG_SR_IVBASE] = 0x00080100u;
   s->sr[SMG_SR_CORE_ID] = (fpu_en ? 1u : 0u) | (icache_en ? 2u : 0u);
@@ -874,6 +885,12 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
   int touch_dmem = lo < (uint64_t)SMG_DMEM_BASE + SMG_DMEM_SIZE && hi > SMG_DMEM_BASE;
   int touch_ptcm = lo < (uint64_t)SMG_PTCM_BASE + SMG_PTCM_SIZE && hi > SMG_PTCM_BASE;
   int ext = 0;
+  int hole = 0;
+  for (uint32_t b = 0; in_dmem && b < bytes; b++) hole |= smg_in_hole(s, addr + b);
+  if (hole) {
+    fault(l, SMG_EXC_ACCESS, u, addr);
+    faulted = 1;
+  }
   if (!in_dmem) {
     if (touch_dmem || touch_ptcm || (lo >> 5) != ((hi - 1) >> 5)) {
       fault(l, SMG_EXC_ACCESS, u, addr);
@@ -1106,6 +1123,7 @@ static int has_imm_field(uint32_t w) {
 
 static int fetch_word(smg_state_t *s, uint32_t a, uint32_t *w) {
   if (in_range(a, SMG_PTCM_BASE, SMG_PTCM_SIZE)) {
+    if (smg_in_hole(s, a)) return 0;
     *w = smg_rd32(s, a);
     return 1;
   }

@@ -157,6 +157,9 @@ typedef struct {
   int halted;
   int fpu_en;
   int icache_en;
+  /* rows built at a reduced memory depth (HB_ROWS, PTCM_ROWS), kept by smg_reset; 0 is the full depth */
+  uint32_t hb_rows;
+  uint32_t ptcm_rows;
   uint64_t lines;
   uint64_t instrs;
   uint64_t fma_ops;
@@ -213,6 +216,7 @@ void smg_ext_wr8(smg_ext_t *e, uint32_t addr, uint8_t v);
 uint32_t smg_rd32(const smg_state_t *s, uint32_t addr);
 void smg_wr32(smg_state_t *s, uint32_t addr, uint32_t v);
 int smg_ext_error(uint32_t addr);
+int smg_in_hole(const smg_state_t *s, uint32_t addr);
 void smg_set_ext_volatile(int on);
 
 /* fp32 */

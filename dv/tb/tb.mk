@@ -66,6 +66,19 @@ tb-random-debug:
 $(addprefix tb-case-,$(TB_CASES)): tb-case-%:
 	$(call tb_run,full,case_$*,1)
 
+# the core at the layout's reduced memory depths, with a directed program that reaches into the holes
+TB_REDUCED_DEPTHS ?= -GHB_ROWS=256 -GPTCM_ROWS=256 -GICACHE_SETS=128
+REDUCED_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
+  $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/smg_tb_reduced.sv
+REDUCED_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_case_reduced.c
+
+TESTS += tb-reduced-depth
+.PHONY: tb-reduced-depth
+
+tb-reduced-depth:
+	$(call sim_run_rand,-Irtl -Idv/model -F $(call tb_flist,full) $(TB_REDUCED_DEPTHS) $(REDUCED_SV) $(REDUCED_C) \
+	  +test=case_reduced_depth +seed=1 +max_cycles=$(TB_MAX_CYCLES),smg_tb_reduced,1)
+
 # the same testbench under Verilator, for line and branch coverage
 TB_VL_DIR := $(TB_BUILD)/verilator
 tb-verilator:
