@@ -160,6 +160,8 @@ Each reset is synchronized to ``clk_i`` for its release and for the signals
 that cross to the other domain. Those signals are forced to their idle
 values from the second clock edge after the reset asserts, because a first
 synchronizer stage keeps the asynchronous edge from going metastable. The
-debug registers behind them are cleared at the next clock edge, so nothing
-that crosses changes between clock edges. The port behind the reset refuses
-transfers from its asynchronous assertion.
+debug unit's registers are cleared asynchronously by the synchronized reset
+of their domain, which asserts and releases only on clock edges. They are
+cleared at that second edge, and nothing that crosses changes between clock
+edges. The port behind the reset refuses transfers from its asynchronous
+assertion.

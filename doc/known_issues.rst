@@ -121,12 +121,6 @@ Weaknesses
      - It holds exactly the beats of its loop (five), sized from the data
        memory's read latency; an assertion fails if that latency changes
        without the buffer.
-   * - debug unit reset
-     - The debug unit's registers are cleared synchronously while its
-       early reset is low, and its outputs toward the core are forced idle
-       by that reset, because the equivalence tool finds no partner for an
-       asynchronous clear driven by a flip-flop. Its port still refuses
-       transfers at once, as :doc:`debug` states.
    * - boot testbench
      - The boot tasks drive the DMA driver through its internal variables,
        because the driver has no burst tasks.

@@ -215,30 +215,32 @@ module smg_core
 
   // compute blocks and address units
 
-  fp_rm_e                  rm;
-  dbg_reg_req_t            dbg_reg_req;
-  quad_t        [1:0]      e1_xy;
-  vec_t         [1:0][1:0] e1_cb_st;
-  word_t        [1:0][1:0] e1_cb_ag;
-  word_t        [1:0][1:0] e1_ag_cb;
-  word_t        [1:0]      e1_xfer;
-  word_t        [1:0]      e1_addr;
-  word_t        [1:0]      e1_addr_up;
-  logic         [1:0]      e1_addr_valid;
-  vec_t         [1:0]      e1_ag_st;
-  ld_data_t     [1:0]      e4_ld;
-  ld_data_t     [1:0]      e4_ld_next;
-  rf_wr_t       [1:0][3:0] e4_wr_cb;
-  rf_wr_t       [1:0][4:0] e4_wr_ag;
-  logic         [3:0]      e4_flags_we;
-  flags_t       [3:0]      e4_flags;
-  fp_flags_t    [1:0]      e4_fflags;
-  acc_wr_t      [1:0]      e4_acc;
-  logic         [1:0][2:0] e4_fma_ops;
-  logic         [1:0][3:0] e4_mac_ops;
-  word_t        [3:0]      dbg_unit_rdata;
-  logic                    e4_mfs_valid;
-  word_t                   e4_mfs_data;
+  fp_rm_e                             rm;
+  dbg_reg_req_t                       dbg_reg_req;
+  quad_t        [           1:0]      e1_xy;
+  vec_t         [           1:0][1:0] e1_cb_st;
+  word_t        [           1:0][1:0] e1_cb_ag;
+  word_t        [           1:0][1:0] e1_ag_cb;
+  word_t        [           1:0]      e1_xfer;
+  word_t        [           1:0]      e1_addr;
+  word_t        [           1:0]      e1_addr_up;
+  logic         [           1:0]      e1_addr_valid;
+  vec_t         [           1:0]      e1_ag_st;
+  ld_data_t     [           1:0]      e4_ld;
+  ld_data_t     [           1:0]      e4_ld_next;
+  rf_wr_t       [           1:0][3:0] e4_wr_cb;
+  rf_wr_t       [           1:0][4:0] e4_wr_ag;
+  logic         [           3:0]      e4_flags_we;
+  flags_t       [           3:0]      e4_flags;
+  fp_flags_t    [           1:0]      e4_fflags;
+  acc_wr_t      [           1:0]      e4_acc;
+  logic         [           1:0][2:0] e4_fma_ops;
+  logic         [           1:0][3:0] e4_mac_ops;
+  logic                               e4_mfs_valid;
+  word_t                              e4_mfs_data;
+
+  // register file reads of the units while halted
+  word_t        [DREG_UNITS-1:0]      dbg_unit_rdata;
 
   smg_cblock #(
       .BLOCK_Y(1'b0),
@@ -526,7 +528,6 @@ module smg_core
   word_t                       dpc;
   logic         [         7:0] dlevel;
   word_t                       dbg_sys_rdata;
-  word_t                       dbg_reg_rdata;
   logic                        idle;
   logic                        ev_line;
   logic         [         2:0] ev_instrs;
@@ -654,28 +655,6 @@ module smg_core
       .counters_o     (perf_counters)
   );
 
-  // register reads while halted, answered the cycle after the request
-  word_t dbg_reg_rdata_d;
-
-  always_comb begin
-    unique case (dbg_reg_req.file)
-      DREG_X, DREG_XA: dbg_reg_rdata_d = dbg_unit_rdata[0];
-      DREG_Y, DREG_YA: dbg_reg_rdata_d = dbg_unit_rdata[1];
-      DREG_J: dbg_reg_rdata_d = dbg_unit_rdata[2];
-      DREG_K: dbg_reg_rdata_d = dbg_unit_rdata[3];
-      DREG_BL: dbg_reg_rdata_d = dbg_unit_rdata[2] | dbg_unit_rdata[3];
-      default: dbg_reg_rdata_d = dbg_sys_rdata;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      dbg_reg_rdata <= '0;
-    end else if (dbg_reg_req.valid) begin
-      dbg_reg_rdata <= dbg_reg_rdata_d;
-    end
-  end
-
   smg_debug #(
       .PTCM_ADDR(PTCM_BASE),
       .TCM_ROWS (PTCM_ROWS)
@@ -705,7 +684,8 @@ module smg_core
       .wp_on_store_o  (wp_on_store),
       .wp_fault_o     (wp_fault),
       .reg_req_o      (dbg_reg_req),
-      .reg_rdata_i    (dbg_reg_rdata),
+      .unit_rdata_i   (dbg_unit_rdata),
+      .sys_rdata_i    (dbg_sys_rdata),
       .mem_req_o      (dbg_mem_req),
       .mem_gnt_i      (dbg_mem_gnt),
       .mem_rsp_i      (dbg_mem_rsp),

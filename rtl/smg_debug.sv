@@ -7,40 +7,41 @@ module smg_debug
     parameter word_t PTCM_ADDR = PTCM_BASE,
     parameter int unsigned TCM_ROWS = PTCM_ROWS
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              dbg_rst_ni,
-    input  apb_req_t                          apb_req_i,
-    output apb_rsp_t                          apb_rsp_o,
-    output logic                              halt_req_o,
-    output logic                              resume_req_o,
-    output logic                              step_req_o,
-    output logic                              halt_on_reset_o,
-    input  logic                              halted_i,
-    input  halt_reason_e                      halt_reason_i,
-    input  logic                              core_idle_i,
-    input  word_t                             dpc_i,
-    input  logic         [         7:0]       dlevel_i,
-    output logic                              dpc_we_o,
-    output word_t                             dpc_wdata_o,
-    output logic         [  BP_NUM-1:0]       bp_en_o,
-    output word_t        [  BP_NUM-1:0]       bp_addr_o,
-    output logic         [  WP_NUM-1:0][31:0] wp_lo_o,
-    output logic         [  WP_NUM-1:0][31:0] wp_hi_o,
-    output logic         [  WP_NUM-1:0]       wp_en_o,
-    output logic         [  WP_NUM-1:0]       wp_on_load_o,
-    output logic         [  WP_NUM-1:0]       wp_on_store_o,
-    output logic         [  WP_NUM-1:0]       wp_fault_o,
-    output dbg_reg_req_t                      reg_req_o,
-    input  word_t                             reg_rdata_i,
-    output dbg_mem_req_t                      mem_req_o,
-    input  logic                              mem_gnt_i,
-    input  dbg_mem_rsp_t                      mem_rsp_i,
-    output tcm_req_t                          tcm_req_o,
-    input  logic                              tcm_gnt_i,
-    input  tcm_rsp_t                          tcm_rsp_i,
-    input  word_t        [PERF_NUM-1:0]       perf_i,
-    output logic                              core_rst_no
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                dbg_rst_ni,
+    input  apb_req_t                            apb_req_i,
+    output apb_rsp_t                            apb_rsp_o,
+    output logic                                halt_req_o,
+    output logic                                resume_req_o,
+    output logic                                step_req_o,
+    output logic                                halt_on_reset_o,
+    input  logic                                halted_i,
+    input  halt_reason_e                        halt_reason_i,
+    input  logic                                core_idle_i,
+    input  word_t                               dpc_i,
+    input  logic         [           7:0]       dlevel_i,
+    output logic                                dpc_we_o,
+    output word_t                               dpc_wdata_o,
+    output logic         [    BP_NUM-1:0]       bp_en_o,
+    output word_t        [    BP_NUM-1:0]       bp_addr_o,
+    output logic         [    WP_NUM-1:0][31:0] wp_lo_o,
+    output logic         [    WP_NUM-1:0][31:0] wp_hi_o,
+    output logic         [    WP_NUM-1:0]       wp_en_o,
+    output logic         [    WP_NUM-1:0]       wp_on_load_o,
+    output logic         [    WP_NUM-1:0]       wp_on_store_o,
+    output logic         [    WP_NUM-1:0]       wp_fault_o,
+    output dbg_reg_req_t                        reg_req_o,
+    input  word_t        [DREG_UNITS-1:0]       unit_rdata_i,
+    input  word_t                               sys_rdata_i,
+    output dbg_mem_req_t                        mem_req_o,
+    input  logic                                mem_gnt_i,
+    input  dbg_mem_rsp_t                        mem_rsp_i,
+    output tcm_req_t                            tcm_req_o,
+    input  logic                                tcm_gnt_i,
+    input  tcm_rsp_t                            tcm_rsp_i,
+    input  word_t        [  PERF_NUM-1:0]       perf_i,
+    output logic                                core_rst_no
 );
 
   localparam int unsigned ROW_WORDS = ROW_W / XLEN;
@@ -97,6 +98,28 @@ module smg_debug
       .early_no(core_early_n)
   );
 
+  // register reads while halted, answered the cycle after the request
+  word_t reg_rdata_d, reg_rdata_q;
+
+  always_comb begin
+    unique case (reg_req_o.file)
+      DREG_X, DREG_XA: reg_rdata_d = unit_rdata_i[0];
+      DREG_Y, DREG_YA: reg_rdata_d = unit_rdata_i[1];
+      DREG_J: reg_rdata_d = unit_rdata_i[2];
+      DREG_K: reg_rdata_d = unit_rdata_i[3];
+      DREG_BL: reg_rdata_d = unit_rdata_i[2] | unit_rdata_i[3];
+      default: reg_rdata_d = sys_rdata_i;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge core_rst_no) begin
+    if (!core_rst_no) begin
+      reg_rdata_q <= '0;
+    end else if (reg_req_o.valid) begin
+      reg_rdata_q <= reg_rdata_d;
+    end
+  end
+
   // core state, idle while the core is in reset
   assign dbg_live = dbg_early_n;
   assign core_live = core_early_n;
@@ -113,8 +136,8 @@ module smg_debug
 
   // transfer phases
   // The port refuses transfers from the asynchronous assertion of its reset. The registers
-  // behind it clear synchronously on the early reset, and the outputs toward the core are
-  // forced idle while that is low, so nothing that crosses into the core changes between edges.
+  // behind it clear on the early reset, which falls and rises on clock edges, and the outputs
+  // toward the core are forced idle while it is low, so nothing that crosses changes between edges.
   // A transfer whose setup phase fell inside the reset release starts from its access phase.
   assign setup = dbg_rst_n && state_q == DBG_ST_IDLE && apb_req_i.psel;
   assign complete = apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready;
@@ -219,7 +242,7 @@ module smg_debug
       DBG_ST_REG: state_d = DBG_ST_REG_DATA;
       DBG_ST_REG_DATA: begin
         state_d  = DBG_ST_RESP;
-        prdata_d = reg_rdata_i;
+        prdata_d = reg_rdata_q;
       end
       DBG_ST_MEM: begin
         if (mem_req_o.valid && mem_gnt_i) begin
@@ -248,7 +271,7 @@ module smg_debug
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i or negedge dbg_early_n) begin
     if (!dbg_early_n) begin
       state_q <= DBG_ST_IDLE;
       err_q   <= 1'b0;
@@ -286,7 +309,7 @@ module smg_debug
   assign go_resume = commit_write && addr_q == DBG_CTRL && wdata_q[DCTRL_RESUME] &&
                      !wdata_q[DCTRL_STEP] && stopped;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i or negedge dbg_early_n) begin
     if (!dbg_early_n) begin
       halt_pend_q   <= 1'b0;
       resume_pend_q <= 1'b0;
@@ -313,7 +336,7 @@ module smg_debug
   end
 
   // debug settings
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i or negedge dbg_early_n) begin
     if (!dbg_early_n) begin
       halt_on_reset_q <= 1'b0;
       bp_en_q         <= '0;
@@ -348,7 +371,7 @@ module smg_debug
 
   // A granted memory access that a debug reset abandoned still gets its response, so the
   // outstanding flag lives on the core reset and holds off the next access until it drains.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i or negedge core_early_n) begin
     if (!core_early_n) begin
       mem_outstanding_q <= 1'b0;
     end else begin

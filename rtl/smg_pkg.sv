@@ -740,6 +740,8 @@ package smg_pkg;
   localparam logic [2:0] DREG_XA = 3'd5;
   localparam logic [2:0] DREG_YA = 3'd6;
   localparam logic [2:0] DREG_SYS = 3'd7;
+  // register files read through a unit's own debug port: X, Y, J, K
+  localparam int unsigned DREG_UNITS = 4;
 
   // program TCM port (DMA and debug side)
   typedef struct packed {

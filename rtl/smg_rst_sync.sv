@@ -20,10 +20,9 @@ module smg_rst_sync (
 
   assign rst_no = release_q[1];
 
-  // The early output takes both edges of the reset through a plain synchronizer. It clears
-  // logic synchronously and gates the signals that cross to the other reset domain, so they
-  // change only on clock edges. It must not drive an asynchronous clear, because a clear from
-  // a flip-flop that is not a reset synchronizer cannot be proved equal to the RTL after layout.
+  // The early output takes both edges of the reset through a plain synchronizer, so the
+  // registers it clears asynchronously and the signals it gates toward the other reset domain
+  // change only on clock edges.
   smg_sync #(
       .WIDTH(1),
       .RESET_VALUE(1'b0)

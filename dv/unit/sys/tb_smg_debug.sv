@@ -27,7 +27,8 @@ module tb_smg_debug;
   logic [1:0][31:0] wp_lo, wp_hi;
   logic [1:0] wp_en, wp_on_load, wp_on_store, wp_fault;
   dbg_reg_req_t reg_req;
-  word_t reg_rdata;
+  word_t [DREG_UNITS-1:0] unit_rdata;
+  word_t sys_rdata;
   dbg_mem_req_t mem_req;
   logic mem_gnt;
   dbg_mem_rsp_t mem_rsp;
@@ -68,7 +69,8 @@ module tb_smg_debug;
       .wp_on_store_o  (wp_on_store),
       .wp_fault_o     (wp_fault),
       .reg_req_o      (reg_req),
-      .reg_rdata_i    (reg_rdata),
+      .unit_rdata_i   (unit_rdata),
+      .sys_rdata_i    (sys_rdata),
       .mem_req_o      (mem_req),
       .mem_gnt_i      (mem_gnt),
       .mem_rsp_i      (mem_rsp),
@@ -90,6 +92,26 @@ module tb_smg_debug;
 
   // core model: run control, registers, data memory port and program TCM
   word_t regs[8][256];
+
+  // the register files answer in the cycle of the request; only the addressed unit drives
+  // a value, the others drive a marker that must never reach PRDATA
+  always_comb begin
+    unit_rdata = {DREG_UNITS{32'hBAD0_BAD0}};
+    sys_rdata  = 32'hBAD0_BAD0;
+    if (reg_req.valid) begin
+      unique case (reg_req.file)
+        DREG_X, DREG_XA: unit_rdata[0] = regs[reg_req.file][reg_req.index];
+        DREG_Y, DREG_YA: unit_rdata[1] = regs[reg_req.file][reg_req.index];
+        DREG_J: unit_rdata[2] = regs[reg_req.file][reg_req.index];
+        DREG_K: unit_rdata[3] = regs[reg_req.file][reg_req.index];
+        DREG_BL: begin
+          unit_rdata[2] = regs[reg_req.file][reg_req.index] & 32'h0000_FFFF;
+          unit_rdata[3] = regs[reg_req.file][reg_req.index] & 32'hFFFF_0000;
+        end
+        default: sys_rdata = regs[reg_req.file][reg_req.index];
+      endcase
+    end
+  end
   word_t dmem[word_t];
   word_t tcm[word_t];
   int halt_delay = -1;
@@ -156,9 +178,6 @@ module tb_smg_debug;
         requests_seen++;
         check(halted, "register request while running");
         if (reg_req.write) regs[reg_req.file][reg_req.index] = reg_req.wdata;
-        reg_rdata <= regs[reg_req.file][reg_req.index];
-      end else begin
-        reg_rdata <= 32'hBAD0_BAD0;
       end
 
       // data memory port 0, pipelined: a new access may be granted as the last one answers
