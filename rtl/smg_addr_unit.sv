@@ -93,12 +93,6 @@ module smg_addr_unit
     return AG_L_BASE | cb_idx_t'(idx);
   endfunction
 
-  function automatic word_t bit_reverse(word_t value);
-    word_t reversed;
-    for (int i = 0; i < XLEN; i++) reversed[i] = value[XLEN-1-i];
-    return reversed;
-  endfunction
-
   logic advance;
   assign advance = !ctrl_i.freeze && !ctrl_i.e2_wait;
 
@@ -472,129 +466,26 @@ module smg_addr_unit
 
   // address generation and pointer update in E1
 
-  word_t pointer;
-  word_t modifier;
-  word_t buf_base;
-  word_t buf_len;
-  word_t stepped;
-  word_t stepped_down;
-  word_t stepped_up;
-  word_t wrapped;
-  logic [XLEN:0] step_sum;
-  logic [XLEN:0] end_sum;
-  logic [XLEN:0] end_diff;
-  logic [XLEN:0] base_diff;
-  logic past_end;
-  logic before_base;
-  word_t reversed;
+  logic  ptr_update;
   word_t ptr_next;
-  logic reg_modifier;
 
-  assign pointer      = e1_opnd[RD_PTR];
-  assign buf_base     = e1_opnd[RD_BASE];
-  assign buf_len      = e1_opnd[RD_LEN];
-  assign reg_modifier = e1_mode_q inside {AM_POST_REG, AM_CIRC_REG, AM_BITREV_REG, AM_OFFS_REG};
-  // immediate offsets count halfwords
-  assign modifier     = reg_modifier ? e1_opnd[RD_MOD] : (e1_offset_q << 1);
-
-  // The address needs one add at most. The circular candidates and the compares against base
-  // + length and base are each one carry-save step and one add, and only the pointer update
-  // waits for the compares.
-  assign step_sum     = {1'b0, pointer} + {1'b0, modifier};
-  assign stepped      = step_sum[XLEN-1:0];
-  assign reversed     = bit_reverse(bit_reverse(pointer) + bit_reverse(modifier));
-
-  logic [XLEN:0] pm_base_sum, pm_base_carry, pm_end_sum, pm_end_carry;
-  word_t pm_len_sum, pm_len_carry, pm_neg_len_sum, pm_neg_len_carry;
-
-  // p + m - b, then - l, over 33 bits; each negation adds its one in a free carry bit
-  always_comb begin
-    logic [XLEN:0] p33, m33, nb33, nl33;
-    p33 = {1'b0, pointer};
-    m33 = {1'b0, modifier};
-    nb33 = ~{1'b0, buf_base};
-    nl33 = ~{1'b0, buf_len};
-    pm_base_sum = p33 ^ m33 ^ nb33;
-    pm_base_carry = {
-      ((p33[XLEN-1:0] & m33[XLEN-1:0]) | (p33[XLEN-1:0] & nb33[XLEN-1:0]) |
-                      (m33[XLEN-1:0] & nb33[XLEN-1:0])),
-      1'b1
-    };
-    pm_end_sum = pm_base_sum ^ pm_base_carry ^ nl33;
-    pm_end_carry = {
-      ((pm_base_sum[XLEN-1:0] & pm_base_carry[XLEN-1:0]) |
-                     (pm_base_sum[XLEN-1:0] & nl33[XLEN-1:0]) |
-                     (pm_base_carry[XLEN-1:0] & nl33[XLEN-1:0])),
-      1'b1
-    };
-  end
-
-  // p + m + l and p + m - l over 32 bits
-  always_comb begin
-    word_t nl;
-    nl = ~buf_len;
-    pm_len_sum = pointer ^ modifier ^ buf_len;
-    pm_len_carry = {
-      ((pointer[XLEN-2:0] & modifier[XLEN-2:0]) |
-                     (pointer[XLEN-2:0] & buf_len[XLEN-2:0]) |
-                     (modifier[XLEN-2:0] & buf_len[XLEN-2:0])),
-      1'b0
-    };
-    pm_neg_len_sum = pointer ^ modifier ^ nl;
-    pm_neg_len_carry = {
-      ((pointer[XLEN-2:0] & modifier[XLEN-2:0]) |
-                         (pointer[XLEN-2:0] & nl[XLEN-2:0]) |
-                         (modifier[XLEN-2:0] & nl[XLEN-2:0])),
-      1'b1
-    };
-  end
-
-  assign stepped_up   = pm_len_sum + pm_len_carry;
-  assign stepped_down = pm_neg_len_sum + pm_neg_len_carry;
-
-  // The compares take the sign of the 33-bit differences, corrected by the carries out of the
-  // two 32-bit sums, instead of comparing the sums.
-  assign end_sum      = {1'b0, buf_base} + {1'b0, buf_len};
-  assign end_diff     = pm_end_sum + pm_end_carry;
-  assign base_diff    = pm_base_sum + pm_base_carry;
-  assign past_end     = !(end_diff[XLEN] ^ step_sum[XLEN] ^ end_sum[XLEN]);
-  assign before_base  = base_diff[XLEN] ^ step_sum[XLEN];
-
-  always_comb begin
-    if (past_end) wrapped = stepped_down;
-    else if (before_base) wrapped = stepped_up;
-    else wrapped = stepped;
-  end
-
-  always_comb begin
-    unique case (e1_mode_q)
-      AM_CIRC_IMM, AM_CIRC_REG: ptr_next = wrapped;
-      AM_BITREV_REG:            ptr_next = reversed;
-      default:                  ptr_next = stepped;
-    endcase
-  end
+  smg_addr_calc u_addr_calc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (e1_valid_q.mem),
+      .mode_i      (e1_mode_q),
+      .imm_offset_i(e1_offset_q),
+      .pointer_i   (e1_opnd[RD_PTR]),
+      .modifier_i  (e1_opnd[RD_MOD]),
+      .base_i      (e1_opnd[RD_BASE]),
+      .length_i    (e1_opnd[RD_LEN]),
+      .addr_o      (e1_addr_o),
+      .addr_up_o   (e1_addr_up_o),
+      .ptr_update_o(ptr_update),
+      .ptr_next_o  (ptr_next)
+  );
 
   assign e1_addr_valid_o = e1_valid_q.mem;
-  assign e1_addr_o       = (e1_mode_q inside {AM_OFFS_IMM, AM_OFFS_REG}) ? stepped : pointer;
-
-  // The address plus 32 gives the load-store unit the row of the even half without an
-  // increment behind the address. It is one carry-save step and one add beside the address.
-  word_t offset, up_sum, up_carry;
-
-  assign offset = (e1_mode_q inside {AM_OFFS_IMM, AM_OFFS_REG}) ? modifier : '0;
-
-  always_comb begin
-    word_t c32;
-    c32 = word_t'(32);
-    up_sum = pointer ^ offset ^ c32;
-    up_carry = {
-      ((pointer[XLEN-2:0] & offset[XLEN-2:0]) | (pointer[XLEN-2:0] & c32[XLEN-2:0]) |
-                 (offset[XLEN-2:0] & c32[XLEN-2:0])),
-      1'b0
-    };
-  end
-
-  assign e1_addr_up_o = up_sum + up_carry;
 
   // integer operations in E1
 
@@ -650,8 +541,7 @@ module smg_addr_unit
     endcase
 
     e1_ptr = '0;
-    e1_ptr.valid = e1_mode_q inside {AM_POST_IMM, AM_POST_REG, AM_CIRC_IMM, AM_CIRC_REG,
-                                     AM_BITREV_REG};
+    e1_ptr.valid = ptr_update;
     e1_ptr.idx = e1_idx_q[RD_PTR];
     e1_ptr.data = ptr_next;
 
@@ -797,9 +687,6 @@ module smg_addr_unit
   `SMG_ASSERT(
       CircPointer_A,
       e1_valid_q.mem && e1_mode_q inside {AM_CIRC_IMM, AM_CIRC_REG} |-> e1_idx_q[RD_PTR] < 6'd8)
-  `SMG_ASSERT(ModeLegal_A, e1_valid_q.mem |-> e1_mode_q != 3'd7)
-  `SMG_ASSERT(AddressKnown_A, e1_valid_q.mem |-> !$isunknown(e1_addr_o))
-  `SMG_ASSERT(AddressUp_A, e1_valid_q.mem |-> e1_addr_up_o == e1_addr_o + word_t'(32))
   `SMG_ASSERT(FlagsKnown_A, ctrl_i.commit && e4_flags_we_o |-> !$isunknown(e4_flags_o))
   for (genvar l = 0; l < 2; l++) begin : g_load_next_check
     `SMG_ASSERT(LoadNext_A,

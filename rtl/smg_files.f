@@ -6,6 +6,7 @@ smg_exec_pkg.sv
 smg_fetch_pkg.sv
 smg_ctrl_pkg.sv
 smg_sys_pkg.sv
+smg_addr_calc.sv
 smg_addr_unit.sv
 smg_alu.sv
 smg_axi_master.sv
