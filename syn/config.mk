@@ -52,4 +52,11 @@ ifeq ($(DESIGN_NAME),smg_core)
   # at 40% and the default density a quarter of the die was over the routing capacity
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY = 0.45
+  # the units keep their hierarchy from synthesis to the routed netlist, which is proved
+  # equal to the RTL one module at a time
+  export SYNTH_KEEP_MODULES = smg_fetch smg_imem smg_decode smg_dispatch smg_sequencer \
+    smg_cblock smg_alu smg_shifter smg_mac_unit smg_fma_lane smg_imac smg_addr_unit smg_lsu \
+    smg_dmem smg_dma_slave smg_axi_master smg_commit smg_intc smg_perf_counters smg_debug
+  export SYNTH_OPT_HIER = 0
+  export OPENROAD_HIERARCHICAL = 1
 endif
