@@ -31,18 +31,24 @@ in_flow() {
 }
 
 rm -rf "$work"
-mkdir -p "$work/synth" "$work/eq/in"
+mkdir -p "$work/synth" "$work/eq"
 "${flow[@]}" PRESERVE_PATHS=1 vars > "$work/vars.log" 2>&1 || fail "flow set-up" "$work/vars.log"
 
-# synthesis at the slow corner
+# synthesis at the slow corner; the kept modules keep the ports of their text and are built
+# where they stand, so that each can be proved alone after layout
+keep=$(in_flow bash -c 'echo $SYNTH_KEEP_MODULES')
+hier=$(in_flow bash -c 'echo ${OPENROAD_HIERARCHICAL:-0}')
 in_flow env RESULTS_DIR="$work/synth" REPORTS_DIR="$work/synth" \
-  SYNTH_GATESYN_STAGES="$work/eq/in/stages" gatesyn --orfs > "$work/synth/synth.log" 2>&1 ||
+  SYNTH_KEEP_MODULES="${keep:+-in_place $keep}" gatesyn --orfs > "$work/synth/synth.log" 2>&1 ||
   fail synthesis "$work/synth/synth.log"
 
 # placement, clock tree, routing
 start=$(date +%s)
+# with the hierarchy kept, no step gives a module new ports or moves logic across one
+keep_ports=0
+[ "$hier" = 1 ] && keep_ports=1
 "${flow[@]}" OPENROAD_EXE="$laypnr" POST_FLOORPLAN_TCL="$tools_dir/pnr_hook.tcl" \
-  SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
+  PNR_KEEP_MODULES=$keep_ports SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
   fail layout "$work/flow.log"
 layout_s=$(($(date +%s) - start))
 
@@ -54,33 +60,32 @@ timed=$(grep -c "^slack" "$work/signoff.log")
 miss=$(awk '/^slack/ && $4 < 0 { n++ } END { print n + 0 }' "$work/signoff.log")
 unrouted=$(awk '/^unrouted nets/ { print $3 }' "$work/signoff.log")
 
-# the routed netlist against the RTL
-in_flow env RESULTS_DIR="$work/synth" REPORTS_DIR="$work/synth" \
-  gatesyn --orfs -ref "$work/eq/in/ref.v" > "$work/eq/ref.log" 2>&1 || fail reference "$work/eq/ref.log"
-cp "$results/6_final.v" "$work/eq/in/"
-libs=$(in_flow bash -c 'echo $WC_NLDM_LIB_FILES $ADDITIONAL_LIBS' | sed 's/ \+/, /g')
-cat > "$work/eq/job.yaml" << JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/6_final.v', 'in/ref.v.boxes']
-verilog_design1_top: $block
-verilog_design2_top: $block
-liberty_files: [$libs]
-mode: replace
-golden_x: free
-coarse_cells: true
-clock: ['clk_i']
-hints: ['in/stages']
-report_json: report.json
-log_file: eq.log
-budget_wall_s: 1800
-JOB
-(cd "$work/eq" && eqcheck --config job.yaml) > "$work/eq/run.log" 2>&1
+# the routed netlist against the RTL, one proof for each kept module and set of parameters,
+# each with the modules below it as black boxes
+libs=$(in_flow bash -c 'echo $WC_NLDM_LIB_FILES $ADDITIONAL_LIBS')
+params=$(in_flow bash -c 'echo $VERILOG_TOP_PARAMS')
+sources=$(in_flow bash -c 'echo $VERILOG_FILES')
+defines=$(in_flow bash -c 'echo $VERILOG_DEFINES' | sed 's/-D *//g')
+eq_args=(--netlist "$results/6_final.v" --top "$block" --work "$work/eq/units"
+  --budget "${EQ_BUDGET:-1800}" --threads "${EQ_THREADS:-2}" --parallel "${EQ_PARALLEL:-3}")
+for lib in $libs; do eq_args+=(--lib "$lib"); done
+# The debug unit clears its registers from its own reset synchronizers, and the control rule
+# finds no partner in the RTL for a flip-flop that drives a clear. controls: plain checks
+# instead that every clear comes from a port or the last stage of a synchronizer through
+# buffers and inverters alone, so the rule is turned off for that proof only.
+eq_args+=(--plain-controls smg_debug)
+set -- $params
+while [ $# -ge 2 ]; do
+  eq_args+=(--param "$1=$2")
+  shift 2
+done
+for define in $defines; do eq_args+=(--define "$define"); done
+python3 "$tools_dir/eq_units.py" "${eq_args[@]}" $sources > "$work/eq/units.log" 2>&1
 equivalence=$?
 
 grep -E "^slack|^unrouted|^instances" "$work/signoff.log" | sed "s/^/$block: /"
 echo "$block: layout ${layout_s} s, router DRC violations ${drc:-missing}, eqcheck exit $equivalence"
-grep Verdict "$work/eq/run.log" | sed "s/.*Verdict:/$block: eqcheck/" | cut -c1-160
+sed "s/^/$block: /" "$work/eq/units.log"
 
 # both corners, setup and hold, or the block fails
 if [ "$timed" -lt 4 ] || [ "$miss" -ne 0 ] || [ "${unrouted:-1}" -ne 0 ] || [ "${drc:-1}" != 0 ] || [ $equivalence -ne 0 ]; then
