@@ -7,4 +7,6 @@ TESTS :=
 -include dv/unit/ctrl/unit.mk
 -include dv/unit/sys/unit.mk
 -include dv/model/model.mk
+-include dv/model/half_ref.mk
+-include dv/model/half.mk
 -include dv/tb/tb.mk

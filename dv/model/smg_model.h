@@ -232,6 +232,28 @@ uint32_t smg_fp_from_int(uint32_t a, int scale, int rm, unsigned *fl);
 /* fp compare results */
 enum { SMG_FCMP_UN, SMG_FCMP_LT, SMG_FCMP_EQ, SMG_FCMP_GT };
 
+/* fp16 and bf16 lanes, one half a call (cmp returns SMG_FCMP_*) */
+enum { SMG_HALF_FP16, SMG_HALF_BF16 };
+#define SMG_FP16_DNAN 0x7E00u
+#define SMG_BF16_DNAN 0x7FC0u
+
+uint16_t smg_half_add(int fmt, uint16_t a, uint16_t b, int rm, unsigned *fl);
+uint16_t smg_half_sub(int fmt, uint16_t a, uint16_t b, int rm, unsigned *fl);
+uint16_t smg_half_mul(int fmt, uint16_t a, uint16_t b, int rm, unsigned *fl);
+uint16_t smg_half_fma(int fmt, uint16_t a, uint16_t b, uint16_t c, int rm, unsigned *fl);
+uint16_t smg_half_fms(int fmt, uint16_t a, uint16_t b, uint16_t c, int rm, unsigned *fl);
+uint16_t smg_half_fnma(int fmt, uint16_t a, uint16_t b, uint16_t c, int rm, unsigned *fl);
+uint16_t smg_half_fnms(int fmt, uint16_t a, uint16_t b, uint16_t c, int rm, unsigned *fl);
+uint16_t smg_half_min(int fmt, uint16_t a, uint16_t b, unsigned *fl);
+uint16_t smg_half_max(int fmt, uint16_t a, uint16_t b, unsigned *fl);
+uint16_t smg_half_abs(uint16_t a);
+uint16_t smg_half_neg(uint16_t a);
+int smg_half_cmp(int fmt, uint16_t a, uint16_t b, unsigned *fl);
+uint16_t smg_half_from_fp32(int fmt, uint32_t a, int rm, unsigned *fl);
+uint32_t smg_half_to_fp32(int fmt, uint16_t a, unsigned *fl);
+uint32_t smg_half_fma_wide(int fmt, uint16_t a, uint16_t b, uint32_t c, int rm, unsigned *fl);
+uint32_t smg_half_fms_wide(int fmt, uint16_t a, uint16_t b, uint32_t c, int rm, unsigned *fl);
+
 #ifdef __cplusplus
 }
 #endif
