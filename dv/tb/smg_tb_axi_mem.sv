@@ -46,6 +46,15 @@ module smg_tb_axi_mem
   longint errors_sent = 0;
   int refills[word_t];
 
+  // uncached data transfers accepted
+  longint data_reads = 0;
+  longint data_writes = 0;
+
+  // Every read of a word in this window adds one to the word after it is answered, as a FIFO pop
+  // would change it, so a read made twice shows in the data of the next one. Empty unless set.
+  word_t pop_lo = '0;
+  word_t pop_hi = '0;
+
   // For code changed in external memory: a read may take its data when it is accepted, and the
   // first refill of a listed line may be held back by a number of cycles. The cycles at which
   // the first refill of each line was accepted and ended are kept.
@@ -59,6 +68,18 @@ module smg_tb_axi_mem
   function automatic byte unsigned rd8(int unsigned addr);
     if (!mem.exists(addr)) return 8'(smg_dpi_ext_word(addr & ~32'h3) >> (8 * (addr & 3)));
     return mem[addr];
+  endfunction
+
+  function automatic void pop_after_read(axi_ax_t ax);
+    word_t first;
+    word_t w;
+    first = (ax.addr >> ax.size) << ax.size;
+    for (word_t a = {first[31:2], 2'b00}; a < first + (32'd1 << ax.size); a += 4) begin
+      if (a < pop_lo || a >= pop_hi) continue;
+      for (int i = 0; i < 4; i++) w[8*i+:8] = rd8(a + i);
+      w++;
+      for (int i = 0; i < 4; i++) mem[a+i] = w[8*i+:8];
+    end
   endfunction
 
   function automatic bit is_err(word_t addr);
@@ -168,12 +189,14 @@ module smg_tb_axi_mem
             if (refill_hold.exists(line)) b.delay += refill_hold[line];
           end
         end
+        if (req_i.ar.id == AXI_ID_DATA) data_reads++;
         reads[req_i.ar.id[0]].push_back(b);
         outstanding_rd[req_i.ar.id[0]]++;
       end
       if (req_i.aw_valid && rsp_q.aw_ready) begin
         writes.push_back(req_i.aw);
         outstanding_wr++;
+        data_writes++;
       end
       if (req_i.w_valid && rsp_q.w_ready) wbeats.push_back(req_i.w);
 
@@ -186,6 +209,7 @@ module smg_tb_axi_mem
           refill_first_end[{reads[id][0].ax.addr[31:6], 6'd0}] = cycle;
         end
         if (rsp_q.r.last) begin
+          if (rsp_q.r.id == AXI_ID_DATA) pop_after_read(reads[id][0].ax);
           void'(reads[id].pop_front());
           outstanding_rd[id]--;
           reads_done++;

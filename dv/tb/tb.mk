@@ -3,8 +3,10 @@
 TB_DIR := dv/tb
 TB_BUILD := $(BUILD_DIR)/tb
 TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
-  $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv
-TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c
+  $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv \
+  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv
+TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
+  dv/tests/cases/smg_cases_timing.c
 TB_MAX_CYCLES ?= 400000
 
 # sources of one build (full, nofpu, noicache or min); the build's file list sets FPU_EN and ICACHE_EN
@@ -19,6 +21,8 @@ TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_i
 TB_CASES += dma_stream dma_limit
 TB_CASES += ras_exception ras_irq loop_nest
 TB_CASES += icache_inv icache_inv_refill icache_plru
+TB_CASES += unc_late_fault dbg_halt_l7 bp_running
+TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \

@@ -1,73 +1,47 @@
 #include <string.h>
 
-#include "smg_enc.h"
-#include "smg_gen.h"
-#include "smg_model.h"
+#include "smg_cases.h"
 
-/* data memory words that the testbench reads */
-#define MARK_ADDR 0x00000080u
-#define RESULT_ADDR 0x00000100u
 #define RESULT_EQUAL 1
 #define RESULT_AT_MOST 2
-
-/* register roles (J28 to J31 belong to the frame, the end and calls) */
-#define R_MARK 20
-#define R_MARK_PTR 21
-#define R_RES_PTR 22
-#define R_RES_COUNT 23
-#define R_T0 24
-#define R_T1 25
-#define R_T2 26
-#define R_ZERO 27
-#define R_IRQ_COUNT 28
 
 #define MFS_T0 10
 #define MFS_T1 11
 #define DIFF 12
 
-#define MAX_HANDLERS 4
-
-typedef struct {
-  smg_prog_t *p;
-  smg_state_t *img;
-  int fpu_en;
-  smg_prog_t handler[MAX_HANDLERS];
-  int handlers;
-} case_t;
-
 /* an interrupt handler of the case's own in place of the frame's vector of src; loaded over the
    frame after the main program */
-static smg_prog_t *handler_begin(case_t *c, int src) {
+smg_prog_t *handler_begin(case_t *c, int src) {
   smg_prog_t *h = &c->handler[c->handlers++];
   smg_prog_init(h, SMG_IVEC_PC + 16u * (uint32_t)src);
   return h;
 }
 
-static void line_const(smg_prog_t *p, int unit, int reg, uint32_t v) {
+void line_const(smg_prog_t *p, int unit, int reg, uint32_t v) {
   smg_emit_const(p, unit, reg, v);
   smg_endl(p);
 }
 
-static void store_j(smg_prog_t *p, int reg, int ptr, int post_bytes) {
+void store_j(smg_prog_t *p, int reg, int ptr, int post_bytes) {
   smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, reg, ptr, post_bytes ? SMG_AM_POST : SMG_AM_OFF, post_bytes / 2));
 }
 
-static void mark(smg_prog_t *p, uint32_t v) {
+void mark(smg_prog_t *p, uint32_t v) {
   line_const(p, SMG_J, R_MARK, v);
   store_j(p, R_MARK, R_MARK_PTR, 0);
 }
 
-static void nops(smg_prog_t *p, int n) {
+void nops(smg_prog_t *p, int n) {
   for (int i = 0; i < n; i++) smg_line1(p, smg_e_nop());
 }
 
-static void set_sysreg(smg_prog_t *p, int sysreg, uint32_t v) {
+void set_sysreg(smg_prog_t *p, int sysreg, uint32_t v) {
   line_const(p, SMG_J, R_T2, v);
   smg_line1(p, smg_e_mts(sysreg, R_T2));
 }
 
 /* a LOOP line placed so that the body starts on a 16-byte boundary */
-static void loop_begin(smg_prog_t *p, int num, int count, int end_label) {
+void loop_begin(smg_prog_t *p, int num, int count, int end_label) {
   while ((smg_here(p) + 4u) & 15u) smg_line1(p, smg_e_nop());
   smg_emit_loop(p, num, 0, count, end_label);
   smg_endl(p);
@@ -101,7 +75,7 @@ static void finish(case_t *c) {
 }
 
 /* edge-mode sources with their priorities, all enabled, then STATUS.IE */
-static void irq_setup(smg_prog_t *p, const int *src, const int *prio, int n) {
+void irq_setup(smg_prog_t *p, const int *src, const int *prio, int n) {
   uint32_t mode = 0, prio_reg[8] = {0};
   for (int i = 0; i < n; i++) {
     mode |= 1u << src[i];
@@ -114,7 +88,7 @@ static void irq_setup(smg_prog_t *p, const int *src, const int *prio, int n) {
   set_sysreg(p, SMG_SR_STATUS, SMG_STATUS_IE);
 }
 
-static void alu_pair(smg_prog_t *p) {
+void alu_pair(smg_prog_t *p) {
   smg_line2(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 40, 1, SMG_SZ_1), smg_e_alu(SMG_BLK_Y, SMG_XOR, 41, 41, 2, SMG_SZ_1));
 }
 
@@ -243,7 +217,7 @@ static void case_dbg_step(case_t *c) {
 }
 
 /* a faulting load beside a store: the store, the pointer updates and every write are dropped */
-static void fault_line(smg_prog_t *p, uint32_t a, uint32_t b) {
+void fault_line(smg_prog_t *p, uint32_t a, uint32_t b) {
   smg_align16(p);
   uint32_t start = smg_here(p);
   smg_line2(p, a, b);
@@ -776,6 +750,13 @@ static const case_entry_t cases[] = {
   {"case_icache_inv", case_icache_inv},
   {"case_icache_inv_refill", case_icache_inv_refill},
   {"case_icache_plru", case_icache_plru},
+  {"case_unc_late_fault", case_unc_late_fault},
+  {"case_dbg_halt_l7", case_dbg_halt_l7},
+  {"case_bp_running", case_bp_running},
+  {"case_irq_latency_stores", case_irq_latency_stores},
+  {"case_branch_delays", case_branch_delays},
+  {"case_stall_counters", case_stall_counters},
+  {"case_dma_order", case_dma_order},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */

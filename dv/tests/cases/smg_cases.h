@@ -1,0 +1,56 @@
+#ifndef SMG_CASES_H
+#define SMG_CASES_H
+
+#include "smg_enc.h"
+#include "smg_gen.h"
+#include "smg_model.h"
+
+/* data memory words that the testbench reads */
+#define MARK_ADDR 0x00000080u
+#define RESULT_ADDR 0x00000100u
+
+/* register roles (J28 to J31 belong to the frame, the end and calls) */
+#define R_MARK 20
+#define R_MARK_PTR 21
+#define R_RES_PTR 22
+#define R_RES_COUNT 23
+#define R_T0 24
+#define R_T1 25
+#define R_T2 26
+#define R_ZERO 27
+#define R_IRQ_COUNT 28
+
+#define MAX_HANDLERS 4
+
+typedef struct {
+  smg_prog_t *p;
+  smg_state_t *img;
+  int fpu_en;
+  smg_prog_t handler[MAX_HANDLERS];
+  int handlers;
+} case_t;
+
+/* helpers of smg_cases.c */
+smg_prog_t *handler_begin(case_t *c, int src);
+void line_const(smg_prog_t *p, int unit, int reg, uint32_t v);
+void store_j(smg_prog_t *p, int reg, int ptr, int post_bytes);
+void mark(smg_prog_t *p, uint32_t v);
+void nops(smg_prog_t *p, int n);
+void set_sysreg(smg_prog_t *p, int sysreg, uint32_t v);
+void loop_begin(smg_prog_t *p, int num, int count, int end_label);
+void irq_setup(smg_prog_t *p, const int *src, const int *prio, int n);
+void alu_pair(smg_prog_t *p);
+void fault_line(smg_prog_t *p, uint32_t a, uint32_t b);
+
+/* exception, interrupt and debug cases of smg_cases_exc.c */
+void case_unc_late_fault(case_t *c);
+void case_dbg_halt_l7(case_t *c);
+void case_bp_running(case_t *c);
+
+/* timing, counter and DMA-order cases of smg_cases_timing.c */
+void case_irq_latency_stores(case_t *c);
+void case_branch_delays(case_t *c);
+void case_stall_counters(case_t *c);
+void case_dma_order(case_t *c);
+
+#endif
