@@ -38,8 +38,12 @@ mkdir -p "$work/synth" "$work/eq"
 # where they stand, so that each can be proved alone after layout
 keep=$(in_flow bash -c 'echo $SYNTH_KEEP_MODULES')
 hier=$(in_flow bash -c 'echo ${OPENROAD_HIERARCHICAL:-0}')
-in_flow env RESULTS_DIR="$work/synth" REPORTS_DIR="$work/synth" \
-  SYNTH_KEEP_MODULES="${keep:+-in_place $keep}" gatesyn --orfs > "$work/synth/synth.log" 2>&1 ||
+keep_args=()
+if [ -n "$keep" ]; then
+  keep_args=(SYNTH_KEEP_MODULES="-in_place $keep" SYNTH_GATESYN_TCL="$tools_dir/synth_keep.tcl"
+    SYNTH_GATESYN_ARGS=-provable)
+fi
+in_flow env RESULTS_DIR="$work/synth" REPORTS_DIR="$work/synth" "${keep_args[@]}" gatesyn --orfs > "$work/synth/synth.log" 2>&1 ||
   fail synthesis "$work/synth/synth.log"
 
 # placement, clock tree, routing
