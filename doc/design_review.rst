@@ -29,8 +29,10 @@ First review
      - Three copies of both counters (fetch, E1, committed); a flush from E1
        restores fetch from the E1 copy, a flush from E4 restores both from
        the committed copy.
-     - test-loop-ctrl (restores against a model); tb-random-full (loops
-       with branches in lockstep)
+     - test-loop-ctrl (restores of the three copies against a model);
+       tb-case-irq_one_line_loop (returns from interrupts cut into a
+       one-line loop); tb-random-full (loops whose exit from a register
+       count is corrected in E1, in lockstep)
    * - R2
      - A committed store starves in the store queue while both ports load
        from its bank every line; an uncached doorbell then starts an SoC
@@ -68,8 +70,9 @@ First review
      - critical
      - rst_ni is ARESETn of both AXI interfaces and resets their peers;
        nothing from before a reset is answered or written.
-     - tb-reset-core; test-sys (AXI master reset at any phase);
-       test-mem-dma (resets under traffic)
+     - tb-reset-core; tb-reset-full (core resets with a refill, an
+       uncached access and DMA bursts in flight); test-sys (AXI master reset
+       at any phase); test-mem-dma (resets under traffic)
    * - R7
      - Uncached loads made in E1 popped a peripheral FIFO twice when the
        line faulted late and was re-run.
@@ -77,22 +80,32 @@ First review
      - Uncached accesses are made from E4 when the line is oldest, the queue
        is empty and no other exception can arise; two in one line fault
        first.
-     - test-core-ext; tb-random-full (external accesses and AXI errors in
-       lockstep)
+     - tb-case-unc_late_fault (an overflowing FMA or a trap beside an
+       uncached load or store, and lines with two uncached accesses, with
+       every uncached AXI transfer counted against committed accesses and a
+       read that pops a counting word); test-mem-lsu (uncached requests made
+       only for the line in E4); tb-random-full (faulting lines with two
+       uncached accesses in lockstep)
    * - R8
      - Debug entry as the highest interrupt never took effect in a level-7
        handler and overwrote its return register when forced.
      - major
      - Debug entry is separate and unmaskable with its own saved PC and
        level.
-     - tb-case-dbg_halt_irq; test-core-debug
+     - tb-case-dbg_halt_l7 (three halts over APB inside a level-7 handler
+       that interrupted a level-2 one: DLEVEL, DPC and every interrupt return
+       register read back, then both returns in lockstep);
+       tb-case-dbg_halt_irq (a breakpoint halt inside a level-4 handler);
+       tb-random-debug (halts among random interrupts of random levels)
    * - R9
      - Debug memory access could not reach the program TCM, and a faulting
        debug access overwrote the program's exception state.
      - major
      - Debug reaches the TCM through its arbiter; a faulting debug access
        ends with PSLVERR and changes no state.
-     - test-sys (debug TCM access and PSLVERR rules)
+     - test-sys (debug TCM access and PSLVERR rules); test-imem (debug
+       through the TCM arbiter); tb-random-debug (program TCM reads and
+       writes and refused accesses over APB, in lockstep)
    * - R10
      - E1 missed 2.78 ns with bypass, pointer add, overlap check,
        arbitration and SRAM address in series, and the same-cycle hold
@@ -101,15 +114,19 @@ First review
      - The grant is registered in E1 and the SRAM address driven in E2; a
        lost grant or overlap is flagged in a register and the line waits in
        E2.
-     - make synth: the registered grant and E2 wait are in place; the
-       clock is still missed on other paths (see :doc:`known_issues`)
+     - make synth and make pnr: the registered grant and E2 wait are in
+       place, and the worst paths lie in the MAC/FP unit (see
+       :doc:`known_issues`)
    * - R11
      - Interrupt latency reached 23 cycles behind a full store queue and
        older store lines.
      - major
      - The interrupt goes in front of the oldest line that has neither
        reached E3 nor been granted memory; the vector fetch starts at once.
-     - tb-case-irq_latency (13.5 cycles running, 10.8 from IDLE)
+     - tb-case-irq_latency_stores (a loop of 8-word stores into one
+       half-bank with a load that overlaps the oldest queued store: at most
+       15 cycles at issue running, 11 from IDLE); tb-case-irq_latency (14
+       running, 11 from IDLE)
    * - R12
      - 32-bit write enables were required of RAM macros that have no write
        mask.
@@ -124,7 +141,11 @@ First review
      - major
      - Branches, loop tests and indirect targets resolve in E1 from bypassed
        operands.
-     - tb-case-delays (29 producer and distance pairs)
+     - tb-case-branch_delays (J and K compares to branches at distances 1
+       to 3, an ALU compare to a branch, a jump through a J register and
+       LOOPs counted from a J register written by the line before, each
+       timed by the core's counters with mispredicts counted apart);
+       test-scoreboard; tb-case-delays (29 producer and distance pairs)
    * - R14
      - The alignment buffer was claimed to hide every taken-branch bubble,
        which is false for short loops closed by a branch.
@@ -184,7 +205,8 @@ Second review
        halted inside an interrupt handler.
      - major
      - DPC and DLEVEL are core state on rst_ni and survive a debug reset.
-     - tb-reset-dbg
+     - tb-case-dbg_halt_irq (a debug reset of a core halted inside a
+       handler resumes at DPC); tb-reset-dbg
 
 Third review
 ------------
@@ -250,7 +272,9 @@ manual.
      - minor
      - A setting applies to every line fetched after its APB transfer, and
        a line fetched earlier may see either setting (:doc:`debug`).
-     - tb-random-debug
+     - tb-case-bp_running (six breakpoint settings written over APB while a
+       36-line loop runs, each halting at its line with the line committed
+       at most once after the write)
    * - T7
      - The boot flow resumed the core after the last DMA write response,
        but the manual did not say that the response follows the write.

@@ -72,6 +72,19 @@ Weaknesses
        the top kilobyte of the program TCM, where DMA traffic writes. After
        a resume followed at once by an interrupt entry it still exempts the
        next line from breakpoints, which the manual leaves open.
+   * - DMA order at the top level
+     - The race phase of tb-case-dma_order, where DMA rewrites a word that
+       the core loads and stores, runs without lockstep, because the model
+       cannot predict which write a load sees. The testbench checks that the
+       loads never go back in the DMA's sequence. A DMA read after a
+       committed store is checked only behind an uncached doorbell, which
+       is what :doc:`ordering_model` promises.
+   * - stall-cause counters
+     - The model takes the counter values from the commit record, so
+       tb-case-stall_counters compares them with counts worked out from the
+       specification. The first drain of the store queue after a commit is
+       not specified to the cycle, so the freeze count is checked by its
+       difference between two runs and a lower bound.
    * - random debug test
      - Register and memory writes made by the debugger are put back after
        they are read, so the program runs on changed state only for one
@@ -89,11 +102,12 @@ Weaknesses
      - Their reference models were written by the designer of those units;
        the lockstep runs are the independent check.
    * - reduced memory depths
-     - The top-level testbench runs at full depth only, because its random
-       data window and its preload assume it, so no top-level test drives
-       an access into a row past a reduced depth. Depths below 128 cache
-       sets build only with the behavioural RAM, because the RAM wrapper
-       maps to ASAP7 macros in multiples of 256 rows.
+     - The random and kernel tests run at full depth only, because their
+       data windows and preload assume it. At the layout's depths one
+       directed test (tb-reduced-depth) drives accesses into the holes.
+       Depths below 128 cache sets build only with the behavioural RAM,
+       because the RAM wrapper maps to ASAP7 macros in multiples of 256
+       rows.
    * - return stack inside a handler
      - At an interrupt the return stack is restored from its committed
        copy, which lacks the calls and returns of older lines that commit

@@ -135,6 +135,22 @@ is run and counted, and does not fail the build.
    * - test-model
      - the reference model on directed cases, softfloat vectors and random
        programs, and the FIR and FFT outputs against NumPy
+   * - test-half-ref
+     - the project's exact rational reference of FP16, BF16 and binary32
+       arithmetic against softfloat in all five rounding modes: every
+       binary16 operation that softfloat has (add, subtract, multiply, the
+       four FMA forms, quiet and signalling compares, conversions to and
+       from binary32), binary32 to BF16 and back, and the widening FMAs;
+       packed BF16 arithmetic only where an exact binary64 result gives a
+       softfloat route to it. Softfloat has no minimum, maximum or absolute
+       value, so those are not compared.
+   * - test-model-half
+     - the reference model's FP16 and BF16 lane arithmetic, conversions and
+       widening FMAs against softfloat, and its packed BF16 arithmetic
+       against the rational reference, at least 5,000 vectors for each
+       operation and format with ties, subnormals, overflow, underflow and
+       both kinds of NaN in every mode. No instruction uses these functions
+       yet.
    * - tb-fir-fp32, tb-fir-q15, tb-fir-dma
      - both FIR kernels in lockstep with efficiency from the core's
        counters, outputs against NumPy, and the slowdown with DMA streaming
@@ -169,6 +185,15 @@ is run and counted, and does not fail the build.
        step that entered the handler, and the line retried. Seeds 5 and 7 on the full build, seed 11 on the full
        build with random interrupts, seed 6 on the build without FP and
        cache
+   * - tb-reduced-depth
+     - the core built at the layout's memory depths (256 rows per data
+       memory half-bank, 256 program TCM rows, 128 cache sets) with a
+       directed program in lockstep: loads, stores and DAB loads up to the
+       last rows built, then accesses into the holes from either port
+       (faults with their cause and address), jumps and a line running into
+       the program TCM hole (fetch faults), DMA bursts into both holes
+       (DECERR on every beat, no built row changed) and APB accesses to
+       holes (PSLVERR, nothing changed)
    * - tb-case-irq_latency
      - interrupt latency at issue, eight times at random points of a loop
        and three times from IDLE, in the core's own cycle counter (see
@@ -199,7 +224,16 @@ is run and counted, and does not fail the build.
        shared end lines (cycles equal to lines), external code rewritten and
        run again after an invalidate, an invalidate while the next line
        refills, and three hot lines of one set kept cached while other
-       lines miss (at most 6 refills of them in 24 passes)
+       lines miss (at most 6 refills of them in 24 passes), uncached
+       accesses beside an overflowing FMA or a trap and lines with two
+       uncached accesses (every uncached AXI transfer counted against the
+       committed accesses), halts over APB inside a level-7 handler,
+       breakpoints written while a loop runs, interrupt latency behind a
+       full store queue, branch, jump and LOOP delays after a J or K result,
+       exact counts of the stall-cause counters, and DMA against a core
+       load and store loop on one word (the loads never go back in the
+       DMA's sequence; that phase runs without lockstep, because the model
+       cannot predict a word that DMA rewrites)
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
@@ -263,8 +297,8 @@ random start state instead of X, and does not replace it.
        plain pace
    * - routed, at reduced memory depths
      - not run: at 256 rows per half-bank the FIR's input samples at
-       0x4000 lie in a hole of the data memory, and the testbench has no
-       program placed for a reduced depth
+       0x4000 lie in a hole of the data memory, and the boot testbench has
+       no program placed for a reduced depth
      - none
 
 Cover points

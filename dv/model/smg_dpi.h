@@ -38,8 +38,8 @@
  * (request, step, breakpoint, watchpoint, double fault, reset), WATCH faults,
  * PSLVERR and the values read, and applies register, memory and DPC writes
  * made while halted. A breakpoint or watchpoint setting changed while the
- * core runs may or may not meet the next 16 records, and either outcome is
- * accepted there.
+ * core runs may or may not meet the next DBG_ALT_RECORDS records, and either
+ * outcome is accepted there.
  */
 
 #include "svdpi.h"
