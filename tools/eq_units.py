@@ -42,6 +42,11 @@ def instances(module_text, types):
     return found
 
 
+def clean(name):
+    """A module name as a plain identifier."""
+    return re.sub(r"\W", "_", name.lstrip("\\"))
+
+
 def literal(value):
     """A Verilog literal as a decimal number for -G."""
     value = value.strip()
@@ -66,6 +71,16 @@ class Prover:
         self.args = args
         self.netlist = split_modules(args.netlist)
         self.sources = args.sources
+        rtl = set()
+        for source in self.sources:
+            rtl.update(re.findall(r"^\s*module\s+(\w+)", open(source).read(), re.M))
+        # a netlist module is a copy of the longest RTL module whose name begins its own
+        self.kept = {}
+        for name in self.netlist:
+            plain = name.lstrip("\\")
+            bases = [m for m in rtl if plain == m or plain.startswith(m + "_") or plain.startswith(m + "$")]
+            if bases:
+                self.kept[name] = max(bases, key=len)
         self.rows = []
         self.failed = False
         self.jobs = []
@@ -108,7 +123,10 @@ class Prover:
                 return f"{m.group(1)}{ref_types[name]} {name} ("
             return m.group(0)
 
-        open(os.path.join(folder, "in/net.v"), "w").write(INSTANCE_RE.sub(retype, text))
+        text = INSTANCE_RE.sub(retype, text)
+        # the module under proof takes a plain name, since the layout may escape it
+        text = MODULE_RE.sub(lambda m: f"module {clean(net_module)} (", text, count=1)
+        open(os.path.join(folder, "in/net.v"), "w").write(text)
         return ref_types, net_types
 
     def job(self, folder, rtl_top, net_top, rtl_module):
@@ -120,7 +138,7 @@ class Prover:
             "  - ['in/ref.v', 'in/ref.v.boxes']",
             "  - ['in/net.v', 'in/ref.v.boxes']",
             f"verilog_design1_top: '{rtl_top}'",
-            f"verilog_design2_top: '{net_top}'",
+            f"verilog_design2_top: '{clean(net_top)}'",
             f"liberty_files: [{libs}]",
             "mode: replace",
             "golden_x: free",
@@ -142,11 +160,11 @@ class Prover:
 
     def prepare(self, net_module, rtl_module, params, path):
         """Writes the reference, candidate and job of one module, then those below it."""
-        folder = os.path.join(self.args.work, net_module.replace("$", "_S"))
+        folder = os.path.join(self.args.work, clean(net_module))
         if os.path.isdir(folder):
             return
         os.makedirs(os.path.join(folder, "in"))
-        keep = sorted({re.sub(r"(__[0-9a-f]+|\$\d+)$", "", name) for name in self.netlist})
+        keep = sorted(set(self.kept.values()))
         if self.reference(folder, rtl_module, params, keep) != 0:
             self.rows.append((path, net_module, 0, "reference refused", 0.0))
             self.failed = True

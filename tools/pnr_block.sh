@@ -30,7 +30,15 @@ in_flow() {
   )
 }
 
-rm -rf "$work"
+# PNR_REUSE=1 keeps a finished layout of the same block and runs sign-off and the proofs again
+reuse=0
+if [ "${PNR_REUSE:-0}" = 1 ] && [ -f "$results/6_final.v" ] && [ -f "$work/layout_s" ]; then
+  reuse=1
+fi
+if [ $reuse = 0 ]; then
+  rm -rf "$work"
+fi
+rm -rf "$work/eq"
 mkdir -p "$work/synth" "$work/eq"
 "${flow[@]}" PRESERVE_PATHS=1 vars > "$work/vars.log" 2>&1 || fail "flow set-up" "$work/vars.log"
 
@@ -43,18 +51,23 @@ if [ -n "$keep" ]; then
   keep_args=(SYNTH_KEEP_MODULES="-in_place $keep" SYNTH_GATESYN_TCL="$tools_dir/synth_keep.tcl"
     SYNTH_GATESYN_ARGS=-provable)
 fi
-in_flow env RESULTS_DIR="$work/synth" REPORTS_DIR="$work/synth" "${keep_args[@]}" gatesyn --orfs > "$work/synth/synth.log" 2>&1 ||
-  fail synthesis "$work/synth/synth.log"
+if [ $reuse = 0 ]; then
+  in_flow env RESULTS_DIR="$work/synth" REPORTS_DIR="$work/synth" "${keep_args[@]}" gatesyn --orfs > "$work/synth/synth.log" 2>&1 ||
+    fail synthesis "$work/synth/synth.log"
+fi
 
 # placement, clock tree, routing
 start=$(date +%s)
 # with the hierarchy kept, no step gives a module new ports or moves logic across one
 keep_ports=0
 [ "$hier" = 1 ] && keep_ports=1
-"${flow[@]}" OPENROAD_EXE="$laypnr" POST_FLOORPLAN_TCL="$tools_dir/pnr_hook.tcl" \
-  PNR_KEEP_MODULES=$keep_ports SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
-  fail layout "$work/flow.log"
-layout_s=$(($(date +%s) - start))
+if [ $reuse = 0 ]; then
+  "${flow[@]}" OPENROAD_EXE="$laypnr" POST_FLOORPLAN_TCL="$tools_dir/pnr_hook.tcl" \
+    PNR_KEEP_MODULES=$keep_ports SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
+    fail layout "$work/flow.log"
+  echo $(($(date +%s) - start)) > "$work/layout_s"
+fi
+layout_s=$(cat "$work/layout_s")
 
 # sign-off timing at both corners, wiring and router DRC
 (cd "$flow_home" && in_flow "$laypnr" -exit -no_init "$syn_dir/signoff.tcl") > "$work/signoff.log" 2>&1 ||

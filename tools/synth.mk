@@ -72,8 +72,16 @@ PNR_UNITS ?= smg_fetch smg_fetch_align smg_ras smg_loop_ctrl smg_imem smg_decode
               smg_dmem smg_commit smg_commit_sysregs smg_intc smg_debug smg_perf_counters \
               smg_axi_master smg_dma_slave
 
+# PNR_REUSE=1 runs sign-off and the proofs again on a finished layout; EQ_BUDGET, EQ_THREADS and
+# EQ_PARALLEL set the equivalence jobs
+PNR_REUSE ?= 0
+EQ_BUDGET ?= 1800
+EQ_THREADS ?= 2
+EQ_PARALLEL ?= 3
+
 pnr_blocks = status=0; for block in $(1); do \
-	  FLOW_HOME=$(FLOW_HOME) PNR_CORES=$(PNR_CORES) bash tools/pnr_block.sh $$block \
+	  FLOW_HOME=$(FLOW_HOME) PNR_CORES=$(PNR_CORES) PNR_REUSE=$(PNR_REUSE) EQ_BUDGET=$(EQ_BUDGET) \
+	    EQ_THREADS=$(EQ_THREADS) EQ_PARALLEL=$(EQ_PARALLEL) bash tools/pnr_block.sh $$block \
 	    $(abspath $(PNR_DIR))/$$block $(abspath syn/config.mk) "$(LAYPNR)" || status=1; \
 	done; exit $$status
 
