@@ -58,12 +58,13 @@ fi
 
 # placement, clock tree, routing
 start=$(date +%s)
-# with the hierarchy kept, no step gives a module new ports or moves logic across one
-keep_ports=0
-[ "$hier" = 1 ] && keep_ports=1
+# with the hierarchy kept, no step gives a module new ports or moves logic across one; the
+# setting is stored in the design before the floorplan's first repair
+keep_ports=()
+[ "$hier" = 1 ] && keep_ports=(PRE_FLOORPLAN_TCL="$tools_dir/pnr_keep_ports.tcl")
 if [ $reuse = 0 ]; then
   "${flow[@]}" OPENROAD_EXE="$laypnr" POST_FLOORPLAN_TCL="$tools_dir/pnr_hook.tcl" \
-    PNR_KEEP_MODULES=$keep_ports SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
+    "${keep_ports[@]}" SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
     fail layout "$work/flow.log"
   echo $(($(date +%s) - start)) > "$work/layout_s"
 fi
