@@ -1,45 +1,37 @@
-# worst setup path into each unit of the core, and from the data memory macros, at the slow
-# corner; sourced after a design is loaded and timed
-
-set unit_patterns {
-  fetch          {u_fetch.* u_imem.*}
-  decode_issue   {u_decode.* u_dispatch.* u_sequencer.*}
-  e1_bypass      {u_cblock_x.e2_* u_cblock_y.e2_* u_cblock_x.u_mac.*e2_* u_cblock_y.u_mac.*e2_* u_agu_j.e2_* u_agu_k.e2_*}
-  e1_address     {u_agu_j.* u_agu_k.*}
-  e1_arbitration {u_dmem.*}
-  cblock         {u_cblock_x.u_regfile.* u_cblock_y.u_regfile.* u_cblock_x.u_alu.* u_cblock_y.u_alu.* u_cblock_x.u_shifter.* u_cblock_y.u_shifter.* u_cblock_x.e3_* u_cblock_y.e3_* u_cblock_x.e4_* u_cblock_y.e4_*}
-  mac_fma        {u_cblock_x.u_mac.* u_cblock_y.u_mac.*}
-  lsu            {u_lsu.*}
-  commit         {u_commit.*}
-  system         {u_dma.* u_axi.* u_intc.* u_perf.* u_debug.*}
-}
+# worst setup path into each unit of the core, by the unit instance that holds the endpoint, and
+# from the data memory macros, at the slow corner; sourced after a design is loaded and timed
 
 set corner [lindex $::env(CORNERS) 0]
 
-proc report_worst {label paths} {
-  if {[llength $paths] == 0} {
-    puts [format "path %-14s none" $label]
-    return
-  }
-  set path [lindex $paths 0]
+proc report_worst {label path} {
   puts [format "path %-14s %8.1f %s -> %s" $label [get_property $path slack] \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 
-foreach {unit patterns} $unit_patterns {
-  set cells {}
-  foreach pattern $patterns {
-    lappend cells {*}[get_cells -quiet $pattern]
+# the netlist may be flat (u_lsu.x) or keep its hierarchy (u_lsu/x)
+set worst [dict create]
+set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 20000 \
+  -endpoint_path_count 1 -sort_by_slack]
+foreach path $paths {
+  # a unit instance, or a port without its bit index
+  set unit [lindex [split [get_full_name [get_property $path endpoint]] "/.\["] 0]
+  if {![dict exists $worst $unit]} {
+    dict set worst $unit $path
   }
-  if {[llength $cells] == 0} {
-    puts [format "path %-14s no cells" $unit]
-    continue
-  }
-  report_worst $unit [find_timing_paths -to $cells -path_delay max -corner $corner -sort_by_slack]
+}
+foreach unit [lsort [dict keys $worst]] {
+  report_worst $unit [dict get $worst $unit]
 }
 
-set macros [get_cells -quiet u_dmem.*u_macro]
+set macros {}
+foreach cell [get_cells -hierarchical -quiet *u_macro] {
+  if {[string match u_dmem* [get_full_name $cell]]} {
+    lappend macros $cell
+  }
+}
 if {[llength $macros] > 0} {
-  report_worst dmem_read [find_timing_paths -from $macros -path_delay max -corner $corner -sort_by_slack]
-  report_checks -from $macros -path_delay max -corner $corner -format full_clock_expanded
+  set paths [find_timing_paths -from $macros -path_delay max -corner $corner -sort_by_slack]
+  if {[llength $paths] > 0} {
+    report_worst dmem_read [lindex $paths 0]
+  }
 }
