@@ -15,27 +15,40 @@ Missed targets and sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Met in the routed layout of the whole core at reduced memory depths
-       with all logic at full size (``make pnr``): setup +81.7 ps at WC,
-       hold +0.9 ps at BC. The full-size core is synthesized only
+     - Missed by 162.3 ps at WC in the routed layout of the whole core at
+       reduced memory depths that this revision's flow makes, which keeps
+       the ports of the kept modules (``make pnr``, see below). The first
+       layout of the kept modules, whose ports were not kept, met it with
+       +150.3 ps, and the flat layout of the previous revision with
+       +81.7 ps. The full-size core is synthesized only
        (``make synth``): the synthesis tool's estimate of the layout meets
-       2.78 ns with 24 ps to spare, and with ideal clocks and wires by
-       fan-out, before repair, the worst setup slack is -374 ps and the
-       total -59.7 ns (best figure of the attempts: -297 ps). Those
-       worst paths are all inside the MAC/FP unit: the 16-bit accumulate
-       from the E3 control into the accumulators, the FP lanes' E2 add and
-       leading-zero count, and their E3 rounding, whose adders synthesis
-       builds as carry chains. The figures move by up to 200 ps from one
-       run to the next and are in the README of the ``syn`` folder.
+       2.78 ns with 1 ps to spare, and with ideal clocks and wires by
+       fan-out, before repair, the worst setup slack is -435 ps and the
+       total -79.8 ns (best figure of the runs: -297 ps). Those worst
+       paths lie in the MAC/FP unit (the 16-bit accumulate from the E3
+       control into the accumulators, and the FP lanes' E2 product), the
+       shifter and the fetch unit's loop registers. The figures move by up
+       to 200 ps from one run to the next.
    * - ``make pnr``
-     - Fails on equivalence alone. The whole core at reduced memory depths
-       with all logic at full size routes with no DRC violation and no
-       unrouted net, and meets setup and hold at WC and BC. The equivalence
-       tool ends at its 30-minute budget without an answer on the flat
-       netlist of 551,000 cells, and a proof unit by unit needs a
-       hierarchical layout flow, which is not built. The full-size
-       memories have not been laid out; their macro array has been placed
-       on a full-size floorplan only.
+     - Fails, so this revision is not a release. The units now keep their
+       hierarchy from synthesis to the routed netlist and are proved one
+       module at a time. Of two whole-core layouts at reduced memory depths
+       with all logic at full size, the first met every timing and routing
+       criterion (setup +150.3 ps at WC, hold +3.8 ps at BC) but gave the
+       kept modules new ports, so no module could be proved. The second
+       kept the ports of all but one module copy, routes with no DRC
+       violation and no unrouted net and meets hold, but misses setup at WC by 162.3 ps on
+       the AXI master's W payload, which is held at zero by gates behind
+       its valid register, and by 65.9 ps on the load bypass into the FP
+       lanes. Of its 38 module proofs 19 passed; 17 refused their netlist
+       because the layout removed the logic behind output bits that the
+       parent does not read, 1 because the layout gave one MAC unit copy a
+       new port, and one had not ended. On the synthesized netlist before
+       layout, 27 of 28 modules were proved and the fetch unit, then kept whole, gave no
+       answer. The flat netlist gave no answer within 30 minutes, also with
+       its resets named. The figures and the fixes still to make are in the
+       README of the ``syn`` folder. The full-size memories have not been
+       laid out.
    * - netlist simulation
      - ``make gate`` passes on the synthesized netlist: started from X and
        halted on reset, every output is known from the release of reset
@@ -56,6 +69,16 @@ Weaknesses
 
    * - Item
      - State
+   * - equivalence of the routed core
+     - Each module is proved from one tick of its reset on, not from any
+       power-up state, and with registers matched freely rather than one to
+       one. The proof of the debug unit runs with the equivalence tool's
+       control rule off, because the rule finds no partner in the RTL for
+       the flip-flops of a reset synchronizer that drive clears; a
+       structural check that every clear comes from a port or a
+       synchronizer's last stage through buffers and inverters takes its
+       place. The proofs compare the routed netlist with the RTL at the
+       layout's reduced memory depths only.
    * - ordering models
      - Cut to finish within five minutes: a store queue of two entries,
        one DMA beat waiting at a time, one watched word, and in the

@@ -80,7 +80,7 @@ virtual environment) and runs `make ci`. Outside CI:
 | `make model` | the Murphi models of the data-memory ordering |
 | `make synth` | synthesis of the full-size core, with the worst path into each unit |
 | `make synth-unit SYNTH_TOP=...` | synthesis of one module alone |
-| `make pnr` | layout of the whole core at reduced memory depths, with sign-off timing and equivalence (`syn/README.rst`) |
+| `make pnr` | layout of the whole core at reduced memory depths with the units' hierarchy kept, sign-off timing at both corners, and an equivalence proof of every module (`syn/README.rst`); `PNR_REUSE=1` reruns sign-off and the proofs on a finished layout |
 | `make pnr-units` | layouts of single units, as aids |
 | `make gate` | the netlist of `make synth` in the simulator from X: every output known after reset, and the 16-bit FIR booted through the ports against the model |
 | `make gate-rand` | the same FIR on the netlist from a random start state |
@@ -101,20 +101,24 @@ they ran on.
 | 16-bit 50-tap FIR, 1,024 samples | at least 80% of 16 MACs a cycle | 97.1% (3,295 cycles) | tb-fir-q15 |
 | FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
 | first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.8 and 11.0 at commit, as a cross-check) | tb-case-irq_latency |
+| the same behind a full store queue and a load waiting on it | at most 20 cycles | 15 running, 11 from IDLE | tb-case-irq_latency_stores |
 | mispredict penalty | at most 6 cycles | 5, or 6 when the target straddles two fetch blocks | tb-case-mispredict |
 | result delays 1, 2, 3, 4 | as specified | all 29 producer and distance pairs exact | tb-case-delays |
-| DMA against a store loop on the same word | once in every 4 cycles | 283 accesses in 1,088 cycles | tb-case-dma_word |
+| branch, jump and LOOP delays after a J or K result | 1 line | all 16 measured windows exact | tb-case-branch_delays |
+| DMA against a store loop on the same word | once in every 4 cycles | 275 accesses in 1,080 cycles | tb-case-dma_word |
 | DMA streams of reads and of writes | one beat a cycle | 1.000 and 1.000 over 2,000 cycles | tb-case-dma_stream |
 | DMA transactions accepted and not finished | at most 8 | 8 with responses held; the 9th accepted one cycle after a response | tb-case-dma_limit |
 | nested zero-overhead loops, distinct and shared end lines | no cycle beyond the lines | cycles equal to lines in all six nests | tb-case-loop_nest |
 | calls and returns discarded by an exception or interrupt | no mispredict beyond each transfer's first BTB miss | 8 mispredicts for 8 transfers in each test | tb-case-ras_exception, tb-case-ras_irq |
 | three hot lines of one cache set against misses beside them, 24 passes | no target | 4 refills of the hot lines (36 with one global round-robin victim), 1,397 cycles | tb-case-icache_plru |
 | FP lanes against softfloat vectors | all pass | 31,500 vectors, 0 failures | test-mac |
+| FP16 and BF16 reference arithmetic of the model (no instruction uses it yet) | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
+| accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 28 s | gate |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 50 s | gate |
 | one-line RTL faults | each caught or waived | 29 of 30 caught, 1 waived with its reason | mutants |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
 | RTL line and branch coverage | 90% | 98.1% of lines, 97.0% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
 | compute block cells | no target | 126,897 with the bypass selects made in IS, before the MAC rework added about 3,200 (176,083 before) | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,780 ps | -374 ps with ideal clocks before repair; met with 24 ps by the synthesis tool's layout estimate; met after layout at reduced depths (row below) | synth |
-| whole-core layout at reduced memory depths | every net routed, no DRC, no negative slack, netlist equal to RTL | every net routed, 0 DRC, setup +81.7 ps at WC, hold +0.9 ps at BC; equivalence gave no answer within 30 minutes, so not passed | pnr |
+| clock, slow corner, full-size synthesis | 2,780 ps | -435 ps with ideal clocks before repair; met with 1 ps by the synthesis tool's layout estimate; met after layout at reduced depths (row below) | synth |
+| whole-core layout at reduced memory depths, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, hold +9.8 ps at BC; setup -162.3 ps at WC on the AXI master's W payload; 19 of 38 modules proved equal to their RTL, 18 refused because layout removed unread output logic or added a port; not passed | pnr |
