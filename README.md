@@ -118,7 +118,7 @@ they ran on.
 | synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 50 s | gate |
 | one-line RTL faults | each caught or waived | 29 of 30 caught, 1 waived with its reason | mutants |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.1% of lines, 97.0% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
+| RTL line and branch coverage | 90% | 98.2% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
 | compute block cells | no target | 126,897 with the bypass selects made in IS, before the MAC rework added about 3,200 (176,083 before) | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,780 ps | -435 ps with ideal clocks before repair; met with 1 ps by the synthesis tool's layout estimate; met after layout at reduced depths (row below) | synth |
 | whole-core layout at reduced memory depths, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, hold +9.8 ps at BC; setup -162.3 ps at WC on the AXI master's W payload; 19 of 38 modules proved equal to their RTL, 18 refused because layout removed unread output logic or added a port; not passed | pnr |
