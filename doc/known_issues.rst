@@ -43,7 +43,7 @@ Missed targets and sign-off
        lanes. Of its 38 module proofs 19 passed; 17 refused their netlist
        because the layout removed the logic behind output bits that the
        parent does not read, 1 because the layout gave one MAC unit copy a
-       new port, and one had not ended. On the synthesized netlist before
+       new port, and the BTB's was stopped before it ended. On the synthesized netlist before
        layout, 27 of 28 modules were proved and the fetch unit, then kept whole, gave no
        answer. The flat netlist gave no answer within 30 minutes, also with
        its resets named. The figures and the fixes still to make are in the
