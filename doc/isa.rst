@@ -33,14 +33,14 @@ range of the lane.
      - MEM
      - address unit J (port 0) or K (port 1)
    * - 6
-     - reserved
-     - illegal
+     - HFP
+     - MAC/FP unit of X, Y or both (half-precision FP)
    * - 7
      - IMMX
      - none (extends the next instruction)
 
-Compute format (ALU, SHF, MAC)
-------------------------------
+Compute format (ALU, SHF, MAC, HFP)
+-----------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -414,6 +414,126 @@ Accumulator reads take base = rs1[2:0], aligned as stated.
      - ACCWR
      - A[base + k] = {b[k][7:0], a[k]} with base = rd[2:0] a multiple of n;
        no register write
+
+Half-precision FP operations (class HFP)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Class 6 uses the compute format and runs in the MAC/FP unit of the named
+blocks, in its one MAC/FP slot of the line, like a MAC-class instruction. A
+build without FP has none of these operations: every class 6 encoding is
+illegal there. Encodings with op 38 to 3F are illegal in every build.
+
+A 32-bit word holds two half-precision values, half 0 in bits 15:0 and half
+1 in bits 31:16 (``w.h0``, ``w.h1``). Suffix HF names IEEE 754 binary16
+(FP16: sign, 5-bit exponent of bias 15, 10 fraction bits); suffix BF names
+bfloat16 (BF16: the upper 16 bits of a binary32, 8-bit exponent of bias
+127, 7 fraction bits). A group of n words holds 2n half lanes, lane j being
+half j mod 2 of word j / 2. rd, rs1 and rs2 follow the group size and
+alignment rules of the compute format; the B forms take rs2 as a single
+register at any index, and forms that read only a take no rs2 (the field is
+ignored).
+
+Arithmetic follows the binary32 rules of the MAC and FP operations: one
+rounding from the exact value by FPCR.RM (all five modes), subnormal inputs
+and outputs exact, tininess detected after rounding, UF for a tiny inexact
+result, NV for a signalling NaN operand and for invalid operations (inf -
+inf, 0 x inf, including 0 x inf with a quiet NaN addend), no DZ. Every NaN
+result is the default NaN of the result format: FP16 0x7E00, BF16 0x7FC0,
+binary32 0x7FC0_0000. FABS and FNEG change only the sign bit of each half
+lane and keep a NaN's payload; they raise no flag. An overflow gives
+infinity or the largest finite value of the result format by the rounding
+mode, with OF and NX. The flags of every active half lane and every active
+word are ORed into the line's FP flags, which update FPSR and raise the
+precise FP exception exactly as binary32 flags do. Result delay is 4 lines
+for every operation of the class, as for binary32.
+
+.. list-table:: Packed operations, op = f x 10 + k: f = 0 FP16 (suffix .HF), f = 1 BF16 (suffix .BF)
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - k
+     - Mnemonic
+     - Operation on each half lane j (a_j, b_j, c_j the half lanes of a, b, c)
+   * - 0
+     - FADD
+     - a_j + b_j
+   * - 1
+     - FSUB
+     - a_j + (-b_j)
+   * - 2
+     - FMUL
+     - a_j x b_j
+   * - 3
+     - FMA
+     - fma(a_j, b_j, c_j): c_j + a_j x b_j
+   * - 4
+     - FMS
+     - fma(-a_j, b_j, c_j)
+   * - 5
+     - FNMA
+     - fma(-a_j, b_j, -c_j)
+   * - 6
+     - FNMS
+     - fma(a_j, b_j, -c_j)
+   * - 7-B
+     - FMUL.B, FMA.B, FMS.B, FNMA.B, FNMS.B
+     - as k = 2 to 6 with b_j = b[0].h0 for every lane j
+   * - C
+     - FMIN
+     - minimumNumber, as binary32 FMIN, per half lane
+   * - D
+     - FMAX
+     - maximumNumber, as binary32 FMAX, per half lane
+   * - E
+     - FABS
+     - clear the sign bit of each half lane; no flags
+   * - F
+     - FNEG
+     - invert the sign bit of each half lane; no flags
+
+.. list-table:: Widening, conversion and compare operations
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - op
+     - Mnemonic
+     - Operation on each word i (s the source half named by the opcode)
+   * - 20-2F
+     - FMAW.H0.HF, FMSW.H0.HF, FMAW.H1.HF, FMSW.H1.HF, FMAW.B.H0.HF,
+       FMSW.B.H0.HF, FMAW.B.H1.HF, FMSW.B.H1.HF, then the same eight with
+       suffix .BF
+     - op = 20 + 8f + 4B + 2s + m, f the source format (0 FP16, 1 BF16), B
+       the broadcast form, s the source half, m = 0 FMAW, 1 FMSW. FMAW:
+       d[i] = fma(a[i].h[s], b[i].h[s], c[i]); FMSW: d[i] = fma(-a[i].h[s],
+       b[i].h[s], c[i]); binary32 result and addend c (group rd), the half
+       sources widened exactly and the sum rounded once in binary32. The B
+       forms use b[0].h[s] for every word
+   * - 30
+     - FCMP.HF
+     - quiet compare of every half lane of a and b into the flags: EQ, LT,
+       LE when every lane holds it, UN when any lane is unordered; NV only
+       for a signalling NaN. No register write
+   * - 31
+     - FCMP.BF
+     - as FCMP.HF in BF16
+   * - 32
+     - FCVT.HF.S
+     - d[i].h0 = FP16(a[i]), d[i].h1 = FP16(b[i]), each rounded from binary32
+       by RM, with NV, OF, UF and NX as for arithmetic
+   * - 33
+     - FCVT.BF.S
+     - as FCVT.HF.S, to BF16
+   * - 34-35
+     - FCVT.S.HF.H0, FCVT.S.HF.H1
+     - d[i] = binary32(a[i].h[s]), exact; NV for a signalling NaN; a NaN
+       gives the binary32 default NaN
+   * - 36-37
+     - FCVT.S.BF.H0, FCVT.S.BF.H1
+     - as above from BF16
+
+The packed FMUL and the four packed FMA forms, with their B forms, count one
+event per active half lane in the HFMA_OPS counter; FMAW and FMSW count one
+event per word in FMA_OPS, as binary32 FMAs do.
 
 AGU format
 ----------

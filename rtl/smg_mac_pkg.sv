@@ -31,15 +31,45 @@ package smg_mac_pkg;
     FK_NEG   = 3'd7
   } fp_kind_e;
 
+  // half-precision formats of the half datapaths and of widened sources
+  typedef enum logic {
+    HF_FP16 = 1'b0,
+    HF_BF16 = 1'b1
+  } half_fmt_e;
+
+  // control of the two half datapaths of a lane; kind is one of FK_ARITH, FK_MIN, FK_MAX,
+  // FK_CMP, FK_ABS and FK_NEG, and narrow rounds a binary32 word into the format instead
   typedef struct packed {
-    fp_kind_e kind;
-    logic     add_op;    // multiplier 1.0, addend from b
-    logic     mul_op;    // no addend
-    logic     bcast;     // multiplier from b[0]
-    logic     neg_prod;
-    logic     neg_add;
-    logic     fixed;     // Q31 scaling of FTOQ and QTOF
-    fp_rm_e   rm;
+    half_fmt_e fmt;
+    fp_kind_e  kind;
+    logic      add_op;
+    logic      mul_op;
+    logic      neg_prod;
+    logic      neg_add;
+    logic      narrow;
+  } half_ctl_t;
+
+  // one-hot source of a binary32 multiplier operand: the word, or a half widened
+  localparam int unsigned WSRC_NUM = 5;
+  localparam int unsigned WSRC_WORD = 0;
+  localparam int unsigned WSRC_HF_H0 = 1;
+  localparam int unsigned WSRC_HF_H1 = 2;
+  localparam int unsigned WSRC_BF_H0 = 3;
+  localparam int unsigned WSRC_BF_H1 = 4;
+
+  typedef struct packed {
+    fp_kind_e                kind;
+    logic                    add_op;    // multiplier 1.0, addend from b
+    logic                    mul_op;    // no addend
+    logic                    bcast;     // multiplier from b[0]
+    logic                    neg_prod;
+    logic                    neg_add;
+    logic                    fixed;     // Q31 scaling of FTOQ and QTOF
+    logic [WSRC_NUM-1:0]     x_src;
+    logic [WSRC_NUM-1:0]     y_src;
+    logic                    half;      // result from the half datapaths
+    half_ctl_t               hc;
+    fp_rm_e                  rm;
   } fp_ctl_t;
 
   typedef enum logic [1:0] {
@@ -97,6 +127,7 @@ package smg_mac_pkg;
   typedef struct packed {
     logic               fp;
     logic               fma;
+    logic               hfma;
     logic               imac;
     logic               ext;
     logic               rf_we;

@@ -25,6 +25,7 @@ module smg_mac_unit
     output fp_flags_t                e4_fflags_o,
     output acc_wr_t                  e4_acc_o,
     output logic       [        2:0] e4_fma_ops_o,
+    output logic       [        3:0] e4_hfma_ops_o,
     output logic       [        3:0] e4_mac_ops_o,
     output acc_t       [ACC_NUM-1:0] acc_o,
     input  logic                     dbg_acc_we_i,
@@ -252,9 +253,11 @@ module smg_mac_unit
   assign e4_acc_o.data = e4_acc_data;
 
   always_comb begin
-    e4_fma_ops_o = '0;
-    e4_mac_ops_o = '0;
+    e4_fma_ops_o  = '0;
+    e4_hfma_ops_o = '0;
+    e4_mac_ops_o  = '0;
     if (e4_valid_q && e4_ctl_q.fma) e4_fma_ops_o = 3'(e4_words);
+    if (e4_valid_q && e4_ctl_q.hfma) e4_hfma_ops_o = e4_words << 1;
     if (e4_valid_q && e4_ctl_q.imac)
       e4_mac_ops_o = e4_ctl_q.imc.cplx ? e4_words << 2 : e4_words << 1;
   end
@@ -294,13 +297,13 @@ module smg_mac_unit
   `SMG_ASSERT(CommitNotFrozen, ctrl_i.commit |-> !ctrl_i.freeze)
   `SMG_ASSERT(
       E4EmptyQuiet,
-      !e4_valid_q |-> !e4_rf_we_o && !e4_flags_we_o && e4_acc_o.mask == '0 && e4_fma_ops_o == '0 && e4_mac_ops_o == '0 && e4_fflags_o == '0)
+      !e4_valid_q |-> !e4_rf_we_o && !e4_flags_we_o && e4_acc_o.mask == '0 && e4_fma_ops_o == '0 && e4_hfma_ops_o == '0 && e4_mac_ops_o == '0 && e4_fflags_o == '0)
   `SMG_ASSERT(AccMaskOnlyAccOp,
               e4_acc_o.mask != '0 |-> e4_valid_q && (e4_ctl_q.imac || e4_ctl_q.imc.accwr))
   `SMG_ASSERT(AccOpHasMask,
               e4_valid_q && (e4_ctl_q.imac || e4_ctl_q.imc.accwr) |-> e4_acc_o.mask != '0)
   `SMG_ASSERT(E4DataKnown, e4_rf_we_o |-> !$isunknown({e4_rd_o, e4_sz_o, e4_data_active}))
-  `SMG_ASSERT(E4FlagsKnown, e4_valid_q |-> !$isunknown({e4_fflags_o, e4_fma_ops_o, e4_mac_ops_o}))
+  `SMG_ASSERT(E4FlagsKnown, e4_valid_q |-> !$isunknown({e4_fflags_o, e4_fma_ops_o, e4_hfma_ops_o, e4_mac_ops_o}))
   `SMG_ASSERT(E4CmpKnown, e4_flags_we_o |-> !$isunknown(e4_flags_o))
   `SMG_ASSERT(E4SingleWriter, e4_valid_q |-> !(e4_ctl_q.rf_we && e4_ctl_q.flags_we))
   `SMG_ASSERT(E4HoldWhileFrozen, ctrl_i.freeze && e4_valid_q |=> e4_valid_q && $stable(e4_op_q))

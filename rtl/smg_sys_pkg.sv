@@ -41,7 +41,8 @@ package smg_sys_pkg;
     PERF_BANK_DMA,
     PERF_MISPRED,
     PERF_FMA_OPS,
-    PERF_MAC_OPS
+    PERF_MAC_OPS,
+    PERF_HFMA_OPS
   } perf_slot_e;
 
 endpackage

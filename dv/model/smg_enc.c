@@ -25,6 +25,8 @@ uint32_t smg_e_shfi(int blk, int op, int rd, int rs1, int amount, int sz) {
 
 uint32_t smg_e_mac(int blk, int op, int rd, int rs1, int rs2, int sz) { return cmp_fmt(3, blk, op, rd, rs1, rs2, sz); }
 
+uint32_t smg_e_hfp(int blk, int op, int rd, int rs1, int rs2, int sz) { return cmp_fmt(6, blk, op, rd, rs1, rs2, sz); }
+
 uint32_t smg_e_agu(int unit, int op, int rd, int rs1, int rs2) {
   return f(4, 28, 3) | f((uint32_t)unit, 27, 1) | f((uint32_t)op, 22, 5) | f((uint32_t)rd, 17, 5) |
          f((uint32_t)rs1, 12, 5) | f((uint32_t)rs2, 0, 11);

@@ -68,6 +68,25 @@ enum {
   SMG_MACH_SS = 0x33, SMG_MPYH_Q = 0x38, SMG_MACH_Q = 0x39, SMG_ACCRD_L = 0x3B
 };
 
+/* half-precision fp opcodes (class 6): packed HF 0x00-0x0F, packed BF 0x10-0x1F, widening
+   0x20 + 8 * bf + 4 * bcast + 2 * half + fms, then compares and conversions */
+enum {
+  SMG_FADD_HF = 0x00, SMG_FSUB_HF = 0x01, SMG_FMUL_HF = 0x02, SMG_FMA_HF = 0x03, SMG_FMS_HF = 0x04,
+  SMG_FNMA_HF = 0x05, SMG_FNMS_HF = 0x06, SMG_FMUL_B_HF = 0x07, SMG_FMA_B_HF = 0x08,
+  SMG_FMS_B_HF = 0x09, SMG_FNMA_B_HF = 0x0A, SMG_FNMS_B_HF = 0x0B, SMG_FMIN_HF = 0x0C,
+  SMG_FMAX_HF = 0x0D, SMG_FABS_HF = 0x0E, SMG_FNEG_HF = 0x0F, SMG_FADD_BF = 0x10, SMG_FSUB_BF = 0x11,
+  SMG_FMUL_BF = 0x12, SMG_FMA_BF = 0x13, SMG_FMS_BF = 0x14, SMG_FNMA_BF = 0x15, SMG_FNMS_BF = 0x16,
+  SMG_FMUL_B_BF = 0x17, SMG_FMA_B_BF = 0x18, SMG_FMS_B_BF = 0x19, SMG_FNMA_B_BF = 0x1A,
+  SMG_FNMS_B_BF = 0x1B, SMG_FMIN_BF = 0x1C, SMG_FMAX_BF = 0x1D, SMG_FABS_BF = 0x1E,
+  SMG_FNEG_BF = 0x1F, SMG_FMAW_H0_HF = 0x20, SMG_FMSW_H0_HF = 0x21, SMG_FMAW_H1_HF = 0x22,
+  SMG_FMSW_H1_HF = 0x23, SMG_FMAW_B_H0_HF = 0x24, SMG_FMSW_B_H0_HF = 0x25, SMG_FMAW_B_H1_HF = 0x26,
+  SMG_FMSW_B_H1_HF = 0x27, SMG_FMAW_H0_BF = 0x28, SMG_FMSW_H0_BF = 0x29, SMG_FMAW_H1_BF = 0x2A,
+  SMG_FMSW_H1_BF = 0x2B, SMG_FMAW_B_H0_BF = 0x2C, SMG_FMSW_B_H0_BF = 0x2D, SMG_FMAW_B_H1_BF = 0x2E,
+  SMG_FMSW_B_H1_BF = 0x2F, SMG_FCMP_HF = 0x30, SMG_FCMP_BF = 0x31, SMG_FCVT_HF_S = 0x32,
+  SMG_FCVT_BF_S = 0x33, SMG_FCVT_S_HF_H0 = 0x34, SMG_FCVT_S_HF_H1 = 0x35, SMG_FCVT_S_BF_H0 = 0x36,
+  SMG_FCVT_S_BF_H1 = 0x37
+};
+
 /* address unit opcodes */
 enum {
   SMG_A_ADD, SMG_A_SUB, SMG_A_AND, SMG_A_OR, SMG_A_XOR, SMG_A_SHL, SMG_A_SHR, SMG_A_SAR, SMG_A_MIN,
@@ -87,6 +106,7 @@ uint32_t smg_e_movi(int blk, int rd, int imm12, int sz);
 uint32_t smg_e_shf(int blk, int op, int rd, int rs1, int rs2, int sz);
 uint32_t smg_e_shfi(int blk, int op, int rd, int rs1, int amount, int sz);
 uint32_t smg_e_mac(int blk, int op, int rd, int rs1, int rs2, int sz);
+uint32_t smg_e_hfp(int blk, int op, int rd, int rs1, int rs2, int sz);
 uint32_t smg_e_agu(int unit, int op, int rd, int rs1, int rs2);
 uint32_t smg_e_agui(int unit, int op, int rd, int rs1, int imm11);
 uint32_t smg_e_mem(int unit, int store, int words, int route, int dab, int reg, int ptr, int mode, int imm6);
