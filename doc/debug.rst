@@ -135,11 +135,11 @@ The DSTATUS reason reads 0 while the core runs.
      - read or write the word at MEMADDR (halted only); data memory and
        external memory through core port 0, the program TCM through its
        arbiter; a faulting access ends with PSLVERR
-   * - 0x080-0x0A8
+   * - 0x080-0x0AC
      - PERF
      - RO
      - the counters CYCLE_LO, CYCLE_HI, LINES, INSTRS, STALL_IL, STALL_WAIT,
-       STALL_FRZ, BANK_DMA, MISPRED, FMA_OPS, MAC_OPS in that order
+       STALL_FRZ, BANK_DMA, MISPRED, FMA_OPS, MAC_OPS, HFMA_OPS in that order
 
 Resets
 ------

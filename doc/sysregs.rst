@@ -31,8 +31,8 @@ their read values from the commit record.
      - FPSR
      - 0
      - bits 4:0 sticky flags NX, UF, OF, DZ, NV; each committed line ORs in
-       the flags of its FP lanes, after the value of an MTS to FPSR in the
-       same line
+       the flags of its FP lanes and half lanes, after the value of an MTS
+       to FPSR in the same line
    * - 0x03
      - EPC
      - 0
@@ -137,16 +137,24 @@ their read values from the commit record.
      - FMA_OPS
      - 0
      - committed lanes of FP multiplies and multiply-adds (FMUL, FMA, FMS,
-       FNMA, FNMS and their B forms) (volatile)
+       FNMA, FNMS and their B forms), with one per word of the widening FMAW
+       and FMSW (volatile)
    * - 0x4A
      - MAC_OPS
      - 0
      - committed 16-bit MAC lane operations, complex counted as four
        (volatile)
+   * - 0x4B
+     - HFMA_OPS
+     - 0
+     - committed half lanes of packed FP16 and BF16 multiplies and
+       multiply-adds (FMUL, FMA, FMS, FNMA, FNMS and their B forms), two per
+       word (volatile)
    * - 0x7F
      - CORE_ID
      - build
-     - bit 0 FPU present, bit 1 instruction cache present
+     - bit 0 FPU present (binary32 and the half-precision class HFP), bit 1
+       instruction cache present
 
 Counters count while the core is not halted and wrap at 2^32 (the cycle
 counter at 2^64). Writing a counter sets it, and the event of that cycle is not counted. A

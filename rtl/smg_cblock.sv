@@ -30,6 +30,7 @@ module smg_cblock
     output fp_flags_t          e4_fflags_o,
     output acc_wr_t            e4_acc_o,
     output logic         [2:0] e4_fma_ops_o,
+    output logic         [3:0] e4_hfma_ops_o,
     output logic         [3:0] e4_mac_ops_o,
     input  dbg_reg_req_t       dbg_req_i,
     output word_t              dbg_rdata_o
@@ -570,6 +571,7 @@ module smg_cblock
       .e4_fflags_o   (e4_fflags_o),
       .e4_acc_o      (e4_acc_o),
       .e4_fma_ops_o  (e4_fma_ops_o),
+      .e4_hfma_ops_o (e4_hfma_ops_o),
       .e4_mac_ops_o  (e4_mac_ops_o),
       .acc_o         (mac_acc),
       .dbg_acc_we_i  (dbg_acc_we),

@@ -35,6 +35,7 @@ module smg_commit
     input  acc_wr_t      [       1:0]      e4_acc_i,
     input  logic         [       1:0][2:0] e4_fma_ops_i,
     input  logic         [       1:0][3:0] e4_mac_ops_i,
+    input  logic         [       1:0][3:0] e4_hfma_ops_i,
     output logic                           e4_mfs_valid_o,
     output word_t                          e4_mfs_data_o,
     output fp_rm_e                         rm_o,
@@ -85,6 +86,7 @@ module smg_commit
     output logic                           ev_stall_frz_o,
     output logic         [       3:0]      ev_fma_ops_o,
     output logic         [       4:0]      ev_mac_ops_o,
+    output logic         [       4:0]      ev_hfma_ops_o,
     // commit record
     output commit_rec_t                    rec_o
 );
@@ -485,6 +487,7 @@ module smg_commit
   assign ev_stall_frz_o = lsu_freeze_i;
   assign ev_fma_ops_o = ev_commit ? 4'(e4_fma_ops_i[0]) + 4'(e4_fma_ops_i[1]) : 4'd0;
   assign ev_mac_ops_o = ev_commit ? 5'(e4_mac_ops_i[0]) + 5'(e4_mac_ops_i[1]) : 5'd0;
+  assign ev_hfma_ops_o = ev_commit ? 5'(e4_hfma_ops_i[0]) + 5'(e4_hfma_ops_i[1]) : 5'd0;
 
   // commit record
 

@@ -89,7 +89,7 @@ module smg_commit_sysregs
       [SR_LC0 : SR_LE1], SR_EPC, SR_EADDR, [SR_RETI0 : SR_RETI0 + 8'd7]: ;
       [SR_IEN0 : SR_IPEND1]: ;
       [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: wr_rec_data_o = wr_data_i & 32'h7777_7777;
-      [SR_CYCLE_LO : SR_MAC_OPS]: ;
+      [SR_CYCLE_LO : SR_HFMA_OPS]: ;
       SR_ICCTL: begin
         wr_rec_o = wr_i && ICACHE_EN;
         wr_rec_data_o = {31'd0, wr_data_i[0]};
@@ -170,7 +170,7 @@ module smg_commit_sysregs
       SR_LE0, SR_LE1: rd_data_o = loop_i.le[rd_idx_i[0]];
       SR_FLAGS: rd_data_o = {16'd0, flags_q[3], flags_q[2], flags_q[1], flags_q[0]};
       [SR_IEN0 : SR_IPEND1], [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: rd_data_o = intc_rdata_i;
-      [SR_CYCLE_LO : SR_MAC_OPS]: rd_data_o = perf_rdata_i;
+      [SR_CYCLE_LO : SR_HFMA_OPS]: rd_data_o = perf_rdata_i;
       SR_CORE_ID: rd_data_o = {30'd0, ICACHE_EN, FPU_EN};
       default: rd_data_o = '0;
     endcase

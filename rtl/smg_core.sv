@@ -235,6 +235,7 @@ module smg_core
   fp_flags_t    [           1:0]      e4_fflags;
   acc_wr_t      [           1:0]      e4_acc;
   logic         [           1:0][2:0] e4_fma_ops;
+  logic         [           1:0][3:0] e4_hfma_ops;
   logic         [           1:0][3:0] e4_mac_ops;
   logic                               e4_mfs_valid;
   word_t                              e4_mfs_data;
@@ -266,6 +267,7 @@ module smg_core
       .e4_fflags_o  (e4_fflags[0]),
       .e4_acc_o     (e4_acc[0]),
       .e4_fma_ops_o (e4_fma_ops[0]),
+      .e4_hfma_ops_o(e4_hfma_ops[0]),
       .e4_mac_ops_o (e4_mac_ops[0]),
       .dbg_req_i    (dbg_reg_req),
       .dbg_rdata_o  (dbg_unit_rdata[0])
@@ -295,6 +297,7 @@ module smg_core
       .e4_fflags_o  (e4_fflags[1]),
       .e4_acc_o     (e4_acc[1]),
       .e4_fma_ops_o (e4_fma_ops[1]),
+      .e4_hfma_ops_o(e4_hfma_ops[1]),
       .e4_mac_ops_o (e4_mac_ops[1]),
       .dbg_req_i    (dbg_reg_req),
       .dbg_rdata_o  (dbg_unit_rdata[1])
@@ -534,6 +537,7 @@ module smg_core
   logic                        ev_stall_wait;
   logic                        ev_stall_frz;
   logic         [         3:0] ev_fma_ops;
+  logic         [         4:0] ev_hfma_ops;
   logic         [         4:0] ev_mac_ops;
   word_t        [PERF_NUM-1:0] perf_counters;
   // the commit record is read by the testbench monitor only
@@ -568,6 +572,7 @@ module smg_core
       .e4_wr_ag_i      (e4_wr_ag),
       .e4_acc_i        (e4_acc),
       .e4_fma_ops_i    (e4_fma_ops),
+      .e4_hfma_ops_i   (e4_hfma_ops),
       .e4_mac_ops_i    (e4_mac_ops),
       .e4_mfs_valid_o  (e4_mfs_valid),
       .e4_mfs_data_o   (e4_mfs_data),
@@ -614,6 +619,7 @@ module smg_core
       .ev_stall_wait_o (ev_stall_wait),
       .ev_stall_frz_o  (ev_stall_frz),
       .ev_fma_ops_o    (ev_fma_ops),
+      .ev_hfma_ops_o   (ev_hfma_ops),
       .ev_mac_ops_o    (ev_mac_ops),
       .rec_o           (rec)
   );
@@ -648,6 +654,7 @@ module smg_core
       .ev_mispred_i   (mispred),
       .ev_fma_ops_i   (ev_fma_ops),
       .ev_mac_ops_i   (ev_mac_ops),
+      .ev_hfma_ops_i  (ev_hfma_ops),
       .sr_we_i        (sr_we),
       .sr_idx_i       (sr_idx),
       .sr_wdata_i     (sr_wdata),

@@ -158,28 +158,41 @@ package smg_ctrl_pkg;
     return 2'(sz) + 2'd1;
   endfunction
 
+  function automatic logic is_hfp_op(mac_op_e op);
+    return op inside {[MAC_FADD_HF : MAC_FCVT_S_BF_H1]};
+  endfunction
+
   function automatic logic is_fp_op(mac_op_e op);
-    return op <= MAC_QTOF;
+    return op <= MAC_QTOF || is_hfp_op(op);
   endfunction
 
   function automatic logic mac_b_single(mac_op_e op);
-    return (op >= MAC_FMUL_B && op <= MAC_FNMS_B) || (op >= MAC_MPYL_SS && op <= MAC_MSUH_Q);
+    return op inside {[MAC_FMUL_B : MAC_FNMS_B], [MAC_MPYL_SS : MAC_MSUH_Q],
+                      [MAC_FMUL_B_HF : MAC_FNMS_B_HF], [MAC_FMUL_B_BF : MAC_FNMS_B_BF],
+                      [MAC_FMAW_B_HF_H0 : MAC_FMSW_B_HF_H1], [MAC_FMAW_B_BF_H0 : MAC_FMSW_B_BF_H1]};
   endfunction
 
   function automatic logic mac_reads_c(mac_op_e op);
-    return (op >= MAC_FMA && op <= MAC_FNMS) || (op >= MAC_FMA_B && op <= MAC_FNMS_B);
+    return op inside {[MAC_FMA : MAC_FNMS], [MAC_FMA_B : MAC_FNMS_B], [MAC_FMA_HF : MAC_FNMS_HF],
+                      [MAC_FMA_B_HF : MAC_FNMS_B_HF], [MAC_FMA_BF : MAC_FNMS_BF],
+                      [MAC_FMA_B_BF : MAC_FNMS_B_BF], [MAC_FMAW_HF_H0 : MAC_FMSW_B_BF_H1]};
   endfunction
 
   function automatic logic mac_a_only(mac_op_e op);
-    return op == MAC_FABS || op == MAC_FNEG || (op >= MAC_FTOI && op <= MAC_QTOF);
+    return op inside {MAC_FABS, MAC_FNEG, [MAC_FTOI : MAC_QTOF], MAC_FABS_HF, MAC_FNEG_HF,
+                      MAC_FABS_BF, MAC_FNEG_BF, [MAC_FCVT_S_HF_H0 : MAC_FCVT_S_BF_H1]};
   endfunction
 
   function automatic logic mac_acc_read(mac_op_e op);
     return (op >= MAC_EXTR_H && op <= MAC_ACCRD_H) || op == MAC_ACCRD_L;
   endfunction
 
+  function automatic logic mac_writes_flags(mac_op_e op);
+    return op inside {MAC_FCMP, MAC_FCMP_HF, MAC_FCMP_BF};
+  endfunction
+
   function automatic logic mac_writes_rf(mac_op_e op);
-    return (is_fp_op(op) && op != MAC_FCMP) || mac_acc_read(op);
+    return (is_fp_op(op) && !mac_writes_flags(op)) || mac_acc_read(op);
   endfunction
 
   function automatic logic shf_is_imm(shf_op_e op);
@@ -262,7 +275,7 @@ package smg_ctrl_pkg;
         else w[WR_SHF_X+b] = cb_mask(1'(b), l.shf[b].rd, 2'(l.shf[b].sz));
       end
       if (l.mac[b].valid) begin
-        if (l.mac[b].op == MAC_FCMP) w[WR_MAC_X+b] = flag_mask(flag_file_e'(b));
+        if (mac_writes_flags(l.mac[b].op)) w[WR_MAC_X+b] = flag_mask(flag_file_e'(b));
         else if (mac_writes_rf(l.mac[b].op))
           w[WR_MAC_X+b] = cb_mask(1'(b), l.mac[b].rd, 2'(l.mac[b].sz));
       end

@@ -69,13 +69,13 @@ module smg_decode_slot
     lg = 2'(cmp.sz);
     alu_op = alu_op_e'(cmp.op);
     shf_op = shf_op_e'(cmp.op);
-    mac_op = mac_op_e'(cmp.op);
+    mac_op = mac_op_e'({cls == CLS_HFP, cmp.op});
     agu_op = agu_op_e'(agu.op);
     seq_op = seq_op_e'(seq.sop);
 
     unique case (cls)
       // compute classes
-      CLS_ALU, CLS_SHF, CLS_MAC: begin
+      CLS_ALU, CLS_SHF, CLS_MAC, CLS_HFP: begin
         s.blk = cmp.blk;
         s.illegal = (cmp.blk == BLK_NONE) || (cmp.sz == SZ_OCTET);
         if (cls == CLS_ALU) begin
@@ -144,10 +144,11 @@ module smg_decode_slot
               rs1: cmp.rs1,
               rs2: cmp.rs2
           };
-          if (cmp.op > 6'(MAC_ACCRD_L)) s.illegal = 1'b1;
+          if (cls == CLS_MAC && cmp.op > 6'(MAC_ACCRD_L)) s.illegal = 1'b1;
+          if (cls == CLS_HFP && !is_hfp_op(mac_op)) s.illegal = 1'b1;
           if (!FPU_EN && is_fp_op(mac_op)) s.illegal = 1'b1;
           if (is_fp_op(mac_op)) begin
-            if (mac_op != MAC_FCMP) s.illegal |= !aligned6(cmp.rd, lg);
+            if (!mac_writes_flags(mac_op)) s.illegal |= !aligned6(cmp.rd, lg);
             s.illegal |= !aligned6(cmp.rs1, lg);
             if (!mac_a_only(mac_op) && !mac_b_single(mac_op)) s.illegal |= !aligned6(cmp.rs2, lg);
           end else if (mac_op >= MAC_CMPY && mac_op <= MAC_CMSUJ) begin

@@ -16,6 +16,7 @@ module smg_perf_counters
     input  logic                       ev_mispred_i,
     input  logic        [         3:0] ev_fma_ops_i,
     input  logic        [         4:0] ev_mac_ops_i,
+    input  logic        [         4:0] ev_hfma_ops_i,
     input  logic                       sr_we_i,
     input  sysreg_idx_t                sr_idx_i,
     input  word_t                      sr_wdata_i,
@@ -44,6 +45,7 @@ module smg_perf_counters
   logic        mispred_q;
   logic  [3:0] fma_ops_q;
   logic  [4:0] mac_ops_q;
+  logic  [4:0] hfma_ops_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,6 +58,7 @@ module smg_perf_counters
       mispred_q    <= 1'b0;
       fma_ops_q    <= '0;
       mac_ops_q    <= '0;
+      hfma_ops_q   <= '0;
       written_q    <= '0;
     end else begin
       line_q       <= count_en_i && ev_line_i;
@@ -67,6 +70,7 @@ module smg_perf_counters
       mispred_q    <= count_en_i && ev_mispred_i;
       fma_ops_q    <= count_en_i ? ev_fma_ops_i : '0;
       mac_ops_q    <= count_en_i ? ev_mac_ops_i : '0;
+      hfma_ops_q   <= count_en_i ? ev_hfma_ops_i : '0;
       written_q    <= slot_we;
     end
   end
@@ -83,6 +87,7 @@ module smg_perf_counters
     pending[PERF_MISPRED] = word_t'(mispred_q);
     pending[PERF_FMA_OPS] = word_t'(fma_ops_q);
     pending[PERF_MAC_OPS] = word_t'(mac_ops_q);
+    pending[PERF_HFMA_OPS] = word_t'(hfma_ops_q);
     for (int i = 0; i < PERF_NUM; i++) begin
       if (written_q[i]) pending[i] = '0;
     end
@@ -142,6 +147,7 @@ module smg_perf_counters
   assign counters_o = shown;
 
   `SMG_ASSERT_STATIC(SlotOrder_S, SR_MAC_OPS == SR_CYCLE_LO + sysreg_idx_t'(PERF_MAC_OPS))
+  `SMG_ASSERT_STATIC(LastSlot_S, SR_HFMA_OPS == SR_CYCLE_LO + sysreg_idx_t'(PERF_NUM - 1))
   `SMG_ASSERT_KNOWN(CountKnown_A, shown)
   `SMG_ASSERT(HaltedFrozen_A, !count_en_i && !sr_we_i |=> $stable(shown))
   `SMG_ASSERT(OneWrite_A, $onehot0(slot_we))

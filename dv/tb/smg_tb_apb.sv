@@ -173,7 +173,7 @@ module smg_tb_apb
   endtask
 
   // PERF order: CYCLE_LO, CYCLE_HI, LINES, INSTRS, STALL_IL, STALL_WAIT, STALL_FRZ, BANK_DMA,
-  // MISPRED, FMA_OPS, MAC_OPS
+  // MISPRED, FMA_OPS, MAC_OPS, HFMA_OPS
   task automatic perf(input int index, output word_t value);
     read(DBG_PERF0 + 12'(4 * index), value);
   endtask

@@ -44,6 +44,7 @@
 #define SMG_SR_MISPRED 0x48u
 #define SMG_SR_FMA_OPS 0x49u
 #define SMG_SR_MAC_OPS 0x4Au
+#define SMG_SR_HFMA_OPS 0x4Bu
 #define SMG_SR_CORE_ID 0x7Fu
 
 /* ICCTL fields */

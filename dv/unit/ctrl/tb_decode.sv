@@ -66,6 +66,18 @@ module tb_decode #(
     return short_field & ((32'd1 << width) - 1);
   endfunction
 
+  // operands of a class 6 operation
+  function automatic void hfp_form(input int op, output bit flags_only, output bit b_single,
+                                   output bit a_only, output bit reads_c);
+    int k;
+    k = op % 16;
+    flags_only = (op == 'h30 || op == 'h31);
+    b_single = (op < 'h20 && k >= 'h7 && k <= 'hB) || (op >= 'h20 && op < 'h30 && op[2]);
+    a_only = (op < 'h20 && k >= 'hE) || op >= 'h34;
+    reads_c = (op < 'h20 && ((k >= 'h3 && k <= 'h6) || (k >= 'h8 && k <= 'hB))) ||
+        (op >= 'h20 && op < 'h30);
+  endfunction
+
   // decode one instruction; fills exp, returns its illegality and whether it has an immediate
   function automatic void ref_instr(input logic [31:0] w, input bit ext, input logic [27:0] hi,
                                     input logic [31:0] pc, ref dec_line_t exp, output bit bad,
@@ -83,7 +95,7 @@ module tb_decode #(
     sz = w[1:0];
     n = 1 << sz;
     case (cls)
-      1, 2, 3: begin
+      1, 2, 3, 6: begin
         int unit_base;
         unit_base = (cls == 1) ? 0 : (cls == 2) ? 2 : 4;
         if (blk == 0 || sz == 3) bad = 1;
@@ -113,7 +125,7 @@ module tb_decode #(
           end else begin
             exp.mac[b] = '{
                 valid: 1'b1,
-                op: mac_op_e'(op),
+                op: mac_op_e'((cls == 6) ? 'h40 + op : op),
                 sz: grp_size_e'(sz),
                 rd: 6'(rd),
                 rs1: 6'(rs1),
@@ -157,6 +169,18 @@ module tb_decode #(
           for (int b = 0; b < 2; b++) begin
             if (!blk[b]) continue;
             write_cb(b, rd, (op == 'h26 || op == 'h27) ? 2 * n : n);
+          end
+        end else if (cls == 6) begin
+          bit flags_only, b_single, a_only, reads_c;
+          hfp_form(op, flags_only, b_single, a_only, reads_c);
+          if (op > 'h37 || !FPU_EN) bad = 1;
+          if (!flags_only && !al(rd, n)) bad = 1;
+          if (!al(rs1, n)) bad = 1;
+          if (!b_single && !a_only && !al(rs2, n)) bad = 1;
+          for (int b = 0; b < 2; b++) begin
+            if (!blk[b]) continue;
+            if (flags_only) wr_f[b]++;
+            else write_cb(b, rd, n);
           end
         end else begin
           if (op > 'h3B) bad = 1;
@@ -374,23 +398,24 @@ module tb_decode #(
     int cls, sz;
     w   = $urandom();
     cls = $urandom_range(0, 99);
-    if (cls < 15) cls = 1;
-    else if (cls < 25) cls = 2;
-    else if (cls < 40) cls = 3;
-    else if (cls < 55) cls = 4;
+    if (cls < 13) cls = 1;
+    else if (cls < 22) cls = 2;
+    else if (cls < 34) cls = 3;
+    else if (cls < 44) cls = 6;
+    else if (cls < 57) cls = 4;
     else if (cls < 75) cls = 5;
     else if (cls < 88) cls = 0;
-    else if (cls < 98) cls = 7;
-    else cls = 6;
+    else cls = 7;
     w[30:28] = 3'(cls);
     case (cls)
-      1, 2, 3: begin
+      1, 2, 3, 6: begin
         sz = ($urandom_range(0, 19) == 0) ? 3 : $urandom_range(0, 2);
         w[1:0] = 2'(sz);
         if ($urandom_range(0, 19) != 0) w[27:26] = 2'($urandom_range(1, 3));
         if (cls == 1 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h38));
         if (cls == 2 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h29));
         if (cls == 3 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h3B));
+        if (cls == 6 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h37));
         if ($urandom_range(0, 4) != 0) begin
           w[19:14] = 6'(small_reg(1 << (sz + 1), 64));
           w[13:8]  = 6'(small_reg(1 << sz, 64));
@@ -517,6 +542,14 @@ module tb_decode #(
     return {1'b0, 3'd5, 1'(p), 1'(st), 2'(n), 3'(route), 1'b0, 6'(rg), 5'(ptr), 3'(mode), 6'(imm)};
   endfunction
 
+  function automatic logic [31:0] hfp_w(int blk, int op, int rd, int rs1, int rs2, int sz);
+    return {1'b0, 3'd6, 2'(blk), 6'(op), 6'(rd), 6'(rs1), 6'(rs2), 2'(sz)};
+  endfunction
+
+  function automatic logic [63:0] regs(int base, int words);
+    return ((64'd1 << words) - 64'd1) << base;
+  endfunction
+
   task automatic directed(string what, logic [31:0] i0, logic [31:0] i1, int count, bit exp_bad);
     fetch_line_t l;
     l = '0;
@@ -530,6 +563,75 @@ module tb_decode #(
     #1;
     if (dec.illegal === exp_bad) passed++;
     else fail(what, l);
+  endtask
+
+  // the registers one legal instruction reads, by block
+  task automatic directed_src(string what, logic [31:0] i0, logic [63:0] exp_x, logic [63:0] exp_y);
+    sb_mask_t exp_src;
+    directed(what, i0, 32'd0, 1, 0);
+    exp_src = '0;
+    exp_src[SB_X+:64] = exp_x;
+    exp_src[SB_Y+:64] = exp_y;
+    if (src === exp_src) passed++;
+    else fail({what, " sources"}, line);
+  endtask
+
+  // class 6, whose every encoding is illegal without FP
+  task automatic directed_hfp();
+    bit nofp;
+    nofp = !FPU_EN;
+    directed("FMA.HF pair", hfp_w(1, 'h03, 4, 8, 12, 1), 32'd0, 1, nofp);
+    directed("FMA.HF pair, odd rd", hfp_w(1, 'h03, 5, 8, 12, 1), 32'd0, 1, 1);
+    directed("FMA.HF pair, odd rs1", hfp_w(1, 'h03, 4, 9, 12, 1), 32'd0, 1, 1);
+    directed("FMA.HF pair, odd rs2", hfp_w(1, 'h03, 4, 8, 13, 1), 32'd0, 1, 1);
+    directed("FMA.B.BF quad, odd rs2", hfp_w(3, 'h18, 4, 8, 13, 2), 32'd0, 1, nofp);
+    directed("FMAW.B.H1.HF quad, odd rs2", hfp_w(2, 'h26, 4, 8, 13, 2), 32'd0, 1, nofp);
+    directed("FMAW.H1.HF quad, odd rs2", hfp_w(2, 'h22, 4, 8, 13, 2), 32'd0, 1, 1);
+    directed("FMSW.H0.BF pair, odd rd", hfp_w(1, 'h29, 3, 8, 12, 1), 32'd0, 1, 1);
+    directed("FABS.BF pair, odd rs2", hfp_w(1, 'h1E, 4, 8, 13, 1), 32'd0, 1, nofp);
+    directed("FNEG.HF pair, odd rd", hfp_w(1, 'h0F, 5, 8, 12, 1), 32'd0, 1, 1);
+    directed("FCVT.S.HF.H1 pair, odd rs2", hfp_w(1, 'h35, 4, 8, 13, 1), 32'd0, 1, nofp);
+    directed("FCVT.S.BF.H0 pair, odd rs1", hfp_w(1, 'h36, 4, 9, 12, 1), 32'd0, 1, 1);
+    directed("FCVT.HF.S pair, odd rs2", hfp_w(1, 'h32, 4, 8, 13, 1), 32'd0, 1, 1);
+    directed("FCMP.HF pair, odd rd", hfp_w(1, 'h30, 5, 8, 12, 1), 32'd0, 1, nofp);
+    directed("FCMP.BF pair, odd rs2", hfp_w(1, 'h31, 5, 8, 13, 1), 32'd0, 1, 1);
+    directed("FMIN.HF octet", hfp_w(1, 'h0C, 0, 8, 16, 3), 32'd0, 1, 1);
+    directed("FMAX.BF without block", hfp_w(0, 'h1D, 0, 8, 16, 0), 32'd0, 1, 1);
+    directed("FCVT.S.BF.H1, last op", hfp_w(3, 'h37, 0, 8, 16, 0), 32'd0, 1, nofp);
+    for (int op = 'h38; op <= 'h3F; op++) begin
+      directed($sformatf("class 6 op %0h", op), hfp_w(3, op, 0, 8, 16, 0), 32'd0, 1, 1);
+    end
+    directed("FADD.HF and FMA on X", hfp_w(1, 'h00, 0, 8, 16, 0), {
+             1'b0, 3'd3, 2'd1, 6'h03, 6'd4, 6'd8, 6'd16, 2'd0}, 2, 1);
+    directed("FADD.HF on X and FMA on Y", hfp_w(1, 'h00, 0, 8, 16, 0), {
+             1'b0, 3'd3, 2'd2, 6'h03, 6'd4, 6'd8, 6'd16, 2'd0}, 2, nofp);
+    directed("FCMP.HF and compare on X", hfp_w(1, 'h30, 0, 8, 16, 0), alu_w(1, 'h27, 0, 0, 0, 0), 2,
+             1);
+    directed("FCMP.BF on Y and compare on X", hfp_w(2, 'h31, 0, 8, 16, 0), alu_w(1, 'h27, 0, 0, 0, 0
+             ), 2, nofp);
+    directed("FMUL.BF and ALU write one register", hfp_w(1, 'h12, 4, 8, 16, 0), alu_w(
+             1, 0, 4, 1, 2, 0), 2, 1);
+    directed("IMMX before FADD.HF", {1'b0, 3'd7, 28'h1234567}, hfp_w(1, 'h00, 0, 8, 16, 0), 2, 1);
+    if (FPU_EN) begin
+      for (int op = 0; op <= 'h37; op++) begin
+        bit flags_only, b_single, a_only, reads_c;
+        logic [63:0] exp_x;
+        int rs2;
+        hfp_form(op, flags_only, b_single, a_only, reads_c);
+        rs2   = b_single ? 13 : 12;
+        exp_x = regs(8, 2);
+        if (b_single) exp_x |= regs(13, 1);
+        else if (!a_only) exp_x |= regs(12, 2);
+        if (reads_c) exp_x |= regs(4, 2);
+        directed_src($sformatf("class 6 op %0h on X", op), hfp_w(1, op, 4, 8, rs2, 1), exp_x, '0);
+      end
+      directed_src("FMAW.B.H1.BF on Y", hfp_w(2, 'h2E, 16, 8, 3, 2), '0, regs(16, 4) | regs(8, 4
+                   ) | regs(3, 1));
+      directed_src("FCMP.BF on X and Y", hfp_w(3, 'h31, 5, 1, 2, 0), regs(1, 1) | regs(2, 1), regs(
+                   1, 1) | regs(2, 1));
+      directed_src("FMA.B", {1'b0, 3'd3, 2'd1, 6'h08, 6'd4, 6'd8, 6'd13, 2'd1}, regs(4, 2) | regs(
+                   8, 2) | regs(13, 1), '0);
+    end
   endtask
 
   initial begin
@@ -560,6 +662,8 @@ module tb_decode #(
     directed("IMMX at end", {1'b0, 3'd7, 28'h1234567}, 32'd0, 1, 1);
     directed("IMMX before MOVI", {1'b0, 3'd7, 28'h1234567}, alu_w(1, 'h35, 0, 0, 0, 0), 2, 0);
     directed("IMMX before ADD", {1'b0, 3'd7, 28'h1234567}, alu_w(1, 0, 0, 0, 0, 0), 2, 1);
+    directed("MAC op 3C", {1'b0, 3'd3, 2'd1, 6'h3C, 6'd0, 6'd8, 6'd16, 2'd0}, 32'd0, 1, 1);
+    directed_hfp();
 
     for (int n = 0; n < LINES; n++) begin
       l = rand_line();

@@ -175,6 +175,33 @@ module tb_scoreboard;
         d.seq.cond = (a % 2 == 0) ? COND_XLT : COND_KEQ;
         add_rd(m, (a % 2 == 0) ? RF + 0 : RF + 3);
       end
+      10: begin  // FCMP.HF of X[b] and X[c] into XF
+        d.mac[0] = '{
+            valid: 1'b1,
+            op: MAC_FCMP_HF,
+            sz: SZ_SINGLE,
+            rd: 6'(a),
+            rs1: 6'(b),
+            rs2: 6'(c)
+        };
+        add_wr(m, RF + 0, 4, -1);
+        add_rd(m, RX + b);
+        add_rd(m, RX + c);
+      end
+      11: begin  // FMAW.B.H1.BF X[a] += X[b].h1 * X[c].h1
+        d.mac[0] = '{
+            valid: 1'b1,
+            op: MAC_FMAW_B_BF_H1,
+            sz: SZ_SINGLE,
+            rd: 6'(a),
+            rs1: 6'(b),
+            rs2: 6'(c)
+        };
+        add_wr(m, RX + a, 4, -1);
+        add_rd(m, RX + a);
+        add_rd(m, RX + b);
+        add_rd(m, RX + c);
+      end
       default: begin  // K ADD K[a] = K[b] + imm, the pointer source of kind 3
         d.agu[1] = '0;
         d.agu[1].valid = 1'b1;
@@ -194,7 +221,7 @@ module tb_scoreboard;
       0, 7: return 0;
       1, 2: return 1;
       3, 6, 9: return 2;
-      4: return 3;
+      4, 10, 11: return 3;
       default: return 4;
     endcase
   endfunction
@@ -388,6 +415,8 @@ module tb_scoreboard;
     delay_case(2, 1, 0, 0, 0, 2, 1, 1, 4, 2'b01, "external load to alu");
     delay_case(3, 1, 0, 0, 1, 2, 1, 1, 4, 2'b10, "external load to J");
     delay_case(9, 1, 0, 0, 3, 2, 1, 0, 1, 2'b00, "agu to load pointer");
+    delay_case(10, 0, 1, 2, 8, 0, 0, 0, 4, 2'b00, "half compare to branch");
+    delay_case(11, 1, 0, 0, 0, 2, 1, 1, 4, 2'b00, "widening fma to alu");
 
     // random stalls, kills and external loads
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
@@ -396,7 +425,7 @@ module tb_scoreboard;
       logic [2:0] kill;
       if (n == 0 || issued || $urandom_range(0, 15) == 0) begin
         kinds = {};
-        repeat ($urandom_range(1, 3)) kinds.push_back($urandom_range(0, 9));
+        repeat ($urandom_range(1, 3)) kinds.push_back($urandom_range(0, 11));
         new_line(kinds);
       end
       freeze  = ($urandom_range(0, 9) == 0);

@@ -323,6 +323,7 @@ module tb_smg_debug;
     check(halt_on_reset, "halt on reset output");
     wr(DBG_CTRL, 32'h0, 0, "DCTRL");
     for (int i = 0; i < PERF_NUM; i++) rd(DBG_PERF0 + 12'(4 * i), perf[i], 0, "PERF");
+    rd(12'h0AC, perf[11], 0, "HFMA_OPS last in PERF");
     rd(DBG_DLEVEL, word_t'(dlevel), 0, "DLEVEL");
     rd(DBG_DPC, dpc, 0, "DPC read while running");
     rd(DBG_STATUS, 32'h0, 0, "DSTATUS running");
@@ -338,8 +339,8 @@ module tb_smg_debug;
         12'h058,
         12'h068,
         12'h07C,
-        12'h0AC,
         12'h0B0,
+        12'h0B4,
         12'h100,
         12'hFFC
     };

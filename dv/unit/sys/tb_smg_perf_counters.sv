@@ -17,6 +17,7 @@ module tb_smg_perf_counters;
   localparam int unsigned MISPRED = 8;
   localparam int unsigned FMA_OPS = 9;
   localparam int unsigned MAC_OPS = 10;
+  localparam int unsigned HFMA_OPS = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +31,7 @@ module tb_smg_perf_counters;
   logic ev_mispred = 1'b0;
   logic [3:0] ev_fma_ops = '0;
   logic [4:0] ev_mac_ops = '0;
+  logic [4:0] ev_hfma_ops = '0;
   logic sr_we = 1'b0;
   sysreg_idx_t sr_idx = '0;
   word_t sr_wdata = '0;
@@ -54,6 +56,7 @@ module tb_smg_perf_counters;
       .ev_mispred_i   (ev_mispred),
       .ev_fma_ops_i   (ev_fma_ops),
       .ev_mac_ops_i   (ev_mac_ops),
+      .ev_hfma_ops_i  (ev_hfma_ops),
       .sr_we_i        (sr_we),
       .sr_idx_i       (sr_idx),
       .sr_wdata_i     (sr_wdata),
@@ -101,6 +104,7 @@ module tb_smg_perf_counters;
         next[MISPRED] = model[MISPRED] + word_t'(ev_mispred);
         next[FMA_OPS] = model[FMA_OPS] + word_t'(ev_fma_ops);
         next[MAC_OPS] = model[MAC_OPS] + word_t'(ev_mac_ops);
+        next[HFMA_OPS] = model[HFMA_OPS] + word_t'(ev_hfma_ops);
         if (model[LO] == '1) begin
           if (held) held_carries++;
           else plain_carries++;
@@ -144,6 +148,7 @@ module tb_smg_perf_counters;
     ev_mispred = $urandom_range(0, 7) == 0;
     ev_fma_ops = 4'($urandom_range(0, 8));
     ev_mac_ops = 5'($urandom_range(0, 16));
+    ev_hfma_ops = 5'($urandom_range(0, 16));
     sr_we = 1'b0;
     sr_idx = SR_CYCLE_LO + sysreg_idx_t'($urandom_range(0, PERF_NUM - 1));
     sr_wdata = $urandom;
@@ -218,6 +223,34 @@ module tb_smg_perf_counters;
     end
   endtask
 
+  // the last counter and the index past it, which is no counter
+  task automatic test_last_slot();
+    word_t saved[PERF_NUM];
+    check(PERF_NUM == HFMA_OPS + 1 && SR_HFMA_OPS == SR_CYCLE_LO + sysreg_idx_t'(HFMA_OPS),
+          "HFMA_OPS is the last counter");
+    cycle("last", 1'b0, 1'b1, SR_HFMA_OPS, 32'hFFFF_FFF0);
+    @(negedge clk);
+    compare("last");
+    sr_we  = 1'b0;
+    sr_idx = SR_HFMA_OPS;
+    #0.1;
+    check(sr_rdata == 32'hFFFF_FFF0, $sformatf("HFMA_OPS reads %h after a write", sr_rdata));
+
+    saved = model;
+    sr_we = 1'b1;
+    sr_idx = SR_HFMA_OPS + 8'd1;
+    sr_wdata = 32'h5A5A_5A5A;
+    #0.1;
+    check(sr_rdata == '0, $sformatf("index %h past the counters reads %h", sr_idx, sr_rdata));
+    @(negedge clk);
+    compare("last");
+    for (int i = 0; i < PERF_NUM; i++) check(counters[i] == saved[i], "write past the counters");
+
+    drive(1'b1, 1'b0, '0, '0);
+    run("last", 10, 1'b1);
+    check(counters[HFMA_OPS] != 32'hFFFF_FFF0, "HFMA_OPS counts");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -232,6 +265,7 @@ module tb_smg_perf_counters;
       cycle("write", 1'b1, 1'b1, SR_CYCLE_LO + sysreg_idx_t'(i), $urandom);
     end
     run("write", 5, 1'b1);
+    test_last_slot();
     test_held_high();
     test_random(RANDOM_CYCLES);
     @(negedge clk);
