@@ -1,6 +1,7 @@
 # make test runs these targets; each unit's fragment defines its own
 TESTS :=
 -include dv/unit/mac/unit.mk
+-include dv/unit/mac/half_unit.mk
 -include dv/unit/exec/unit.mk
 -include dv/unit/mem/unit.mk
 -include dv/unit/fetch/unit.mk

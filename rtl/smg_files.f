@@ -27,6 +27,7 @@ smg_dmem.sv
 smg_exec_regfile.sv
 smg_fetch.sv
 smg_fetch_align.sv
+smg_fma_half.sv
 smg_fma_lane.sv
 smg_icache.sv
 smg_imac.sv

@@ -7,7 +7,7 @@ EXEC_BUILD := $(BUILD_DIR)/exec
 EXEC_PKGS := -Irtl rtl/smg_pkg.sv rtl/smg_exec_pkg.sv
 EXEC_CORE := $(EXEC_PKGS) rtl/smg_bypass.sv rtl/smg_exec_regfile.sv
 EXEC_CB_SOURCES := $(EXEC_CORE) rtl/smg_mac_pkg.sv rtl/smg_alu.sv rtl/smg_shifter.sv \
-  rtl/smg_fma_lane.sv rtl/smg_imac.sv rtl/smg_mac_unit.sv rtl/smg_cblock.sv \
+  rtl/smg_fma_half.sv rtl/smg_fma_lane.sv rtl/smg_imac.sv rtl/smg_mac_unit.sv rtl/smg_cblock.sv \
   $(EXEC_UNIT_DIR)/tb_cblock.sv
 EXEC_AGU_SOURCES := $(EXEC_CORE) rtl/smg_addr_calc.sv rtl/smg_addr_unit.sv $(EXEC_UNIT_DIR)/tb_agu.sv
 
