@@ -75,6 +75,102 @@ takes its accumulator from E4 while E4 holds an operation that writes it. The
 select of that forward is a copy of the E4 write mask in a register of its
 own, so it does not wait for the E4 valid bit.
 
+Half-precision datapaths
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each FP lane holds two half-precision datapaths beside its binary32
+datapath, half 0 on bits 15:0 of the word and half 1 on bits 31:16. Each
+one does FP16 or BF16 as its control selects and keeps the stage split of
+the binary32 datapath: multiply and align in E1, add and leading-zero count
+in E2, normalize and round in E3. Its exponent path is as wide as the
+binary32 one and its alignment difference saturates, because a BF16 product
+can lie far outside the BF16 range. The packed operations, FCMP.HF, FCMP.BF,
+FCVT.HF.S and FCVT.BF.S load only the half datapaths. Every other FP
+operation loads only the binary32 datapath, and the idle datapath keeps its
+registers.
+
+The half datapaths take their halves of a and c and the halves of b after
+the broadcast select of the unit, which passes b[0] to every lane for a B
+form. A packed B form also gives half 1 the low half of b[0]. FCVT.HF.S and
+FCVT.BF.S round a[i] in half 0 and b[i] in half 1.
+
+The widening FMAs and the conversions to binary32 run in the binary32
+datapath. Decode in IS gives each multiplier operand a one-hot source,
+registered into E1 with the rest of the MAC control, so E1 holds only an
+AND-OR of the operand bits in front of the multiplier and the exponent
+adder. Operand x takes its source from a, and operand y from b.
+
+.. list-table:: Multiplier operand sources
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Source
+     - Exponent field
+     - Fraction
+   * - word
+     - bits 30:23
+     - bits 22:0
+   * - FP16 half 0
+     - bits 14:10
+     - bits 9:0, then 13 zeros
+   * - FP16 half 1
+     - bits 30:26
+     - bits 25:16, then 13 zeros
+   * - BF16 half 0
+     - bits 14:7
+     - bits 6:0, then 16 zeros
+   * - BF16 half 1
+     - bits 30:23
+     - bits 22:16, then 16 zeros
+   * - one (y only)
+     - 127
+     - zero
+   * - none
+     - zero
+     - zero
+
+The widening forms select the same half of a and b, in one format. The
+conversions to binary32 multiply the selected half by one with no addend,
+which is exact. FADD and FSUB also take one as y. FTOI, ITOF, FTOQ, QTOF,
+FABS and FNEG select no source, so the product is zero.
+
+An FP16 exponent keeps its own bias. The product exponent is the sum of the
+two exponents and a constant of -127, plus 112 for each FP16 factor, so no
+rebias adder sits in front of the multiplier. An FP16 subnormal enters as an
+unnormalized significand with the exponent of the smallest normal (2^-14),
+and the leading-zero count and the E3 shift normalize the product as for
+binary32 subnormals. A BF16 source needs no rebias.
+
+The lane selects the binary32 or the half results in E3, ahead of the E4
+register, so the E4 outputs still come straight from flip-flops. A half
+result word holds half 1 over half 0. The FP flags of the two halves are
+ORed and then merged over the active words of the line like binary32 flags.
+For FCMP.HF and FCMP.BF each word reports EQ and LT when both halves hold
+them, LE when each half is less or equal, and UN when either half is
+unordered. The words merge as for binary32 FCMP, with EQ, LT and LE when
+every word holds them and UN when any word is unordered. Note that LE is
+not the OR of the merged EQ and LT, because one half can be equal while the
+other is less.
+
+.. list-table:: Operation counts of the MAC/FP unit, valid in E4
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Output
+     - Counts
+   * - ``e4_fma_ops_o``
+     - words of a binary32 FMUL, FMA, FMS, FNMA, FNMS or their B forms, and
+       of FMAW and FMSW in either format
+   * - ``e4_hfma_ops_o``
+     - half lanes, two per word, of a packed FMUL, FMA, FMS, FNMA, FNMS or
+       their B forms in either format
+   * - ``e4_mac_ops_o``
+     - 16-bit products of the integer and complex MACs
+
+Commit adds these counts into FMA_OPS, HFMA_OPS and MAC_OPS for the lines
+that commit. A build without FP (``FPU_EN = 0``) has no FP lanes and no half
+datapaths, and decode makes every class HFP operation illegal there.
+
 Scoreboard
 ----------
 

@@ -10,17 +10,22 @@ module smg_fma_lane
     input  logic      e3_load_i,
     input  logic      e3_valid_i,
     input  fp_ctl_t   e1_ctl_i,
+    input  logic      e2_half_i,
     input  fp_kind_e  e3_kind_i,
+    input  logic      e3_half_i,
+    input  half_ctl_t e3_hc_i,
     input  fp_rm_e    e3_rm_i,
     input  word_t     e1_a_i,
     input  word_t     e1_b_i,
     input  word_t     e1_c_i,
     output word_t     e3_result_o,
     output fp_flags_t e3_fflags_o,
-    output fp_cmp_t   e3_cmp_o
+    output flags_t    e3_cmp_o
 );
 
   localparam int unsigned SHAMT_W = 7;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned HALVES = XLEN / HALF_W;
   localparam int unsigned ADD_LSB = FMA_W - FP_MANT_W;
   localparam int unsigned INT_LSB = 45;
   localparam int FP_BIAS = 127;
@@ -32,6 +37,8 @@ module smg_fma_lane
   localparam int F2I_SHIFT = 157;
   // field exponents of an integer placed at bits 75:44
   localparam int I2F_EXP = 131;
+  // binary32 bias less the FP16 bias, added once for each FP16 factor
+  localparam int HF_REBIAS = 112;
 
   typedef logic signed [FP_EXP_W-1:0] exp_t;
 
@@ -52,7 +59,7 @@ module smg_fma_lane
     fp_cmp_t cmp;
   } fixed_t;
 
-  function automatic unpacked_t unpack(word_t w);
+  function automatic unpacked_t unpack_single(word_t w);
     unpacked_t u;
     logic exp_zero;
     logic exp_ones;
@@ -68,7 +75,41 @@ module smg_fma_lane
     return u;
   endfunction
 
-  function automatic logic round_up(fp_rm_e rm, logic sign, logic lsb, logic rnd, logic stk);
+  // A multiplier operand from its one-hot source. A BF16 half widens by a shift, an FP16
+  // half keeps its own exponent field, rebiased in the product exponent, and an FP16
+  // subnormal stays unnormalized with the exponent of the smallest normal.
+  function automatic unpacked_t unpack_src(word_t w, logic [WSRC_NUM-1:0] src);
+    unpacked_t u;
+    logic word_high;
+    logic fp16;
+    logic [7:0] exp_field;
+    logic [FP_MANT_W-2:0] frac;
+    logic exp_zero;
+    logic exp_ones;
+
+    word_high = src[WSRC_WORD] || src[WSRC_BF_H1];
+    fp16 = src[WSRC_HF_H0] || src[WSRC_HF_H1];
+    exp_field = ({8{word_high}} & w[30:23]) | ({8{src[WSRC_BF_H0]}} & w[14:7]) |
+        {3'b000, {5{src[WSRC_HF_H1]}} & w[30:26]} | {3'b000, {5{src[WSRC_HF_H0]}} & w[14:10]} |
+        ({8{src[WSRC_ONE]}} & FP_ONE[30:23]);
+    frac = ({23{src[WSRC_WORD]}} & w[22:0]) | {{7{src[WSRC_BF_H1]}} & w[22:16], 16'h0000} |
+        {{7{src[WSRC_BF_H0]}} & w[6:0], 16'h0000} | {{10{src[WSRC_HF_H1]}} & w[25:16], 13'h0000} |
+        {{10{src[WSRC_HF_H0]}} & w[9:0], 13'h0000};
+
+    exp_zero = exp_field == 8'h00;
+    exp_ones = exp_field[4:0] == 5'h1F && (fp16 || exp_field[7:5] == 3'b111);
+    u.sign = ((word_high || src[WSRC_HF_H1]) && w[31]) ||
+        ((src[WSRC_BF_H0] || src[WSRC_HF_H0]) && w[15]);
+    u.exp = exp_zero ? exp_t'(1) : exp_t'({1'b0, exp_field});
+    u.mant = {!exp_zero, frac};
+    u.zero = exp_zero && frac == '0;
+    u.infinite = exp_ones && frac == '0;
+    u.nan = exp_ones && frac != '0;
+    u.snan = u.nan && !frac[22];
+    return u;
+  endfunction
+
+  function automatic logic rounds_up(fp_rm_e rm, logic sign, logic lsb, logic rnd, logic stk);
     unique case (rm)
       RM_RNE:  return rnd && (stk || lsb);
       RM_RTZ:  return 1'b0;
@@ -91,7 +132,7 @@ module smg_fma_lane
     logic [LZC_BLOCKS-1:0][LZC_SPLIT-1:0] count;
   } lzc_part_t;
 
-  function automatic lzc_part_t lead_zeros_part(logic [FMA_W-1:0] v);
+  function automatic lzc_part_t lzc_part(logic [FMA_W-1:0] v);
     logic      [LZC_PAD_W-1:0]                padded;
     logic      [LZC_PAD_W-1:0]                any;
     logic      [LZC_PAD_W-1:0][LZC_SPLIT-1:0] count;
@@ -119,7 +160,7 @@ module smg_fma_lane
     return part;
   endfunction
 
-  function automatic logic [FMA_LZC_W-1:0] lead_zeros_done(lzc_part_t part);
+  function automatic logic [FMA_LZC_W-1:0] lzc_done(lzc_part_t part);
     logic [LZC_BLOCKS-1:0]                any;
     logic [LZC_BLOCKS-1:0][FMA_LZC_W-1:0] count;
     logic                                 any_next;
@@ -141,8 +182,8 @@ module smg_fma_lane
   endfunction
 
   // Sklansky parallel prefix over the operand bits, with the carry in as bit 0
-  function automatic logic [FMA_W:0] prefix_add(logic [FMA_W-1:0] a, logic [FMA_W-1:0] b,
-                                                logic cin);
+  function automatic logic [FMA_W:0] sklansky_add(logic [FMA_W-1:0] a, logic [FMA_W-1:0] b,
+                                                  logic cin);
     localparam int unsigned PREFIX_N = FMA_W + 1;
     localparam int unsigned PREFIX_LEVELS = $clog2(PREFIX_N);
     logic [PREFIX_N-1:0] half;
@@ -166,7 +207,7 @@ module smg_fma_lane
   endfunction
 
   // total order with -0 below +0, NaNs excluded by the caller
-  function automatic logic less_than(word_t a, word_t b);
+  function automatic logic word_less(word_t a, word_t b);
     if (a[31] != b[31]) return a[31];
     if (!a[31]) return a[30:0] < b[30:0];
     return a[30:0] > b[30:0];
@@ -174,33 +215,30 @@ module smg_fma_lane
 
   // unpack, multiply and align in E1
 
-  word_t x_word;
-  word_t y_word;
+  // The sources are decoded into registered one-hot selects, so the multiplier sees only
+  // an AND-OR in front of it. Operations that do not multiply select no source, which
+  // gives a zero product.
   word_t z_word;
   unpacked_t ux;
   unpacked_t uy;
   unpacked_t uz;
 
   always_comb begin
-    x_word = e1_a_i;
-    y_word = e1_ctl_i.add_op ? FP_ONE : e1_b_i;
     z_word = e1_c_i;
     if (e1_ctl_i.add_op) z_word = e1_b_i;
     if (e1_ctl_i.mul_op) z_word = '0;
     if (e1_ctl_i.kind == FK_F2I) z_word = e1_a_i;
   end
 
-  assign ux = unpack(x_word);
-  assign uy = unpack(y_word);
-  assign uz = unpack(z_word);
+  assign ux = unpack_src(e1_a_i, e1_ctl_i.x_src);
+  assign uy = unpack_src(e1_b_i, e1_ctl_i.y_src);
+  assign uz = unpack_single(z_word);
 
   logic e1_arith;
-  logic [FP_MANT_W-1:0] mul_x;
   logic [FP_PROD_W-1:0] e1_prod;
 
   assign e1_arith = e1_ctl_i.kind == FK_ARITH;
-  assign mul_x = e1_arith ? ux.mant : '0;
-  assign e1_prod = mul_x * uy.mant;
+  assign e1_prod  = ux.mant * uy.mant;
 
   // product and addend signs
   logic sign_prod;
@@ -228,8 +266,21 @@ module smg_fma_lane
   logic e1_sticky;
   word_t int_mag;
 
+  exp_t exp_const;
+  logic x_fp16;
+  logic y_fp16;
+
+  assign x_fp16 = e1_ctl_i.x_src[WSRC_HF_H0] || e1_ctl_i.x_src[WSRC_HF_H1];
+  assign y_fp16 = e1_ctl_i.y_src[WSRC_HF_H0] || e1_ctl_i.y_src[WSRC_HF_H1];
+
   always_comb begin
-    exp_prod = ux.exp + uy.exp - exp_t'(FP_BIAS);
+    exp_const = exp_t'(-FP_BIAS);
+    if (x_fp16) exp_const = exp_const + exp_t'(HF_REBIAS);
+    if (y_fp16) exp_const = exp_const + exp_t'(HF_REBIAS);
+  end
+
+  always_comb begin
+    exp_prod = ux.exp + uy.exp + exp_const;
     if (e1_ctl_i.kind == FK_F2I) begin
       shamt_raw = exp_t'(F2I_SHIFT) - uz.exp - (e1_ctl_i.fixed ? exp_t'(Q31_SCALE) : exp_t'(0));
     end else begin
@@ -276,7 +327,7 @@ module smg_fma_lane
     prod_inf = (ux.infinite && !uy.nan && !uy.zero) || (uy.infinite && !ux.nan && !ux.zero);
     invalid = (ux.infinite && uy.zero) || (ux.zero && uy.infinite) ||
               (prod_inf && uz.infinite && sign_prod != sign_add);
-    a_less = less_than(e1_a_i, e1_b_i);
+    a_less = word_less(e1_a_i, e1_b_i);
     both_nan = ux.nan && uy.nan;
     both_zero = ux.zero && uy.zero;
     conv_exp = uz.exp - exp_t'(FP_BIAS + FP_MANT_W - 1) + (e1_ctl_i.fixed ? exp_t'(Q31_SCALE) : exp_t'(0));
@@ -343,8 +394,19 @@ module smg_fma_lane
   exp_t e2_exp_q;
   fixed_t e2_fixed_q;
 
+  // the binary32 datapath holds still while the halves work, and the halves the other way
+  logic wide_e2_load;
+  logic wide_e3_load;
+  logic half_e2_load;
+  logic half_e3_load;
+
+  assign wide_e2_load = e2_load_i && !e1_ctl_i.half;
+  assign wide_e3_load = e3_load_i && !e2_half_i;
+  assign half_e2_load = e2_load_i && e1_ctl_i.half;
+  assign half_e3_load = e3_load_i && e2_half_i;
+
   always_ff @(posedge clk_i) begin
-    if (e2_load_i) begin
+    if (wide_e2_load) begin
       e2_prod_q <= e1_prod;
       e2_add_q <= e1_add;
       e2_sticky_q <= e1_sticky;
@@ -380,9 +442,9 @@ module smg_fma_lane
   logic [FMA_W:0] prod_plus_add;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign prod_plus_add = prefix_add(prod_field, e2_add_q, 1'b0);
-  assign prod_minus_add = prefix_add(prod_field, ~e2_add_q, !e2_sticky_q);
-  assign add_minus_prod = prefix_add(e2_add_q, ~prod_field, 1'b1);
+  assign prod_plus_add = sklansky_add(prod_field, e2_add_q, 1'b0);
+  assign prod_minus_add = sklansky_add(prod_field, ~e2_add_q, !e2_sticky_q);
+  assign add_minus_prod = sklansky_add(e2_add_q, ~prod_field, 1'b1);
   assign sum = prod_plus_add[FMA_W-1:0];
   assign diff_prod = {!prod_minus_add[FMA_W], prod_minus_add[FMA_W-1:0]};
   assign diff_add = add_minus_prod[FMA_W-1:0];
@@ -416,9 +478,9 @@ module smg_fma_lane
   lzc_part_t lzc_diff_prod;
   lzc_part_t lzc_diff_add;
 
-  assign lzc_sum = lead_zeros_part(sum | e2_marker);
-  assign lzc_diff_prod = lead_zeros_part(diff_prod[FMA_W-1:0] | e2_marker);
-  assign lzc_diff_add = lead_zeros_part(diff_add | e2_marker);
+  assign lzc_sum = lzc_part(sum | e2_marker);
+  assign lzc_diff_prod = lzc_part(diff_prod[FMA_W-1:0] | e2_marker);
+  assign lzc_diff_add = lzc_part(diff_add | e2_marker);
 
   always_comb begin
     if (!e2_sub_q) e2_lzc = lzc_sum;
@@ -436,7 +498,7 @@ module smg_fma_lane
   fixed_t e3_fixed_q;
 
   always_ff @(posedge clk_i) begin
-    if (e3_load_i) begin
+    if (wide_e3_load) begin
       e3_mag_q <= e2_mag;
       e3_lzc_q <= e2_lzc;
       e3_sticky_q <= e2_sticky_q;
@@ -450,7 +512,6 @@ module smg_fma_lane
   // normalize and round in E3
 
   // the shift stops where the exponent reaches 1, which leaves subnormals in place
-  fp_rm_e rm;
   logic [FMA_LZC_W-1:0] norm_shift;
   logic [FMA_W-1:0] norm;
   exp_t exp_less;
@@ -468,10 +529,8 @@ module smg_fma_lane
   word_t fp_value;
   fp_flags_t fp_flags;
 
-  assign rm = e3_rm_i;
-
   always_comb begin
-    norm_shift = lead_zeros_done(e3_lzc_q);
+    norm_shift = lzc_done(e3_lzc_q);
     norm = e3_mag_q << norm_shift;
     exp_less = e3_limit_q - exp_t'(norm_shift);
     exp_res = exp_less + exp_t'(1);
@@ -480,7 +539,7 @@ module smg_fma_lane
     rnd_bit = norm[ADD_LSB-1];
     stk_bit = norm[ADD_LSB-2:0] != '0 || e3_sticky_q;
     exact_zero = e3_mag_q == '0 && !e3_sticky_q;
-    inc = round_up(rm, e3_sign_q, mant[0], rnd_bit, stk_bit);
+    inc = rounds_up(e3_rm_i, e3_sign_q, mant[0], rnd_bit, stk_bit);
     inexact = rnd_bit || stk_bit;
 
     // exponent minus one plus the hidden bit yields the biased exponent or zero
@@ -488,16 +547,16 @@ module smg_fma_lane
     overflow = exp_less >= exp_t'(EXP_ONES - 1) || packed_sum[XLEN:FP_MANT_W-1] >= 10'(EXP_ONES);
 
     // tininess after rounding, as if the exponent range were unbounded
-    tiny = !norm[FMA_W-1] &&
-        !(norm[FMA_W-2-:FP_MANT_W] == '1 && round_up(
-          rm, e3_sign_q, norm[ADD_LSB-1], norm[ADD_LSB-2], norm[ADD_LSB-3:0] != '0 || e3_sticky_q));
+    tiny = !norm[FMA_W-1] && !(norm[FMA_W-2-:FP_MANT_W] == '1 &&
+                               rounds_up(e3_rm_i, e3_sign_q, norm[ADD_LSB-1], norm[ADD_LSB-2],
+                                         norm[ADD_LSB-3:0] != '0 || e3_sticky_q));
 
-    to_inf = rm == RM_RNE || rm == RM_RMM || (rm == RM_RUP && !e3_sign_q) ||
-             (rm == RM_RDN && e3_sign_q);
+    to_inf = e3_rm_i == RM_RNE || e3_rm_i == RM_RMM || (e3_rm_i == RM_RUP && !e3_sign_q) ||
+             (e3_rm_i == RM_RDN && e3_sign_q);
 
     fp_flags = '0;
     if (exact_zero) begin
-      fp_value = {e3_sub_q ? rm == RM_RDN : e3_sign_q, 31'd0};
+      fp_value = {e3_sub_q ? e3_rm_i == RM_RDN : e3_sign_q, 31'd0};
     end else if (overflow) begin
       fp_value = {e3_sign_q, to_inf ? FP_INF[30:0] : FP_MAX_FINITE[30:0]};
       fp_flags.of = 1'b1;
@@ -518,10 +577,11 @@ module smg_fma_lane
   fp_flags_t int_flags;
 
   always_comb begin
-    conv_int  = e3_mag_q[FMA_W-1:INT_LSB];
-    conv_rnd  = e3_mag_q[INT_LSB-1];
-    conv_stk  = e3_mag_q[INT_LSB-2:0] != '0 || e3_sticky_q;
-    conv_mag  = {1'b0, conv_int} + XLEN'(round_up(rm, e3_sign_q, conv_int[0], conv_rnd, conv_stk));
+    conv_int = e3_mag_q[FMA_W-1:INT_LSB];
+    conv_rnd = e3_mag_q[INT_LSB-1];
+    conv_stk = e3_mag_q[INT_LSB-2:0] != '0 || e3_sticky_q;
+    conv_mag = {1'b0, conv_int} +
+        XLEN'(rounds_up(e3_rm_i, e3_sign_q, conv_int[0], conv_rnd, conv_stk));
     int_flags = '0;
     if (!e3_sign_q && conv_mag[XLEN-1]) begin
       int_value = INT_MAX;
@@ -532,10 +592,66 @@ module smg_fma_lane
     end
   end
 
-  // result select
+  // half datapaths, half 0 on bits 15:0
+
+  logic [HALVES-1:0][HALF_W-1:0] half_a;
+  logic [HALVES-1:0][HALF_W-1:0] half_b;
+  logic [HALVES-1:0][HALF_W-1:0] half_c;
+  word_t [HALVES-1:0] half_w;
+  logic [HALVES-1:0][HALF_W-1:0] half_result;
+  fp_flags_t [HALVES-1:0] half_fflags;
+  fp_cmp_t [HALVES-1:0] half_cmp;
+
+  // a packed broadcast takes half 0 of b[0] in both halves
+  assign half_a = e1_a_i;
+  assign half_b = {e1_ctl_i.bcast ? e1_b_i[HALF_W-1:0] : e1_b_i[XLEN-1:HALF_W], e1_b_i[HALF_W-1:0]};
+  assign half_c = e1_c_i;
+  assign half_w = {e1_b_i, e1_a_i};
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    smg_fma_half u_half (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .e2_load_i  (half_e2_load),
+        .e3_load_i  (half_e3_load),
+        .e3_valid_i (e3_valid_i && e3_half_i),
+        .e1_ctl_i   (e1_ctl_i.hc),
+        .e3_ctl_i   (e3_hc_i),
+        .e3_rm_i    (e3_rm_i),
+        .e1_a_i     (half_a[h]),
+        .e1_b_i     (half_b[h]),
+        .e1_c_i     (half_c[h]),
+        .e1_w_i     (half_w[h]),
+        .e3_result_o(half_result[h]),
+        .e3_fflags_o(half_fflags[h]),
+        .e3_cmp_o   (half_cmp[h])
+    );
+  end
+
+  // result select, ahead of the E4 register
+
+  // LE of a word needs each half to be less or equal on its own
+  flags_t half_flags;
+
   always_comb begin
-    e3_cmp_o = e3_fixed_q.cmp;
-    if (e3_fixed_q.valid) begin
+    half_flags.eq = half_cmp[0].eq && half_cmp[1].eq;
+    half_flags.lt = half_cmp[0].lt && half_cmp[1].lt;
+    half_flags.le = (half_cmp[0].lt || half_cmp[0].eq) && (half_cmp[1].lt || half_cmp[1].eq);
+    half_flags.un = half_cmp[0].un || half_cmp[1].un;
+  end
+
+  always_comb begin
+    e3_cmp_o = '{
+        eq: e3_fixed_q.cmp.eq,
+        lt: e3_fixed_q.cmp.lt,
+        le: e3_fixed_q.cmp.lt || e3_fixed_q.cmp.eq,
+        un: e3_fixed_q.cmp.un
+    };
+    if (e3_half_i) begin
+      e3_result_o = half_result;
+      e3_fflags_o = half_fflags[0] | half_fflags[1];
+      e3_cmp_o = half_flags;
+    end else if (e3_fixed_q.valid) begin
       e3_result_o = e3_fixed_q.value;
       e3_fflags_o = '{nv: e3_fixed_q.nv, default: 1'b0};
     end else if (e3_kind_i == FK_F2I) begin
@@ -553,8 +669,19 @@ module smg_fma_lane
   // checks
   `SMG_ASSERT(CtlKnownE1, e2_load_i |-> !$isunknown(e1_ctl_i))
   `SMG_ASSERT(ResultKnownE3, e3_valid_i |-> !$isunknown({e3_result_o, e3_fflags_o, e3_cmp_o}))
-  `SMG_ASSERT(ShiftLimitE3,
-              e3_valid_i && !e3_fixed_q.valid && e3_kind_i != FK_F2I |-> exp_res >= exp_t'(1))
+  `SMG_ASSERT(
+      ShiftLimitE3,
+      e3_valid_i && !e3_half_i && !e3_fixed_q.valid && e3_kind_i != FK_F2I |-> exp_res >= exp_t'(1))
   `SMG_ASSERT(NoDivideByZero, e3_valid_i |-> !e3_fflags_o.dz)
+  `SMG_ASSERT(SourceOneHotE1, e2_load_i |-> $onehot0(e1_ctl_i.x_src) && $onehot0(e1_ctl_i.y_src))
+  `SMG_ASSERT(ArithSourcesE1, e2_load_i && !e1_ctl_i.half && e1_arith |-> $onehot(e1_ctl_i.x_src)
+                              && $onehot(e1_ctl_i.y_src))
+  `SMG_ASSERT(NoConstantX, e2_load_i |-> !e1_ctl_i.x_src[WSRC_ONE])
+  `SMG_ASSERT(HalfNoWideSource,
+              e2_load_i && e1_ctl_i.half |-> e1_ctl_i.x_src == '0 && e1_ctl_i.y_src == '0)
+  `SMG_ASSERT(WideSameFormat, e2_load_i && !e1_ctl_i.y_src[WSRC_ONE] |-> x_fp16 == y_fp16)
+  `SMG_ASSERT(
+      HalfCmpOrdered,
+      e3_valid_i && e3_half_i && e3_hc_i.kind == FK_CMP |-> !e3_cmp_o.un || e3_cmp_o[2:0] == '0)
 
 endmodule

@@ -49,27 +49,30 @@ package smg_mac_pkg;
     logic      narrow;
   } half_ctl_t;
 
-  // one-hot source of a binary32 multiplier operand: the word, or a half widened
-  localparam int unsigned WSRC_NUM = 5;
+  // One-hot source of a binary32 multiplier operand: the word, a half widened, or 1.0.
+  // No source at all gives a zero operand, for the operations that leave the
+  // multiplier unused.
+  localparam int unsigned WSRC_NUM = 6;
   localparam int unsigned WSRC_WORD = 0;
   localparam int unsigned WSRC_HF_H0 = 1;
   localparam int unsigned WSRC_HF_H1 = 2;
   localparam int unsigned WSRC_BF_H0 = 3;
   localparam int unsigned WSRC_BF_H1 = 4;
+  localparam int unsigned WSRC_ONE = 5;
 
   typedef struct packed {
-    fp_kind_e                kind;
-    logic                    add_op;    // multiplier 1.0, addend from b
-    logic                    mul_op;    // no addend
-    logic                    bcast;     // multiplier from b[0]
-    logic                    neg_prod;
-    logic                    neg_add;
-    logic                    fixed;     // Q31 scaling of FTOQ and QTOF
-    logic [WSRC_NUM-1:0]     x_src;
-    logic [WSRC_NUM-1:0]     y_src;
-    logic                    half;      // result from the half datapaths
-    half_ctl_t               hc;
-    fp_rm_e                  rm;
+    fp_kind_e            kind;
+    logic                add_op;    // addend from b
+    logic                mul_op;    // no addend
+    logic                bcast;     // b from b[0]
+    logic                neg_prod;
+    logic                neg_add;
+    logic                fixed;     // Q31 scaling of FTOQ and QTOF
+    logic [WSRC_NUM-1:0] x_src;
+    logic [WSRC_NUM-1:0] y_src;
+    logic                half;      // result from the half datapaths
+    half_ctl_t           hc;
+    fp_rm_e              rm;
   } fp_ctl_t;
 
   typedef enum logic [1:0] {
@@ -154,6 +157,20 @@ package smg_mac_pkg;
     return mask;
   endfunction
 
+  // binary32 source of a half widened for the binary32 multiplier
+  function automatic logic [WSRC_NUM-1:0] widen_src(half_fmt_e fmt, logic upper);
+    logic [WSRC_NUM-1:0] src;
+    src = '0;
+    if (fmt == HF_BF16) begin
+      if (upper) src[WSRC_BF_H1] = 1'b1;
+      else src[WSRC_BF_H0] = 1'b1;
+    end else begin
+      if (upper) src[WSRC_HF_H1] = 1'b1;
+      else src[WSRC_HF_H0] = 1'b1;
+    end
+    return src;
+  endfunction
+
   // control of one MAC instruction, the rounding mode filled in later; the source
   // registers play no part
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,13 +178,19 @@ package smg_mac_pkg;
     mac_ctl_t ctl;
     logic [3:0] words;
     logic [3:0] lanes;
+    logic packed_op;
+    mac_op_e fp_op;
 
     words = grp_count(op.sz);
     lanes = words << 1;
     ctl = '0;
     ctl.fpc.kind = FK_ARITH;
 
-    unique case (op.op)
+    // a packed half op decodes as the binary32 op of the same k, then moves to the halves
+    packed_op = op.op inside {[MAC_FADD_HF : MAC_FNEG_BF]};
+    fp_op = packed_op ? mac_op_e'({3'b000, op.op[3:0]}) : op.op;
+
+    unique case (fp_op)
       MAC_FADD:  ctl.fpc.add_op = 1'b1;
       MAC_FSUB: begin
         ctl.fpc.add_op  = 1'b1;
@@ -217,7 +240,7 @@ package smg_mac_pkg;
       default:   ;
     endcase
 
-    unique case (op.op)
+    unique case (fp_op)
       MAC_FADD, MAC_FSUB, MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B,
       MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B, MAC_FMIN, MAC_FMAX, MAC_FABS, MAC_FNEG, MAC_FTOI,
       MAC_ITOF, MAC_FTOQ, MAC_QTOF: begin
@@ -231,12 +254,80 @@ package smg_mac_pkg;
       default: ;
     endcase
 
-    unique case (op.op)
+    unique case (fp_op)
       MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B, MAC_FMS_B, MAC_FNMA_B,
       MAC_FNMS_B:
       ctl.fma = 1'b1;
       default: ;
     endcase
+
+    if (packed_op) begin
+      ctl.hfma = ctl.fma;
+      ctl.fma = 1'b0;
+      ctl.fpc.half = 1'b1;
+      ctl.fpc.hc.fmt = half_fmt_e'(op.op[4]);
+      ctl.fpc.hc.kind = ctl.fpc.kind;
+      ctl.fpc.hc.add_op = ctl.fpc.add_op;
+      ctl.fpc.hc.mul_op = ctl.fpc.mul_op;
+      ctl.fpc.hc.neg_prod = ctl.fpc.neg_prod;
+      ctl.fpc.hc.neg_add = ctl.fpc.neg_add;
+      ctl.fpc.kind = FK_ARITH;
+      ctl.fpc.add_op = 1'b0;
+      ctl.fpc.mul_op = 1'b0;
+      ctl.fpc.neg_prod = 1'b0;
+      ctl.fpc.neg_add = 1'b0;
+    end
+
+    // widening, compare and conversion ops of the half-precision class
+    unique case (op.op) inside
+      [MAC_FMAW_HF_H0 : MAC_FMSW_B_BF_H1]: begin
+        ctl.fp = 1'b1;
+        ctl.rf_we = 1'b1;
+        ctl.fma = 1'b1;
+        ctl.fpc.bcast = op.op[2];
+        ctl.fpc.neg_prod = op.op[0];
+        ctl.fpc.x_src = widen_src(half_fmt_e'(op.op[3]), op.op[1]);
+        ctl.fpc.y_src = ctl.fpc.x_src;
+      end
+      MAC_FCMP_HF, MAC_FCMP_BF: begin
+        ctl.fp = 1'b1;
+        ctl.flags_we = 1'b1;
+        ctl.fpc.half = 1'b1;
+        ctl.fpc.hc.fmt = half_fmt_e'(op.op[0]);
+        ctl.fpc.hc.kind = FK_CMP;
+      end
+      MAC_FCVT_HF_S, MAC_FCVT_BF_S: begin
+        ctl.fp = 1'b1;
+        ctl.rf_we = 1'b1;
+        ctl.fpc.half = 1'b1;
+        ctl.fpc.hc.fmt = half_fmt_e'(op.op[0]);
+        ctl.fpc.hc.narrow = 1'b1;
+      end
+      [MAC_FCVT_S_HF_H0 : MAC_FCVT_S_BF_H1]: begin
+        ctl.fp = 1'b1;
+        ctl.rf_we = 1'b1;
+        ctl.fpc.mul_op = 1'b1;
+        ctl.fpc.x_src = widen_src(half_fmt_e'(op.op[1]), op.op[0]);
+        ctl.fpc.y_src[WSRC_ONE] = 1'b1;
+      end
+      default: ;
+    endcase
+
+    // binary32 multiplier operands; conversions, FABS and FNEG leave the multiplier at zero
+    if (op.op inside {[MAC_FADD : MAC_QTOF]}) begin
+      unique case (ctl.fpc.kind)
+        FK_ARITH: begin
+          ctl.fpc.x_src[WSRC_WORD] = 1'b1;
+          if (ctl.fpc.add_op) ctl.fpc.y_src[WSRC_ONE] = 1'b1;
+          else ctl.fpc.y_src[WSRC_WORD] = 1'b1;
+        end
+        FK_MIN, FK_MAX, FK_CMP: begin
+          ctl.fpc.x_src[WSRC_WORD] = 1'b1;
+          ctl.fpc.y_src[WSRC_WORD] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
 
     // complex MACs
     unique case (op.op)

@@ -114,7 +114,7 @@ module smg_mac_unit
 
   quad_t fp_result;
   fp_flags_t [FP_LANES-1:0] lane_fflags;
-  fp_cmp_t [FP_LANES-1:0] lane_cmp;
+  flags_t [FP_LANES-1:0] lane_cmp;
 
   if (FPU_EN) begin : g_fpu
     logic fp_e2_load;
@@ -131,7 +131,10 @@ module smg_mac_unit
           .e3_load_i  (fp_e3_load),
           .e3_valid_i (e3_valid_q && e3_ctl_q.fp && 4'(l) < e3_words),
           .e1_ctl_i   (e1_ctl.fpc),
+          .e2_half_i  (e2_ctl_q.fpc.half),
           .e3_kind_i  (e3_ctl_q.fpc.kind),
+          .e3_half_i  (e3_ctl_q.fpc.half),
+          .e3_hc_i    (e3_ctl_q.fpc.hc),
           .e3_rm_i    (e3_ctl_q.fpc.rm),
           .e1_a_i     (e1_a_i[l]),
           .e1_b_i     (e1_ctl.fpc.bcast ? e1_b_i[0] : e1_b_i[l]),
@@ -221,7 +224,7 @@ module smg_mac_unit
         e3_fflags   = e3_fflags | lane_fflags[l];
         e3_flags.eq = e3_flags.eq && lane_cmp[l].eq;
         e3_flags.lt = e3_flags.lt && lane_cmp[l].lt;
-        e3_flags.le = e3_flags.le && (lane_cmp[l].lt || lane_cmp[l].eq);
+        e3_flags.le = e3_flags.le && lane_cmp[l].le;
         e3_flags.un = e3_flags.un || lane_cmp[l].un;
       end
     end
@@ -288,10 +291,18 @@ module smg_mac_unit
   `SMG_ASSERT(E1NoOctet, e1_valid_i |-> e1_op_i.sz != SZ_OCTET)
   `SMG_ASSERT(E1ComplexSize,
               e1_valid_i && e1_ctl.imc.cplx |-> e1_op_i.sz inside {SZ_SINGLE, SZ_PAIR})
-  `SMG_ASSERT(E1Decoded, e1_valid_i |-> e1_op_i.op inside {[MAC_FADD : MAC_ACCRD_L]})
+  `SMG_ASSERT(
+      E1Decoded,
+      e1_valid_i |-> e1_op_i.op inside {[MAC_FADD : MAC_ACCRD_L], [MAC_FADD_HF : MAC_FCVT_S_BF_H1]})
   `SMG_ASSERT(E1AccBaseAligned,
               e1_valid_i && (e1_ctl.imac || e1_ctl.imc.accwr) |-> e1_acc_align == '0)
   `SMG_ASSERT(E1CtlDecoded, e1_valid_i |-> e1_ctl_i == mac_decode(e1_op_i))
+  `SMG_ASSERT(E1HalfOnlyFp, e1_valid_i && e1_ctl.fpc.half |-> e1_ctl.fp && !e1_ctl.fma)
+  `SMG_ASSERT(E1HalfCtlIdle, e1_valid_i && !e1_ctl.fpc.half |-> e1_ctl.fpc.hc == '0)
+  `SMG_ASSERT(E1HalfFmaCounted, e1_valid_i && e1_ctl.hfma |-> e1_ctl.fpc.half && e1_ctl.rf_we)
+  `SMG_ASSERT(E1NarrowNoBroadcast, e1_valid_i && e1_ctl.fpc.hc.narrow |-> !e1_ctl.fpc.bcast)
+  `SMG_ASSERT(E1WideSourceOnlyFp,
+              e1_valid_i && e1_ctl.fpc.x_src != '0 |-> e1_ctl.fp && !e1_ctl.fpc.half)
   `SMG_ASSERT(E1MacRegister, e1_valid_i && e1_ctl.imac |-> e1_op_i.rd[5:3] == '0)
   `SMG_ASSERT(E1ReadBaseAligned, e1_valid_i && e1_ctl.ext |-> e1_read_align == '0)
   `SMG_ASSERT(CommitNotFrozen, ctrl_i.commit |-> !ctrl_i.freeze)
@@ -303,8 +314,10 @@ module smg_mac_unit
   `SMG_ASSERT(AccOpHasMask,
               e4_valid_q && (e4_ctl_q.imac || e4_ctl_q.imc.accwr) |-> e4_acc_o.mask != '0)
   `SMG_ASSERT(E4DataKnown, e4_rf_we_o |-> !$isunknown({e4_rd_o, e4_sz_o, e4_data_active}))
-  `SMG_ASSERT(E4FlagsKnown, e4_valid_q |-> !$isunknown({e4_fflags_o, e4_fma_ops_o, e4_hfma_ops_o, e4_mac_ops_o}))
+  `SMG_ASSERT(E4FlagsKnown, e4_valid_q |-> !$isunknown({e4_fflags_o, e4_fma_ops_o, e4_hfma_ops_o,
+                                                        e4_mac_ops_o}))
   `SMG_ASSERT(E4CmpKnown, e4_flags_we_o |-> !$isunknown(e4_flags_o))
+  `SMG_ASSERT(E4OneFmaCount, e4_valid_q |-> !(e4_ctl_q.fma && e4_ctl_q.hfma))
   `SMG_ASSERT(E4SingleWriter, e4_valid_q |-> !(e4_ctl_q.rf_we && e4_ctl_q.flags_we))
   `SMG_ASSERT(E4HoldWhileFrozen, ctrl_i.freeze && e4_valid_q |=> e4_valid_q && $stable(e4_op_q))
   `SMG_ASSERT(E4DataHoldWhileFrozen, ctrl_i.freeze && e4_rf_we_o |=> $stable(e4_data_active))
