@@ -31,11 +31,43 @@ module tb_mac_unit;
     fp_flags_t fflags;
     acc_wr_t   acc;
     int        fma_ops;
+    int        hfma_ops;
     int        mac_ops;
   } expect_t;
 
+  // vector classes, for the tally of checked vectors
+  typedef enum int {
+    VC_SINGLE,
+    VC_PACKED_HF,
+    VC_PACKED_BF,
+    VC_WIDE_HF,
+    VC_WIDE_BF,
+    VC_HALF_CMP,
+    VC_TO_HALF,
+    VC_TO_SINGLE,
+    VC_NUM
+  } vector_class_e;
+
   txn_t txns[$];
   int pending[$];
+
+  int passed = 0;
+  int failed = 0;
+  int messages = 0;
+  int vector_count = 0;
+  int committed_vectors = 0;
+  int committed_int = 0;
+  int class_count[VC_NUM] = '{default: 0};
+  string class_name[VC_NUM] = '{
+      "binary32",
+      "FP16 packed",
+      "BF16 packed",
+      "FP16 widening FMA",
+      "BF16 widening FMA",
+      "half compare",
+      "to half",
+      "to binary32"
+  };
 
   // DUT
 
@@ -57,6 +89,7 @@ module tb_mac_unit;
   fp_flags_t e4_fflags;
   acc_wr_t e4_acc;
   logic [2:0] e4_fma_ops;
+  logic [3:0] e4_hfma_ops;
   logic [3:0] e4_mac_ops;
   acc_t [ACC_NUM-1:0] acc;
   logic dbg_acc_we;
@@ -87,6 +120,7 @@ module tb_mac_unit;
       .e4_fflags_o   (e4_fflags),
       .e4_acc_o      (e4_acc),
       .e4_fma_ops_o  (e4_fma_ops),
+      .e4_hfma_ops_o (e4_hfma_ops),
       .e4_mac_ops_o  (e4_mac_ops),
       .acc_o         (acc),
       .dbg_acc_we_i  (dbg_acc_we),
@@ -119,7 +153,18 @@ module tb_mac_unit;
   endfunction
 
   function automatic bit is_fp(mac_op_e op);
-    return op <= MAC_QTOF;
+    return op <= MAC_QTOF || op >= MAC_FADD_HF;
+  endfunction
+
+  function automatic vector_class_e vector_class(mac_op_e op);
+    if (op <= MAC_QTOF) return VC_SINGLE;
+    if (op <= MAC_FNEG_HF) return VC_PACKED_HF;
+    if (op <= MAC_FNEG_BF) return VC_PACKED_BF;
+    if (op <= MAC_FMSW_B_HF_H1) return VC_WIDE_HF;
+    if (op <= MAC_FMSW_B_BF_H1) return VC_WIDE_BF;
+    if (op <= MAC_FCMP_BF) return VC_HALF_CMP;
+    if (op <= MAC_FCVT_BF_S) return VC_TO_HALF;
+    return VC_TO_SINGLE;
   endfunction
 
   // mode (MPY, MAC, MSU), format (SS, UU, Q) and coefficient (lane, L, H) of a 16-bit MAC form
@@ -150,14 +195,16 @@ module tb_mac_unit;
     foreach (next[i]) next[i] = model_acc[i];
 
     if (is_fp(op)) begin
-      e.rf_we = op != MAC_FCMP;
-      e.flags_we = op == MAC_FCMP;
+      e.flags_we = op inside {MAC_FCMP, MAC_FCMP_HF, MAC_FCMP_BF};
+      e.rf_we = !e.flags_we;
       e.data = t.fp_result;
       e.fflags = t.fp_flags;
       e.flags = t.fp_cmp;
       if (op inside {MAC_FMUL, MAC_FMA, MAC_FMS, MAC_FNMA, MAC_FNMS, MAC_FMUL_B, MAC_FMA_B,
-                     MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B})
+                     MAC_FMS_B, MAC_FNMA_B, MAC_FNMS_B, [MAC_FMAW_HF_H0 : MAC_FMSW_B_BF_H1]})
         e.fma_ops = n;
+      if (op inside {[MAC_FMUL_HF : MAC_FNMS_B_HF], [MAC_FMUL_BF : MAC_FNMS_B_BF]})
+        e.hfma_ops = 2 * n;
       return e;
     end
 
@@ -354,8 +401,6 @@ module tb_mac_unit;
     return t;
   endfunction
 
-  int vector_count = 0;
-
   task automatic load_vectors(string path);
     int fd;
     string text;
@@ -409,7 +454,12 @@ module tb_mac_unit;
         txn_t t;
         t = empty_txn();
         t.from_vector = 1'b1;
-        t.op.op = mac_op_e'(field[0][5:0]);
+        t.op.op = mac_op_e'(field[0][6:0]);
+        if (!is_fp(t.op.op) || field[0] > 32'h7F) begin
+          $display("FAIL: %s line %0d holds op %h, not an FP operation", path, line, field[0]);
+          failed++;
+          continue;
+        end
         t.rm = fp_rm_e'(field[1][2:0]);
         t.op.sz = grp_size_e'(field[2][1:0]);
         t.op.rd = cb_idx_t'($urandom);
@@ -439,11 +489,6 @@ module tb_mac_unit;
 
   int slot[4] = '{-1, -1, -1, -1};
   bit mismatch[int];
-  int passed = 0;
-  int failed = 0;
-  int messages = 0;
-  int committed_vectors = 0;
-  int committed_int = 0;
   int stall_freeze = 0;
   int stall_wait = 0;
   int faults = 0;
@@ -466,10 +511,28 @@ module tb_mac_unit;
     );
   endfunction
 
+  function automatic string operands(int index);
+    txn_t  t = txns[index];
+    string text = "";
+    for (int k = 0; k < words_of(t.op.sz); k++) begin
+      text = {text, $sformatf(" a%0d %h b%0d %h c%0d %h", k, t.a[k], k, t.b[k], k, t.c[k])};
+    end
+    return text;
+  endfunction
+
+  // a frozen op is checked in E4 every cycle, and each of its mismatches is shown once
+  bit shown[string];
+
   function automatic void report(int index, string what);
-    if (messages < MAX_MESSAGES) $display("MISMATCH %s: %s", describe(index), what);
-    messages++;
+    string key = $sformatf("%0d %s", index, what);
     mismatch[index] = 1'b1;
+    if (shown.exists(key)) return;
+    shown[key] = 1'b1;
+    if (messages < MAX_MESSAGES) begin
+      $display("MISMATCH %s: %s", describe(index), what);
+      $display("  operands%s", operands(index));
+    end
+    messages++;
   endfunction
 
   // outputs of E4 against the model, every cycle E4 is occupied
@@ -478,7 +541,7 @@ module tb_mac_unit;
     int n;
     if (slot[3] < 0) begin
       if (e4_rf_we || e4_flags_we || e4_acc.mask != '0 || e4_fma_ops != '0 ||
-          e4_mac_ops != '0 || e4_fflags != '0) begin
+          e4_hfma_ops != '0 || e4_mac_ops != '0 || e4_fflags != '0) begin
         if (messages < MAX_MESSAGES) $display("MISMATCH: E4 empty but outputs active");
         messages++;
         failed++;
@@ -493,15 +556,7 @@ module tb_mac_unit;
     if (e.rf_we) begin
       for (int k = 0; k < n; k++) begin
         if (e4_data[k] !== e.data[k])
-          report(slot[3], $sformatf(
-                 "word %0d %h expected %h (a %h b %h c %h)",
-                 k,
-                 e4_data[k],
-                 e.data[k],
-                 txns[slot[3]].a[k],
-                 txns[slot[3]].b[k],
-                 txns[slot[3]].c[k]
-                 ));
+          report(slot[3], $sformatf("word %0d %h expected %h", k, e4_data[k], e.data[k]));
       end
     end
     if (e4_flags_we !== e.flags_we) report(slot[3], $sformatf("flags_we %b", e4_flags_we));
@@ -515,8 +570,17 @@ module tb_mac_unit;
       if (e.acc.mask[i] && e4_acc.data[i] !== e.acc.data[i])
         report(slot[3], $sformatf("acc %0d %h expected %h", i, e4_acc.data[i], e.acc.data[i]));
     end
-    if (int'(e4_fma_ops) != e.fma_ops || int'(e4_mac_ops) != e.mac_ops)
-      report(slot[3], $sformatf("counts fma %0d mac %0d", e4_fma_ops, e4_mac_ops));
+    if (int'(e4_fma_ops) != e.fma_ops || int'(e4_hfma_ops) != e.hfma_ops ||
+        int'(e4_mac_ops) != e.mac_ops)
+      report(slot[3], $sformatf(
+             "counts fma %0d hfma %0d mac %0d expected %0d %0d %0d",
+             e4_fma_ops,
+             e4_hfma_ops,
+             e4_mac_ops,
+             e.fma_ops,
+             e.hfma_ops,
+             e.mac_ops
+             ));
   endfunction
 
   function automatic void check_acc();
@@ -641,8 +705,10 @@ module tb_mac_unit;
           model_commit(model_expect(txns[slot[3]]));
           if (mismatch.exists(slot[3])) failed++;
           else passed++;
-          if (txns[slot[3]].from_vector) committed_vectors++;
-          else committed_int++;
+          if (txns[slot[3]].from_vector) begin
+            committed_vectors++;
+            class_count[vector_class(txns[slot[3]].op.op)]++;
+          end else committed_int++;
         end else begin
           requeue.push_back(slot[3]);
           mismatch.delete(slot[3]);
@@ -679,8 +745,9 @@ module tb_mac_unit;
 
   initial begin
     string path;
-    int int_ops = 12000;
+    int int_ops;
 
+    int_ops = 12000;
     ctrl = '0;
     dbg_acc_we = 1'b0;
     dbg_acc_idx = '0;
@@ -715,6 +782,14 @@ module tb_mac_unit;
     check_acc();
     $display("vectors %0d committed %0d, integer ops committed %0d", vector_count,
              committed_vectors, committed_int);
+    begin
+      string text;
+      text = "vectors by class";
+      foreach (class_count[i]) begin
+        text = {text, $sformatf("%s %s %0d", i ? "," : ":", class_name[i], class_count[i])};
+      end
+      $display("%s", text);
+    end
     $display(
         "freeze cycles %0d, wait cycles %0d, kills %0d, faults %0d, E3-E4 overlaps %0d, resets %0d",
         stall_freeze, stall_wait, kills, faults, forwards, resets);

@@ -1,10 +1,11 @@
-# MAC and FPU unit: FP lanes against softfloat vectors, 16-bit and complex MACs against the
-# testbench's own model, under random freeze, wait, kill and fault patterns
+# MAC and FPU unit: binary32, FP16 and BF16 operations against softfloat and rational-reference
+# vectors, 16-bit and complex MACs against the testbench's own model, under random freeze, wait,
+# kill and fault patterns
 
 MAC_UNIT_DIR := dv/unit/mac
 MAC_BUILD := $(BUILD_DIR)/mac
-MAC_SOURCES := -Irtl rtl/smg_pkg.sv rtl/smg_mac_pkg.sv rtl/smg_fma_lane.sv rtl/smg_imac.sv \
-  rtl/smg_mac_unit.sv $(MAC_UNIT_DIR)/tb_mac_unit.sv
+MAC_SOURCES := -Irtl rtl/smg_pkg.sv rtl/smg_mac_pkg.sv rtl/smg_fma_half.sv rtl/smg_fma_lane.sv \
+  rtl/smg_imac.sv rtl/smg_mac_unit.sv $(MAC_UNIT_DIR)/tb_mac_unit.sv
 
 TESTS += test-mac
 
