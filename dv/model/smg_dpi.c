@@ -502,6 +502,12 @@ int smg_dpi_result(const char *key, double *value) {
     *value = (double)D.st->instrs;
   else if (!strcmp(key, "mismatches"))
     *value = (double)D.mismatches;
+  else if (!strcmp(key, "fma_ops"))
+    *value = (double)D.st->fma_ops;
+  else if (!strcmp(key, "hfma_ops"))
+    *value = (double)D.st->hfma_ops;
+  else if (!strcmp(key, "mac_ops"))
+    *value = (double)D.st->mac_ops;
   else if (!strcmp(key, "useful_ops") && D.kind != T_RANDOM)
     *value = (double)D.kern.useful_ops;
   else if (!strcmp(key, "peak_per_cycle") && D.kind != T_RANDOM)
@@ -555,7 +561,7 @@ enum {
   A_MEMADDR = 0x060,
   A_MEMDATA = 0x064,
   A_PERF0 = 0x080,
-  A_PERF_LAST = 0x0A8
+  A_PERF_LAST = 0x0AC
 };
 
 /* data-memory bank 3 and the top of the program TCM belong to DMA traffic, which the model does

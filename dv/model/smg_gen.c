@@ -74,12 +74,12 @@ static int chance(gen_t *g, int pct) { return rnd(g, 100) < pct; }
 static void cov(gen_t *g, int i) { g->st->cov[i]++; }
 
 static const char *cov_names[SMG_COV_NUM] = {
-    "alu", "shf", "mac", "fp", "agu", "load", "store", "dab", "simd", "immx", "seq", "line1", "line2", "line3",
-    "line4", "dep0", "dep1", "dep2", "dep3", "dep4", "dep5", "route_x", "route_y", "route_split", "route_bcast",
-    "route_j", "route_k", "mode_post", "mode_postr", "mode_circ", "mode_circr", "mode_brev", "mode_off",
-    "mode_offr", "n1", "n2", "n4", "n8", "loop", "loop_nested", "branch", "call", "ext_call", "back_loop",
-    "ext_load", "ext_store", "sysreg", "idle", "f_trap", "f_illegal", "f_misalign", "f_access", "f_fp", "f_axi",
-    "retry"};
+    "alu", "shf", "mac", "fp", "hfp_hf", "hfp_bf", "hfp_wide", "hfp_cmp", "hfp_cvt", "agu", "load", "store", "dab",
+    "simd", "immx", "seq", "line1", "line2", "line3", "line4", "dep0", "dep1", "dep2", "dep3", "dep4", "dep5",
+    "route_x", "route_y", "route_split", "route_bcast", "route_j", "route_k", "mode_post", "mode_postr", "mode_circ",
+    "mode_circr", "mode_brev", "mode_off", "mode_offr", "n1", "n2", "n4", "n8", "loop", "loop_nested", "branch",
+    "call", "ext_call", "back_loop", "ext_load", "ext_store", "sysreg", "idle", "f_trap", "f_illegal", "f_misalign",
+    "f_access", "f_fp", "f_fp_half", "f_illegal_hfp", "f_axi", "retry"};
 
 const char *smg_gen_cov_name(int i) { return i >= 0 && i < SMG_COV_NUM ? cov_names[i] : "?"; }
 
@@ -263,6 +263,41 @@ static int gen_mac(gen_t *g) {
   return 1;
 }
 
+static int gen_hfp(gen_t *g) {
+  int blk = pick_blk(g, U_MAC);
+  if (!blk) return 0;
+  int r = rnd(g, 100), op;
+  if (r < 55)
+    op = rnd(g, 0x20);
+  else if (r < 75)
+    op = 0x20 + rnd(g, 0x10);
+  else if (r < 85)
+    op = SMG_FCMP_HF + rnd(g, 2);
+  else
+    op = SMG_FCVT_HF_S + rnd(g, 6);
+  int sz = rnd(g, 3), n = 1 << sz, rd = 0, rs1 = pick_src(g, blk, n), rs2 = pick_src(g, blk, n);
+  int k = op & 0xF;
+  int bcast = (op < 0x20 && k >= 0x7 && k <= 0xB) || (op >= 0x20 && op < 0x30 && ((op >> 2) & 1));
+  int a_only = (op < 0x20 && k >= 0xE) || op >= SMG_FCVT_S_HF_H0;
+  if (op == SMG_FCMP_HF || op == SMG_FCMP_BF) {
+    if (!flags_free(g, blk)) return 0;
+    g->wflags |= blk;
+    rd = rnd(g, 64);
+  } else if ((rd = pick_dst(g, blk, n, n)) < 0) {
+    return 0;
+  }
+  if (bcast || a_only) rs2 = rnd(g, 64);
+  take_blk(g, U_MAC, blk);
+  if (op < 0x20)
+    cov(g, op < 0x10 ? SMG_COV_HFP_HF : SMG_COV_HFP_BF);
+  else if (op < 0x30)
+    cov(g, SMG_COV_HFP_WIDE);
+  else
+    cov(g, op <= SMG_FCMP_BF ? SMG_COV_HFP_CMP : SMG_COV_HFP_CVT);
+  put(g, smg_e_hfp(blk, op, rd, rs1, rs2, sz));
+  return 1;
+}
+
 static int gen_agu(gen_t *g, int u, int room) {
   if (g->used[U_J + u]) return 0;
   int op = rnd(g, 20);
@@ -358,7 +393,7 @@ static int gen_seq(gen_t *g) {
     return 1;
   }
   static const int regs[] = {0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x06, 0x07, 0x08, 0x10, 0x11, 0x12, 0x14,
-                             0x16, 0x20, 0x22, 0x24, 0x28, 0x40, 0x42, 0x43, 0x48, 0x49, 0x4A, 0x7F, 0x30};
+                             0x16, 0x20, 0x22, 0x24, 0x28, 0x40, 0x42, 0x43, 0x48, 0x49, 0x4A, 0x4B, 0x7F, 0x30};
   g->wag[0] |= 1u << sink;
   put(g, smg_e_mfs(sink, regs[rnd(g, (int)(sizeof(regs) / sizeof(regs[0])))]));
   return 1;
@@ -374,7 +409,7 @@ static void gen_line_words(gen_t *g, int target) {
       case 2:
       case 3: gen_shf(g); break;
       case 4:
-      case 5: gen_mac(g); break;
+      case 5: g->fpu && chance(g, 35) ? gen_hfp(g) : gen_mac(g); break;
       case 6:
       case 7:
       case 8: gen_mem(g, rnd(g, 2), room); break;
@@ -717,13 +752,17 @@ static void seg_fault(gen_t *g) {
     }
     case 4: {
       if (!g->fpu) return;
-      cov(g, SMG_COV_F_FP);
+      int half = chance(g, 50);
+      cov(g, half ? SMG_COV_F_FP_HALF : SMG_COV_F_FP);
       set_tmp(g, SMG_J, (uint32_t)(rnd(g, 5) | ((1 + rnd(g, 31)) << 3)));
       smg_line1(g->p, smg_e_mts(SMG_SR_FPCR, R_TMP));
       fault_slot(g);
       start = smg_here(g->p);
       line_begin(g);
-      put(g, smg_e_mac(SMG_BLK_XY, rnd(g, 0x15), 0, 8 * rnd(g, 8), 4 * rnd(g, 16), SMG_SZ_4));
+      if (half)
+        put(g, smg_e_hfp(SMG_BLK_XY, rnd(g, 0x38), 0, 8 * rnd(g, 8), 4 * rnd(g, 16), SMG_SZ_4));
+      else
+        put(g, smg_e_mac(SMG_BLK_XY, rnd(g, 0x15), 0, 8 * rnd(g, 8), 4 * rnd(g, 16), SMG_SZ_4));
       line_end(g, g->p);
       fault_close(g, start);
       set_tmp(g, SMG_J, fpcr_old);
@@ -731,14 +770,20 @@ static void seg_fault(gen_t *g) {
       break;
     }
     default: {
-      int v = rnd(g, 12);
-      cov(g, SMG_COV_F_ILLEGAL);
+      int v = rnd(g, 14);
+      cov(g, v >= 12 ? SMG_COV_F_ILLEGAL_HFP : SMG_COV_F_ILLEGAL);
       fault_slot(g);
       start = smg_here(g->p);
       switch (v) {
         case 0: smg_line2(g->p, smg_e_alu(1, SMG_ADD_W, 0, 1, 2, 0), smg_e_alu(1, SMG_SUB_W, 4, 5, 6, 0)); break;
         case 1: smg_line2(g->p, smg_e_alu(1, SMG_ADD_W, 7, 1, 2, 0), smg_e_shf(1, SMG_SHLI_W, 7, 3, 2, 0)); break;
-        case 2: smg_line1(g->p, 0x60000000u | (rnd32(g) & 0x0FFFFFFFu)); break;
+        case 2: {
+          // class 6 is illegal as a whole without the FPU, and ops 38 to 3F are illegal with it
+          uint32_t w = 0x60000000u | (rnd32(g) & 0x0FFFFFFFu);
+          if (g->fpu) w = (w & ~(0x3Fu << 20)) | ((0x38u + (uint32_t)rnd(g, 8)) << 20);
+          smg_line1(g->p, w);
+          break;
+        }
         case 3:
           for (int i = 0; i < 4; i++) smg_emit(g->p, smg_e_alu(1 + (i & 1), SMG_ADD_W + 9 * i, 8 + i, 1, 2, 0));
           g->p->line_start = g->p->n;
@@ -774,7 +819,34 @@ static void seg_fault(gen_t *g) {
         case 8: smg_line1(g->p, smg_e_rte()); break;
         case 9: smg_line1(g->p, smg_e_rti()); break;
         case 10: smg_line1(g->p, smg_e_ld(SMG_J, 1, SMG_RT_J, 2, 2, SMG_AM_POST, 2)); break;
-        default: smg_line2(g->p, smg_e_mac(1, SMG_MAC_SS, 9, 0, 0, 0), smg_e_mac(2, SMG_MPY_SS, 1, 0, 0, 1)); break;
+        case 11: smg_line2(g->p, smg_e_mac(1, SMG_MAC_SS, 9, 0, 0, 0), smg_e_mac(2, SMG_MPY_SS, 1, 0, 0, 1)); break;
+        case 12: {
+          uint32_t bad[] = {smg_e_hfp(2, SMG_FADD_HF + 16 * rnd(g, 2), 1 + 2 * rnd(g, 31), 0, 0, SMG_SZ_2),
+                            smg_e_hfp(1, SMG_FMA_BF, 0, 4 * rnd(g, 16) + 2, 0, SMG_SZ_4),
+                            smg_e_hfp(3, SMG_FMAW_H1_HF + 8 * rnd(g, 2), 0, 0, 4 * rnd(g, 16) + 1, SMG_SZ_4),
+                            smg_e_hfp(1, SMG_FCVT_HF_S + rnd(g, 2), 0, 0, 2, SMG_SZ_4),
+                            smg_e_hfp(1, SMG_FCMP_HF + rnd(g, 2), 0, 1, 0, SMG_SZ_2),
+                            smg_e_hfp(2, SMG_FCVT_S_HF_H0 + rnd(g, 4), 2, 0, 0, SMG_SZ_4),
+                            smg_e_hfp(1 + rnd(g, 3), rnd(g, 0x38), 0, 0, 0, 3),
+                            smg_e_hfp(0, rnd(g, 0x38), 0, 0, 0, 0)};
+          smg_line1(g->p, bad[rnd(g, (int)(sizeof(bad) / sizeof(bad[0])))]);
+          break;
+        }
+        default: {
+          int blk = 1 + rnd(g, 3);
+          switch (rnd(g, 3)) {
+            case 0: {
+              uint32_t hfp = smg_e_hfp(blk, rnd(g, 0x20), 0, 0, 0, 0);
+              smg_line2(g->p, hfp, smg_e_mac(1 + (blk == 2), SMG_FADD, 4, 0, 0, 0));
+              break;
+            }
+            case 1:
+              smg_line2(g->p, smg_e_hfp(blk, SMG_FMUL_HF, 0, 0, 0, 0), smg_e_hfp(blk, SMG_FMUL_BF, 4, 0, 0, 0));
+              break;
+            default: smg_line2(g->p, smg_e_immx(1), smg_e_hfp(blk, SMG_FADD_BF, 0, 0, 0, 0)); break;
+          }
+          break;
+        }
       }
       fault_close(g, start);
       break;
@@ -804,7 +876,10 @@ static void seg_sysreg(gen_t *g) {
     fault_slot(g);
     uint32_t start = smg_here(g->p);
     line_begin(g);
-    put(g, smg_e_mac(SMG_BLK_XY, SMG_FMA, 0, 8, 16, SMG_SZ_4));
+    if (chance(g, 50))
+      put(g, smg_e_hfp(SMG_BLK_XY, chance(g, 50) ? SMG_FMA_HF : SMG_FMA_BF, 0, 8, 16, SMG_SZ_4));
+    else
+      put(g, smg_e_mac(SMG_BLK_XY, SMG_FMA, 0, 8, 16, SMG_SZ_4));
     line_end(g, g->p);
     fault_close(g, start);
     set_tmp(g, SMG_J, v & 7u);
@@ -865,16 +940,61 @@ void smg_gen_load(smg_state_t *img, const smg_prog_t *p) {
   for (int i = 0; i < p->n; i++) smg_wr32(img, p->base + 4u * (uint32_t)i, p->words[i]);
 }
 
+/* one FP16 or BF16 value, often at the edges of its format */
+static uint32_t half_value(gen_t *g) {
+  static const uint16_t specials[] = {
+      0x0000u, 0x8000u, 0x0001u, 0x8001u, 0x0200u, 0x03FFu, 0x0400u, 0x0401u, 0x7BFFu, 0xFBFFu, 0x7BFEu,
+      0x7C00u, 0xFC00u, 0x7E00u, 0xFE01u, 0x7C01u, 0xFD00u, 0x3C00u, 0xBC00u, 0x3C01u, 0x3800u, 0x1000u,
+      0x007Fu, 0x0080u, 0x8081u, 0x7F7Fu, 0xFF7Fu, 0x7F80u, 0xFF80u, 0x7FC0u, 0xFFC1u, 0x7F81u, 0xFFA0u,
+      0x3F80u, 0xBF80u, 0x3F81u, 0x7000u, 0x7F00u, 0x0C00u, 0x0100u, 0x2000u, 0x5F80u};
+  uint32_t sign = (uint32_t)rnd(g, 2) << 15;
+  int bf = chance(g, 50);
+  switch (rnd(g, 5)) {
+    case 0: return specials[rnd(g, (int)(sizeof(specials) / sizeof(specials[0])))];
+    case 1: {
+      // exponent at either end of the range or around 1
+      static const int ends16[] = {0, 1, 2, 13, 14, 15, 16, 28, 29, 30};
+      static const int ends8[] = {0, 1, 2, 3, 62, 63, 64, 65, 125, 126, 127, 128, 190, 191, 192, 252, 253, 254};
+      if (bf) return sign | ((uint32_t)ends8[rnd(g, 18)] << 7) | (uint32_t)rnd(g, 128);
+      return sign | ((uint32_t)ends16[rnd(g, 10)] << 10) | (uint32_t)rnd(g, 1024);
+    }
+    case 2: {
+      // few significand bits, so that sums and products land on ties
+      uint32_t m = ((uint32_t)rnd(g, 4) << 2) | (uint32_t)rnd(g, 2);
+      if (bf) return sign | ((uint32_t)(112 + rnd(g, 32)) << 7) | (m << 3);
+      return sign | ((uint32_t)(8 + rnd(g, 16)) << 10) | (m << 6) | (uint32_t)rnd(g, 2);
+    }
+    default: return rnd32(g) & 0xFFFFu;
+  }
+}
+
+/* a binary32 value near the ranges of FP16 and BF16, or on a rounding tie of either */
+static uint32_t narrowing_value(gen_t *g) {
+  uint32_t sign = (uint32_t)rnd(g, 2) << 31;
+  uint32_t e = chance(g, 50) ? (uint32_t)(100 + rnd(g, 45)) : (uint32_t)rnd(g, 256);
+  uint32_t low = rnd32(g) & 0xFFFFu;
+  switch (rnd(g, 4)) {
+    case 0: low = 0x8000u; break;
+    case 1: low = (low & ~0x1FFFu) | 0x1000u; break;
+    case 2: low = chance(g, 50) ? 0x7FFFu : 0x8001u; break;
+    default: break;
+  }
+  return sign | (e << 23) | (rnd32(g) & 0x007F0000u) | low;
+}
+
 static uint32_t table_value(gen_t *g) {
   static const uint32_t specials[] = {0x00000000u, 0x80000000u, 0x7F800000u, 0xFF800000u, 0x7FC00000u,
                                       0x7F800001u, 0x00000001u, 0x007FFFFFu, 0x00800000u, 0x7F7FFFFFu,
                                       0x3F800000u, 0xBF800000u, 0x7FFFFFFFu, 0x80000001u, 0xFFFFFFFFu,
                                       0x00007FFFu, 0x80008000u, 0x7FFF7FFFu};
-  switch (rnd(g, 6)) {
+  switch (rnd(g, 8)) {
     case 0: return specials[rnd(g, 18)];
     case 1: return (uint32_t)(rnd(g, 201) - 100);
     case 2: return ((uint32_t)rnd(g, 2) << 31) | ((uint32_t)(118 + rnd(g, 20)) << 23) | (rnd32(g) & 0x7FFFFF);
     case 3: return (rnd32(g) & 0x00FF00FFu) ^ (chance(g, 50) ? 0xFF00FF00u : 0);
+    case 4:
+    case 5: return half_value(g) | (half_value(g) << 16);
+    case 6: return narrowing_value(g);
     default: return rnd32(g);
   }
 }
@@ -995,7 +1115,7 @@ int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int i
   g.irq = irq;
   g.st = st;
   smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
-  for (uint32_t a = 0; a < SMG_DMEM_SIZE; a += 4) smg_wr32(img, a, rnd32(&g));
+  for (uint32_t a = 0; a < SMG_DMEM_SIZE; a += 4) smg_wr32(img, a, chance(&g, 30) ? table_value(&g) : rnd32(&g));
   smg_wr32(img, SMG_RESULT_ADDR, 0);
 
   smg_prog_init(&p, SMG_BOOT_PC);
@@ -1059,6 +1179,9 @@ int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int i
   }
 
   seg_begin(&g, &s);
+
+  // clear the MFS sinks, because a counter read into one is known only from the record of its line
+  for (int i = 0; i < 4; i++) smg_line1(&p, smg_e_agui(SMG_J, SMG_A_MOV, R_SINK + i, 0, 0));
   smg_gen_end(&p);
   int end_ok = seg_end_at(&g, &s, smg_here(&p) - 4u, 1);
   int fin = smg_prog_finish(&p);

@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-enum { CLS_SEQ, CLS_ALU, CLS_SHF, CLS_MAC, CLS_AGU, CLS_MEM, CLS_RSVD, CLS_IMMX };
+enum { CLS_SEQ, CLS_ALU, CLS_SHF, CLS_MAC, CLS_AGU, CLS_MEM, CLS_HFP, CLS_IMMX };
 
 /* units of the slot rules */
 enum { U_ALU_X, U_ALU_Y, U_SHF_X, U_SHF_Y, U_MAC_X, U_MAC_Y, U_AG_J, U_AG_K, U_SEQ, U_NUM };
@@ -151,7 +151,9 @@ void smg_free(smg_state_t *s) {
   ext_clear(&s->fetch_old);
 }
 
-int smg_sr_volatile(int i) { return i == SMG_SR_IPEND0 || i == SMG_SR_IPEND1 || (i >= 0x40 && i <= 0x4A); }
+int smg_sr_volatile(int i) {
+  return i == SMG_SR_IPEND0 || i == SMG_SR_IPEND1 || (i >= SMG_SR_CYCLE_LO && i <= SMG_SR_HFMA_OPS);
+}
 
 /* writable mask of a system register; 0 means not writable (not listed, read only or volatile) */
 static uint32_t sr_mask(int i) {
@@ -219,6 +221,9 @@ typedef struct {
   uint32_t pc;
   int count;
   int rm;
+  uint64_t fma_ops;
+  uint64_t hfma_ops;
+  uint64_t mac_ops;
 } line_t;
 
 static void key_add(line_t *l, int file, int kbank, int idx) {
@@ -652,7 +657,7 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
       }
       wr->data[i] = v;
     }
-    if (base_op >= 0x02 && base_op <= 0x06) s->fma_ops += (uint64_t)n;
+    if (base_op >= 0x02 && base_op <= 0x06) l->fma_ops += (uint64_t)n;
     l->fpfl |= fl;
     return;
   }
@@ -679,7 +684,7 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
         aw->data[idx] = acc40(v);
       }
     }
-    s->mac_ops += 4u * (uint64_t)n;
+    l->mac_ops += 4u * (uint64_t)n;
     return;
   }
 
@@ -750,7 +755,95 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
     aw->mask |= (uint8_t)(1u << idx);
     aw->data[idx] = acc40(v);
   }
-  s->mac_ops += (uint64_t)lanes;
+  l->mac_ops += (uint64_t)lanes;
+}
+
+/* half-precision fp */
+
+static uint16_t half_of(uint32_t w, int h) { return (uint16_t)(w >> (16 * h)); }
+
+static uint16_t hfp_lane(int k, int fmt, uint16_t x, uint16_t y, uint16_t c, int rm, unsigned *fl) {
+  switch (k) {
+    case 0x0: return smg_half_add(fmt, x, y, rm, fl);
+    case 0x1: return smg_half_sub(fmt, x, y, rm, fl);
+    case 0x2: return smg_half_mul(fmt, x, y, rm, fl);
+    case 0x3: return smg_half_fma(fmt, x, y, c, rm, fl);
+    case 0x4: return smg_half_fms(fmt, x, y, c, rm, fl);
+    case 0x5: return smg_half_fnma(fmt, x, y, c, rm, fl);
+    case 0x6: return smg_half_fnms(fmt, x, y, c, rm, fl);
+    case 0xC: return smg_half_min(fmt, x, y, fl);
+    case 0xD: return smg_half_max(fmt, x, y, fl);
+    case 0xE: return smg_half_abs(x);
+    default: return smg_half_neg(x);
+  }
+}
+
+static void exec_hfp(line_t *l, uint32_t w, int blk) {
+  const smg_state_t *s = l->s;
+  int op = (int)BITS(w, 25, 20), rd = (int)BITS(w, 19, 14), rs1 = (int)BITS(w, 13, 8);
+  int rs2 = (int)BITS(w, 7, 2), sz = (int)BITS(w, 1, 0);
+  int n = 1 << sz;
+  const uint32_t *a = s->cb[blk];
+  if (!s->fpu_en || sz == 3 || op >= 0x38) {
+    l->illegal = 1;
+    return;
+  }
+
+  // operand shape
+  int k = op & 0xF;
+  int packed = op < 0x20, wide = op >= 0x20 && op < 0x30, cmp = op == 0x30 || op == 0x31;
+  int to_half = op == 0x32 || op == 0x33, to_single = op >= 0x34;
+  int fmt = packed ? op >> 4 : wide ? (op >> 3) & 1 : to_single ? (op >> 1) & 1 : op & 1;
+  int bcast = (packed && k >= 0x7 && k <= 0xB) || (wide && ((op >> 2) & 1));
+  int a_only = (packed && k >= 0xE) || to_single;
+  if (!grp_ok(rs1, n) || (!cmp && !grp_ok(rd, n)) || (!bcast && !a_only && !grp_ok(rs2, n))) {
+    l->illegal = 1;
+    return;
+  }
+  l->has_fp = 1;
+  unsigned fl = 0;
+
+  if (cmp) {
+    int eq = 1, lt = 1, le = 1, un = 0;
+    for (int j = 0; j < 2 * n; j++) {
+      int c = smg_half_cmp(fmt, half_of(a[rs1 + j / 2], j % 2), half_of(a[rs2 + j / 2], j % 2), &fl);
+      if (c != SMG_FCMP_EQ) eq = 0;
+      if (c != SMG_FCMP_LT) lt = 0;
+      if (c != SMG_FCMP_LT && c != SMG_FCMP_EQ) le = 0;
+      if (c == SMG_FCMP_UN) un = 1;
+    }
+    flags_wr(l, blk, eq, lt, le, un);
+    l->fpfl |= fl;
+    return;
+  }
+
+  smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+  for (int i = 0; i < n; i++) {
+    uint32_t x = a[rs1 + i], y = a_only ? 0 : bcast ? a[rs2] : a[rs2 + i], c = a[rd + i], v = 0;
+    if (packed) {
+      int base_k = bcast ? k - 5 : k;
+      for (int h = 0; h < 2; h++) {
+        uint16_t yb = half_of(y, bcast ? 0 : h);
+        v |= (uint32_t)hfp_lane(base_k, fmt, half_of(x, h), yb, half_of(c, h), l->rm, &fl) << (16 * h);
+      }
+    } else if (wide) {
+      int h = (op >> 1) & 1;
+      if (op & 1)
+        v = smg_half_fms_wide(fmt, half_of(x, h), half_of(y, h), c, l->rm, &fl);
+      else
+        v = smg_half_fma_wide(fmt, half_of(x, h), half_of(y, h), c, l->rm, &fl);
+    } else if (to_half) {
+      v = smg_half_from_fp32(fmt, x, l->rm, &fl) | ((uint32_t)smg_half_from_fp32(fmt, y, l->rm, &fl) << 16);
+    } else {
+      v = smg_half_to_fp32(fmt, half_of(x, op & 1), &fl);
+    }
+    wr->data[i] = v;
+  }
+
+  // counted events
+  if (packed && k >= 0x2 && k <= 0xB) l->hfma_ops += 2u * (uint64_t)n;
+  if (wide) l->fma_ops += (uint64_t)n;
+  l->fpfl |= fl;
 }
 
 /* address units */
@@ -1275,11 +1368,7 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
         if (i == count - 1) l.illegal = 1;
         continue;
       }
-      if (cls == CLS_RSVD) {
-        l.illegal = 1;
-        continue;
-      }
-      if (cls >= CLS_ALU && cls <= CLS_MAC) {
+      if ((cls >= CLS_ALU && cls <= CLS_MAC) || cls == CLS_HFP) {
         int blk = (int)BITS(w, 27, 26);
         if (blk == 0) {
           l.illegal = 1;
@@ -1287,11 +1376,12 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
         }
         for (int b = 0; b < 2; b++) {
           if (!((blk >> b) & 1)) continue;
-          int unit = (cls - CLS_ALU) * 2 + b;
+          int unit = cls == CLS_HFP ? U_MAC_X + b : (cls - CLS_ALU) * 2 + b;
           if (used[unit]++) l.illegal = 1;
           if (cls == CLS_ALU) exec_alu(&l, w, b, immx, has_immx);
           if (cls == CLS_SHF) exec_shf(&l, w, b);
           if (cls == CLS_MAC) exec_mac(&l, w, b);
+          if (cls == CLS_HFP) exec_hfp(&l, w, b);
         }
         continue;
       }
@@ -1406,6 +1496,9 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   s->idle = l.idle;
   s->lines++;
   s->instrs += (uint64_t)count;
+  s->fma_ops += l.fma_ops;
+  s->hfma_ops += l.hfma_ops;
+  s->mac_ops += l.mac_ops;
   return r->kind;
 }
 

@@ -84,6 +84,7 @@ enum {
   SMG_SR_MISPRED = 0x48,
   SMG_SR_FMA_OPS = 0x49,
   SMG_SR_MAC_OPS = 0x4A,
+  SMG_SR_HFMA_OPS = 0x4B,
   SMG_SR_CORE_ID = 0x7F
 };
 
@@ -164,6 +165,7 @@ typedef struct {
   uint64_t instrs;
   uint64_t fma_ops;
   uint64_t mac_ops;
+  uint64_t hfma_ops;
   uint8_t dmem[SMG_DMEM_SIZE];
   uint8_t ptcm[SMG_PTCM_SIZE];
   smg_ext_t ext;

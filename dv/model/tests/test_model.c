@@ -287,6 +287,349 @@ static void test_fp_pipeline(void) {
   CHECK("fp trap leaves the register and fpsr alone", X(24) == 0x1234u && J(7) == J(6));
 }
 
+/* FPCR by MTS through J5 */
+static void fpcr(uint32_t v) {
+  kconst(SMG_J, 5, v);
+  smg_line1(&P, smg_e_mts(SMG_SR_FPCR, 5));
+}
+
+/* FPSR read into J(reg) and cleared */
+static void fpsr_take(int reg) {
+  smg_line1(&P, smg_e_mfs(reg, SMG_SR_FPSR));
+  kconst(SMG_J, 5, 0);
+  smg_line1(&P, smg_e_mts(SMG_SR_FPSR, 5));
+}
+
+static void test_hfp_packed(void) {
+  prog(1);
+  xset(1, 1, 0x3C013C00u);
+  xset(1, 2, 0x10001000u);
+  xset(1, 3, 0x40403F80u);
+  xset(1, 4, 0x3F804000u);
+  xset(1, 5, 0x70007000u);
+  xset(1, 6, 0x40004000u);
+  xset(1, 7, 0x42004200u);
+  xset(1, 8, 0x40004000u);
+  xset(1, 9, 0x40404040u);
+  xset(1, 13, 0x3C00BC00u);
+  xset(1, 14, 0x3C003C00u);
+  xset(1, 15, 0x3F803F80u);
+  xset(1, 16, 0x3F803F80u);
+  smg_line1(&P, smg_e_hfp(1, SMG_FADD_HF, 10, 1, 2, 0));
+  fpsr_take(10);
+  smg_line1(&P, smg_e_hfp(1, SMG_FSUB_BF, 11, 3, 4, 0));
+  fpsr_take(11);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMUL_BF, 12, 5, 5, 0));
+  fpsr_take(12);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMA_HF, 13, 6, 7, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FMS_HF, 14, 6, 7, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FNMA_BF, 15, 8, 9, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FNMS_BF, 16, 8, 9, 0));
+  fpsr_take(13);
+
+  // broadcast forms take half 0 of b[0], and rs2 at any index
+  xset(3, 20, 0x40003C00u);
+  xset(3, 21, 0x44004200u);
+  xset(3, 23, 0x7C003800u);
+  xset(3, 22, 0x7E007E00u);
+  xset(1, 24, 0x3F804000u);
+  xset(1, 25, 0x40404040u);
+  xset(1, 27, 0xFF804000u);
+  smg_line1(&P, smg_e_hfp(3, SMG_FMUL_B_HF, 18, 20, 23, SMG_SZ_2));
+  smg_line1(&P, smg_e_hfp(1, SMG_FNMS_B_BF, 24, 25, 27, 0));
+  fpsr_take(14);
+
+  // minimumNumber and maximumNumber, sign-bit operations
+  xset(1, 29, 0x7E008000u);
+  xset(1, 30, 0x3C000000u);
+  xset(1, 32, 0x7F810000u);
+  xset(1, 33, 0xBF808000u);
+  xset(1, 34, 0xFC01FE01u);
+  xset(1, 35, 0x7F81FFC1u);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMIN_HF, 28, 29, 30, 0));
+  fpsr_take(15);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMAX_BF, 31, 32, 33, 0));
+  fpsr_take(16);
+  smg_line1(&P, smg_e_hfp(1, SMG_FABS_HF, 36, 34, 1, SMG_SZ_2));
+  smg_line1(&P, smg_e_hfp(1, SMG_FNEG_BF, 38, 34, 3, SMG_SZ_2));
+  fpsr_take(17);
+
+  // rounding modes on ties, overflow under RTZ, mode 5 acting as nearest even
+  xset(1, 43, 0xBC01BC00u);
+  xset(1, 44, 0x90009000u);
+  xset(1, 45, 0x7BFF7BFFu);
+  xset(1, 46, 0x4000C000u);
+  fpcr(3);
+  smg_line1(&P, smg_e_hfp(1, SMG_FADD_HF, 40, 1, 2, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FADD_HF, 41, 43, 44, 0));
+  fpcr(4);
+  smg_line1(&P, smg_e_hfp(1, SMG_FADD_HF, 42, 43, 44, 0));
+  fpcr(2);
+  smg_line1(&P, smg_e_hfp(1, SMG_FADD_HF, 47, 1, 2, 0));
+  fpcr(1);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMUL_HF, 48, 45, 46, 0));
+  fpcr(5);
+  smg_line1(&P, smg_e_hfp(1, SMG_FADD_HF, 49, 1, 2, 0));
+  fpcr(0);
+  fpsr_take(18);
+
+  // subnormals, the default NaN of each format, invalid operations
+  xset(2, 1, 0x00010001u);
+  xset(2, 2, 0x38003C00u);
+  xset(2, 3, 0x0001007Fu);
+  xset(2, 4, 0x00010001u);
+  xset(2, 5, 0x7C007C01u);
+  xset(2, 6, 0xFC003C00u);
+  xset(2, 7, 0x00007F80u);
+  xset(2, 8, 0x7F800000u);
+  xset(2, 12, 0x7FC17FC1u);
+  smg_line1(&P, smg_e_hfp(2, SMG_FMUL_HF, 10, 1, 2, 0));
+  fpsr_take(19);
+  smg_line1(&P, smg_e_hfp(2, SMG_FADD_BF, 11, 3, 4, 0));
+  fpsr_take(20);
+  smg_line1(&P, smg_e_hfp(2, SMG_FADD_HF, 13, 5, 6, 0));
+  fpsr_take(21);
+  smg_line1(&P, smg_e_hfp(2, SMG_FMA_BF, 12, 7, 8, 0));
+  fpsr_take(22);
+  CHECK("hfp packed program ends", run(600));
+
+  CHECK("fadd.hf ties to even per half", X(10) == 0x3C023C00u && J(10) == SMG_FP_NX);
+  CHECK("fsub.bf", X(11) == 0x4000BF80u);
+  CHECK("fmul.bf of 2^97 x 2^97 overflows in both halves", X(12) == 0x7F807F80u && J(12) == (SMG_FP_OF | SMG_FP_NX));
+  CHECK("fma.hf reads c from rd per half", X(13) == 0x47004500u);
+  CHECK("fms.hf", X(14) == 0xC500C500u);
+  CHECK("fnma.bf", X(15) == 0xC0E0C0E0u);
+  CHECK("fnms.bf", X(16) == 0x40A040A0u);
+  CHECK("exact fsub and fmas raise nothing", J(11) == 0 && J(13) == 0);
+  CHECK("fmul.b.hf uses b[0].h0 in every lane, x and y", X(18) == 0x3C003800u && X(19) == 0x40003E00u &&
+                                                             Y(18) == 0x3C003800u && Y(19) == 0x40003E00u);
+  CHECK("fnms.b.bf uses b[0].h0 with c from rd", X(24) == 0x40A04080u && J(14) == 0);
+  CHECK("fmin.hf: -0 below +0, quiet nan ignored", X(28) == 0x3C008000u && J(15) == 0);
+  CHECK("fmax.bf: signalling nan ignored with nv", X(31) == 0xBF800000u && J(16) == SMG_FP_NV);
+  CHECK("fabs.hf keeps payloads, rs2 unaligned", X(36) == 0x7C017E01u && X(37) == 0x7F817FC1u);
+  CHECK("fneg.bf keeps payloads", X(38) == 0x7C017E01u && X(39) == 0xFF817FC1u && J(17) == 0);
+  CHECK("fadd.hf toward +inf", X(40) == 0x3C023C01u && X(41) == 0xBC01BC00u);
+  CHECK("fadd.hf nearest away", X(42) == 0xBC02BC01u);
+  CHECK("fadd.hf toward -inf", X(47) == 0x3C013C00u);
+  CHECK("fmul.hf overflow toward zero gives the largest finite", X(48) == 0x7BFFFBFFu);
+  CHECK("rounding mode 5 acts as nearest even", X(49) == 0x3C023C00u);
+  CHECK("fpsr collects the rounding-mode lines", J(18) == (SMG_FP_OF | SMG_FP_NX));
+  CHECK("fmul.hf subnormal exact and a tie to zero", Y(10) == 0x00000001u && J(19) == (SMG_FP_UF | SMG_FP_NX));
+  CHECK("fadd.bf subnormals exact", Y(11) == 0x00020080u && J(20) == 0);
+  CHECK("fadd.hf default nan for snan and inf - inf", Y(13) == 0x7E007E00u && J(21) == SMG_FP_NV);
+  CHECK("fma.bf 0 x inf with a quiet nan addend", Y(12) == 0x7FC07FC0u && J(22) == SMG_FP_NV);
+}
+
+static void test_hfp_wide(void) {
+  prog(1);
+  xset(1, 50, 0x3F800000u);
+  xset(1, 51, 0x7C003C00u);
+  xset(1, 52, 0x7C004000u);
+  xset(1, 53, 0x40A00000u);
+  xset(1, 54, 0x40407F80u);
+  xset(1, 55, 0x3F800000u);
+  xset(3, 56, 0x3F800000u);
+  xset(3, 57, 0x3F800000u);
+  xset(3, 60, 0x3C00FFFFu);
+  xset(3, 61, 0x40000000u);
+  xset(3, 63, 0x4400FC00u);
+  xset(1, 1, 0x00000001u);
+  xset(1, 2, 0x00010001u);
+  xset(1, 3, 0x3F803F80u);
+  xset(1, 4, 0x00000000u);
+  xset(1, 5, 0x00000000u);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMAW_H0_HF, 50, 51, 52, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FMSW_H1_BF, 53, 54, 55, 0));
+  smg_line1(&P, smg_e_hfp(3, SMG_FMAW_B_H1_HF, 56, 60, 63, SMG_SZ_2));
+  fpsr_take(10);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMAW_H0_HF, 4, 1, 1, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FMAW_H1_BF, 5, 2, 3, 0));
+  fpsr_take(11);
+  xset(1, 6, 0xBF800000u);
+  xset(1, 7, 0x00000001u);
+  xset(1, 9, 0x7C003C00u);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMSW_B_H0_HF, 6, 7, 9, 0));
+  fpsr_take(12);
+
+  // conversions
+  xset(2, 1, 0x3F800000u);
+  xset(2, 2, 0x477FF000u);
+  xset(2, 3, 0x3F808000u);
+  xset(2, 4, 0x3F818000u);
+  xset(2, 5, 0x7F800001u);
+  xset(2, 6, 0xC0000000u);
+  xset(2, 7, 0x00017E01u);
+  xset(2, 8, 0xBF807F81u);
+  smg_line1(&P, smg_e_hfp(2, SMG_FCVT_HF_S, 10, 1, 2, 0));
+  fpsr_take(13);
+  smg_line1(&P, smg_e_hfp(2, SMG_FCVT_BF_S, 11, 3, 4, 0));
+  fpsr_take(14);
+  smg_line1(&P, smg_e_hfp(2, SMG_FCVT_BF_S, 12, 5, 6, 0));
+  fpsr_take(15);
+  smg_line1(&P, smg_e_hfp(2, SMG_FCVT_S_HF_H1, 13, 7, 0, 0));
+  smg_line1(&P, smg_e_hfp(2, SMG_FCVT_S_HF_H0, 14, 7, 0, 0));
+  fpsr_take(16);
+  smg_line1(&P, smg_e_hfp(2, SMG_FCVT_S_BF_H0, 15, 8, 0, 0));
+  smg_line1(&P, smg_e_hfp(2, SMG_FCVT_S_BF_H1, 16, 8, 0, 0));
+  fpsr_take(17);
+  CHECK("hfp widening program ends", run(400));
+  CHECK("fmaw.h0.hf reads half 0", X(50) == 0x40400000u);
+  CHECK("fmsw.h1.bf reads half 1", X(53) == 0x40000000u);
+  CHECK("fmaw.b.h1.hf uses b[0].h1 for every word", X(56) == 0x40A00000u && X(57) == 0x41100000u &&
+                                                        Y(56) == 0x40A00000u && Y(57) == 0x41100000u);
+  CHECK("widening flags", J(10) == 0);
+  CHECK("fmaw.h0.hf of two subnormals is exact in binary32", X(4) == 0x27800000u);
+  CHECK("fmaw.h1.bf of a subnormal gives a binary32 subnormal", X(5) == 0x00010000u && J(11) == 0);
+  CHECK("fmsw.b.h0.hf rounds once in binary32", X(6) == 0xBF800000u && J(12) == SMG_FP_NX);
+  CHECK("fcvt.hf.s: half 0 from a, half 1 from b, overflow", Y(10) == 0x7C003C00u && J(13) == (SMG_FP_OF | SMG_FP_NX));
+  CHECK("fcvt.bf.s ties to even", Y(11) == 0x3F823F80u && J(14) == SMG_FP_NX);
+  CHECK("fcvt.bf.s of a signalling nan", Y(12) == 0xC0007FC0u && J(15) == SMG_FP_NV);
+  CHECK("fcvt.s.hf exact, quiet nan without nv", Y(13) == 0x33800000u && Y(14) == 0x7FC00000u && J(16) == 0);
+  CHECK("fcvt.s.bf of a signalling nan and of -1", Y(15) == 0x7FC00000u && Y(16) == 0xBF800000u && J(17) == SMG_FP_NV);
+}
+
+static void test_hfp_cmp(void) {
+  prog(1);
+  xset(1, 0, 0x3C000000u);
+  xset(1, 1, 0x4000BC00u);
+  xset(1, 2, 0x3C008000u);
+  xset(1, 3, 0x4000BC00u);
+  xset(2, 0, 0x3C003800u);
+  xset(2, 1, 0x40003C00u);
+  xset(1, 4, 0x3F803F80u);
+  xset(1, 5, 0x3F804000u);
+  xset(2, 4, 0x7FC03F80u);
+  xset(2, 5, 0x3F803F80u);
+  xset(1, 6, 0x3C007C01u);
+  xset(1, 7, 0x3C003C00u);
+  xset(1, 8, 0x7F807F80u);
+  smg_line1(&P, smg_e_hfp(1, SMG_FCMP_HF, 1, 0, 2, SMG_SZ_2));
+  smg_line1(&P, smg_e_mfs(10, SMG_SR_FLAGS));
+  smg_line1(&P, smg_e_hfp(2, SMG_FCMP_HF, 0, 0, 1, 0));
+  smg_line1(&P, smg_e_mfs(11, SMG_SR_FLAGS));
+  smg_line1(&P, smg_e_hfp(1, SMG_FCMP_BF, 0, 4, 5, 0));
+  smg_line1(&P, smg_e_mfs(12, SMG_SR_FLAGS));
+  smg_line1(&P, smg_e_hfp(2, SMG_FCMP_BF, 0, 4, 5, 0));
+  smg_line1(&P, smg_e_mfs(13, SMG_SR_FLAGS));
+  fpsr_take(14);
+  smg_line1(&P, smg_e_hfp(1, SMG_FCMP_HF, 0, 6, 7, 0));
+  smg_line1(&P, smg_e_mfs(15, SMG_SR_FLAGS));
+  fpsr_take(16);
+  smg_line1(&P, smg_e_hfp(1, SMG_FCMP_HF, 0, 8, 8, 0));
+  smg_line1(&P, smg_e_mfs(17, SMG_SR_FLAGS));
+  smg_line1(&P, smg_e_hfp(1, SMG_FCMP_BF, 0, 8, 8, 0));
+  smg_line1(&P, smg_e_mfs(18, SMG_SR_FLAGS));
+  CHECK("hfp compare program ends", run(300));
+  CHECK("fcmp.hf pair, +0 equals -0: eq and le", (J(10) & 0xF) == 0x5);
+  CHECK("fcmp.hf in y, every lane less: lt and le", ((J(11) >> 4) & 0xF) == 0x6);
+  CHECK("fcmp.bf one lane less, one equal: le only", (J(12) & 0xF) == 0x4);
+  CHECK("fcmp.bf quiet nan in one lane: un only, no nv", ((J(13) >> 4) & 0xF) == 0x8 && J(14) == 0);
+  CHECK("fcmp.hf signalling nan: un and nv", (J(15) & 0xF) == 0x8 && J(16) == SMG_FP_NV);
+  CHECK("fcmp.hf of 0x7f80, a quiet nan in fp16", (J(17) & 0xF) == 0x8);
+  CHECK("fcmp.bf of 0x7f80, infinity in bf16", (J(18) & 0xF) == 0x5);
+}
+
+static void test_hfp_rules(void) {
+  uint32_t at[16];
+  int n = 0;
+
+  // without the fpu every class 6 encoding is illegal
+  prog(0);
+  fault_line_begin();
+  at[0] = smg_here(&P);
+  smg_line1(&P, smg_e_hfp(1, SMG_FABS_HF, 0, 0, 0, 0));
+  fault_line_end(at[0]);
+  run(100);
+  const smg_rec_t *e = first_exc(0);
+  CHECK("class 6 illegal without fp", e && e->cause == SMG_EXC_ILLEGAL && e->pc == at[0] && count_exc() == 1);
+
+  prog(1);
+  xset(1, 10, 0x12345678u);
+  uint32_t bad[][2] = {
+      {smg_e_hfp(1, 0x38, 0, 0, 0, 0), 0},
+      {smg_e_hfp(2, 0x3F, 0, 0, 0, 0), 0},
+      {smg_e_hfp(1, SMG_FADD_HF, 1, 0, 0, SMG_SZ_2), 0},
+      {smg_e_hfp(1, SMG_FMA_BF, 0, 0, 1, SMG_SZ_2), 0},
+      {smg_e_hfp(1, SMG_FCVT_S_HF_H0, 0, 2, 0, SMG_SZ_4), 0},
+      {smg_e_hfp(1, SMG_FMSW_H1_BF, 0, 0, 6, SMG_SZ_4), 0},
+      {smg_e_hfp(1, SMG_FCVT_HF_S, 0, 0, 3, SMG_SZ_2), 0},
+      {smg_e_hfp(1, SMG_FCMP_BF, 0, 0, 1, SMG_SZ_2), 0},
+      {smg_e_hfp(1, SMG_FADD_HF, 0, 0, 0, 3), 0},
+      {smg_e_hfp(0, SMG_FADD_HF, 0, 0, 0, 0), 0},
+      {smg_e_hfp(1, SMG_FMUL_HF, 10, 0, 0, 0), smg_e_mac(3, SMG_FADD, 12, 0, 0, 0)},
+      {smg_e_immx(1), smg_e_hfp(1, SMG_FADD_BF, 10, 0, 0, 0)},
+  };
+  int nbad = (int)(sizeof(bad) / sizeof(bad[0]));
+  for (int i = 0; i < nbad; i++) {
+    fault_line_begin();
+    at[n++] = smg_here(&P);
+    if (bad[i][1])
+      smg_line2(&P, bad[i][0], bad[i][1]);
+    else
+      smg_line1(&P, bad[i][0]);
+    fault_line_end(at[n - 1]);
+  }
+
+  // legal: unaligned rs2 of the broadcast and a-only forms, rd of FCMP, and a MAC of the other block
+  smg_line1(&P, smg_e_hfp(1, SMG_FMUL_B_HF, 20, 20, 1, SMG_SZ_2));
+  smg_line1(&P, smg_e_hfp(1, SMG_FNEG_BF, 22, 22, 3, SMG_SZ_2));
+  smg_line1(&P, smg_e_hfp(1, SMG_FCVT_S_BF_H1, 24, 24, 5, SMG_SZ_4));
+  smg_line1(&P, smg_e_hfp(1, SMG_FMAW_B_H0_BF, 28, 28, 7, SMG_SZ_4));
+  smg_line1(&P, smg_e_hfp(1, SMG_FCMP_HF, 3, 20, 22, SMG_SZ_2));
+  smg_line3(&P, smg_e_hfp(1, SMG_FMUL_HF, 32, 0, 0, 0), smg_e_mac(2, SMG_FADD, 32, 0, 0, 0),
+            smg_e_alu(1, SMG_ADD_W, 33, 0, 0, 0));
+  CHECK("hfp rule program ends", run(400));
+  for (int i = 0; i < n; i++) {
+    char name[64];
+    snprintf(name, sizeof(name), "illegal class 6 line %d", i);
+    e = first_exc(i);
+    CHECK(name, e && e->cause == SMG_EXC_ILLEGAL && e->pc == at[i]);
+  }
+  CHECK("no other exception", count_exc() == n);
+  CHECK("register of the illegal lines unchanged", X(10) == 0x12345678u);
+}
+
+static void test_hfp_events(void) {
+  prog(1);
+  xset(3, 0, 0x3C003C00u);
+  xset(3, 1, 0x70007000u);
+  smg_line1(&P, smg_e_hfp(1, SMG_FMUL_HF, 2, 0, 0, SMG_SZ_2));
+  smg_line1(&P, smg_e_hfp(3, SMG_FMA_B_BF, 4, 0, 1, SMG_SZ_4));
+  smg_line1(&P, smg_e_hfp(2, SMG_FNMS_HF, 8, 0, 0, 0));
+  smg_line1(&P, smg_e_hfp(3, SMG_FADD_HF, 24, 0, 0, SMG_SZ_4));
+  smg_line1(&P, smg_e_hfp(1, SMG_FMIN_BF, 9, 0, 0, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FCVT_HF_S, 9, 0, 0, 0));
+  smg_line1(&P, smg_e_hfp(1, SMG_FMAW_H0_HF, 12, 0, 0, SMG_SZ_4));
+  smg_line1(&P, smg_e_hfp(3, SMG_FMSW_B_H1_BF, 16, 0, 1, SMG_SZ_2));
+  smg_line1(&P, smg_e_mac(1, SMG_FMA, 20, 0, 0, 0));
+
+  // a trapping line and an illegal line count nothing
+  fpcr(0x20);
+  fault_line_begin();
+  uint32_t at = smg_here(&P);
+  smg_line1(&P, smg_e_hfp(3, SMG_FMUL_BF, 28, 0, 0, SMG_SZ_4));
+  fault_line_end(at);
+  fault_line_begin();
+  at = smg_here(&P);
+  smg_line1(&P, smg_e_mac(1, SMG_FMA, 32, 1, 1, 0));
+  fault_line_end(at);
+  fpcr(0);
+  fault_line_begin();
+  at = smg_here(&P);
+  smg_line2(&P, smg_e_hfp(1, SMG_FMUL_HF, 40, 0, 0, 0), smg_e_hfp(1, SMG_FMUL_BF, 41, 0, 0, 0));
+  fault_line_end(at);
+  CHECK("hfp event program ends", run(300));
+  const smg_rec_t *e0 = first_exc(0), *e1 = first_exc(1), *e2 = first_exc(2);
+  CHECK("three faults", count_exc() == 3 && e0->cause == SMG_EXC_FP && e0->detail == SMG_FP_OF &&
+                             e1->cause == SMG_EXC_FP && e1->detail == SMG_FP_OF && e2->cause == SMG_EXC_ILLEGAL);
+  CHECK("hfma_ops counts half lanes of packed multiplies and fmas", S.hfma_ops == 4 + 16 + 2);
+  CHECK("fma_ops counts widening words and binary32 lanes", S.fma_ops == 4 + 4 + 1);
+  CHECK("mac_ops untouched", S.mac_ops == 0);
+  CHECK("trapped lines left their registers", X(28) == 0 && Y(31) == 0 && X(32) == 0 && X(40) == 0);
+  CHECK("hfma_ops is volatile", smg_sr_volatile(SMG_SR_HFMA_OPS) && smg_sr_volatile(SMG_SR_FMA_OPS) &&
+                                    !smg_sr_volatile(SMG_SR_CORE_ID));
+}
+
 static void test_agu(void) {
   prog(1);
   kconst(SMG_J, 1, 0x12345678u);
@@ -798,6 +1141,10 @@ static int replay(const char *test, int seed, int fpu, int icache, int corrupt, 
 
 static void test_dpi(void) {
   CHECK("replay random seed 1", replay("random", 1, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  double ops[3] = {0, 0, 0};
+  int counted = smg_dpi_result("fma_ops", &ops[0]) == 0 && smg_dpi_result("hfma_ops", &ops[1]) == 0 &&
+                smg_dpi_result("mac_ops", &ops[2]) == 0;
+  CHECK("model counts of the replay", counted && ops[0] > 0 && ops[1] > 0 && ops[2] > 0);
   CHECK("replay random without fpu", replay("random", 2, 0, 1, 0, 0) == 0 && smg_dpi_done() == 1);
   CHECK("replay random without fpu and cache", replay("random", 3, 0, 0, 0, 0) == 0 && smg_dpi_done() == 1);
   CHECK("replay random_irq with interrupts", replay("random_irq", 4, 1, 1, 0, 37) == 0 && smg_dpi_done() == 1);
@@ -845,6 +1192,8 @@ static void test_dpi(void) {
   CHECK("memory read of the error region faults", smg_dpi_dbg_access(1, 0x060, 0xE0000000u, 0, 0, 0, 1) == 0 &&
                                                       smg_dpi_dbg_access(0, 0x064, 0, 0, 1, 0, 1) == 0);
   CHECK("unlisted offset faults", smg_dpi_dbg_access(0, 0x044, 0, 0, 0, 0, 1) != 0);
+  CHECK("HFMA_OPS is the last perf slot", smg_dpi_dbg_access(0, 0x0AC, 0, 0, 0, 0, 1) == 0 &&
+                                             smg_dpi_dbg_access(0, 0x0B0, 0, 0, 0, 0, 1) != 0);
   CHECK("breakpoint at the boot line", smg_dpi_dbg_access(1, 0x010, SMG_BOOT_PC, 0, 0, 0, 1) == 0 &&
                                            smg_dpi_dbg_access(1, 0x020, 1, 0, 0, 0, 1) == 0);
   CHECK("resume", smg_dpi_dbg_access(1, 0x000, 2, 0, 0, 0, 1) == 0);
@@ -856,6 +1205,8 @@ static void test_dpi(void) {
 static void test_generator(void) {
   static smg_state_t a, b, s;
   smg_gen_stats_t st, st2, total;
+  long hfp_lines = 0;
+  unsigned hfp_flags = 0;
   memset(&total, 0, sizeof(total));
   CHECK("generator builds", smg_gen_random(&a, 7, 2000, 1, 1, 0, &st) == 0);
   CHECK("generator repeats from its seed", smg_gen_random(&b, 7, 2000, 1, 1, 0, &st2) == 0 &&
@@ -871,6 +1222,12 @@ static void test_generator(void) {
       uint32_t pc = s.pc;
       smg_step(&s, NULL, &r, &in);
       ended = r.kind == SMG_REC_COMMIT && r.next_pc == pc && in.count == 1 && (in.words[0] & 0x7FFFFFFFu) == 0x01000000u;
+      int hfp = 0;
+      for (int i = 0; i < in.count; i++) hfp |= ((in.words[i] >> 28) & 7) == 6;
+      if (hfp && r.kind == SMG_REC_COMMIT) {
+        hfp_lines++;
+        hfp_flags |= (unsigned)in.fp_flags;
+      }
     }
     char name[64];
     snprintf(name, sizeof(name), "random program seed %d ends with the pass word", seed);
@@ -882,6 +1239,9 @@ static void test_generator(void) {
   printf("\n");
   for (int i = 0; i < SMG_COV_NUM; i++)
     if (i != SMG_COV_RETRY) CHECK(smg_gen_cov_name(i), total.cov[i] > 0);
+  printf("class 6 lines committed: %ld, flags raised %02x\n", hfp_lines, hfp_flags);
+  CHECK("committed class 6 lines raise nx, uf, of and nv", hfp_lines > 1000 &&
+                                                               hfp_flags == (SMG_FP_NX | SMG_FP_UF | SMG_FP_OF | SMG_FP_NV));
   smg_free(&a);
   smg_free(&b);
   smg_free(&s);
@@ -1091,6 +1451,11 @@ int main(int argc, char **argv) {
   test_shf();
   test_mac();
   test_fp_pipeline();
+  test_hfp_packed();
+  test_hfp_wide();
+  test_hfp_cmp();
+  test_hfp_rules();
+  test_hfp_events();
   test_agu();
   test_mem();
   test_faults();
