@@ -1,10 +1,22 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh UNIT [COUNT]
+# usage: dv/mutants/draw.sh [-s REV] [-t TARGET] UNIT [COUNT]
 # appends COUNT rows for UNIT to the mutant table, by default as many as its quota lacks, half
 # control and half data over the whole table; shuf draws the lines and the faults from a fixed
 # seed, so a draw is reproducible
+# -s keeps the draw to lines added since revision REV, and -t to the files of the unit's row for
+# TARGET
 set -euo pipefail
 cd "$(dirname "$0")/../.."
+since=""
+only=""
+while getopts s:t: option; do
+  case $option in
+    s) since=$OPTARG ;;
+    t) only=$OPTARG ;;
+    *) exit 1 ;;
+  esac
+done
+shift $((OPTIND - 1))
 unit=$1
 count=${2:-}
 units=dv/mutants/units.tsv
@@ -22,12 +34,38 @@ if [ $((held + count)) -gt "$quota" ]; then
   echo "unit $unit holds $held rows of its $quota" >&2
   exit 1
 fi
+if [ -n "$only" ] && ! awk -F'\t' -v u="$unit" -v t="$only" '$1 == u && $3 == t { found = 1 }
+  END { exit !found }' "$units"; then
+  echo "unit $unit has no row for $only in $units" >&2
+  exit 1
+fi
+
+# file and number of every line added since $since, from the hunk headers of git diff
+added() {
+  git diff -U0 "$since" -- "$@" | awk '/^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ {
+      n = split($3, range, ",")
+      first = substr(range[1], 2) + 0
+      length_added = n > 1 ? range[2] + 0 : 1
+      for (i = 0; i < length_added; i++) print file "\t" first + i
+    }'
+}
+
+recent() {
+  if [ -n "$since" ]; then
+    awk -F'\t' 'NR == FNR { keep[$1 ":" $2]; next } ($1 ":" $2) in keep' <(added "$@") -
+  else
+    cat
+  fi
+}
 
 # eligible lines not yet in the table, by number or by text, each with the target that catches
 # faults in its file
-candidates=$(awk -F'\t' -v u="$unit" '$1 == u { print $3 "\t" $5 }' "$units" |
+candidates=$(awk -F'\t' -v u="$unit" -v t="$only" '$1 == u && (t == "" || $3 == t) {
+    print $3 "\t" $5
+  }' "$units" |
   while IFS=$'\t' read -r target files; do
-    python3 dv/mutants/faults.py lines $files | sed "s|\$|\t$target|"
+    python3 dv/mutants/faults.py lines $files | recent $files | sed "s|\$|\t$target|"
   done | awk -F'\t' 'NR == FNR { seen[$3 ":" $4]; seen[$3 ":" $5]; next }
     !(($1 ":" $2) in seen) && !(($1 ":" $4) in seen)' <(grep -v '^#' "$table") -)
 

@@ -15,8 +15,9 @@ fi
 units=("$@")
 [ ${#units[@]} -gt 0 ] || mapfile -t units < <(grep -v '^#' dv/mutants/enabled.txt | grep .)
 build=$(realpath -m "${BUILD_DIR:-build}")/mutants
-# the slowest target (test-ctrl) takes about 10 s on two cores; a time-out is no verdict
-limit=${MUTANT_TIMEOUT:-30}
+# test-ctrl, the slowest target, runs twelve simulations in about 22 s on a loaded machine and
+# went past 30 s beside a second run, and a time-out is no verdict
+limit=${MUTANT_TIMEOUT:-60}
 seed=${SEED:-1}
 
 # the files git holds or would add, so a copy is what a commit of this tree would carry
