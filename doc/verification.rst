@@ -237,9 +237,12 @@ is run and counted, and does not fail the build.
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
-concurrent assertions in the simulator. ``make mutants`` runs the 30
+concurrent assertions in the simulator. ``make mutants`` runs the 37
 one-line faults of the table in ``dv/mutants``, each against the test that
-must catch it. ``make model`` runs the ordering models of
+must catch it. Seven of them were drawn after the first 30, on the
+half-precision datapath and on the lines that class HFP added to the FP
+lane, the MAC unit and the decode, and the table's header gives the
+commands of that draw. ``make model`` runs the ordering models of
 :doc:`ordering_model`.
 
 Interrupt latency
