@@ -297,6 +297,22 @@ module tb_top
   endtask
 
   // ends a program run: halted, memory compared, AXI writes all matched
+  // operation counters of the halted core against the model's
+  task automatic compare_op_counters();
+    string keys[3] = '{"fma_ops", "mac_ops", "hfma_ops"};
+    for (int i = 0; i < 3; i++) begin
+      word_t seen;
+      real   want;
+      u_apb.perf(9 + i, seen);
+      if (smg_dpi_result(keys[i], want) != 0) begin
+        check(1'b0, $sformatf("the model gives no %s count", keys[i]));
+      end else begin
+        check(seen == word_t'(longint'(want)), $sformatf(
+              "counter %s: core %0d, model %0d", keys[i], seen, longint'(want)));
+      end
+    end
+  endtask
+
   task automatic end_of_program(int done);
     bit ok;
     check(done == 1, $sformatf("program %s ends with the pass word (done %0d)", program_name, done
@@ -306,7 +322,10 @@ module tb_top
       return;
     end
     u_apb.halt(ok);
-    if (ok) compare_memory();
+    if (ok) begin
+      compare_memory();
+      compare_op_counters();
+    end
     check(bus_writes.size() == 0, $sformatf(
           "%0d AXI master writes belong to no committed store", bus_writes.size()));
   endtask
@@ -1124,12 +1143,12 @@ module tb_top
   task automatic debug_port_rules();
     logic [APB_AW-1:0] unlisted[4];
     word_t value;
-    unlisted = '{12'h024, 12'h044, 12'h070, 12'h0AC};
+    unlisted = '{12'h024, 12'h044, 12'h070, 12'h0B0};
     u_apb.read(unlisted[$urandom_range(3)], value, 1'b1);
     u_apb.write(unlisted[$urandom_range(3)], $urandom(), 1'b1);
     u_apb.write(DBG_STATUS, $urandom(), 1'b1);
     u_apb.write(DBG_DLEVEL, $urandom(), 1'b1);
-    u_apb.write(DBG_PERF0 + 12'(4 * $urandom_range(10)), $urandom(), 1'b1);
+    u_apb.write(DBG_PERF0 + 12'(4 * $urandom_range(PERF_NUM - 1)), $urandom(), 1'b1);
     u_apb.ctrl(32'h1);
     u_apb.write(DBG_MEMADDR, 32'h0000_2000 + $urandom_range(3));
     u_apb.read(DBG_MEMADDR, value);
