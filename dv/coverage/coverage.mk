@@ -64,10 +64,12 @@ COV_TB_VL = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(TB_SV) $(COV_POINTS) $(a
 COV_TB_ARGS := +max_cycles=$(TB_MAX_CYCLES)
 ifeq ($(COV_TOP),1)
 $(eval $(call cov_build,tb-full,$(call COV_TB_VL,full),tb_top,fir_fp32@1 fir_q15@1 \
-  fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 $(addsuffix @1,$(addprefix case_,$(TB_CASES))),$(COV_TB_ARGS)))
+  fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 \
+  $(addsuffix @1,$(addprefix case_,$(TB_CASES) $(HFP_CASES) fir_fp16 fir_bf16)),$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-noicache,$(call COV_TB_VL,noicache),tb_top,random@1 random_irq@2 \
   reset_core@3 reset_dbg@4,$(COV_TB_ARGS)))
-$(eval $(call cov_build,tb-nofpu,$(call COV_TB_VL,nofpu),tb_top,random@1 random_irq@2,$(COV_TB_ARGS)))
+$(eval $(call cov_build,tb-nofpu,$(call COV_TB_VL,nofpu),tb_top,random@1 random_irq@2 \
+  case_hfp_illegal@1,$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-min,$(call COV_TB_VL,min),tb_top,random@1 random_irq@2,$(COV_TB_ARGS)))
 endif
 
@@ -83,8 +85,9 @@ $(eval $(call cov_build,ctrl-decode-nofpu,$(CTRL_DEC_SOURCES) -GFPU_EN=0,tb_deco
 # MAC and FP unit
 $(eval $(call cov_build,mac,$(MAC_SOURCES),tb_mac_unit,$(SEED),+FP_VECTORS=$(COV_BUILD)/fp_vectors.hex))
 $(eval $(call cov_build,mac-nofpu,$(MAC_SOURCES) -GFPU_EN=0,tb_mac_unit,$(SEED)))
+$(eval $(call cov_build,mac-half,$(HALF_UNIT_VL_SOURCES),tb_fma_half,$(SEED),+vectors=50000))
 $(COV_BUILD)/mac.done: $(COV_BUILD)/fp_vectors.hex
-$(COV_BUILD)/fp_vectors.hex: $(MAC_UNIT_DIR)/gen_fp_vectors.py
+$(COV_BUILD)/fp_vectors.hex: $(MAC_UNIT_DIR)/gen_fp_vectors.py dv/model/tests/half_ref.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $(SEED) --out $@
 
