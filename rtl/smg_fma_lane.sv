@@ -521,12 +521,12 @@ module smg_fma_lane
   logic stk_bit;
   logic exact_zero;
   logic inc;
-  logic [XLEN:0] packed_sum;
+  logic [XLEN-2:0] packed_sum;
   logic overflow;
   logic inexact;
   logic tiny;
   logic to_inf;
-  word_t fp_value;
+  word_t finite_value;
   fp_flags_t fp_flags;
 
   always_comb begin
@@ -543,8 +543,12 @@ module smg_fma_lane
     inexact = rnd_bit || stk_bit;
 
     // exponent minus one plus the hidden bit yields the biased exponent or zero
-    packed_sum = {10'(exp_less), {(FP_MANT_W - 1) {1'b0}}} + (XLEN + 1)'(mant) + (XLEN + 1)'(inc);
-    overflow = exp_less >= exp_t'(EXP_ONES - 1) || packed_sum[XLEN:FP_MANT_W-1] >= 10'(EXP_ONES);
+    packed_sum = {exp_less[7:0], {(FP_MANT_W - 1) {1'b0}}} + (XLEN - 1)'(mant) + (XLEN - 1)'(inc);
+
+    // Overflow is decided without the carry of the sum above, because below 254 only an
+    // exponent of 253 reaches 255, when the increment carries through a full significand.
+    overflow = exp_less >= exp_t'(EXP_ONES - 1) ||
+        (exp_less == exp_t'(EXP_ONES - 2) && mant == '1 && inc);
 
     // tininess after rounding, as if the exponent range were unbounded
     tiny = !norm[FMA_W-1] && !(norm[FMA_W-2-:FP_MANT_W] == '1 &&
@@ -555,14 +559,10 @@ module smg_fma_lane
              (e3_rm_i == RM_RDN && e3_sign_q);
 
     fp_flags = '0;
-    if (exact_zero) begin
-      fp_value = {e3_sub_q ? e3_rm_i == RM_RDN : e3_sign_q, 31'd0};
-    end else if (overflow) begin
-      fp_value = {e3_sign_q, to_inf ? FP_INF[30:0] : FP_MAX_FINITE[30:0]};
+    if (!exact_zero && overflow) begin
       fp_flags.of = 1'b1;
       fp_flags.nx = 1'b1;
-    end else begin
-      fp_value = {e3_sign_q, packed_sum[XLEN-2:0]};
+    end else if (!exact_zero) begin
       fp_flags.nx = inexact;
       fp_flags.uf = tiny && inexact;
     end
@@ -640,6 +640,36 @@ module smg_fma_lane
     half_flags.un = half_cmp[0].un || half_cmp[1].un;
   end
 
+  // The selects are decoded from registers and every candidate enters one AND-OR, so the
+  // rounded binary32 word passes no priority chain and waits only for its own overflow.
+  logic  sel_half;
+  logic  sel_fixed;
+  logic  sel_int;
+  logic  sel_fp;
+  logic  sel_zero;
+  logic  sel_over;
+  logic  sel_finite;
+  word_t zero_value;
+  word_t over_value;
+
+  assign sel_half = e3_half_i;
+  assign sel_fixed = !e3_half_i && e3_fixed_q.valid;
+  assign sel_int = !e3_half_i && !e3_fixed_q.valid && e3_kind_i == FK_F2I;
+  assign sel_fp = !e3_half_i && !e3_fixed_q.valid && e3_kind_i != FK_F2I;
+  assign sel_zero = sel_fp && exact_zero;
+  assign sel_over = sel_fp && !exact_zero && overflow;
+  assign sel_finite = sel_fp && !exact_zero && !overflow;
+
+  assign zero_value = {e3_sub_q ? e3_rm_i == RM_RDN : e3_sign_q, 31'd0};
+  assign over_value = {e3_sign_q, to_inf ? FP_INF[30:0] : FP_MAX_FINITE[30:0]};
+  assign finite_value = {e3_sign_q, packed_sum};
+
+  assign e3_result_o = ({XLEN{sel_half}} & half_result) |
+      ({XLEN{sel_fixed}} & e3_fixed_q.value) | ({XLEN{sel_int}} & int_value) |
+      ({XLEN{sel_zero}} & zero_value) | ({XLEN{sel_over}} & over_value) |
+      ({XLEN{sel_finite}} & finite_value);
+
+  // flags and compare bits
   always_comb begin
     e3_cmp_o = '{
         eq: e3_fixed_q.cmp.eq,
@@ -648,17 +678,13 @@ module smg_fma_lane
         un: e3_fixed_q.cmp.un
     };
     if (e3_half_i) begin
-      e3_result_o = half_result;
       e3_fflags_o = half_fflags[0] | half_fflags[1];
       e3_cmp_o = half_flags;
     end else if (e3_fixed_q.valid) begin
-      e3_result_o = e3_fixed_q.value;
       e3_fflags_o = '{nv: e3_fixed_q.nv, default: 1'b0};
     end else if (e3_kind_i == FK_F2I) begin
-      e3_result_o = int_value;
       e3_fflags_o = int_flags;
     end else begin
-      e3_result_o = fp_value;
       e3_fflags_o = fp_flags;
     end
   end
