@@ -9,6 +9,11 @@ TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc
   dv/tests/cases/smg_cases_timing.c
 TB_MAX_CYCLES ?= 400000
 
+# half-precision cases and FIR kernels; the kernels run under directed-case names
+HFP_CASES := hfp_fp_exc hfp_mixed hfp_fcmp hfp_bcast hfp_illegal
+TB_SV += $(TB_DIR)/smg_tb_cases_hfp.sv
+TB_C += dv/tests/cases/smg_cases_hfp.c dv/model/kernels/fir_fp16.c dv/model/kernels/fir_bf16.c
+
 # sources of one build (full, nofpu, noicache or min); the build's file list sets FPU_EN and ICACHE_EN
 tb_flist = rtl/smg_core$(if $(filter full,$(1)),,_$(1)).f
 tb_sources = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(TB_SV) $(TB_C)
@@ -111,3 +116,19 @@ $(TB_BOOT): tb-boot-%:
 # the same FIR boot from X in every flip-flop without a reset, as a netlist starts
 tb-boot-x:
 	$(call sim_run,-Irtl -Idv/model -F $(call tb_flist,full) $(BOOT_SV) $(BOOT_C) +test=fir_q15 +seed=1,smg_tb_boot,1)
+
+TESTS += tb-fir-fp16 tb-fir-bf16 $(addprefix tb-case-,$(HFP_CASES))
+.PHONY: tb-fir-fp16 tb-fir-bf16 $(addprefix tb-case-,$(HFP_CASES))
+
+$(addprefix tb-case-,$(filter-out hfp_illegal,$(HFP_CASES))): tb-case-%:
+	$(call tb_run,full,case_$*,1)
+
+# every class-6 encoding is illegal without FP
+tb-case-hfp_illegal:
+	$(call tb_run,full,case_hfp_illegal,1)
+	$(call tb_run,nofpu,case_hfp_illegal,1)
+
+tb-fir-fp16 tb-fir-bf16: tb-fir-%:
+	@mkdir -p $(TB_BUILD)
+	$(call tb_run,full,case_fir_$*,1,+fir_dump=$(TB_BUILD)/fir_$*_core.txt)
+	$(PYTHON) dv/model/tests/check_fir_half.py $(TB_BUILD)/fir_$*_core.txt

@@ -757,11 +757,17 @@ static const case_entry_t cases[] = {
   {"case_branch_delays", case_branch_delays},
   {"case_stall_counters", case_stall_counters},
   {"case_dma_order", case_dma_order},
+  {"case_hfp_fp_exc", case_hfp_fp_exc},
+  {"case_hfp_mixed", case_hfp_mixed},
+  {"case_hfp_fcmp", case_hfp_fcmp},
+  {"case_hfp_bcast", case_hfp_bcast},
+  {"case_hfp_illegal", case_hfp_illegal},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
 int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en) {
-  (void)seed;
+  int kernel = hfp_kernel_build(test, img, seed, fpu_en, icache_en);
+  if (kernel != 1) return kernel;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (strcmp(test, cases[i].name)) continue;
     smg_prog_t p;

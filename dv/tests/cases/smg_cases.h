@@ -53,4 +53,28 @@ void case_branch_delays(case_t *c);
 void case_stall_counters(case_t *c);
 void case_dma_order(case_t *c);
 
+/* half-precision cases of smg_cases_hfp.c */
+void case_hfp_fp_exc(case_t *c);
+void case_hfp_mixed(case_t *c);
+void case_hfp_fcmp(case_t *c);
+void case_hfp_bcast(case_t *c);
+void case_hfp_illegal(case_t *c);
+
+/* half-precision FIR kernels, built as whole programs; 1 for a name that is not one of them */
+int hfp_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
+int smg_fir_fp16_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
+int smg_fir_bf16_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
+
+/* checks of the half-precision cases, read by the testbench over DPI */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int smg_hfp_check_count(void);
+unsigned int smg_hfp_check_want(int i);
+unsigned int smg_hfp_check_mask(int i);
+const char *smg_hfp_check_what(int i);
+#ifdef __cplusplus
+}
+#endif
+
 #endif
