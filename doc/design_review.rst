@@ -283,6 +283,60 @@ manual.
        (:doc:`interface`).
      - tb-boot-full; tb-boot-min
 
+Half-precision review
+---------------------
+
+The plan's packed FP16 and BF16 operations were reviewed in the same way
+before their design work, from the requirements and the plan's section on
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - A packed BF16 FMUL of 0x7000 by 0x7000 (2^97 x 2^97) must give
+       +infinity with OF and NX. With an 8-bit exponent path the product
+       exponent 321 wraps to 65 and the lane returns about 2^-62 with no
+       flag. BF16 products down to about 2^-266 and FMA alignment
+       differences of about 520 do not fit either.
+     - major
+     - Each half datapath has a signed exponent path as wide as the
+       binary32 datapath's (11 bits) and clamps the alignment shift.
+     - test-fma-half (the H1 operands against values worked out from the
+       specification and against the model); test-mac (the same
+       operands through the MAC unit in all five rounding modes)
+   * - H2
+     - A widening FMA from FP16 half 1, and the FP16 to binary32
+       conversion, put a four-way format and half select between the E1
+       bypass mux and every binary32 multiplier input, lengthening the
+       load bypass into an FP lane. A result select after the E4 register
+       would lengthen the write-through the same way.
+     - minor
+     - The format and half of each source are decoded in IS into
+       registered one-hot selects that feed the multiplier through one
+       AND-OR, the FP16 rebias is part of the exponent constant, and the
+       binary32 or half result is selected in E3, before the E4 register.
+     - make synth and make synth-unit of the compute block, worst
+       binary32 and half paths before and after (:doc:`known_issues`
+       lists the whole-core layout)
+   * - H3
+     - BF16 vectors from the project's own rational reference alone would
+       pass a misreading shared by the model and that reference (a
+       round-to-max-magnitude tie, tininess on a conversion near 2^-126).
+     - minor
+     - BF16 conversions and the widening BF16 forms are checked against
+       softfloat. The rational reference serves packed BF16 arithmetic
+       only, and is itself checked against softfloat on every binary16
+       operation and on binary32 to BF16 conversion in all five modes.
+     - test-half-ref; test-model-half; test-mac (vector sources as
+       stated)
+
 Gaps closed after the reviews
 -----------------------------
 

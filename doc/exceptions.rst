@@ -40,7 +40,8 @@ younger line and enters the exception handler.
        32-byte boundary, or a line with two external accesses
    * - 6
      - FP
-     - an FP lane of the line raised a flag whose FPCR.EN bit is set
+     - an FP lane or half lane of the line raised a flag whose FPCR.EN bit
+       is set
    * - 7
      - TRAP
      - TRAP
@@ -57,8 +58,8 @@ on a line with no other fault, because the external access is made only
 then.
 
 On entry the core sets EPC to the line's PC, ECAUSE to the cause and detail
-(the trap code for TRAP, the trapping flags for FP, the port for data
-faults), EADDR to the fault address, and STATUS.EXC to 1, and continues at
+(the trap code for TRAP, for FP the flags that were both raised and
+enabled, the port for data faults), EADDR to the fault address, and STATUS.EXC to 1, and continues at
 EVEC. RTE returns to EPC and clears STATUS.EXC. A fault in a line that
 commits while STATUS.EXC is 1 does not enter the handler again: the core
 halts for debug with reason double fault, and EPC, ECAUSE and EADDR keep the

@@ -100,9 +100,21 @@ is run and counted, and does not fail the build.
    * - test-mac
      - FP lanes against softfloat vectors for every operation and rounding
        mode (zeros, denormals, infinities, NaNs, overflow, underflow,
-       cancellation); 16-bit and complex MACs, extracts and accumulator
-       moves against the testbench's own model under random freeze, wait,
-       kill and fault patterns; both FP and fixed-point builds
+       cancellation); every class-HFP operation with its result, flags,
+       compare and counts, FP16 and all conversions and widening forms
+       from softfloat and packed BF16 from the rational reference, with
+       ties, subnormals, overflow and underflow, both kinds of NaN and the
+       extreme BF16 products required in every mode; 16-bit and complex
+       MACs, extracts and accumulator moves against the testbench's own
+       model under random freeze, wait, kill and fault patterns; both FP
+       and fixed-point builds
+   * - test-fma-half
+     - one half-precision datapath against the model's FP16 and BF16
+       lanes over DPI: directed corner operands of every operation, format
+       and rounding mode (ties, subnormals, overflow, underflow, NaNs,
+       0 x inf, narrowing near each format's limits, the extreme BF16
+       products) and 200,000 random operations, under random freezes and
+       bubbles
    * - test-exec-cblock, test-exec-agu
      - every ALU and shifter operation, lane size and saturation form, the
        bypass and the hold of E1 operands, loads on every route, and the
@@ -126,8 +138,8 @@ is run and counted, and does not fail the build.
    * - test-ctrl
      - the scoreboard against the delay table under random stalls, decode of
        random legal and illegal lines, and short core-level programs for
-       interlocks, traps, system registers, debug, external accesses and FP
-       flags
+       interlocks, traps, system registers, debug, external accesses, FP
+       flags and class-HFP decode and counters (both FP builds)
    * - test-sys
      - the interrupt controller, the debug port (register map, PSLVERR
        rules, each reset alone at any clock phase), the AXI master (random
@@ -149,18 +161,31 @@ is run and counted, and does not fail the build.
        widening FMAs against softfloat, and its packed BF16 arithmetic
        against the rational reference, at least 5,000 vectors for each
        operation and format with ties, subnormals, overflow, underflow and
-       both kinds of NaN in every mode. No instruction uses these functions
-       yet.
+       both kinds of NaN in every mode.
    * - tb-fir-fp32, tb-fir-q15, tb-fir-dma
      - both FIR kernels in lockstep with efficiency from the core's
        counters, outputs against NumPy, and the slowdown with DMA streaming
        32 bytes a cycle into another bank
+   * - tb-fir-fp16, tb-fir-bf16
+     - a packed FP16 50-tap FIR on 1,024 samples and a BF16 50-tap FIR
+       accumulated in binary32 by the widening FMA, in lockstep, outputs
+       against NumPy within the bound the checker states, with the rate
+       from the core's counters
+   * - tb-case-hfp_fp_exc, tb-case-hfp_mixed, tb-case-hfp_fcmp,
+       tb-case-hfp_bcast, tb-case-hfp_illegal
+     - a half lane's unmasked flag raising the precise FP exception on a
+       line that also stores, half and binary32 operations in one line,
+       FCMP over half lanes, the broadcast forms, and illegal class-HFP
+       encodings (every one of them in the build without FP)
    * - tb-fft
      - the 256-point FFT in lockstep, exact against the model and within
        the bound below against NumPy
    * - tb-random-full, tb-random-nofpu, tb-random-noicache, tb-random-min
      - about 18,000 random lines per build in lockstep, with AXI
-       backpressure, error responses, DMA traffic and interrupts
+       backpressure, error responses, DMA traffic and interrupts; class-HFP
+       operations with half-precision corner operands in the builds with
+       FP. At the end of every program the FMA_OPS, MAC_OPS and HFMA_OPS
+       counters are read over APB and compared with the model's
    * - tb-reset-core, tb-reset-dbg
      - each reset alone in mid-traffic at a random clock phase, then an
        access in the first cycle after it; nothing from before a reset is
