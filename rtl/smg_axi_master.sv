@@ -87,44 +87,57 @@ module smg_axi_master
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (unc_read_go) begin
-      ar_q.id    <= AXI_ID_DATA;
-      ar_q.addr  <= unc_req_i.addr;
-      ar_q.len   <= 8'd0;
-      ar_q.size  <= size_of(unc_req_i.addr[OFFSET_W-1:0], unc_req_i.count);
-      ar_q.burst <= AXI_BURST_INCR;
-      ar_q.prot  <= PROT_DATA;
-    end else if (refill_go) begin
-      ar_q.id    <= AXI_ID_REFILL;
-      ar_q.addr  <= {refill_req_i.addr[AXI_AW-1:OFFSET_W], OFFSET_W'(0)};
-      ar_q.len   <= 8'd1;
-      ar_q.size  <= SIZE_BEAT;
-      ar_q.burst <= AXI_BURST_WRAP;
-      ar_q.prot  <= PROT_INSTR;
-    end
-    if (unc_write_go) begin
-      aw_q.id    <= AXI_ID_DATA;
-      aw_q.addr  <= unc_req_i.addr;
-      aw_q.len   <= 8'd0;
-      aw_q.size  <= size_of(unc_req_i.addr[OFFSET_W-1:0], unc_req_i.count);
-      aw_q.burst <= AXI_BURST_INCR;
-      aw_q.prot  <= PROT_DATA;
-      w_q.data   <= unc_req_i.wdata;
-      w_q.strb   <= unc_req_i.strb;
-      w_q.last   <= 1'b1;
+  // Each payload register is cleared as its beat is accepted, so the port shows zero while its
+  // valid is low without a gate between the register and the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_q <= '0;
+      aw_q <= '0;
+      w_q  <= '0;
+    end else begin
+      if (unc_read_go) begin
+        ar_q.id    <= AXI_ID_DATA;
+        ar_q.addr  <= unc_req_i.addr;
+        ar_q.len   <= 8'd0;
+        ar_q.size  <= size_of(unc_req_i.addr[OFFSET_W-1:0], unc_req_i.count);
+        ar_q.burst <= AXI_BURST_INCR;
+        ar_q.prot  <= PROT_DATA;
+      end else if (refill_go) begin
+        ar_q.id    <= AXI_ID_REFILL;
+        ar_q.addr  <= {refill_req_i.addr[AXI_AW-1:OFFSET_W], OFFSET_W'(0)};
+        ar_q.len   <= 8'd1;
+        ar_q.size  <= SIZE_BEAT;
+        ar_q.burst <= AXI_BURST_WRAP;
+        ar_q.prot  <= PROT_INSTR;
+      end else if (ar_done) begin
+        ar_q <= '0;
+      end
+
+      if (unc_write_go) begin
+        aw_q.id    <= AXI_ID_DATA;
+        aw_q.addr  <= unc_req_i.addr;
+        aw_q.len   <= 8'd0;
+        aw_q.size  <= size_of(unc_req_i.addr[OFFSET_W-1:0], unc_req_i.count);
+        aw_q.burst <= AXI_BURST_INCR;
+        aw_q.prot  <= PROT_DATA;
+        w_q.data   <= unc_req_i.wdata;
+        w_q.strb   <= unc_req_i.strb;
+        w_q.last   <= 1'b1;
+      end else begin
+        if (aw_done) aw_q <= '0;
+        if (w_done) w_q <= '0;
+      end
     end
   end
 
-  // payloads are zero while their valid is low, so no unreset register shows at the port
   always_comb begin
     axi_req_o          = '0;
     axi_req_o.ar_valid = ar_valid_q;
-    axi_req_o.ar       = ar_valid_q ? ar_q : '0;
+    axi_req_o.ar       = ar_q;
     axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.aw       = aw_valid_q ? aw_q : '0;
+    axi_req_o.aw       = aw_q;
     axi_req_o.w_valid  = w_valid_q;
-    axi_req_o.w        = w_valid_q ? w_q : '0;
+    axi_req_o.w        = w_q;
     axi_req_o.b_ready  = ready_q;
     axi_req_o.r_ready  = ready_q;
   end
@@ -207,6 +220,12 @@ module smg_axi_master
                         (axi_req_o.aw))
   `SMG_ASSERT(WHeld_A, axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable
                        (axi_req_o.w))
+  // a payload is loaded only into an idle channel and is zero while its valid is low
+  `SMG_ASSERT(ArLoadIdle_A, unc_read_go || refill_go |-> !ar_valid_q)
+  `SMG_ASSERT(WriteLoadIdle_A, unc_write_go |-> !aw_valid_q && !w_valid_q)
+  `SMG_ASSERT(ArZeroIdle_A, !axi_req_o.ar_valid |-> axi_req_o.ar == '0)
+  `SMG_ASSERT(AwZeroIdle_A, !axi_req_o.aw_valid |-> axi_req_o.aw == '0)
+  `SMG_ASSERT(WZeroIdle_A, !axi_req_o.w_valid |-> axi_req_o.w == '0)
   `SMG_ASSERT_KNOWN(ValidKnown_A, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid})
 
   // one outstanding per ID, and responses only to what is outstanding

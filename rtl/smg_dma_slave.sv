@@ -72,7 +72,8 @@ module smg_dma_slave
 
   // fifo levels that only the checks read
   logic [$clog2(DMA_OUTSTANDING+1)-1:0] aw_level, ar_level, b_level;
-  logic [R_CW-1:0] tcm_level, r_level;
+  logic [R_CW-1:0] tcm_level;
+  logic [$clog2(R_DEPTH)-1:0] r_level;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) active_q <= 1'b0;
@@ -384,23 +385,43 @@ module smg_dma_slave
     end
   end
 
+  // The R payload leaves from its own register, which takes the buffer's head or the arriving
+  // beat as it frees and is cleared when nothing follows, so the port shows zero while R_VALID is
+  // low without a gate between the register and the port. The buffer holds only the beats
+  // behind it.
+  logic r_out_valid_q, r_out_load, r_pop, r_fill;
+  axi_r_t r_out_q;
+
+  assign r_out_load = !r_out_valid_q || r_hs;
+  assign r_pop = r_out_load && !r_empty;
+  assign r_fill = r_push && !(r_out_load && r_empty);
+
   smg_mem_fifo #(
       .T    (axi_r_t),
-      .DEPTH(R_DEPTH)
+      .DEPTH(R_DEPTH - 1)
   ) u_r_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (r_push),
+      .push_i (r_fill),
       .data_i (r_in),
-      .pop_i  (r_hs),
+      .pop_i  (r_pop),
       .data_o (r_head),
       .empty_o(r_empty),
       .count_o(r_level)
   );
 
-  assign axi_rsp_o.r_valid = active_q && !r_empty;
-  // payloads are zero while their valid is low, so no unreset entry shows at the port
-  assign axi_rsp_o.r = axi_rsp_o.r_valid ? r_head : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_out_valid_q <= 1'b0;
+      r_out_q       <= '0;
+    end else if (r_out_load) begin
+      r_out_valid_q <= !r_empty || r_push;
+      r_out_q       <= r_empty ? r_in : r_head;
+    end
+  end
+
+  assign axi_rsp_o.r_valid = r_out_valid_q;
+  assign axi_rsp_o.r = r_out_q;
   assign r_hs = axi_rsp_o.r_valid && axi_req_i.r_ready;
 
   // write responses, once the last beat is granted
@@ -459,7 +480,7 @@ module smg_dma_slave
   `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
   `SMG_ASSERT(
       FifoLevels_A,
-      aw_level <= wr_txn_q && ar_level <= rd_txn_q && b_level <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && r_level <= rd_resv_q)
+      aw_level <= wr_txn_q && ar_level <= rd_txn_q && b_level <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && R_CW'(r_level) + R_CW'(axi_rsp_o.r_valid) <= rd_resv_q)
   `SMG_ASSERT(
       DmaRspInPipe_A,
       dma_rsp_i.valid |-> pipe_valid_q[DMEM_READ_LATENCY-1] && !pipe_tag_q[DMEM_READ_LATENCY-1].err)
@@ -474,6 +495,8 @@ module smg_dma_slave
               axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable(axi_rsp_o.b))
   `SMG_ASSERT(RValidStable_A,
               axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(axi_rsp_o.r))
+  `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q)
+  `SMG_ASSERT(RZeroIdle_A, !axi_rsp_o.r_valid |-> axi_rsp_o.r == '0)
   `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready})
 
 endmodule
