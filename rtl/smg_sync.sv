@@ -26,6 +26,7 @@ module smg_sync #(
 
   assign q_o = sync_q;
 
-  `SMG_ASSERT(FollowsInput_A, ##2 $past(d_i, 2) !== 'x |-> q_o == $past(d_i, 2))
+  // a release of reset at a clock edge leaves that edge's input uncaptured
+  `SMG_ASSERT(FollowsInput_A, ##2 $past(rst_ni, 2) && $past(d_i, 2) !== 'x |-> q_o == $past(d_i, 2))
 
 endmodule

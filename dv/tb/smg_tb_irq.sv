@@ -22,9 +22,10 @@ module smg_tb_irq
 
   assign irq_o = level;
 
-  // inputs are asynchronous: every change lands at a random point of the clock period
+  // Inputs are asynchronous: every change lands at a random point of the clock period, never on
+  // the edge itself, where the synchronizer and its check would race for the new value.
   task automatic drive(int src, logic value);
-    #($urandom_range(int'(Period / 1ps) - 1) * 1ps);
+    #($urandom_range(int'(Period / 1ps) - 1, 1) * 1ps);
     level[src] = value;
     if (value) begin
       change_time = $realtime;
