@@ -15,40 +15,44 @@ Missed targets and sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Missed by 162.3 ps at WC in the routed layout of the whole core at
-       reduced memory depths that this revision's flow makes, which keeps
-       the ports of the kept modules (``make pnr``, see below). The first
-       layout of the kept modules, whose ports were not kept, met it with
-       +150.3 ps, and the flat layout of the previous revision with
-       +81.7 ps. The full-size core is synthesized only
-       (``make synth``): the synthesis tool's estimate of the layout meets
-       2.78 ns with 1 ps to spare, and with ideal clocks and wires by
-       fan-out, before repair, the worst setup slack is -435 ps and the
-       total -79.8 ns (best figure of the runs: -297 ps). Those worst
-       paths lie in the MAC/FP unit (the 16-bit accumulate from the E3
-       control into the accumulators, and the FP lanes' E2 product), the
-       shifter and the fetch unit's loop registers. The figures move by up
-       to 200 ps from one run to the next.
+     - Met at reduced memory depths before the half-precision datapath
+       entered the MAC unit: that routed layout of the whole core
+       (``make pnr``) has +94.8 ps of setup slack at WC and +689.8 ps at
+       BC, and hold slack of +11.1 ps at WC and +5.9 ps at BC. The RTL of
+       this revision has not been laid out. The
+       full-size core is synthesized only (``make synth``): the synthesis
+       tool's estimate of the layout meets 2.78 ns with 1 ps to spare, and
+       with ideal clocks and wires by fan-out, before repair, the worst
+       setup slack is -394.9 ps and the total -92.9 ns (best figure of the
+       runs: -297 ps). Those worst paths lie in the MAC/FP unit (the 16-bit
+       accumulate from the E3 control into the accumulators, and the FP
+       lanes' E2 product), the shifter and the compute block's E1 selects.
+       The figures move by up to 200 ps from one run to the next.
    * - ``make pnr``
-     - Fails, so this revision is not a release. The units now keep their
-       hierarchy from synthesis to the routed netlist and are proved one
-       module at a time. Of two whole-core layouts at reduced memory depths
-       with all logic at full size, the first met every timing and routing
-       criterion (setup +150.3 ps at WC, hold +3.8 ps at BC) but gave the
-       kept modules new ports, so no module could be proved. The second
-       kept the ports of all but one module copy, routes with no DRC
-       violation and no unrouted net and meets hold, but misses setup at WC by 162.3 ps on
-       the AXI master's W payload, which is held at zero by gates behind
-       its valid register, and by 65.9 ps on the load bypass into the FP
-       lanes. Of its 38 module proofs 19 passed; 17 refused their netlist
-       because the layout removed the logic behind output bits that the
-       parent does not read, 1 because the layout gave one MAC unit copy a
-       new port, and the BTB's was stopped before it ended. On the synthesized netlist before
-       layout, 27 of 28 modules were proved and the fetch unit, then kept whole, gave no
-       answer. The flat netlist gave no answer within 30 minutes, also with
-       its resets named. The figures and the fixes still to make are in the
-       README of the ``syn`` folder. The full-size memories have not been
-       laid out.
+     - Fails, so this revision is not a release. The last layout, made
+       before the half-precision datapath entered the MAC unit, meets every
+       timing and routing criterion. The whole core at reduced memory
+       depths, with all logic at full size, routes with no DRC violation
+       and no unrouted net and meets setup and hold at WC and BC. Of its 38
+       module proofs 36 passed. The proofs of the instruction memory and
+       the BTB gave no answer within 1,800 s and 2,400 s, because no
+       relation was found between their registers without a reset, also
+       where the BTB's proof let those registers take any value after the
+       reset. The figures are in the README of the ``syn`` folder. The
+       full-size memories have not been laid out.
+   * - half-precision datapaths in the layout
+     - The whole-core layout and its module proofs have not been run with
+       the half datapaths in place, so the plan's rule that every binary32
+       path keeps non-negative slack after layout is not shown. In
+       synthesis alone (``make synth``, ideal clocks, before repair) the
+       worst path into the FP lanes' E2 product, from the E1 operand
+       selects, has -220.8 ps against -221 ps before the half datapaths,
+       no half-datapath path is among the 50 worst endpoints, and the
+       synthesis tool's layout estimate meets 2.78 ns with 1 ps to spare;
+       its latest path is the load bypass into a lane's E2 product. The
+       compute block alone (``make synth-unit SYNTH_TOP=smg_cblock``) gives
+       -169.6 ps on the binary32 load bypass against -155.7 ps before, and
+       -207.0 ps on the load bypass into a half datapath's product.
    * - netlist simulation
      - ``make gate`` passes on the synthesized netlist: started from X and
        halted on reset, every output is known from the release of reset
@@ -72,12 +76,16 @@ Weaknesses
    * - equivalence of the routed core
      - Each module is proved from one tick of its reset on, not from any
        power-up state, and with registers matched freely rather than one to
-       one. The proof of the debug unit runs with the equivalence tool's
-       control rule off, because the rule finds no partner in the RTL for
-       the flip-flops of a reset synchronizer that drive clears; a
-       structural check that every clear comes from a port or a
-       synchronizer's last stage through buffers and inverters takes its
-       place. The proofs compare the routed netlist with the RTL at the
+       one. Output bits of a module that no parent reads are left out of
+       its proof, and input bits of a kept instance that it does not read
+       are tied low in its parent's proof. Whether a bit is read is taken
+       from the structure of the routed netlist. The BTB's registers without
+       a reset may take any value after the reset in its proof. The proof
+       of the debug unit runs with the equivalence tool's control rule off,
+       because the rule finds no partner in the RTL for the flip-flops of a
+       reset synchronizer that drive clears; a structural check that every
+       clear comes from a port or a synchronizer's last stage through
+       buffers and inverters takes its place. The proofs compare the routed netlist with the RTL at the
        layout's reduced memory depths only.
    * - ordering models
      - Cut to finish within five minutes: a store queue of two entries,
@@ -90,7 +98,8 @@ Weaknesses
      - It accepts either outcome for the 30 records after a breakpoint or
        watchpoint setting changes while the core runs, as
        :doc:`debug` allows. It does not predict DSTATUS bits 8 and 9 or the
-       counter values read over APB, and it does not check a register that
+       counter values read over APB other than FMA_OPS, MAC_OPS and
+       HFMA_OPS, which the end of every program compares, and it does not check a register that
        nothing has written since the core reset, data memory in bank 3 or
        the top kilobyte of the program TCM, where DMA traffic writes. After
        a resume followed at once by an interrupt entry it still exempts the
@@ -160,7 +169,20 @@ Weaknesses
        without the buffer.
    * - boot testbench
      - The boot tasks drive the DMA driver through its internal variables,
-       because the driver has no burst tasks.
+       because the driver has no burst tasks. The boot test compares every
+       written register with the model running alone, which cannot know a
+       counter value read by MFS, so the random programs clear J24 to J27,
+       where such reads land, before they end.
+   * - half-precision vectors
+     - Packed BF16 results in test-mac and in the model both come from the
+       project's rational reference, which is itself checked against
+       softfloat only on binary16 operations and on conversions. The FP16
+       FMIN and FMAX expectations of test-mac come from the generator's own
+       rule, because softfloat has no minimumNumber. FPCR.RM values 5 to 7
+       are not driven in the half-precision tests.
+   * - random line generator
+     - As for binary32, it never puts a class-HFP operation in the same
+       line as an MTS to FPSR.
    * - unit testbench start state
      - The unit testbenches start from zero; the top-level tests start from
        a random state. In a unit testbench whose reset is low from time 0,

@@ -52,6 +52,9 @@ ifeq ($(DESIGN_NAME),smg_core)
   # at 40% and the default density a quarter of the die was over the routing capacity
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY = 0.45
+  # The load bypass from the load-store unit into the FP lanes met setup on the global routes but
+  # missed by 66 ps once routed and extracted, so the setup repairs aim 50 ps past zero.
+  export SETUP_SLACK_MARGIN = 50
   # the units keep their hierarchy from synthesis to the routed netlist, which is proved
   # equal to the RTL one module at a time
   # the fetch unit is proved by its parts, whose unreset arrays kept its proof from an answer

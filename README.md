@@ -34,8 +34,10 @@ on one clock, with a 360 MHz target in ASAP7.
   quad or octet; ALU and shifter on 32-bit words and packed 16- and 8-bit
   lanes, wrapping or saturating by opcode; SIMD or per-block dispatch.
 - MAC/FP unit per block: four IEEE 754 binary32 FMA lanes with all five
-  rounding modes, flags and denormals; eight 16x16 MACs into eight 40-bit
-  accumulators; two complex 16-bit MACs.
+  rounding modes, flags and denormals; in each lane two half-precision
+  datapaths for packed FP16 and BF16 (16 half-lane operations a cycle per
+  core), widening FP16 and BF16 FMAs into binary32 and conversions; eight
+  16x16 MACs into eight 40-bit accumulators; two complex 16-bit MACs.
 - Address units J and K: post-modify, circular buffers, bit-reversed update.
 - Two load/store ports of 1, 2, 4 or 8 words with direct, split and
   broadcast routing, data alignment buffers, a 4-entry store queue, and a
@@ -69,7 +71,7 @@ runs, in order:
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller and AXI master, and the same properties in the simulator |
-| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 37 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
 `.ci/run` installs the packages the checks use (softfloatpy and NumPy in a
@@ -99,6 +101,8 @@ they ran on.
 |---|---|---|---|
 | FP32 50-tap FIR, 1,024 samples | at least 85% of 8 FMAs a cycle | 93.6% (6,836 cycles) | tb-fir-fp32 |
 | 16-bit 50-tap FIR, 1,024 samples | at least 80% of 16 MACs a cycle | 97.1% (3,295 cycles) | tb-fir-q15 |
+| packed FP16 50-tap FIR, 1,024 samples | no target | 15.54 half-lane FMAs a cycle, 97.1% of 16 (3,295 cycles); within the checker's bound of NumPy | tb-fir-fp16 |
+| BF16 50-tap FIR accumulated in binary32 by the widening FMA, 1,024 samples | no target | 7.80 FMAs a cycle, 97.5% of 8 (6,565 cycles); within the checker's bound of NumPy | tb-fir-bf16 |
 | FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
 | first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.8 and 11.0 at commit, as a cross-check) | tb-case-irq_latency |
 | the same behind a full store queue and a load waiting on it | at most 20 cycles | 15 running, 11 from IDLE | tb-case-irq_latency_stores |
@@ -111,14 +115,15 @@ they ran on.
 | nested zero-overhead loops, distinct and shared end lines | no cycle beyond the lines | cycles equal to lines in all six nests | tb-case-loop_nest |
 | calls and returns discarded by an exception or interrupt | no mispredict beyond each transfer's first BTB miss | 8 mispredicts for 8 transfers in each test | tb-case-ras_exception, tb-case-ras_irq |
 | three hot lines of one cache set against misses beside them, 24 passes | no target | 4 refills of the hot lines (36 with one global round-robin victim), 1,397 cycles | tb-case-icache_plru |
-| FP lanes against softfloat vectors | all pass | 31,500 vectors, 0 failures | test-mac |
-| FP16 and BF16 reference arithmetic of the model (no instruction uses it yet) | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
+| FP lanes against softfloat vectors, with every class-HFP operation | all pass | 31,500 binary32 and 17,980 half-precision instructions, 0 failures | test-mac |
+| half-precision datapath against the model's FP16 and BF16 lanes | all pass | 224,722 checks, 0 failures | test-fma-half |
+| FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 50 s | gate |
-| one-line RTL faults | each caught or waived | 29 of 30 caught, 1 waived with its reason | mutants |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 37 s | gate |
+| one-line RTL faults | each caught or waived | 36 of 37 caught, 1 waived with its reason | mutants |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.2% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
-| compute block cells | no target | 126,897 with the bypass selects made in IS, before the MAC rework added about 3,200 (176,083 before) | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,780 ps | -435 ps with ideal clocks before repair; met with 1 ps by the synthesis tool's layout estimate; met after layout at reduced depths (row below) | synth |
-| whole-core layout at reduced memory depths, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, hold +9.8 ps at BC; setup -162.3 ps at WC on the AXI master's W payload; 19 of 38 modules proved equal to their RTL, 18 refused because layout removed unread output logic or added a port; not passed | pnr |
+| RTL line and branch coverage | 90% | 98.3% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
+| compute block cells | no target | 150,366 with the half-precision datapaths, 129,299 without them | synth-unit SYNTH_TOP=smg_cblock |
+| clock, slow corner, full-size synthesis | 2,780 ps | -394.9 ps with ideal clocks before repair (worst FP lane path -220.8 ps, no half-datapath path among the 50 worst); met with 1 ps by the synthesis tool's layout estimate; 595,437 cells | synth |
+| whole-core layout at reduced memory depths, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | on the RTL before the half-precision datapaths: every net routed, 0 DRC, setup +94.8 ps at WC and +689.8 ps at BC, hold +11.1 ps at WC and +5.9 ps at BC; 36 of 38 modules proved equal to their RTL, the instruction memory and the BTB gave no answer; not passed. This revision's RTL has not been laid out | pnr |
