@@ -40,6 +40,7 @@ smg_mac_unit.sv
 smg_mem_fifo.sv
 smg_perf_counters.sv
 smg_ptcm.sv
+smg_ram_2p.sv
 smg_ram_sp.sv
 smg_ras.sv
 smg_rst_sync.sv
