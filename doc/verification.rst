@@ -120,6 +120,11 @@ is run and counted, and does not fail the build.
        bypass and the hold of E1 operands, loads on every route, and the
        address modes of J and K (circular wrap both ways, bit-reversed
        sequences of 16 and 256 points) against a sequential model
+   * - test-ram-2p-btb, test-ram-2p-tags, test-ram-2p-small
+     - the two-port RAM wrapper at 64 x 58, 128 x 76 and 16 x 8 against a
+       row model: random reads, writes and bit masks, a read beside a write
+       of the same row (old row returned), every single-bit mask, and read
+       data all X after a cycle without a read
    * - test-mem-arb, test-mem-sq, test-mem-lsu, test-mem-dma, test-mem-macros
      - the half-bank arbiter's priority and DMA bound, the store queue's
        order, overlap answers and urgency, the load-store unit with data
