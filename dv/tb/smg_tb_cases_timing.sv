@@ -177,7 +177,8 @@ module smg_tb_cases_timing
         tb_top.case_irq_latency();
         results_at_end();
       join
-      "case_branch_delays": results_at_end();
+      "case_branch_delays", "case_btb_alias4", "case_btb_seq_target", "case_btb_alias5":
+      results_at_end();
       "case_stall_counters":
       fork
         stall_dma_stream();

@@ -6,7 +6,7 @@ TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_ax
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv \
   $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv
 TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
-  dv/tests/cases/smg_cases_timing.c
+  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c
 TB_MAX_CYCLES ?= 400000
 
 # half-precision cases and FIR kernels; the kernels run under directed-case names
@@ -28,6 +28,7 @@ TB_CASES += ras_exception ras_irq loop_nest
 TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_CASES += unc_late_fault dbg_halt_l7 bp_running
 TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
+TB_CASES += btb_alias4 btb_seq_target btb_alias5
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
