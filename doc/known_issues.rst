@@ -63,6 +63,13 @@ Missed targets and sign-off
        register for ways never written. The routed netlist has not been
        simulated, because it is built at reduced memory depths, where the
        FIR's input samples lie in a hole.
+   * - BTB allocation on a correctly predicted taken branch
+     - ``tb-case-btb_seq_target`` fails. Four taken branches and a taken
+       branch to the next sequential line share one BTB set, and the case
+       counts 11 mispredicts where 4 are allowed. This fits an entry
+       allocated for the branch to the next sequential line, which never
+       mispredicts, evicting one of the four. The rule that only a
+       mispredicted taken branch allocates is not built yet.
 
 Weaknesses
 ----------

@@ -260,10 +260,13 @@ is run and counted, and does not fail the build.
        committed accesses), halts over APB inside a level-7 handler,
        breakpoints written while a loop runs, interrupt latency behind a
        full store queue, branch, jump and LOOP delays after a J or K result,
-       exact counts of the stall-cause counters, and DMA against a core
-       load and store loop on one word (the loads never go back in the
-       DMA's sequence; that phase runs without lockstep, because the model
-       cannot predict a word that DMA rewrites)
+       exact counts of the stall-cause counters, four taken branches in
+       one BTB set (4 mispredicts in four passes, also beside a taken
+       branch to the next sequential line) and five (between 8 and 20),
+       and DMA against a core load and store loop on one word (the loads
+       never go back in the DMA's sequence; that phase runs without
+       lockstep, because the model cannot predict a word that DMA
+       rewrites)
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
