@@ -5,7 +5,7 @@
 #define EXPECT_AT_MOST 2
 
 /* Fetch blocks whose addresses agree in bits 9:4 share a BTB set, so sites 1 KB apart alias. No
-   other taken branch of the program lies in this set. */
+   taken branch ahead of the measured loop lies in this set. */
 #define ALIAS_SET 0x2C
 #define SET_STRIDE 0x400u
 #define BTB_WAYS 4
@@ -41,8 +41,9 @@ static uint32_t first_alias_block(const smg_prog_t *p) {
 }
 
 /* An inner loop whose first line, at the start of the aliased block, is a taken branch over three
-   lines to the loop end in the next block. After the first miss the branch is looked up again two
-   blocks later, so an allocation that reaches the RAM late shows as a second miss. The skipped
+   lines to the loop end in the next block. After the first miss the branch's block is fetched again
+   right after the loop end's block, so an allocation that reaches the RAM late shows as a second
+   miss. The skipped
    lines write registers that nothing else writes, so running one breaks the lockstep. */
 static void branch_site(smg_prog_t *p, uint32_t block) {
   int end = smg_new_label(p);
