@@ -108,6 +108,188 @@ is made only after the store queue has drained.
 The detailed rules of the half-bank arbiters, the store queue and the data
 alignment buffers, as model-checked, are in :doc:`ordering_model`.
 
+RAMs
+----
+
+Every array of more than 4,096 bits is a RAM behind one of two wrappers. A
+build with ``SMG_ASAP7_MACROS`` defined maps each wrapper to ASAP7 macros,
+and any other build to a behavioural array with the same timing at the
+wrapper's ports. The architectural register files, the valid bits and the
+cache replacement state are flip-flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 14 34
+
+   * - RAM
+     - Organisation
+     - Wrapper
+     - ASAP7 macros
+   * - data memory
+     - 8 half-banks of 1024 rows of 256 bits, one write enable per 32-bit
+       word
+     - ``smg_ram_sp``
+     - 256 of fakeram7_256x32, 32 in each half-bank
+   * - program TCM
+     - 2048 rows of 256 bits, written in whole rows
+     - ``smg_ram_sp``
+     - 8 of fakeram7_256x256
+   * - cache data
+     - 4 ways of 256 rows of 256 bits, one row per half line
+     - ``smg_ram_sp``
+     - 4 of fakeram7_256x256, one per way
+   * - cache tags
+     - 128 sets of four 19-bit tags
+     - ``smg_ram_2p``
+     - fakeregfile_128x64
+   * - BTB
+     - 4 ways of 64 entries of 58 bits
+     - ``smg_ram_2p``
+     - 4 of fakeregfile_64x64, one per way
+
+The single-port macros have no write mask. The data memory, which takes
+word writes, is therefore built from 32-bit-wide macros, and the program
+TCM and the cache data, which are written in whole rows, from 256-bit-wide
+ones. A DMA or debug write that covers only part of a program TCM row is
+made by read-modify-write, and the RAM is held for both cycles.
+
+Single-port wrapper
+~~~~~~~~~~~~~~~~~~~
+
+``smg_ram_sp`` makes one access a cycle, a read or a write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Port
+     - Width
+     - Function
+   * - ``en_i``
+     - 1
+     - access in this cycle
+   * - ``we_i``
+     - 1
+     - the access is a write
+   * - ``addr_i``
+     - log2 DEPTH
+     - row
+   * - ``wmask_i``
+     - WIDTH / WORD_W
+     - one write enable per word of WORD_W bits
+   * - ``wdata_i``
+     - WIDTH
+     - write data
+   * - ``rdata_o``
+     - WIDTH
+     - read data
+
+A read (``en_i`` asserted, ``we_i`` low) returns its row on ``rdata_o`` in
+the next cycle only. In every other cycle ``rdata_o`` is undefined, and the
+behavioural array drives X there in simulation, so a user that needs the
+data later must register it. A write changes the words whose ``wmask_i``
+bits are set and returns no data. With the macros, WORD_W must be 32 or
+equal to WIDTH, and DEPTH a multiple of 256.
+
+Two-port wrapper
+~~~~~~~~~~~~~~~~
+
+``smg_ram_2p`` has one read port and one write port, which work in the same
+cycle on any rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Port
+     - Width
+     - Function
+   * - ``rd_en_i``
+     - 1
+     - read in this cycle
+   * - ``rd_addr_i``
+     - log2 DEPTH
+     - row read
+   * - ``rd_data_o``
+     - WIDTH
+     - read data
+   * - ``wr_en_i``
+     - 1
+     - write in this cycle
+   * - ``wr_addr_i``
+     - log2 DEPTH
+     - row written
+   * - ``wr_mask_i``
+     - WIDTH
+     - one write enable per bit
+   * - ``wr_data_i``
+     - WIDTH
+     - write data
+
+A read returns its row on ``rd_data_o`` in the next cycle only, and
+``rd_data_o`` is undefined (X in simulation) after a cycle without a read.
+A read of the row that is written in the same cycle returns the old row.
+A write changes only the bits whose ``wr_mask_i`` bits are set.
+
+With the macros, a DEPTH of up to 64 is built from 64-row macros and a
+larger one from 128-row macros, in which case DEPTH must be a multiple of
+128. The width is split into 64-bit columns, the last one padded, and a
+column whose mask bits are all clear is not written.
+
+BTB
+~~~
+
+The BTB holds 64 sets of four ways, one way in each macro and one entry in
+each 64-bit word. A fetch block selects its set by address bits 9:4 and is
+tagged with bits 31:10. The 256 valid bits are flip-flops, cleared by
+``rst_ni``. The entries have no reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``tag``
+     - 22
+     - fetch block address bits 31:10
+   * - ``off``
+     - 2
+     - word of the branch in its fetch block
+   * - ``target``
+     - 30
+     - target word address
+   * - ``call``, ``ret``
+     - 1, 1
+     - the branch is a call or a return
+   * - ``ctr``
+     - 2
+     - 2-bit counter, taken when bit 1 is set
+
+The set is read in F1 and its four entries are compared in F2. The update
+in E1 reads no array. Each line carries from its F2 lookup the way whose
+tag and offset matched its branch and the counter of that entry, and E1
+writes either a new entry or, through the write mask, only the fields that
+change. An entry is allocated only when its branch mispredicts, and the
+write reaches the RAM on the clock edge of the redirect. The redirect
+flushes every younger lookup, so one branch never holds two entries. A
+taken branch whose target is the next line in sequence does not
+mispredict, and it is never allocated.
+
+A counter read at lookup can be stale when an older instance of the same
+branch updates it before the line reaches E1. This costs at most a
+prediction, never a result.
+
+Cache tags
+~~~~~~~~~~
+
+The tags of the instruction cache are held in one row per set and are read
+in F1 beside the data ways and compared in F2. The tag of a line is written
+when its refill starts, and the line becomes valid once both beats have been
+written. The 512 valid bits and the pseudo-LRU trees, three bits per set,
+are flip-flops, so an invalidate clears every line in one cycle.
+
 Memory depths
 -------------
 
