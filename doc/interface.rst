@@ -167,8 +167,10 @@ Commit record
 -------------
 
 The commit stage drives a commit record (``commit_rec_t`` of ``smg_pkg``)
-on the output ``rec_o`` of ``smg_commit``. It is valid for one cycle for
-each of these events:
+on the output ``rec_o`` of ``smg_commit``. The record exists in simulation
+only. It and every unit output that only feeds it are compiled when
+``SYNTHESIS`` is not defined, so a synthesized core holds none of that
+logic. The record is valid for one cycle for each of these events:
 
 .. list-table::
    :header-rows: 1

@@ -45,8 +45,9 @@ Environment
        register, memory and counter access, each transfer checked by the
        model
    * - commit monitor
-     - bound to the commit record of ``smg_commit``; a mismatch ends the test
-       with the test name, seed, cycle, PC, expected and seen values
+     - bound into ``smg_commit``, where it reads the commit record on
+       ``rec_o``; a mismatch ends the test with the test name, seed, cycle,
+       PC, expected and seen values
    * - watchdog
      - a cycle limit per test; a test that reaches it fails
 
@@ -81,8 +82,10 @@ in bits 32i + 31 to 32i.
      - data-memory half-bank h = 2 x bank + odd, 1024 rows; row r holds
        bytes bank x 0x10000 + 64r + 32 x odd onwards
 
-Nothing else in the design exists for the testbench. The boot tests and the
-gate-level run use no hook: they load and read everything through the ports.
+The commit record (:doc:`interface`) is the only logic in the design that
+exists for the testbench, and it is compiled in simulation only. The boot
+tests and the gate-level run use no hook: they load and read everything
+through the ports, and the gate-level run sees no record.
 
 Tests
 -----
