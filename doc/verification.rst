@@ -130,6 +130,11 @@ is run and counted, and does not fail the build.
        (including a store loop against DMA on one word and DAB loads while
        DMA rewrites their rows), the DMA slave's bursts, DECERR, resets and
        streaming rate, on the behavioural RAMs and on the tiled macros
+   * - test-mem-ram2p
+     - the two-port RAM wrapper against a bit-level model, on the
+       behavioural array and on the tiled register-file macros: read data
+       in the cycle after a read, the old row on a read and write of the
+       same row, the bit write mask, and the 64-row and 128-row shapes
    * - test-fetch-align, test-loop-ctrl, test-imem, test-icache,
        test-icache-16, test-fetch, test-fetch-nocache, test-fetch-rand
      - line extraction at every offset, the three loop-register copies and
@@ -180,6 +185,13 @@ is run and counted, and does not fail the build.
        line that also stores, half and binary32 operations in one line,
        FCMP over half lanes, the broadcast forms, and illegal class-HFP
        encodings (every one of them in the build without FP)
+   * - tb-case-btb_alias4, tb-case-btb_alias5
+     - four and five taken branches whose fetch blocks share one BTB set,
+       so that four fill its ways and five evict one another, in lockstep
+   * - tb-case-btb_seq_target
+     - the BTB allocation rule: taken branches whose target is the next
+       line in sequence, which never mispredict and are never allocated,
+       beside branches that are, so that no branch holds two entries
    * - tb-fft
      - the 256-point FFT in lockstep, exact against the model and within
        the bound below against NumPy
@@ -305,7 +317,10 @@ every output port, are known at every clock edge once both resets are
 released. The netlist's outputs reach
 the testbench 0.2 ns late, because without delays they change in the same
 time step as the clock edge. ``make gate-rand`` runs the same test from a
-random start state instead of X, and does not replace it.
+random start state instead of X, and does not replace it. The runs below
+were made before the BTB and the cache tags moved into the register-file
+macros, and a netlist of this revision also needs models of those two
+macros, which ``dv/gate`` does not hold.
 
 .. list-table::
    :header-rows: 1
