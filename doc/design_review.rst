@@ -3,10 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who reported only faults they could show
-with a failing case. A second review of the plan followed. Each row below
-gives the case, its severity, the fix now in the design, and the test or run
-that covers it. Each test named passes on the design at this revision with
-``make test``, except where :doc:`known_issues` says otherwise.
+with a failing case. A second review of the plan followed, and later
+changes were reviewed in the same way. Each row below gives the case, its
+severity, the fix now in the design, and the test or run that covers it.
+A run outside ``make test`` is named by its make target. Each test and run
+named passes at this revision, except where :doc:`known_issues` says
+otherwise.
 
 First review
 ------------
@@ -281,7 +283,8 @@ manual.
      - minor
      - A write's B response is sent only after the grant of its last beat
        (:doc:`interface`).
-     - tb-boot-full; tb-boot-min
+     - make formal (dma_slave: each B response follows its burst's last
+       beat into memory); tb-boot-full; tb-boot-min
 
 Half-precision review
 ---------------------
@@ -336,6 +339,18 @@ them.
        operation and on binary32 to BF16 conversion in all five modes.
      - test-half-ref; test-model-half; test-mac (vector sources as
        stated)
+
+BTB and cache tags in RAM
+-------------------------
+
+The plan's sections on SECDED with patrol scrub and on the BTB and cache
+tags in RAM macros were reviewed in the same way. Every fault reported
+concerns SECDED, which is later work and not part of this design. The
+reviewer found that the BTB update holds without a read of the array,
+provided that the allocation write reaches the RAM on the clock edge of the
+redirect. Every allocation then comes from a mispredict, which flushes every
+younger lookup, and one branch never holds two entries (:doc:`memory`).
+tb-case-btb_seq_target covers that rule.
 
 Gaps closed after the reviews
 -----------------------------
