@@ -28,6 +28,8 @@ Missed targets and sign-off
        accumulate from the E3 control into the accumulators, and the FP
        lanes' E2 product), the shifter and the compute block's E1 selects.
        The figures move by up to 200 ps from one run to the next.
+       These figures predate the BTB and cache tags in register-file macros
+       and the core synthesized without the commit record.
    * - ``make pnr``
      - Fails, so this revision is not a release. The last layout, made
        before the half-precision datapath entered the MAC unit, meets every
@@ -40,6 +42,8 @@ Missed targets and sign-off
        where the BTB's proof let those registers take any value after the
        reset. The figures are in the README of the ``syn`` folder. The
        full-size memories have not been laid out.
+       These figures predate the BTB and cache tags in register-file macros
+       and the core synthesized without the commit record.
    * - half-precision datapaths in the layout
      - The whole-core layout and its module proofs have not been run with
        the half datapaths in place, so the plan's rule that every binary32
@@ -53,6 +57,8 @@ Missed targets and sign-off
        compute block alone (``make synth-unit SYNTH_TOP=smg_cblock``) gives
        -169.6 ps on the binary32 load bypass against -155.7 ps before, and
        -207.0 ps on the load bypass into a half datapath's product.
+       These figures predate the BTB and cache tags in register-file macros
+       and the core synthesized without the commit record.
    * - netlist simulation
      - ``make gate`` passes on the synthesized netlist: started from X and
        halted on reset, every output is known from the release of reset
@@ -63,6 +69,8 @@ Missed targets and sign-off
        register for ways never written. The routed netlist has not been
        simulated, because it is built at reduced memory depths, where the
        FIR's input samples lie in a hole.
+       These figures predate the BTB and cache tags in register-file macros
+       and the core synthesized without the commit record.
 
 Weaknesses
 ----------
@@ -80,7 +88,8 @@ Weaknesses
        its proof, and input bits of a kept instance that it does not read
        are tied low in its parent's proof. Whether a bit is read is taken
        from the structure of the routed netlist. The BTB's registers without
-       a reset may take any value after the reset in its proof. The proof
+       a reset may take any value after the reset in its proof, which was
+       run before its entries moved into register-file macros. The proof
        of the debug unit runs with the equivalence tool's control rule off,
        because the rule finds no partner in the RTL for the flip-flops of a
        reset synchronizer that drive clears; a structural check that every
@@ -137,9 +146,9 @@ Weaknesses
      - The random and kernel tests run at full depth only, because their
        data windows and preload assume it. At the layout's depths one
        directed test (tb-reduced-depth) drives accesses into the holes.
-       Depths below 128 cache sets build only with the behavioural RAM,
-       because the RAM wrapper maps to ASAP7 macros in multiples of 256
-       rows.
+       Depths below 128 cache sets build only with the behavioural RAMs,
+       because the single-port wrapper maps to ASAP7 macros in multiples of
+       256 rows.
    * - return stack inside a handler
      - At an interrupt the return stack is restored from its committed
        copy, which lacks the calls and returns of older lines that commit
