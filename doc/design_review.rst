@@ -43,7 +43,9 @@ First review
      - Urgent queue when full, when a load or DMA access overlaps its
        oldest entry, or after 8 cycles of waiting; uncached accesses wait
        for an empty queue.
-     - test-mem-sq (urgency after 8 cycles); test-mem-arb
+     - test-mem-sq (urgency after 8 cycles); test-mem-arb;
+       tb-case-dma_order (a DMA read after an uncached doorbell returns
+       the store made before it)
    * - R3
      - The accumulate forward was positional, so a stall between two MAC
        lines lost the first line's products.
