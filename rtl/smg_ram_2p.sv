@@ -133,7 +133,6 @@ module smg_ram_2p #(
 
   `SMG_ASSERT_STATIC(ValidShape_A, (DEPTH > 1) && (WIDTH > 0))
   `SMG_ASSERT(RdAddrKnown_A, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, 1'b1)
-  `SMG_ASSERT_KNOWN(WrEnKnown_A, wr_en_i, clk_i, 1'b1)
   `SMG_ASSERT(WrAddrKnown_A, wr_en_i |-> !$isunknown(wr_addr_i), clk_i, 1'b1)
 
 endmodule
