@@ -71,6 +71,17 @@ allocation, so misses in one set never choose the victim of another. A line
 whose refill answered with an error is left invalid and is refilled again
 when it is next fetched.
 
+Each way keeps its data in a single-port RAM of two 32-byte rows per set.
+The tags of a set share one row of a two-port RAM with one read port, one
+write port and a bit write mask (two ``fakeregfile_128x64`` macros side by
+side at 128 sets). The valid bits and the pseudo-LRU trees are flip-flops.
+A lookup reads the tag row in F1, beside the data ways, and compares it in
+F2. A refill writes the tag of its way through the mask in the cycle it
+starts, and clears the way's valid bit at the same edge. A lookup of the
+same set in that cycle still sees the old tag and valid bit, and the data
+of the way are not overwritten before the first beat, so the lookup hits
+or misses on the line being replaced as if the refill had not started.
+
 The cache does not see stores. Software that changes code in external
 memory must write 1 to ICCTL.INV after the last store and before it runs the
 new code. The invalidate is ordered as follows.

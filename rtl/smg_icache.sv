@@ -39,17 +39,16 @@ module smg_icache
     return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
   endfunction
 
-  // tags in flip-flops, read in the request cycle and compared in the next
+  // valid bits and replacement state in flip-flops
   way_vec_t valid_q[SETS];
   plru_t plru_q[SETS];
-  tag_t [WAYS-1:0] rd_tag;
 
   // lookup pipeline
   logic lookup;
   word_t lookup_addr;
   logic look_valid_q;
   word_t look_addr_q;
-  tag_t [WAYS-1:0] look_tag_q;
+  tag_t [WAYS-1:0] way_tag;
   way_vec_t look_valid_way_q;
 
   // refill
@@ -119,12 +118,10 @@ module smg_icache
     if (!rst_ni) begin
       look_valid_q <= 1'b0;
       look_addr_q <= '0;
-      look_tag_q <= '0;
       look_valid_way_q <= '0;
     end else begin
       look_valid_q <= lookup;
       look_addr_q <= lookup_addr;
-      look_tag_q <= rd_tag;
       look_valid_way_q <= inv_i ? '0 : valid_q[lookup_addr[OFFSET_W+:SET_W]];
     end
   end
@@ -150,7 +147,7 @@ module smg_icache
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      hit_way[w] = look_valid_way_q[w] && !inv_i && (look_tag_q[w] == look_tag);
+      hit_way[w] = look_valid_way_q[w] && !inv_i && (way_tag[w] == look_tag);
     end
     hit = |hit_way || (on_refill && row_ready);
     hit_row = '0;
@@ -288,18 +285,35 @@ module smg_icache
     end
   end
 
-  // tags: the victim is invalid while it fills and valid once both beats are in; one tag
-  // array per way keeps each under the size that synthesis maps to flip-flops
-  for (genvar w = 0; w < WAYS; w++) begin : g_tag_way
-    tag_t tag_q[SETS];
+  // Tag RAM, one row per set with the tags of all ways. The row is read in the lookup cycle
+  // beside the data ways and its output stands in for the lookup register, so it is defined
+  // exactly when look_valid_q is set. A refill writes its way's tag through the mask as it
+  // starts, and a lookup of the same set in that cycle sees the old row.
+  logic [WAYS*TAG_W-1:0] tag_wr_mask;
+  logic [WAYS*TAG_W-1:0] tag_wr_data;
 
-    assign rd_tag[w] = tag_q[lookup_addr[OFFSET_W+:SET_W]];
-
-    always_ff @(posedge clk_i) begin
-      if (start_refill && alloc_way == way_t'(w)) tag_q[look_set] <= look_tag;
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      tag_wr_mask[w*TAG_W+:TAG_W] = {TAG_W{alloc_way == way_t'(w)}};
+      tag_wr_data[w*TAG_W+:TAG_W] = look_tag;
     end
   end
 
+  smg_ram_2p #(
+      .DEPTH(SETS),
+      .WIDTH(WAYS * TAG_W)
+  ) u_tag (
+      .clk_i    (clk_i),
+      .rd_en_i  (lookup),
+      .rd_addr_i(lookup_addr[OFFSET_W+:SET_W]),
+      .rd_data_o(way_tag),
+      .wr_en_i  (start_refill),
+      .wr_addr_i(look_set),
+      .wr_mask_i(tag_wr_mask),
+      .wr_data_i(tag_wr_data)
+  );
+
+  // the victim is invalid while it fills and valid once both beats are in
   logic refill_done;
   assign refill_done = beat && refill_beat_i.last;
 
@@ -325,6 +339,8 @@ module smg_icache
   `SMG_ASSERT(Decode_A,
               look_valid_q |-> {look_tag, look_set, look_addr_q[OFFSET_W-1:0]} == look_addr_q)
   `SMG_ASSERT(OneHit_A, look_valid_q |-> $onehot0(hit_way))
+  `SMG_ASSERT(TagKnown_A, look_valid_q |-> !$isunknown(hit_way))
+  `SMG_ASSERT_KNOWN(TagWriteKnown_A, start_refill)
   `SMG_ASSERT(BeatExpected_A, refill_beat_i.valid |-> refill_active_q && !refill_req_q)
   `SMG_ASSERT(RefillHeld_A, refill_req_q && !refill_gnt_i |=> refill_req_q)
   `SMG_ASSERT(OneRefill_A, start_refill |-> !refill_active_q)

@@ -4,14 +4,14 @@
 FETCH_UNIT_DIR := dv/unit/fetch
 FETCH_BUILD := $(BUILD_DIR)/fetch
 FETCH_PKG := -Irtl rtl/smg_pkg.sv rtl/smg_fetch_pkg.sv
-FETCH_MEM := rtl/smg_ram_sp.sv rtl/smg_ptcm.sv rtl/smg_icache.sv rtl/smg_imem.sv
+FETCH_MEM := rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_ptcm.sv rtl/smg_icache.sv rtl/smg_imem.sv
 FETCH_CORE := rtl/smg_btb.sv rtl/smg_ras.sv rtl/smg_loop_ctrl.sv rtl/smg_fetch_align.sv \
   rtl/smg_fetch.sv
 
 FETCH_ALIGN_SOURCES := $(FETCH_PKG) rtl/smg_fetch_align.sv $(FETCH_UNIT_DIR)/tb_fetch_align.sv
 FETCH_LOOP_SOURCES := $(FETCH_PKG) rtl/smg_loop_ctrl.sv $(FETCH_UNIT_DIR)/tb_loop_ctrl.sv
 FETCH_IMEM_SOURCES := $(FETCH_PKG) $(FETCH_MEM) $(FETCH_UNIT_DIR)/tb_imem.sv
-FETCH_CACHE_SOURCES := $(FETCH_PKG) rtl/smg_ram_sp.sv rtl/smg_icache.sv $(FETCH_UNIT_DIR)/tb_icache.sv
+FETCH_CACHE_SOURCES := $(FETCH_PKG) rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_icache.sv $(FETCH_UNIT_DIR)/tb_icache.sv
 FETCH_TOP_SOURCES := $(FETCH_PKG) $(FETCH_MEM) $(FETCH_CORE) $(FETCH_UNIT_DIR)/tb_fetch.sv
 
 FETCH_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
