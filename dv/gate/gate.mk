@@ -3,7 +3,8 @@
 GATE_NETLIST ?= $(BUILD_DIR)/synth/smg_core.v
 GATE_DIR := dv/gate
 GATE_BUILD := $(BUILD_DIR)/gate
-GATE_MACROS := $(GATE_DIR)/fakeram7_256x32.sv $(GATE_DIR)/fakeram7_256x256.sv
+GATE_MACROS := $(GATE_DIR)/fakeram7_256x32.sv $(GATE_DIR)/fakeram7_256x256.sv \
+  $(GATE_DIR)/fakeregfile_64x64.sv $(GATE_DIR)/fakeregfile_128x64.sv
 
 # only the data-memory rows the program uses are loaded, and DMA runs without backpressure, to keep the run short
 GATE_ARGS := +test=fir_q15 +seed=1 +max_cycles=40000 +dmem_load=used +dma_ready=100 +dma_gap=0
