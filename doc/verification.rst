@@ -127,12 +127,21 @@ is run and counted, and does not fail the build.
        (including a store loop against DMA on one word and DAB loads while
        DMA rewrites their rows), the DMA slave's bursts, DECERR, resets and
        streaming rate, on the behavioural RAMs and on the tiled macros
+   * - test-ram-2p, test-ram-2p-macros
+     - the two-port RAM wrapper at seven shapes (16 to 256 rows, 1 to 130
+       bits, one to three macro columns, two macro rows) with 20,000 cycles
+       of random reads and masked writes each, against a row model: the
+       row before a write of the same edge, undefined data after a cycle
+       without a read; on the behavioural array and on the register-file
+       models of ``dv/gate``
    * - test-fetch-align, test-loop-ctrl, test-imem, test-icache,
-       test-icache-16, test-fetch, test-fetch-nocache, test-fetch-rand
+       test-icache-16, test-icache-macros, test-fetch, test-fetch-nocache,
+       test-fetch-rand
      - line extraction at every offset, the three loop-register copies and
        their restores, the program TCM arbiter's DMA bound, cache refill and
        hit-under-refill, invalidates with changed memory and refills in
-       flight, the hot-line loop of the victim choice at 128 and 16 sets, and
+       flight, the hot-line loop of the victim choice at 128 and 16 sets,
+       the cache at 128 sets on the macro models of ``dv/gate``, and
        the whole front end against a line-level model with mispredict
        penalty, zero-bubble loops and return prediction
    * - test-ctrl
@@ -235,6 +244,12 @@ is run and counted, and does not fail the build.
    * - tb-boot-x
      - the FIR boot of tb-boot-full with every flip-flop without a reset
        starting at X
+   * - tb-boot-macros
+     - the two boots of tb-boot-full with ``SMG_ASAP7_MACROS`` defined, so
+       that every RAM is built from the macro models of ``dv/gate``; the
+       random program calls code in external memory through the cache.
+       Only this testbench runs the whole core on the macro models, because
+       the others load memory through the behavioural arrays
    * - tb-case-*
      - directed cases: interrupts in nested and one-line
        loops, an interrupt source disabled just before it fires, debug halt
@@ -294,7 +309,7 @@ Gate-level simulation
 ``make gate`` runs outside CI. It simulates the netlist of ``make synth``
 (``build/synth/smg_core.v``), or a routed netlist given as ``GATE_NETLIST``,
 with the PDK's cell models without timing and with behavioural models of
-the two memory macros from ``dv/gate``. Every flip-flop and memory word
+the memory macros from ``dv/gate``. Every flip-flop and memory word
 starts at X. The boot testbench runs the 16-bit FIR of tb-boot-full,
 loading only the data-memory rows that the program uses. It asserts that the
 AXI handshakes, PREADY, ``halted_o`` and ``idle_o``, and every other bit of

@@ -106,12 +106,21 @@ TB_BOOT := tb-boot-full tb-boot-min
 # $(call boot_run,BUILD,PROGRAM,SEED)
 boot_run = $(call sim_run_rand,-Irtl -Idv/model -F $(call tb_flist,$(1)) $(BOOT_SV) $(BOOT_C) +test=$(2) +seed=$(3),smg_tb_boot,$(3))
 
-TESTS += $(TB_BOOT) tb-boot-x
-.PHONY: $(TB_BOOT) tb-boot-x
+TESTS += $(TB_BOOT) tb-boot-x tb-boot-macros
+.PHONY: $(TB_BOOT) tb-boot-x tb-boot-macros
 
 $(TB_BOOT): tb-boot-%:
 	$(call boot_run,$*,fir_q15,1)
 	$(call boot_run,$*,random,1)
+
+# The boot on the ASAP7 macro models of the gate runs in place of the behavioural RAMs. Only the
+# boot testbench loads through the ports, so only it runs this way. The random program calls code
+# in external memory, which it fetches through the cache.
+tb-boot-macros:
+	$(call sim_run_rand,+define+SMG_ASAP7_MACROS $(GATE_MACROS) -Irtl -Idv/model -F $(call tb_flist,full) \
+	  $(BOOT_SV) $(BOOT_C) +test=fir_q15 +seed=1,smg_tb_boot,1)
+	$(call sim_run_rand,+define+SMG_ASAP7_MACROS $(GATE_MACROS) -Irtl -Idv/model -F $(call tb_flist,full) \
+	  $(BOOT_SV) $(BOOT_C) +test=random +seed=1,smg_tb_boot,1)
 
 # the same FIR boot from X in every flip-flop without a reset, as a netlist starts
 tb-boot-x:

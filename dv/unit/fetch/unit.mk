@@ -13,15 +13,17 @@ FETCH_LOOP_SOURCES := $(FETCH_PKG) rtl/smg_loop_ctrl.sv $(FETCH_UNIT_DIR)/tb_loo
 FETCH_IMEM_SOURCES := $(FETCH_PKG) $(FETCH_MEM) $(FETCH_UNIT_DIR)/tb_imem.sv
 FETCH_CACHE_SOURCES := $(FETCH_PKG) rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_icache.sv $(FETCH_UNIT_DIR)/tb_icache.sv
 FETCH_TOP_SOURCES := $(FETCH_PKG) $(FETCH_MEM) $(FETCH_CORE) $(FETCH_UNIT_DIR)/tb_fetch.sv
+FETCH_CACHE_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(FETCH_CACHE_SOURCES) \
+  dv/gate/fakeram7_256x256.sv dv/gate/fakeregfile_64x64.sv dv/gate/fakeregfile_128x64.sv
 
 FETCH_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 
 TESTS += test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-fetch-nocache \
   test-fetch-rand
-TESTS += test-icache-16
+TESTS += test-icache-16 test-icache-macros
 
 .PHONY: test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-fetch-nocache \
-  test-fetch-rand test-fetch-verilator test-icache-16
+  test-fetch-rand test-fetch-verilator test-icache-16 test-icache-macros
 
 test-fetch-align:
 	$(call sim_run,$(FETCH_ALIGN_SOURCES) +seed=$(SEED),tb_fetch_align,$(SEED))
@@ -38,6 +40,10 @@ test-icache:
 # the smallest cache depth the layout may choose
 test-icache-16:
 	$(call sim_run,$(FETCH_CACHE_SOURCES) -GSETS=16 +seed=$(SEED),tb_icache,$(SEED))
+
+# tags and data ways on the models of the ASAP7 macros, at the only depth the macros allow
+test-icache-macros:
+	$(call sim_run,$(FETCH_CACHE_MACRO_SOURCES) +seed=$(SEED),tb_icache,$(SEED))
 
 test-fetch:
 	$(call sim_run,$(FETCH_TOP_SOURCES) +seed=$(SEED),tb_fetch,$(SEED))

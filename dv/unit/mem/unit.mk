@@ -14,14 +14,19 @@ MEM_LSU_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu.sv
 MEM_DMA_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_dma.sv
 MEM_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_DMA_SOURCES) \
   $(MEM_UNIT_DIR)/fakeram7_256x32.sv $(MEM_UNIT_DIR)/fakeram7_256x256.sv
+MEM_RAM_2P_SOURCES := -Irtl rtl/smg_ram_2p.sv $(MEM_UNIT_DIR)/tb_ram_2p.sv
+MEM_RAM_2P_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_RAM_2P_SOURCES) \
+  dv/gate/fakeregfile_64x64.sv dv/gate/fakeregfile_128x64.sv
 
 VERILATOR ?= verilator
 MEM_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
   --x-assign unique --x-initial unique
 
 TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros
+TESTS += test-ram-2p test-ram-2p-macros
 
 .PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-verilator
+.PHONY: test-ram-2p test-ram-2p-macros
 test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-verilator
 
 test-mem-arb:
@@ -39,6 +44,13 @@ test-mem-dma:
 # the DMA testbench on the tiled macros, with the testbench's own models of them
 test-mem-macros:
 	$(call sim_run,$(MEM_MACRO_SOURCES),tb_mem_dma,$(SEED))
+
+# the two-port wrapper on its behavioural array and on the register-file models of the gate runs
+test-ram-2p:
+	$(call sim_run,$(MEM_RAM_2P_SOURCES),tb_ram_2p,$(SEED))
+
+test-ram-2p-macros:
+	$(call sim_run,$(MEM_RAM_2P_MACRO_SOURCES),tb_ram_2p,$(SEED))
 
 # the same testbenches built by Verilator, unreset state random
 mem_vl_run = mkdir -p $(MEM_BUILD)/vl && \
