@@ -21,7 +21,9 @@ SYNTH_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
              $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
              $(ASAP7_LIB_DIR)/fakeram7_256x32.lib \
-             $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
+             $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+             $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib \
+             $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 
 SYNTH_FLIST ?= rtl/smg_core.f
 SYNTH_TOP ?= smg_core
