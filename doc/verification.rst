@@ -135,17 +135,22 @@ is run and counted, and does not fail the build.
        (including a store loop against DMA on one word and DAB loads while
        DMA rewrites their rows), the DMA slave's bursts, DECERR, resets and
        streaming rate, on the behavioural RAMs and on the tiled macros
-   * - test-mem-ram2p
-     - the two-port RAM wrapper against a bit-level model, on the
-       behavioural array and on the tiled register-file macros: read data
-       in the cycle after a read, the old row on a read and write of the
-       same row, the bit write mask, and the 64-row and 128-row shapes
+   * - test-ram-2p-btb, test-ram-2p-tags, test-ram-2p-small,
+       test-ram-2p-wide, test-ram-2p-macros
+     - the two-port RAM wrapper against a bit-level row model, in the shapes
+       of a BTB way, the cache tags, a small array and one of three macro
+       columns by two macro rows, on the behavioural array and on the
+       register-file models of ``dv/gate``: read data in the cycle after a
+       read, the old row on a read and write of the same row, undefined data
+       after a cycle without a read, and the bit write mask
    * - test-fetch-align, test-loop-ctrl, test-imem, test-icache,
-       test-icache-16, test-fetch, test-fetch-nocache, test-fetch-rand
+       test-icache-16, test-icache-macros, test-fetch, test-fetch-nocache,
+       test-fetch-rand
      - line extraction at every offset, the three loop-register copies and
        their restores, the program TCM arbiter's DMA bound, cache refill and
        hit-under-refill, invalidates with changed memory and refills in
-       flight, the hot-line loop of the victim choice at 128 and 16 sets, and
+       flight, the hot-line loop of the victim choice at 128 and 16 sets,
+       the cache at 128 sets on the macro models of ``dv/gate``, and
        the whole front end against a line-level model with mispredict
        penalty, zero-bubble loops and return prediction
    * - test-ctrl
@@ -255,6 +260,12 @@ is run and counted, and does not fail the build.
    * - tb-boot-x
      - the FIR boot of tb-boot-full with every flip-flop without a reset
        starting at X
+   * - tb-boot-macros
+     - the two boots of tb-boot-full with ``SMG_ASAP7_MACROS`` defined, so
+       that every RAM is built from the macro models of ``dv/gate``; the
+       random program calls code in external memory through the cache.
+       Only this testbench runs the whole core on the macro models, because
+       the others load memory through the behavioural arrays
    * - tb-case-*
      - directed cases: interrupts in nested and one-line
        loops, an interrupt source disabled just before it fires, debug halt
@@ -317,7 +328,7 @@ Gate-level simulation
 ``make gate`` runs outside CI. It simulates the netlist of ``make synth``
 (``build/synth/smg_core.v``), or a routed netlist given as ``GATE_NETLIST``,
 with the PDK's cell models without timing and with behavioural models of
-the two memory macros from ``dv/gate``. Every flip-flop and memory word
+the memory macros from ``dv/gate``. Every flip-flop and memory word
 starts at X. The boot testbench runs the 16-bit FIR of tb-boot-full,
 loading only the data-memory rows that the program uses. It asserts that the
 AXI handshakes, PREADY, ``halted_o`` and ``idle_o``, and every other bit of
