@@ -170,7 +170,7 @@ Second review
      - Severity
      - Fix
      - Test or run
-   * - S1
+   * - Q1
      - An interrupt placed in front of a line in E2 of a one-line loop left
        no counter copy with the committed passes: the E1 copy counts one
        pass too many and the committed copy lags by the lines still to
@@ -179,14 +179,14 @@ Second review
      - After the older lines commit, the committed counters are copied into
        the E1 and fetch copies before the handler's first line issues.
      - tb-case-irq_one_line_loop; tb-case-irq_nested_loop
-   * - S2
+   * - Q2
      - An interrupt accepted while the line that disables its source was in
        E3 was still entered after that line committed.
      - major
      - After the older lines commit, the entry is checked again under the
        committed state and cancelled if it no longer qualifies.
      - tb-case-irq_disable
-   * - S3
+   * - Q3
      - A one-line loop storing to one word every cycle kept a store to that
        word in the queue, and an overlapping DMA access waited without
        bound.
@@ -195,7 +195,7 @@ Second review
        overlaps queued stores; the outcome follows grant order.
      - make model (plan's rule variant fails, fix passes); tb-case-dma_word;
        test-mem-lsu
-   * - S4
+   * - Q4
      - The asynchronous assertion of one reset changed signals crossing into
        the other domain inside the setup window of its flip-flops.
      - major
@@ -204,7 +204,7 @@ Second review
        the reset asserts; the port behind it refuses transfers at once.
      - tb-reset-core; tb-reset-dbg; test-sys (each reset alone at any
        clock phase)
-   * - S5
+   * - Q5
      - A debug reset alone cleared the saved resume PC and level of a core
        halted inside an interrupt handler.
      - major
