@@ -59,6 +59,10 @@ ifeq ($(DESIGN_NAME),smg_core)
   # The load bypass from the load-store unit into the FP lanes met setup on the global routes but
   # missed by 66 ps once routed and extracted, so the setup repairs aim 50 ps past zero.
   export SETUP_SLACK_MARGIN = 50
+  # Short paths from the issue registers into the address units' E1 registers missed hold at BC
+  # by up to 18 ps once routed, where the clock tree reached the address unit 50 ps later than
+  # the dispatch unit, so the hold repairs aim 30 ps past zero.
+  export HOLD_SLACK_MARGIN = 30
   # the units keep their hierarchy from synthesis to the routed netlist, which is proved
   # equal to the RTL one module at a time
   # the fetch unit is proved by its parts, whose unreset arrays kept its proof from an answer
