@@ -21,7 +21,9 @@ module smg_addr_unit
     output word_t        [1:0] e1_cb_o,
     output word_t              e1_seq_o,
     output flags_t             e1_flags_o,
+`ifndef SYNTHESIS
     output logic               e1_addr_valid_o,
+`endif
     output word_t              e1_addr_o,
     output word_t              e1_addr_up_o,
     output vec_t               e1_st_o,
@@ -33,9 +35,11 @@ module smg_addr_unit
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               e4_mfs_valid_i,
     input  word_t              e4_mfs_data_i,
-    output rf_wr_t       [4:0] e4_wr_o,
     output logic               e4_flags_we_o,
     output flags_t             e4_flags_o,
+`ifndef SYNTHESIS
+    output rf_wr_t       [4:0] e4_wr_o,
+`endif
     input  dbg_reg_req_t       dbg_req_i,
     output word_t              dbg_rdata_o
 );
@@ -43,7 +47,6 @@ module smg_addr_unit
   localparam int unsigned OWN = UNIT_K ? 1 : 0;
   localparam int unsigned OTHER = UNIT_K ? 0 : 1;
   localparam route_e OWN_ROUTE = UNIT_K ? ROUTE_K : ROUTE_J;
-  localparam rf_file_e OWN_FILE = UNIT_K ? RF_K : RF_J;
   localparam logic [2:0] DBG_FILE = UNIT_K ? DREG_K : DREG_J;
   // K's base and length registers answer at debug indices 16 to 31 of file BL
   localparam logic [3:0] DBG_BL_GROUP = UNIT_K ? 4'd1 : 4'd0;
@@ -485,7 +488,9 @@ module smg_addr_unit
       .ptr_next_o  (ptr_next)
   );
 
+`ifndef SYNTHESIS
   assign e1_addr_valid_o = e1_valid_q.mem;
+`endif
 
   // integer operations in E1
 
@@ -621,6 +626,9 @@ module smg_addr_unit
     else if (ctrl_i.commit && e4_flags_we_o) flags_q <= e4_flags_o;
   end
 
+`ifndef SYNTHESIS
+  localparam rf_file_e OWN_FILE = UNIT_K ? RF_K : RF_J;
+
   // commit record entries
   function automatic rf_wr_t to_record(grp_wr_t wr);
     rf_wr_t rec;
@@ -651,6 +659,7 @@ module smg_addr_unit
     e4_wr_o[4] = to_record(
         e4_valid_q.mfs ? as_grp(e4_mfs, e4_mfs_valid_i) : as_grp(e4_link_q, e4_valid_q.link));
   end
+`endif
 
   // debug access
 

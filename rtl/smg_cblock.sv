@@ -24,21 +24,22 @@ module smg_cblock
     output word_t        [1:0] e1_ag_o,
     output flags_t             e1_flags_o,
     input  ld_data_t     [1:0] e4_ld_i,
-    output rf_wr_t       [3:0] e4_wr_o,
     output logic               e4_flags_we_o,
     output flags_t             e4_flags_o,
     output fp_flags_t          e4_fflags_o,
-    output acc_wr_t            e4_acc_o,
     output logic         [2:0] e4_fma_ops_o,
     output logic         [3:0] e4_hfma_ops_o,
     output logic         [3:0] e4_mac_ops_o,
+`ifndef SYNTHESIS
+    output rf_wr_t       [3:0] e4_wr_o,
+    output acc_wr_t            e4_acc_o,
+`endif
     input  dbg_reg_req_t       dbg_req_i,
     output word_t              dbg_rdata_o
 );
 
   localparam int unsigned OWN = BLOCK_Y ? 1 : 0;
   localparam int unsigned OTHER = BLOCK_Y ? 0 : 1;
-  localparam rf_file_e OWN_FILE = BLOCK_Y ? RF_Y : RF_X;
   localparam route_e OWN_ROUTE = BLOCK_Y ? ROUTE_Y : ROUTE_X;
   localparam logic [2:0] DBG_FILE = BLOCK_Y ? DREG_Y : DREG_X;
   localparam logic [2:0] DBG_ACC_FILE = BLOCK_Y ? DREG_YA : DREG_XA;
@@ -569,7 +570,9 @@ module smg_cblock
       .e4_flags_we_o (mac_flags_we),
       .e4_flags_o    (mac_flags),
       .e4_fflags_o   (e4_fflags_o),
+`ifndef SYNTHESIS
       .e4_acc_o      (e4_acc_o),
+`endif
       .e4_fma_ops_o  (e4_fma_ops_o),
       .e4_hfma_ops_o (e4_hfma_ops_o),
       .e4_mac_ops_o  (e4_mac_ops_o),
@@ -617,6 +620,9 @@ module smg_cblock
     else e1_flags_o = flags_q;
   end
 
+`ifndef SYNTHESIS
+  localparam rf_file_e OWN_FILE = BLOCK_Y ? RF_Y : RF_X;
+
   // commit record entries; a line has at most four instructions, so at most
   // four of the five producers are valid and the second load takes a free slot
   function automatic rf_wr_t to_record(grp_wr_t wr);
@@ -642,6 +648,7 @@ module smg_cblock
       else e4_wr_o[0] = to_record(e4_ld_wr[1]);
     end
   end
+`endif
 
   // debug access
 

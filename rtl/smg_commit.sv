@@ -24,21 +24,25 @@ module smg_commit
     input  logic         [       1:0]      e2_uncached_i,
     // the line in E4
     input  fault_t       [       1:0]      e4_fault_i,
-    input  st_rec_t      [       1:0]      e4_st_i,
     input  logic         [       1:0]      e4_wp_halt_i,
     output logic                           e4_unc_go_o,
     input  fp_flags_t    [       1:0]      e4_fflags_i,
     input  logic         [       3:0]      e4_flags_we_i,
     input  flags_t       [       3:0]      e4_flags_i,
-    input  rf_wr_t       [       1:0][3:0] e4_wr_cb_i,
-    input  rf_wr_t       [       1:0][4:0] e4_wr_ag_i,
-    input  acc_wr_t      [       1:0]      e4_acc_i,
     input  logic         [       1:0][2:0] e4_fma_ops_i,
     input  logic         [       1:0][3:0] e4_mac_ops_i,
     input  logic         [       1:0][3:0] e4_hfma_ops_i,
     output logic                           e4_mfs_valid_o,
     output word_t                          e4_mfs_data_o,
     output fp_rm_e                         rm_o,
+`ifndef SYNTHESIS
+    // commit record
+    input  st_rec_t      [       1:0]      e4_st_i,
+    input  rf_wr_t       [       1:0][3:0] e4_wr_cb_i,
+    input  rf_wr_t       [       1:0][4:0] e4_wr_ag_i,
+    input  acc_wr_t      [       1:0]      e4_acc_i,
+    output commit_rec_t                    rec_o,
+`endif
     // front end
     output redirect_t                      e4_redirect_o,
     output logic                           commit_o,
@@ -86,12 +90,8 @@ module smg_commit
     output logic                           ev_stall_frz_o,
     output logic         [       3:0]      ev_fma_ops_o,
     output logic         [       4:0]      ev_mac_ops_o,
-    output logic         [       4:0]      ev_hfma_ops_o,
-    // commit record
-    output commit_rec_t                    rec_o
+    output logic         [       4:0]      ev_hfma_ops_o
 );
-
-  localparam int unsigned CAND_NUM = 30;
 
   // state
 
@@ -99,7 +99,7 @@ module smg_commit
   ctrl_line_t e2_q, e3_q, e4_q;  // not every field is used in every stage
   /* verilator lint_on UNUSEDSIGNAL */
   logic flush_q;
-  logic halted_q, halt_pending_q, step_q, bp_skip_q, idle_q, first_q, halt_rec_q;
+  logic halted_q, halt_pending_q, step_q, bp_skip_q, idle_q, first_q;
   halt_reason_e halt_reason_q;
   word_t dpc_q, arch_npc_q;
   logic [7:0] dlevel_q;
@@ -114,7 +114,6 @@ module smg_commit
   status_t status;
   fpcr_t fpcr;
   word_t epc, evec, ivbase;
-  fp_flags_t fpsr;
   word_t [IRQ_LEVELS-1:0] reti;
   logic [2:0] act_top;
 
@@ -218,7 +217,7 @@ module smg_commit
 
   logic ev_bp, ev_exc, ev_double, ev_commit, ev_serial;
   logic ev_irq_cut, ev_irq_entry, ev_irq_cancel, ev_irq_refetch;
-  logic ev_halt, ev_halt_now, ev_resume, halt_delayed;
+  logic ev_halt, ev_halt_now, ev_resume;
   halt_reason_e halt_reason_d;
   word_t line_next, arch_npc_d, dpc_d, irq_vec_now;
   logic drained, irq_cut_e2;
@@ -293,7 +292,6 @@ module smg_commit
     end
   end
   assign ev_halt = ev_halt_now;
-  assign halt_delayed = ev_halt && (ev_commit || ev_exc || ev_double || ev_irq_entry);
 
   // flushes and pipeline control
 
@@ -350,12 +348,10 @@ module smg_commit
       irq_vec_q <= '0;
       loop_dirty_q <= 1'b0;
       drained_q <= 1'b0;
-      halt_rec_q <= 1'b0;
     end else begin
       first_q <= 1'b0;
       arch_npc_q <= arch_npc_d;
       drained_q <= drained;
-      halt_rec_q <= halt_delayed;
 
       if (halt_req_i && !halted_q) halt_pending_q <= 1'b1;
       if (ev_halt) begin
@@ -409,8 +405,12 @@ module smg_commit
   // system registers
 
   logic sr_wr, dbg_sys;
+  word_t sys_rdata;
+`ifndef SYNTHESIS
   logic sys_rec_valid;
-  word_t sys_rec_data, sys_rdata;
+  word_t sys_rec_data;
+  fp_flags_t fpsr;
+`endif
 
   assign dbg_sys = halted_q && dbg_req_i.valid && dbg_req_i.file == DREG_SYS;
   assign sr_wr = (ev_commit && is_mts) || (dbg_sys && dbg_req_i.write);
@@ -432,8 +432,11 @@ module smg_commit
       .wr_i         (sr_wr),
       .wr_idx_i     (sr_idx_o),
       .wr_data_i    (sr_wdata_o),
+`ifndef SYNTHESIS
       .wr_rec_o     (sys_rec_valid),
       .wr_rec_data_o(sys_rec_data),
+      .fpsr_o       (fpsr),
+`endif
       .rd_idx_i     (sr_idx_o),
       .rd_data_o    (sys_rdata),
       .loop_i       (commit_loop_i),
@@ -455,7 +458,6 @@ module smg_commit
       .flags_i      (e4_flags_i),
       .status_o     (status),
       .fpcr_o       (fpcr),
-      .fpsr_o       (fpsr),
       .epc_o        (epc),
       .evec_o       (evec),
       .ivbase_o     (ivbase),
@@ -489,11 +491,23 @@ module smg_commit
   assign ev_mac_ops_o = ev_commit ? 5'(e4_mac_ops_i[0]) + 5'(e4_mac_ops_i[1]) : 5'd0;
   assign ev_hfma_ops_o = ev_commit ? 5'(e4_hfma_ops_i[0]) + 5'(e4_hfma_ops_i[1]) : 5'd0;
 
-  // commit record
+  // commit record, for the testbench monitor only
+
+`ifndef SYNTHESIS
+  localparam int unsigned CAND_NUM = 30;
 
   rf_wr_t [CAND_NUM-1:0] cand;
   commit_rec_t rec_d;
   logic rec_overflow;
+  logic halt_delayed, halt_rec_q;
+
+  // a halt that ends a committed line is recorded the cycle after that line
+  assign halt_delayed = ev_halt && (ev_commit || ev_exc || ev_double || ev_irq_entry);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) halt_rec_q <= 1'b0;
+    else halt_rec_q <= halt_delayed;
+  end
 
   function automatic rf_wr_t sys_wr(sysreg_idx_t idx, word_t data);
     rf_wr_t w;
@@ -595,6 +609,9 @@ module smg_commit
     end
   end
 
+  `SMG_ASSERT(record_fits, !rec_overflow)
+`endif
+
   // checks
 
   `SMG_ASSERT(commit_needs_e4_line, ctrl_o.commit |-> e4_q.valid)
@@ -604,7 +621,6 @@ module smg_commit
   `SMG_ASSERT(kill_prefix_e2, kill[1] |-> kill[0])
   `SMG_ASSERT(no_commit_on_kill_all, ctrl_o.commit && kill[2] |-> e4_flush)
   `SMG_ASSERT(no_entry_while_halted, halted_q |-> !(ev_commit || ev_exc || ev_irq_entry))
-  `SMG_ASSERT(record_fits, !rec_overflow)
   `SMG_ASSERT(unc_go_needs_line, e4_unc_go_o |-> e4_q.valid)
   `SMG_ASSERT_KNOWN(ctrl_known, ctrl_o)
   `SMG_ASSERT_KNOWN(redirect_known, e4_redirect_o.valid)

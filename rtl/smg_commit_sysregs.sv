@@ -15,8 +15,10 @@ module smg_commit_sysregs
     input  logic                         wr_i,
     input  sysreg_idx_t                  wr_idx_i,
     input  word_t                        wr_data_i,
+`ifndef SYNTHESIS
     output logic                         wr_rec_o,
     output word_t                        wr_rec_data_o,
+`endif
     // reads by MFS or the debugger
     input  sysreg_idx_t                  rd_idx_i,
     output word_t                        rd_data_o,
@@ -41,7 +43,9 @@ module smg_commit_sysregs
     // state
     output status_t                      status_o,
     output fpcr_t                        fpcr_o,
+`ifndef SYNTHESIS
     output fp_flags_t                    fpsr_o,
+`endif
     output word_t                        epc_o,
     output word_t                        evec_o,
     output word_t                        ivbase_o,
@@ -75,6 +79,7 @@ module smg_commit_sysregs
     return idx <= SR_RETI0 + 8'd7;
   endfunction
 
+`ifndef SYNTHESIS
   // value a write leaves, as MFS would read it back
   always_comb begin
     wr_rec_o = wr_i;
@@ -97,6 +102,7 @@ module smg_commit_sysregs
       default: wr_rec_o = 1'b0;
     endcase
   end
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,8 +183,10 @@ module smg_commit_sysregs
   end
 
   assign status_o = status_q;
-  assign fpcr_o = fpcr_q;
+  assign fpcr_o   = fpcr_q;
+`ifndef SYNTHESIS
   assign fpsr_o = fpsr_q;
+`endif
   assign epc_o = epc_q;
   assign evec_o = evec_q;
   assign ivbase_o = ivbase_q;

@@ -224,16 +224,12 @@ module smg_core
   word_t        [           1:0]      e1_xfer;
   word_t        [           1:0]      e1_addr;
   word_t        [           1:0]      e1_addr_up;
-  logic         [           1:0]      e1_addr_valid;
   vec_t         [           1:0]      e1_ag_st;
   ld_data_t     [           1:0]      e4_ld;
   ld_data_t     [           1:0]      e4_ld_next;
-  rf_wr_t       [           1:0][3:0] e4_wr_cb;
-  rf_wr_t       [           1:0][4:0] e4_wr_ag;
   logic         [           3:0]      e4_flags_we;
   flags_t       [           3:0]      e4_flags;
   fp_flags_t    [           1:0]      e4_fflags;
-  acc_wr_t      [           1:0]      e4_acc;
   logic         [           1:0][2:0] e4_fma_ops;
   logic         [           1:0][3:0] e4_hfma_ops;
   logic         [           1:0][3:0] e4_mac_ops;
@@ -242,6 +238,17 @@ module smg_core
 
   // register file reads of the units while halted
   word_t        [DREG_UNITS-1:0]      dbg_unit_rdata;
+
+`ifndef SYNTHESIS
+  // register writes, accumulator writes and stores for the commit record
+  rf_wr_t      [1:0][3:0] e4_wr_cb;
+  rf_wr_t      [1:0][4:0] e4_wr_ag;
+  acc_wr_t     [1:0]      e4_acc;
+  st_rec_t     [1:0]      e4_st;
+  commit_rec_t            rec;
+  logic        [1:0]      e1_addr_valid;
+  logic                   sq_empty;
+`endif
 
   smg_cblock #(
       .BLOCK_Y(1'b0),
@@ -261,14 +268,16 @@ module smg_core
       .e1_ag_o      (e1_cb_ag[0]),
       .e1_flags_o   (e1_flags[FLAG_X]),
       .e4_ld_i      (e4_ld),
-      .e4_wr_o      (e4_wr_cb[0]),
       .e4_flags_we_o(e4_flags_we[FLAG_X]),
       .e4_flags_o   (e4_flags[FLAG_X]),
       .e4_fflags_o  (e4_fflags[0]),
-      .e4_acc_o     (e4_acc[0]),
       .e4_fma_ops_o (e4_fma_ops[0]),
       .e4_hfma_ops_o(e4_hfma_ops[0]),
       .e4_mac_ops_o (e4_mac_ops[0]),
+`ifndef SYNTHESIS
+      .e4_wr_o      (e4_wr_cb[0]),
+      .e4_acc_o     (e4_acc[0]),
+`endif
       .dbg_req_i    (dbg_reg_req),
       .dbg_rdata_o  (dbg_unit_rdata[0])
   );
@@ -291,14 +300,16 @@ module smg_core
       .e1_ag_o      (e1_cb_ag[1]),
       .e1_flags_o   (e1_flags[FLAG_Y]),
       .e4_ld_i      (e4_ld),
-      .e4_wr_o      (e4_wr_cb[1]),
       .e4_flags_we_o(e4_flags_we[FLAG_Y]),
       .e4_flags_o   (e4_flags[FLAG_Y]),
       .e4_fflags_o  (e4_fflags[1]),
-      .e4_acc_o     (e4_acc[1]),
       .e4_fma_ops_o (e4_fma_ops[1]),
       .e4_hfma_ops_o(e4_hfma_ops[1]),
       .e4_mac_ops_o (e4_mac_ops[1]),
+`ifndef SYNTHESIS
+      .e4_wr_o      (e4_wr_cb[1]),
+      .e4_acc_o     (e4_acc[1]),
+`endif
       .dbg_req_i    (dbg_reg_req),
       .dbg_rdata_o  (dbg_unit_rdata[1])
   );
@@ -318,7 +329,6 @@ module smg_core
       .e1_cb_o        (e1_ag_cb[0]),
       .e1_seq_o       (e1_seq_j),
       .e1_flags_o     (e1_flags[FLAG_J]),
-      .e1_addr_valid_o(e1_addr_valid[0]),
       .e1_addr_o      (e1_addr[0]),
       .e1_addr_up_o   (e1_addr_up[0]),
       .e1_st_o        (e1_ag_st[0]),
@@ -327,9 +337,12 @@ module smg_core
       .e4_ld_next_i   (e4_ld_next),
       .e4_mfs_valid_i (e4_mfs_valid),
       .e4_mfs_data_i  (e4_mfs_data),
-      .e4_wr_o        (e4_wr_ag[0]),
       .e4_flags_we_o  (e4_flags_we[FLAG_J]),
       .e4_flags_o     (e4_flags[FLAG_J]),
+`ifndef SYNTHESIS
+      .e1_addr_valid_o(e1_addr_valid[0]),
+      .e4_wr_o        (e4_wr_ag[0]),
+`endif
       .dbg_req_i      (dbg_reg_req),
       .dbg_rdata_o    (dbg_unit_rdata[2])
   );
@@ -349,7 +362,6 @@ module smg_core
       .e1_cb_o        (e1_ag_cb[1]),
       .e1_seq_o       (e1_seq_k),
       .e1_flags_o     (e1_flags[FLAG_K]),
-      .e1_addr_valid_o(e1_addr_valid[1]),
       .e1_addr_o      (e1_addr[1]),
       .e1_addr_up_o   (e1_addr_up[1]),
       .e1_st_o        (e1_ag_st[1]),
@@ -358,9 +370,12 @@ module smg_core
       .e4_ld_next_i   (e4_ld_next),
       .e4_mfs_valid_i (1'b0),
       .e4_mfs_data_i  ('0),
-      .e4_wr_o        (e4_wr_ag[1]),
       .e4_flags_we_o  (e4_flags_we[FLAG_K]),
       .e4_flags_o     (e4_flags[FLAG_K]),
+`ifndef SYNTHESIS
+      .e1_addr_valid_o(e1_addr_valid[1]),
+      .e4_wr_o        (e4_wr_ag[1]),
+`endif
       .dbg_req_i      (dbg_reg_req),
       .dbg_rdata_o    (dbg_unit_rdata[3])
   );
@@ -368,12 +383,8 @@ module smg_core
   // load-store unit and data memory
 
   logic                                lsu_e2_wait;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                sq_empty;  // the store queue drains on its own while halted
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                lsu_freeze;
   fault_t       [           1:0]       e4_fault;
-  st_rec_t      [           1:0]       e4_st;
   logic                                e4_unc_go;
   logic         [    WP_NUM-1:0][31:0] wp_lo;
   logic         [    WP_NUM-1:0][31:0] wp_hi;
@@ -423,10 +434,12 @@ module smg_core
       .e4_fault_o          (e4_fault),
       .e4_ld_o             (e4_ld),
       .e4_ld_next_o        (e4_ld_next),
+`ifndef SYNTHESIS
       .e4_st_o             (e4_st),
+      .sq_empty_o          (sq_empty),
+`endif
       .e4_unc_go_i         (e4_unc_go),
       .freeze_o            (lsu_freeze),
-      .sq_empty_o          (sq_empty),
       .wp_lo_i             (wp_lo),
       .wp_hi_i             (wp_hi),
       .wp_en_i             (wp_en),
@@ -540,10 +553,6 @@ module smg_core
   logic         [         4:0] ev_hfma_ops;
   logic         [         4:0] ev_mac_ops;
   word_t        [PERF_NUM-1:0] perf_counters;
-  // the commit record is read by the testbench monitor only
-  /* verilator lint_off UNUSEDSIGNAL */
-  commit_rec_t                 rec;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   smg_commit #(
       .FPU_EN   (FPU_EN),
@@ -562,21 +571,24 @@ module smg_core
       .e1_redirect_i   (e1_redirect.valid),
       .e2_uncached_i   (e2_uncached),
       .e4_fault_i      (e4_fault),
-      .e4_st_i         (e4_st),
       .e4_wp_halt_i    (e4_wp_halt),
       .e4_unc_go_o     (e4_unc_go),
       .e4_fflags_i     (e4_fflags),
       .e4_flags_we_i   (e4_flags_we),
       .e4_flags_i      (e4_flags),
-      .e4_wr_cb_i      (e4_wr_cb),
-      .e4_wr_ag_i      (e4_wr_ag),
-      .e4_acc_i        (e4_acc),
       .e4_fma_ops_i    (e4_fma_ops),
       .e4_hfma_ops_i   (e4_hfma_ops),
       .e4_mac_ops_i    (e4_mac_ops),
       .e4_mfs_valid_o  (e4_mfs_valid),
       .e4_mfs_data_o   (e4_mfs_data),
       .rm_o            (rm),
+`ifndef SYNTHESIS
+      .e4_st_i         (e4_st),
+      .e4_wr_cb_i      (e4_wr_cb),
+      .e4_wr_ag_i      (e4_wr_ag),
+      .e4_acc_i        (e4_acc),
+      .rec_o           (rec),
+`endif
       .e4_redirect_o   (e4_redirect),
       .commit_o        (commit_line),
       .commit_loop_fx_o(commit_loop_fx),
@@ -620,8 +632,7 @@ module smg_core
       .ev_stall_frz_o  (ev_stall_frz),
       .ev_fma_ops_o    (ev_fma_ops),
       .ev_hfma_ops_o   (ev_hfma_ops),
-      .ev_mac_ops_o    (ev_mac_ops),
-      .rec_o           (rec)
+      .ev_mac_ops_o    (ev_mac_ops)
   );
 
   smg_intc u_intc (

@@ -25,7 +25,9 @@ module smg_imac
     input  logic      [        2:0] dbg_acc_idx_i,
     input  acc_t                    dbg_acc_data_i,
     output quad_t                   e3_result_o,
+`ifndef SYNTHESIS
     output acc_t      [ACC_NUM-1:0] e4_acc_data_o,
+`endif
     output acc_t      [ACC_NUM-1:0] acc_o
 );
 
@@ -209,7 +211,9 @@ module smg_imac
     if (e4_load_i) e4_acc_q <= acc_sum;
   end
 
+`ifndef SYNTHESIS
   assign e4_acc_data_o = e4_acc_q;
+`endif
 
   // accumulators, written at commit
 

@@ -22,10 +22,14 @@ module smg_lsu
     output fault_t       [           1:0]       e4_fault_o,
     output ld_data_t     [           1:0]       e4_ld_o,
     output ld_data_t     [           1:0]       e4_ld_next_o,
+`ifndef SYNTHESIS
     output st_rec_t      [           1:0]       e4_st_o,
+`endif
     input  logic                                e4_unc_go_i,
     output logic                                freeze_o,
+`ifndef SYNTHESIS
     output logic                                sq_empty_o,
+`endif
     input  logic         [           1:0][31:0] wp_lo_i,
     input  logic         [           1:0][31:0] wp_hi_i,
     input  logic         [           1:0]       wp_en_i,
@@ -383,19 +387,21 @@ module smg_lsu
         end
       end
 
-      e4_ld_o[p]          = '0;
-      e4_ld_o[p].valid    = e4_valid_q[p] && !e4_acc_q[p].store;
-      e4_ld_o[p].route    = e4_acc_q[p].route;
-      e4_ld_o[p].reg_idx  = e4_acc_q[p].reg_idx;
-      e4_ld_o[p].n        = e4_acc_q[p].n;
-      e4_ld_o[p].data     = e4_data_q[p];
+      e4_ld_o[p]         = '0;
+      e4_ld_o[p].valid   = e4_valid_q[p] && !e4_acc_q[p].store;
+      e4_ld_o[p].route   = e4_acc_q[p].route;
+      e4_ld_o[p].reg_idx = e4_acc_q[p].reg_idx;
+      e4_ld_o[p].n       = e4_acc_q[p].n;
+      e4_ld_o[p].data    = e4_data_q[p];
 
+`ifndef SYNTHESIS
       e4_st_o[p]          = '0;
       e4_st_o[p].valid    = e4_valid_q[p] && e4_acc_q[p].store;
       e4_st_o[p].addr     = e4_acc_q[p].addr;
       e4_st_o[p].count    = grp_count(e4_acc_q[p].n);
       e4_st_o[p].data     = e4_st_q[p];
       e4_st_o[p].uncached = e4_acc_q[p].ext;
+`endif
     end
   end
 
@@ -647,8 +653,10 @@ module smg_lsu
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.is_stall, dbg_addr_q[31:18], dbg_addr_q[1:0]};
 
-  assign sq_empty_o    = sq_empty;
-  assign e2_wait_o     = e2_wait_q;
+`ifndef SYNTHESIS
+  assign sq_empty_o = sq_empty;
+`endif
+  assign e2_wait_o = e2_wait_q;
 
   // the event comes from this cycle's arbitration, so the volatile counter takes it a cycle late
   logic bank_dma_q;

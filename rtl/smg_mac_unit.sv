@@ -23,7 +23,9 @@ module smg_mac_unit
     output logic                     e4_flags_we_o,
     output flags_t                   e4_flags_o,
     output fp_flags_t                e4_fflags_o,
+`ifndef SYNTHESIS
     output acc_wr_t                  e4_acc_o,
+`endif
     output logic       [        2:0] e4_fma_ops_o,
     output logic       [        3:0] e4_hfma_ops_o,
     output logic       [        3:0] e4_mac_ops_o,
@@ -163,7 +165,9 @@ module smg_mac_unit
   logic [ACC_NUM-1:0] e4_acc_we;
   logic [ACC_NUM-1:0] e4_acc_fwd_q;
   quad_t acc_result;
+`ifndef SYNTHESIS
   acc_t [ACC_NUM-1:0] e4_acc_data;
+`endif
 
   assign im_e2_load = e2_advance && e1_valid_i && (e1_ctl.imac || e1_ctl.imc.accwr);
   assign im_e3_load = !ctrl_i.freeze && !ctrl_i.e2_wait && e2_valid_q &&
@@ -203,7 +207,9 @@ module smg_mac_unit
       .dbg_acc_idx_i (dbg_acc_idx_i),
       .dbg_acc_data_i(dbg_acc_data_i),
       .e3_result_o   (acc_result),
+`ifndef SYNTHESIS
       .e4_acc_data_o (e4_acc_data),
+`endif
       .acc_o         (acc_o)
   );
 
@@ -252,8 +258,10 @@ module smg_mac_unit
   assign e4_flags_we_o = e4_valid_q && e4_ctl_q.flags_we;
   assign e4_flags_o = e4_flags_q;
   assign e4_fflags_o = e4_valid_q ? e4_fflags_q : '0;
+`ifndef SYNTHESIS
   assign e4_acc_o.mask = e4_acc_we;
   assign e4_acc_o.data = e4_acc_data;
+`endif
 
   always_comb begin
     e4_fma_ops_o  = '0;
