@@ -277,30 +277,41 @@ module smg_addr_unit
     bypass_src[2][4] = e4_ld_wr[1];
   end
 
+`ifndef SYNTHESIS
   word_t [FAST_LAST:FAST_FIRST] fast_ref;
+`endif
 
-  // The operands of the integer ops and of the address have a forward of their own below. The
-  // shared one still runs beside it for them, as the reference of a check.
+  // The operands of the integer ops and of the address have a forward of their own below. In
+  // simulation the shared one still runs beside it for them, as the reference of a check.
   for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
-    word_t value;
-
-    smg_bypass #(
-        .STAGES(3),
-        .SLOTS (5)
-    ) u_bypass (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .idx_i  (e1_idx_q[i]),
-        .value_i(e1_opnd_q[i]),
-        .src_i  (bypass_src),
-        .value_o(value)
-    );
-
     if (i <= FAST_LAST) begin : g_fast
-      assign e1_opnd[i]  = fast_opnd[i];
-      assign fast_ref[i] = value;
+      assign e1_opnd[i] = fast_opnd[i];
+
+`ifndef SYNTHESIS
+      smg_bypass #(
+          .STAGES(3),
+          .SLOTS (5)
+      ) u_bypass (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .idx_i  (e1_idx_q[i]),
+          .value_i(e1_opnd_q[i]),
+          .src_i  (bypass_src),
+          .value_o(fast_ref[i])
+      );
+`endif
     end else begin : g_other
-      assign e1_opnd[i] = value;
+      smg_bypass #(
+          .STAGES(3),
+          .SLOTS (5)
+      ) u_bypass (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .idx_i  (e1_idx_q[i]),
+          .value_i(e1_opnd_q[i]),
+          .src_i  (bypass_src),
+          .value_o(e1_opnd[i])
+      );
     end
   end
 
@@ -681,10 +692,12 @@ module smg_addr_unit
 
   // checks
 
+`ifndef SYNTHESIS
   logic [5:0] e4_writes;
   always_comb begin
     for (int p = 0; p < WR_PORTS; p++) e4_writes[p] = rf_wr[p].valid;
   end
+`endif
 
   `SMG_ASSERT(CommitNotFrozen_A, ctrl_i.commit |-> !ctrl_i.freeze)
   `SMG_ASSERT(WriteNeedsLine_A, (|e4_writes) |-> e4_valid_q.line && !e4_valid_q.dead)

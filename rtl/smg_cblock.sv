@@ -416,9 +416,7 @@ module smg_cblock
   // Bypass sources. A line in IS enters E1 as the lines now in E2 and E3 move to
   // E3 and E4, so their writes give the positions of the producers for the selects.
   byp_pos_t [BYP_SRCS-1:0] is_byp_pos;
-  byp_pos_t [BYP_SRCS-1:0] e1_byp_pos;
   vec_t     [BYP_SRCS-1:0] e1_byp_data;
-  logic                    e1_byp_check;
 
   always_comb begin
     is_byp_pos                      = '0;
@@ -452,7 +450,11 @@ module smg_cblock
     end
   end
 
+`ifndef SYNTHESIS
   // the same positions from the E3 and E4 writes, for the checks
+  byp_pos_t [BYP_SRCS-1:0] e1_byp_pos;
+  logic                    e1_byp_check;
+
   function automatic byp_pos_t wr_pos(logic valid, cb_idx_t base, logic [1:0] lsz);
     byp_pos_t pos;
     pos.valid      = valid;
@@ -476,6 +478,7 @@ module smg_cblock
   end
 
   assign e1_byp_check = e1_valid_q.line && !e1_valid_q.dead && !ctrl_i.kill[0];
+`endif
 
   // A held line takes its operand register alone from its second E1 cycle on,
   // because its producers move on while it waits.
@@ -674,10 +677,12 @@ module smg_cblock
 
   // checks
 
+`ifndef SYNTHESIS
   logic [4:0] e4_producers;
   assign e4_producers = {
     e4_alu_wr.valid, e4_shf_wr.valid, e4_mac_wr.valid, e4_ld_wr[0].valid, e4_ld_wr[1].valid
   };
+`endif
 
   `SMG_ASSERT(CommitNotFrozen_A, ctrl_i.commit |-> !ctrl_i.freeze)
   `SMG_ASSERT(WriteNeedsLine_A, ctrl_i.commit && (|e4_producers) |-> e4_valid_q.line)

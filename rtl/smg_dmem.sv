@@ -199,6 +199,7 @@ module smg_dmem
   end
 
   // one row per half for each port, one half-bank for DMA
+`ifndef SYNTHESIS
   logic [HALF_BANKS-1:0] dma_gnt_vec;
   logic [1:0][1:0][BANKS-1:0] port_data_vec;
 
@@ -210,6 +211,7 @@ module smg_dmem
       end
     end
   end
+`endif
 
   `SMG_ASSERT_ONEHOT0(DmaOneHalfBank_A, dma_gnt_vec)
   `SMG_ASSERT(PortOneRowPerHalf_A, $onehot0(port_data_vec[0][0]) && $onehot0(port_data_vec[0][1])

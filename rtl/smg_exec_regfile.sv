@@ -59,10 +59,12 @@ module smg_exec_regfile
     `SMG_ASSERT(WriteInRange_A, wr_i[p].valid |-> 32'(wr_i[p].base) < REGS)
   end
 
+`ifndef SYNTHESIS
   logic [WR_PORTS-1:0] port_valid;
   for (genvar p = 0; p < WR_PORTS; p++) begin : gen_port_valid
     assign port_valid[p] = wr_i[p].valid;
   end
+`endif
   `SMG_ASSERT(DebugWriteAlone_A, dbg_we_i |-> port_valid == '0 && !$isunknown(dbg_wdata_i))
 
 endmodule

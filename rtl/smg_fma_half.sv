@@ -469,7 +469,6 @@ module smg_fma_half
   logic [LZC_W-1:0] norm_shift;
   logic [SUM_W-1:0] norm;
   exp_t exp_less;
-  exp_t exp_res;
   logic lsb_bit;
   logic rnd_bit;
   logic stk_bit;
@@ -498,7 +497,6 @@ module smg_fma_half
     norm_shift = e3_shift_q;
     norm = e3_mag_q << norm_shift;
     exp_less = e3_limit_q - exp_t'(norm_shift);
-    exp_res = exp_less + exp_t'(1);
     exact_zero = e3_mag_q == '0 && !e3_sticky_q;
 
     // rounding point and one-bit-wider rounding for tininess, by format
@@ -587,6 +585,11 @@ module smg_fma_half
   };
 
   // checks
+`ifndef SYNTHESIS
+  exp_t exp_res;
+  assign exp_res = exp_less + exp_t'(1);
+`endif
+
   `SMG_ASSERT(CtlKnownE1, e2_load_i |-> !$isunknown(e1_ctl_i))
   `SMG_ASSERT(KindHalfE1, e2_load_i |-> !(e1_ctl_i.kind inside {FK_F2I, FK_I2F}))
   `SMG_ASSERT(CtlKnownE3, e3_valid_i |-> !$isunknown({e3_ctl_i, e3_rm_i}))

@@ -515,7 +515,6 @@ module smg_fma_lane
   logic [FMA_LZC_W-1:0] norm_shift;
   logic [FMA_W-1:0] norm;
   exp_t exp_less;
-  exp_t exp_res;
   logic [FP_MANT_W-1:0] mant;
   logic rnd_bit;
   logic stk_bit;
@@ -533,7 +532,6 @@ module smg_fma_lane
     norm_shift = lzc_done(e3_lzc_q);
     norm = e3_mag_q << norm_shift;
     exp_less = e3_limit_q - exp_t'(norm_shift);
-    exp_res = exp_less + exp_t'(1);
 
     mant = norm[FMA_W-1-:FP_MANT_W];
     rnd_bit = norm[ADD_LSB-1];
@@ -693,6 +691,11 @@ module smg_fma_lane
   assign unused_zero = uz.zero;
 
   // checks
+`ifndef SYNTHESIS
+  exp_t exp_res;
+  assign exp_res = exp_less + exp_t'(1);
+`endif
+
   `SMG_ASSERT(CtlKnownE1, e2_load_i |-> !$isunknown(e1_ctl_i))
   `SMG_ASSERT(ResultKnownE3, e3_valid_i |-> !$isunknown({e3_result_o, e3_fflags_o, e3_cmp_o}))
   `SMG_ASSERT(

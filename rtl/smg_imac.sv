@@ -234,6 +234,7 @@ module smg_imac
   assign unused_ctl = ^{e1_ctl_i, e3_ctl_i};
 
   // checks
+`ifndef SYNTHESIS
   acc_t [ACC_NUM-1:0] acc_written;
 
   always_comb begin
@@ -247,6 +248,7 @@ module smg_imac
       src_onehot[m] = $onehot(e1_mul_i.a_src[m]) && $onehot(e1_mul_i.b_src[m]);
     end
   end
+`endif
 
   `SMG_ASSERT(OperandSelectOnehot, e2_load_i && !e1_ctl_i.accwr |-> &src_onehot)
   `SMG_ASSERT(NoDebugWriteAtCommit, !(dbg_acc_we_i && commit_i && e4_acc_we_i != '0))

@@ -38,11 +38,6 @@ module smg_mac_unit
   // E1 control, decoded in IS but for the rounding mode, which is read in E1
 
   mac_ctl_t e1_ctl;
-  logic [3:0] e1_words;
-  logic [3:0] e1_lanes;
-
-  assign e1_words = grp_count(e1_op_i.sz);
-  assign e1_lanes = e1_words << 1;
 
   always_comb begin
     e1_ctl = e1_ctl_i;
@@ -278,6 +273,9 @@ module smg_mac_unit
 
   // checks
 
+`ifndef SYNTHESIS
+  logic [3:0] e1_words;
+  logic [3:0] e1_lanes;
   quad_t e4_data_active;
   logic [3:0] e1_acc_span;
   logic [3:0] e1_read_span;
@@ -288,10 +286,13 @@ module smg_mac_unit
     for (int k = 0; k < 4; k++) e4_data_active[k] = 4'(k) < e4_words ? e4_data_q[k] : '0;
   end
 
-  assign e1_acc_span   = e1_ctl.imac ? e1_lanes : e1_words;
-  assign e1_read_span  = e1_op_i.op inside {MAC_EXTR_H, MAC_EXTT_H} ? e1_lanes : e1_words;
-  assign e1_acc_align  = e1_op_i.rd[2:0] & 3'(e1_acc_span - 4'd1);
+  assign e1_words = grp_count(e1_op_i.sz);
+  assign e1_lanes = e1_words << 1;
+  assign e1_acc_span = e1_ctl.imac ? e1_lanes : e1_words;
+  assign e1_read_span = e1_op_i.op inside {MAC_EXTR_H, MAC_EXTT_H} ? e1_lanes : e1_words;
+  assign e1_acc_align = e1_op_i.rd[2:0] & 3'(e1_acc_span - 4'd1);
   assign e1_read_align = e1_op_i.rs1[2:0] & 3'(e1_read_span - 4'd1);
+`endif
 
   `SMG_ASSERT_KNOWN(CtrlKnown, {ctrl_i, e1_valid_i, dbg_acc_we_i})
   `SMG_ASSERT_KNOWN(ValidKnown, {e2_valid_q, e3_valid_q, e4_valid_q})

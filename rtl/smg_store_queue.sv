@@ -162,10 +162,12 @@ module smg_store_queue
   `SMG_ASSERT(HeadValid_A, (count_q != '0) == head.valid)
   `SMG_ASSERT(HeadPending_A, head.valid |-> head.even_pend || head.odd_pend)
   `SMG_ASSERT(GrantOnlyRequested_A, (gnt_i & ~req_o.hb) == '0)
+`ifndef SYNTHESIS
   logic [SQ_DEPTH-1:0] valid_vec;
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) valid_vec[i] = entry_q[i].valid;
   end
+`endif
   `SMG_ASSERT(ValidCount_A, $countones(valid_vec) == int'(count_q))
   `SMG_ASSERT(UrgentAge_A, age_q <= SQ_AGE_W'(SQ_AGE_URGENT))
 
