@@ -12,7 +12,7 @@ RTL_BUILDS := full nofpu noicache min
 # shell snippet: file list of build $$b
 FLIST = f=rtl/smg_core.f; [ $$b = full ] || f=rtl/smg_core_$$b.f
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model format clean
+.PHONY: all ci lint lint-verilator lint-synthesis lint-slang elab test model format clean
 
 all: lint elab test
 
@@ -22,12 +22,19 @@ ci: lint elab test formal formal-sim mutants coverage
 	@cat $(BUILD_DIR)/logs/summary.txt
 
 # lint: Verilator -Wall and slang on every shipped build
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-synthesis lint-slang
 
 lint-verilator:
 	@set -e; for b in $(RTL_BUILDS); do \
 	  echo "lint (verilator) $$b"; $(FLIST); \
 	  verilator --lint-only -Wall --top-module smg_core lint/verilator.vlt -F $$f; \
+	done
+
+# the synthesis view has no assertions, so a signal kept for the testbench shows up unread
+lint-synthesis:
+	@set -e; for b in $(RTL_BUILDS); do \
+	  echo "lint (verilator, synthesis view) $$b"; $(FLIST); \
+	  verilator --lint-only -Wall -DSYNTHESIS --top-module smg_core lint/verilator.vlt -F $$f; \
 	done
 
 lint-slang:

@@ -167,8 +167,10 @@ Commit record
 -------------
 
 The commit stage drives a commit record (``commit_rec_t`` of ``smg_pkg``)
-on the output ``rec_o`` of ``smg_commit``. It is valid for one cycle for
-each of these events:
+on the output ``rec_o`` of ``smg_commit``. The record exists in simulation
+only. It and the unit ports that fill it are left out when ``SYNTHESIS`` is
+defined, so the netlist has neither. It is valid for one cycle for each of
+these events:
 
 .. list-table::
    :header-rows: 1

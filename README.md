@@ -67,7 +67,7 @@ runs, in order:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the four builds (full, without FP, without the cache, without both) |
+| `make lint` | Verilator -Wall and slang on the four builds (full, without FP, without the cache, without both), and Verilator -Wall on their synthesis view, where a signal that nothing reads is an error |
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller and AXI master, and the same properties in the simulator |
