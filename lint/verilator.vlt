@@ -31,8 +31,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/smg_fma_half.sv" -match "*'rst_ni'*"
 lint_off -rule UNUSEDSIGNAL -file "*/smg_addr_calc.sv" -match "*'valid_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/smg_fma_half.sv" -match "*'e3_valid_i'*"
 
-// whole control structs passed to a unit that reads some fields; the compute block and the MAC
-// unit read the rest (write size, write enables, later-stage fields, the E1 rounding mode)
+// whole control structs passed to a unit that reads some fields. The compute block reads the
+// write size and enables, the MAC unit the later-stage fields and its own rounding mode input.
+// The E2 arrangement fields of the ALU and shifter, and the shifter's E2 size, are read by their
+// checks only, so synthesis drops those flip-flops of the compute block.
 lint_off -rule UNUSEDSIGNAL -file "*/smg_alu.sv" -match "*'e2_ctl_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/smg_shifter.sv" -match "*'e2_ctl_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/smg_imac.sv" -match "*'e2_ctl_i'*"
