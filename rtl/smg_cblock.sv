@@ -24,21 +24,22 @@ module smg_cblock
     output word_t        [1:0] e1_ag_o,
     output flags_t             e1_flags_o,
     input  ld_data_t     [1:0] e4_ld_i,
-    output rf_wr_t       [3:0] e4_wr_o,
     output logic               e4_flags_we_o,
     output flags_t             e4_flags_o,
     output fp_flags_t          e4_fflags_o,
-    output acc_wr_t            e4_acc_o,
     output logic         [2:0] e4_fma_ops_o,
     output logic         [3:0] e4_hfma_ops_o,
     output logic         [3:0] e4_mac_ops_o,
+`ifndef SYNTHESIS
+    output rf_wr_t       [3:0] e4_wr_o,
+    output acc_wr_t            e4_acc_o,
+`endif
     input  dbg_reg_req_t       dbg_req_i,
     output word_t              dbg_rdata_o
 );
 
   localparam int unsigned OWN = BLOCK_Y ? 1 : 0;
   localparam int unsigned OTHER = BLOCK_Y ? 0 : 1;
-  localparam rf_file_e OWN_FILE = BLOCK_Y ? RF_Y : RF_X;
   localparam route_e OWN_ROUTE = BLOCK_Y ? ROUTE_Y : ROUTE_X;
   localparam logic [2:0] DBG_FILE = BLOCK_Y ? DREG_Y : DREG_X;
   localparam logic [2:0] DBG_ACC_FILE = BLOCK_Y ? DREG_YA : DREG_XA;
@@ -415,9 +416,7 @@ module smg_cblock
   // Bypass sources. A line in IS enters E1 as the lines now in E2 and E3 move to
   // E3 and E4, so their writes give the positions of the producers for the selects.
   byp_pos_t [BYP_SRCS-1:0] is_byp_pos;
-  byp_pos_t [BYP_SRCS-1:0] e1_byp_pos;
   vec_t     [BYP_SRCS-1:0] e1_byp_data;
-  logic                    e1_byp_check;
 
   always_comb begin
     is_byp_pos                      = '0;
@@ -451,7 +450,11 @@ module smg_cblock
     end
   end
 
+`ifndef SYNTHESIS
   // the same positions from the E3 and E4 writes, for the checks
+  byp_pos_t [BYP_SRCS-1:0] e1_byp_pos;
+  logic                    e1_byp_check;
+
   function automatic byp_pos_t wr_pos(logic valid, cb_idx_t base, logic [1:0] lsz);
     byp_pos_t pos;
     pos.valid      = valid;
@@ -475,6 +478,7 @@ module smg_cblock
   end
 
   assign e1_byp_check = e1_valid_q.line && !e1_valid_q.dead && !ctrl_i.kill[0];
+`endif
 
   // A held line takes its operand register alone from its second E1 cycle on,
   // because its producers move on while it waits.
@@ -569,7 +573,9 @@ module smg_cblock
       .e4_flags_we_o (mac_flags_we),
       .e4_flags_o    (mac_flags),
       .e4_fflags_o   (e4_fflags_o),
+`ifndef SYNTHESIS
       .e4_acc_o      (e4_acc_o),
+`endif
       .e4_fma_ops_o  (e4_fma_ops_o),
       .e4_hfma_ops_o (e4_hfma_ops_o),
       .e4_mac_ops_o  (e4_mac_ops_o),
@@ -617,6 +623,9 @@ module smg_cblock
     else e1_flags_o = flags_q;
   end
 
+`ifndef SYNTHESIS
+  localparam rf_file_e OWN_FILE = BLOCK_Y ? RF_Y : RF_X;
+
   // commit record entries; a line has at most four instructions, so at most
   // four of the five producers are valid and the second load takes a free slot
   function automatic rf_wr_t to_record(grp_wr_t wr);
@@ -642,6 +651,7 @@ module smg_cblock
       else e4_wr_o[0] = to_record(e4_ld_wr[1]);
     end
   end
+`endif
 
   // debug access
 
@@ -667,10 +677,12 @@ module smg_cblock
 
   // checks
 
+`ifndef SYNTHESIS
   logic [4:0] e4_producers;
   assign e4_producers = {
     e4_alu_wr.valid, e4_shf_wr.valid, e4_mac_wr.valid, e4_ld_wr[0].valid, e4_ld_wr[1].valid
   };
+`endif
 
   `SMG_ASSERT(CommitNotFrozen_A, ctrl_i.commit |-> !ctrl_i.freeze)
   `SMG_ASSERT(WriteNeedsLine_A, ctrl_i.commit && (|e4_producers) |-> e4_valid_q.line)

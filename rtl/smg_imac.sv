@@ -25,7 +25,9 @@ module smg_imac
     input  logic      [        2:0] dbg_acc_idx_i,
     input  acc_t                    dbg_acc_data_i,
     output quad_t                   e3_result_o,
+`ifndef SYNTHESIS
     output acc_t      [ACC_NUM-1:0] e4_acc_data_o,
+`endif
     output acc_t      [ACC_NUM-1:0] acc_o
 );
 
@@ -209,7 +211,9 @@ module smg_imac
     if (e4_load_i) e4_acc_q <= acc_sum;
   end
 
+`ifndef SYNTHESIS
   assign e4_acc_data_o = e4_acc_q;
+`endif
 
   // accumulators, written at commit
 
@@ -230,6 +234,7 @@ module smg_imac
   assign unused_ctl = ^{e1_ctl_i, e3_ctl_i};
 
   // checks
+`ifndef SYNTHESIS
   acc_t [ACC_NUM-1:0] acc_written;
 
   always_comb begin
@@ -243,6 +248,7 @@ module smg_imac
       src_onehot[m] = $onehot(e1_mul_i.a_src[m]) && $onehot(e1_mul_i.b_src[m]);
     end
   end
+`endif
 
   `SMG_ASSERT(OperandSelectOnehot, e2_load_i && !e1_ctl_i.accwr |-> &src_onehot)
   `SMG_ASSERT(NoDebugWriteAtCommit, !(dbg_acc_we_i && commit_i && e4_acc_we_i != '0))

@@ -23,7 +23,9 @@ module smg_mac_unit
     output logic                     e4_flags_we_o,
     output flags_t                   e4_flags_o,
     output fp_flags_t                e4_fflags_o,
+`ifndef SYNTHESIS
     output acc_wr_t                  e4_acc_o,
+`endif
     output logic       [        2:0] e4_fma_ops_o,
     output logic       [        3:0] e4_hfma_ops_o,
     output logic       [        3:0] e4_mac_ops_o,
@@ -36,11 +38,6 @@ module smg_mac_unit
   // E1 control, decoded in IS but for the rounding mode, which is read in E1
 
   mac_ctl_t e1_ctl;
-  logic [3:0] e1_words;
-  logic [3:0] e1_lanes;
-
-  assign e1_words = grp_count(e1_op_i.sz);
-  assign e1_lanes = e1_words << 1;
 
   always_comb begin
     e1_ctl = e1_ctl_i;
@@ -163,7 +160,9 @@ module smg_mac_unit
   logic [ACC_NUM-1:0] e4_acc_we;
   logic [ACC_NUM-1:0] e4_acc_fwd_q;
   quad_t acc_result;
+`ifndef SYNTHESIS
   acc_t [ACC_NUM-1:0] e4_acc_data;
+`endif
 
   assign im_e2_load = e2_advance && e1_valid_i && (e1_ctl.imac || e1_ctl.imc.accwr);
   assign im_e3_load = !ctrl_i.freeze && !ctrl_i.e2_wait && e2_valid_q &&
@@ -203,7 +202,9 @@ module smg_mac_unit
       .dbg_acc_idx_i (dbg_acc_idx_i),
       .dbg_acc_data_i(dbg_acc_data_i),
       .e3_result_o   (acc_result),
+`ifndef SYNTHESIS
       .e4_acc_data_o (e4_acc_data),
+`endif
       .acc_o         (acc_o)
   );
 
@@ -252,8 +253,10 @@ module smg_mac_unit
   assign e4_flags_we_o = e4_valid_q && e4_ctl_q.flags_we;
   assign e4_flags_o = e4_flags_q;
   assign e4_fflags_o = e4_valid_q ? e4_fflags_q : '0;
+`ifndef SYNTHESIS
   assign e4_acc_o.mask = e4_acc_we;
   assign e4_acc_o.data = e4_acc_data;
+`endif
 
   always_comb begin
     e4_fma_ops_o  = '0;
@@ -270,6 +273,9 @@ module smg_mac_unit
 
   // checks
 
+`ifndef SYNTHESIS
+  logic [3:0] e1_words;
+  logic [3:0] e1_lanes;
   quad_t e4_data_active;
   logic [3:0] e1_acc_span;
   logic [3:0] e1_read_span;
@@ -280,10 +286,13 @@ module smg_mac_unit
     for (int k = 0; k < 4; k++) e4_data_active[k] = 4'(k) < e4_words ? e4_data_q[k] : '0;
   end
 
-  assign e1_acc_span   = e1_ctl.imac ? e1_lanes : e1_words;
-  assign e1_read_span  = e1_op_i.op inside {MAC_EXTR_H, MAC_EXTT_H} ? e1_lanes : e1_words;
-  assign e1_acc_align  = e1_op_i.rd[2:0] & 3'(e1_acc_span - 4'd1);
+  assign e1_words = grp_count(e1_op_i.sz);
+  assign e1_lanes = e1_words << 1;
+  assign e1_acc_span = e1_ctl.imac ? e1_lanes : e1_words;
+  assign e1_read_span = e1_op_i.op inside {MAC_EXTR_H, MAC_EXTT_H} ? e1_lanes : e1_words;
+  assign e1_acc_align = e1_op_i.rd[2:0] & 3'(e1_acc_span - 4'd1);
   assign e1_read_align = e1_op_i.rs1[2:0] & 3'(e1_read_span - 4'd1);
+`endif
 
   `SMG_ASSERT_KNOWN(CtrlKnown, {ctrl_i, e1_valid_i, dbg_acc_we_i})
   `SMG_ASSERT_KNOWN(ValidKnown, {e2_valid_q, e3_valid_q, e4_valid_q})
