@@ -21,7 +21,9 @@ SYNTH_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
              $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
              $(ASAP7_LIB_DIR)/fakeram7_256x32.lib \
-             $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
+             $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+             $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib \
+             $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 
 SYNTH_FLIST ?= rtl/smg_core.f
 SYNTH_TOP ?= smg_core
@@ -63,14 +65,9 @@ synth-unit:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(BUILD_DIR)/synth_$(SYNTH_TOP)
 	@head -12 $(BUILD_DIR)/synth_$(SYNTH_TOP)/paths.rpt
 
-# layout, one block at a time, each from syn/config.mk and syn/smg_core.sdc; the whole core
-# signs off, the units are aids
+# layout of the whole core from syn/config.mk and syn/smg_core.sdc
 PNR_CORES ?= 4
 PNR_BLOCKS ?= smg_core
-PNR_UNITS ?= smg_fetch smg_fetch_align smg_ras smg_loop_ctrl smg_imem smg_decode smg_dispatch \
-              smg_sequencer smg_exec_regfile smg_alu smg_shifter smg_mac_unit smg_addr_unit smg_lsu \
-              smg_dmem smg_commit smg_commit_sysregs smg_intc smg_debug smg_perf_counters \
-              smg_axi_master smg_dma_slave
 
 # PNR_REUSE=1 runs sign-off and the proofs again on a finished layout; EQ_BUDGET, EQ_THREADS and
 # EQ_PARALLEL set the equivalence jobs
@@ -85,12 +82,7 @@ pnr_blocks = status=0; for block in $(1); do \
 	    $(abspath $(PNR_DIR))/$$block $(abspath syn/config.mk) "$(LAYPNR)" || status=1; \
 	done; exit $$status
 
-.PHONY: pnr-units
-
 pnr:
 	@$(call pnr_blocks,$(PNR_BLOCKS))
-
-pnr-units:
-	@$(call pnr_blocks,$(PNR_UNITS))
 
 .DEFAULT_GOAL := $(synth_default_goal)
