@@ -1,5 +1,5 @@
-# data memory macros as one compact array at the centre of the core, the program TCM and
-# instruction cache macros in a row along the top edge
+# data memory macros as one compact array at the centre of the core, the program TCM, cache
+# and BTB macros in a row along the top edge
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
@@ -96,6 +96,7 @@ if {[llength $dmem] > 0} {
   set array_h [expr {($hbs / $grid_cols) * ($hb_h + $channel)}]
   set origin_x [snap [expr {($core_lx + $core_ux - $array_w) / 2}] $site_w]
   set origin_y [snap [expr {($core_ly + $core_uy - $array_h) / 2}] $row_h]
+  set array_top [expr {$origin_y + $array_h}]
   puts "data memory array: $hbs half-banks, $grid_cols across, [format %.1f $array_w] x [format %.1f $array_h] um"
 
   foreach entry $dmem {
@@ -112,11 +113,23 @@ if {[llength $dmem] > 0} {
   }
 }
 
-# the other macros along the top edge from the left
+# the other macros in rows along the top edge from the left, a new row below when one is full
 set x [expr {$core_lx + 10.0}]
+set row_top [expr {$core_uy - 10.0}]
+set row_depth 0.0
 foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $others] {
   lassign [macro_size $inst] macro_w macro_h
-  set y [snap [expr {$core_uy - $macro_h - 10.0}] $row_h]
+  if {$x + $macro_w > $core_ux - 10.0 && $row_depth > 0} {
+    set x [expr {$core_lx + 10.0}]
+    set row_top [expr {$row_top - $row_depth - 12.0}]
+    set row_depth 0.0
+  }
+  set y [snap [expr {$row_top - $macro_h}] $row_h]
   put $inst [snap $x $site_w] $y R0
   set x [expr {$x + $macro_w + 12.0}]
+  set row_depth [expr {max($row_depth, $macro_h)}]
+  set bottom [expr {[[$inst getBBox] yMin] / double($dbu)}]
+  if {[info exists array_top] && $bottom < $array_top + 4.0} {
+    error "macro [$inst getName] reaches into the data memory array"
+  }
 }
