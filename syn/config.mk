@@ -1,4 +1,4 @@
-# the core or one of its units on ASAP7, picked by DESIGN_NAME
+# the core on ASAP7
 export PLATFORM    = asap7
 export DESIGN_NAME ?= smg_core
 export DESIGN_NICKNAME = $(DESIGN_NAME)
@@ -29,22 +29,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION ?= 45
-
-# units with many ports need the longer die edge for their pins
-ifneq ($(filter smg_lsu smg_dma_slave,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 30
-endif
-ifneq ($(filter smg_sequencer smg_decode smg_axi_master smg_debug,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 15
-endif
-ifneq ($(filter smg_commit,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 5
-endif
-
-# the data memory is 256 macros, and their pins need routing channels
-ifeq ($(DESIGN_NAME),smg_dmem)
-  export CORE_UTILIZATION = 15
-endif
 
 # the whole core, at the memory depths given here and all logic at full size
 SMG_HB_ROWS ?= 256

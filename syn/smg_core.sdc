@@ -6,9 +6,9 @@ set io_min 20
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # Port delays refer to a virtual clock of the same period, so they count from
-# the clock at the registers. The units laid out alone face neighbours on the
-# same clock tree, and a port delay from the clock source would ask for hold
-# buffers on every registered input.
+# the clock at the registers. The core faces neighbours on the same clock tree,
+# and a port delay from the clock source would ask for hold buffers on every
+# registered input.
 create_clock -name clk_io -period $clk_period
 
 # Hold is checked on the propagated clock tree, where skew is computed, so its
@@ -22,8 +22,8 @@ set_input_delay -min $io_min -clock clk_io [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk_io [all_outputs]
 set_output_delay -min $io_min -clock clk_io [all_outputs]
 
-# the same constraints serve the core and the blocks laid out alone, so the
-# asynchronous inputs are looked up quietly and left out where a block lacks them
+# the same constraints serve the core and the modules synthesized alone, so the
+# asynchronous inputs are looked up quietly and left out where a module lacks them
 
 # the resets are asserted asynchronously and released through synchronizers
 set reset_ports [get_ports -quiet {rst_ni dbg_rst_ni}]
