@@ -83,7 +83,6 @@ virtual environment) and runs `make ci`. Outside CI:
 | `make synth` | synthesis of the full-size core, with the worst path into each unit |
 | `make synth-unit SYNTH_TOP=...` | synthesis of one module alone |
 | `make pnr` | layout of the whole core at reduced memory depths with the units' hierarchy kept, sign-off timing at both corners, and an equivalence proof of every module (`syn/README.rst`); `PNR_REUSE=1` reruns sign-off and the proofs on a finished layout |
-| `make pnr-units` | layouts of single units, as aids |
 | `make gate` | the netlist of `make synth` in the simulator from X: every output known after reset, and the 16-bit FIR booted through the ports against the model |
 | `make gate-rand` | the same FIR on the netlist from a random start state |
 
