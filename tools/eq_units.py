@@ -171,7 +171,7 @@ class Prover:
                       for m in BOX_COMMENT_RE.finditer(comments)}
         for inst, box in sorted(ref_types.items()):
             child, child_params = box_params.get(box, (box, []))
-            self.prepare(net_types[inst], child, child_params, f"{path}.{inst}")
+            self.prepare(net_types[inst], child, child_params, path + "." + inst.lstrip("\\"))
 
     def prove(self, job):
         path, net_module, folder = job
@@ -198,9 +198,9 @@ class Prover:
             futures = [pool.submit(self.prove, job) for job in others]
             self.rows += [self.prove(job) for job in large] + [future.result() for future in futures]
 
-        print(f"{'module':<28} {'instance':<44} {'cells':>8} {'result':<18} {'time (s)':>8}")
+        print(f"{'module':<28} {'instance':<48} {'cells':>8} {'result':<18} {'time (s)':>8}")
         for path, module, cells, verdict, seconds, _ in sorted(self.rows):
-            print(f"{module:<28} {path:<44} {cells:>8} {verdict:<18} {seconds:>8.0f}")
+            print(f"{module:<28} {path:<48} {cells:>8} {verdict:<18} {seconds:>8.0f}")
         proved = sum(1 for row in self.rows if row[5] == 0)
         print(f"equivalence: {proved} of {len(self.rows)} modules proved")
         return 0 if self.rows and proved == len(self.rows) else 1
