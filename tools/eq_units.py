@@ -61,6 +61,44 @@ def instance_pins(text, name):
     return set()
 
 
+def connections(text, name):
+    """Pin name to connected expression, for one instance."""
+    for m in INSTANCE_RE.finditer(text):
+        if m.group(3).strip() == name:
+            body = text[m.end():text.index(";", m.end())]
+            return dict(re.findall(r"\.(\w+)\(((?:\\\S+\s|[^()])*)\)", body))
+    return {}
+
+
+def bit_items(expr, widths):
+    """The bits of an expression, most significant first, as names or name[index]."""
+    expr = expr.strip()
+    items = re.findall(r"\\\S+\s*(?:\[[\d:]+\])?|[^,{}\s]+(?:\s*\[[\d:]+\])?", expr[1:-1] if expr.startswith("{") else expr)
+    bits = []
+    for item in items:
+        item = item.replace(" ", "")
+        constant = re.match(r"(\d+)'", item)
+        select = re.fullmatch(r"(.+?)\[(\d+)(?::(\d+))?\]", item)
+        if constant:
+            bits += [None] * int(constant.group(1))
+        elif select and select.group(3) is not None:
+            high, low = int(select.group(2)), int(select.group(3))
+            step = -1 if high >= low else 1
+            bits += [f"{select.group(1)}[{i}]" for i in range(high, low + step, step)]
+        elif item in widths:
+            high, low = widths[item]
+            step = -1 if high >= low else 1
+            bits += [f"{item}[{i}]" for i in range(high, low + step, step)]
+        else:
+            bits.append(item)
+    return bits
+
+
+def declared_widths(text):
+    return {m.group(3): (int(m.group(1)), int(m.group(2)))
+            for m in re.finditer(r"^\s*(?:wire|input|output)\s*\[(\d+):(\d+)\]\s*(\S+)\s*;", text, re.M)}
+
+
 class Prover:
     def __init__(self, args):
         self.args = args
@@ -108,12 +146,11 @@ class Prover:
             raise RuntimeError(f"kept instances differ: reference only {sorted(set(ref_types) - set(net_types))},"
                                f" netlist only {sorted(set(net_types) - set(ref_types))}")
 
-        # a port that layout added to a kept module stops the proof
         text = self.netlist[net_module]
         for name, box in ref_types.items():
-            new = instance_pins(text, name) - box_ports[box]
-            if new:
-                raise RuntimeError(f"new port {name}.{','.join(sorted(new))}")
+            for pin in sorted(instance_pins(text, name) - box_ports[box]):
+                text = self.take_back(text, name, net_types[name], pin)
+        self.netlist[net_module] = text
 
         def retype(m):
             name = m.group(3).strip()
@@ -123,6 +160,48 @@ class Prover:
         text = MODULE_RE.sub(f"module {clean(net_module)} (", text, count=1)
         open(os.path.join(folder, "in/net.v"), "w").write(text)
         return MODULE_RE.findall(ref)[0], ref_types, net_types
+
+    def take_back(self, text, inst, child, pin):
+        """Repair after the clock tree can give a kept instance a new input port (LPN-0191) that a
+        buffer drives with a copy of another of its input bits. The port becomes a wire of the
+        module that copies that bit, and the pin leaves the instance. Any other new port stops the
+        proof."""
+        pins = connections(text, inst)
+        buffers = {m.group(3).strip(): (m.group(1).startswith("INV"), m.group(2).strip()) for m in re.finditer(
+            r"^\s*((?:BUF|INV|HB)\w*)\s+\S+\s*\(\.A\(([^()]+)\),\s*\.Y\(([^()]+)\)\);", text, re.M)}
+
+        def root(net):
+            inverted = False
+            while net in buffers:
+                flip, net = buffers[net]
+                inverted ^= flip
+            return net, inverted
+
+        source, inverted = root(pins.get(pin, "").strip())
+        widths = declared_widths(text)
+        child_text = self.netlist[child]
+        child_widths = declared_widths(child_text)
+        copy = None
+        for other, expr in pins.items():
+            if other == pin or not re.search(rf"^\s*input\b.*\b{other}\s*;", child_text, re.M):
+                continue
+            for position, bit in enumerate(bit_items(expr, widths)):
+                if bit and root(bit)[0] == source:
+                    high, low = child_widths.get(other, (0, 0))
+                    index = high - position if high >= low else high + position
+                    copy = (f"{other}[{index}]" if other in child_widths else other, inverted ^ root(bit)[1])
+        users = len(re.findall(rf"^\s*{re.escape(child)}\s", "".join(self.netlist.values()), re.M))
+        if copy is None or users != 1:
+            raise RuntimeError(f"new port {inst}.{pin}")
+
+        # the port becomes a wire of the module, and the pin leaves the instance
+        header, body = child_text.split(";", 1)
+        header = re.sub(rf",\s*{re.escape(pin)}\s*\)", ")", re.sub(rf"\b{re.escape(pin)},\s*", "", header))
+        body = re.sub(rf"^(\s*)input\s+{re.escape(pin)}\s*;", rf"\1wire {pin};", body, count=1, flags=re.M)
+        body = body[:body.rindex("endmodule")] + f" assign {pin} = {'~' if copy[1] else ''}{copy[0]};\nendmodule\n"
+        self.netlist[child] = header + ";" + body
+        print(f"new port {inst}.{pin} taken back as a copy of {'~' if copy[1] else ''}{copy[0]}", flush=True)
+        return re.sub(rf",\s*\.{re.escape(pin)}\([^()]*\)", "", text, count=1)
 
     def write_job(self, folder, rtl_top, net_module, rtl_module):
         header = self.netlist[net_module].split(";", 1)[0]
