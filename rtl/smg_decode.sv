@@ -123,6 +123,7 @@ module smg_decode
     dec_o.pred_npc = line_i.pred_npc;
     dec_o.pred_taken = line_i.pred_taken;
     dec_o.pred_loop = line_i.pred_loop;
+    dec_o.btb = line_i.btb;
     dec_o.count = line_i.count;
     dec_o.illegal = illegal && !line_i.fetch_err;
     dec_o.fetch_err = line_i.fetch_err;

@@ -50,15 +50,18 @@ module smg_fetch_align
   logic [LINE_MAX-1:0][XLEN-1:0] window;
   logic [LINE_MAX-1:0] window_err;
   logic [LINE_MAX-1:0] window_end;
+  btb_look_t [LINE_MAX-1:0] window_look;
 
   always_comb begin
     for (int i = 0; i < LINE_MAX; i++) begin
       if (wcount_t'(i) < head_words) begin
         window[i] = head.words[head_pos+word_off_t'(i)];
         window_err[i] = head.err;
+        window_look[i] = head.look[head_pos+word_off_t'(i)];
       end else begin
         window[i] = next.words[next.first+word_off_t'(wcount_t'(i)-head_words)];
         window_err[i] = next.err;
+        window_look[i] = next.look[next.first+word_off_t'(wcount_t'(i)-head_words)];
       end
       window_end[i] = (wcount_t'(i) < avail) && window[i][INSTR_LAST_BIT];
     end
@@ -166,6 +169,7 @@ module smg_fetch_align
       line_d.pred_npc   = end_redir ? end_target : seq_pc;
       line_d.pred_taken = end_redir && end_taken;
       line_d.pred_loop  = end_redir ? end_loop : 2'b00;
+      line_d.btb        = window_look[2'(line_len-wcount_t'(1))];
     end else if (line_ready_i) begin
       line_d.valid = 1'b0;
     end

@@ -41,6 +41,7 @@ package smg_fetch_pkg;
     logic                           taken;
     logic [1:0]                     loop;
     logic                           early;
+    btb_look_t [BLK_WORDS-1:0]      look;
   } fblock_t;
 
   // zero-overhead loop prediction for one fetch block

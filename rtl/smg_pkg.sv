@@ -567,6 +567,15 @@ package smg_pkg;
   // front end to decode
   // ---------------------------------------------------------------------------
 
+  // The BTB lookup of a line's last word, which its update in E1 uses instead of reading the
+  // entry again. Without a hit, way is the lowest free way of the set, if free is set.
+  typedef struct packed {
+    logic       hit;
+    logic [1:0] way;
+    logic       free;
+    logic [1:0] ctr;
+  } btb_look_t;
+
   typedef struct packed {
     logic                      valid;
     word_t                     pc;
@@ -576,6 +585,7 @@ package smg_pkg;
     word_t                     pred_npc;
     logic                      pred_taken;
     logic [1:0]                pred_loop;
+    btb_look_t                 btb;
   } fetch_line_t;
 
   typedef struct packed {
@@ -691,6 +701,7 @@ package smg_pkg;
     word_t          pred_npc;
     logic           pred_taken;
     logic [1:0]     pred_loop;
+    btb_look_t      btb;
     logic [2:0]     count;
     logic           illegal;
     logic           fetch_err;

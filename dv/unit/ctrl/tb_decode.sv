@@ -455,6 +455,7 @@ module tb_decode #(
     l.valid = 1'b1;
     l.pc = {$urandom(), 2'b00};
     l.pred_npc = $urandom();
+    l.btb = btb_look_t'($urandom());
     l.count = 3'($urandom_range(1, 4));
     for (int i = 0; i < 4; i++) begin
       l.instr[i] = rand_instr();
@@ -483,6 +484,10 @@ module tb_decode #(
     ok = 1;
     if (dec.npc_seq !== l.pc + 4 * l.count) begin
       fail("npc_seq", l);
+      ok = 0;
+    end
+    if (dec.btb !== l.btb) begin
+      fail("btb lookup", l);
       ok = 0;
     end
     if (l.fetch_err) begin

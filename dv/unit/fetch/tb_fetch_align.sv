@@ -29,7 +29,15 @@ module tb_fetch_align;
     bit                            setup_seen;
     bit                            loop_early;
     bit                            jump;
+    btb_look_t                     btb;
   } exp_line_t;
+
+  // a BTB lookup per word address, so that a line must carry the one of its own last word
+  function automatic btb_look_t look_at(word_t addr);
+    logic [31:0] h;
+    h = addr * 32'h9E37_79B1;
+    return btb_look_t'(h[31:26]);
+  endfunction
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -165,6 +173,7 @@ module tb_fetch_align;
     e.is_loop = lines[k].loop;
     e.setup_seen = 1'b0;
     e.loop_early = 1'b0;
+    e.btb = look_at(lines[k].pc + 4 * (lines[k].len - 1));
     if (int'(lines[k].pc[3:2]) + lines[k].len > 4) straddles++;
     expected.push_back(e);
   endtask
@@ -185,6 +194,7 @@ module tb_fetch_align;
     blk.early = rnd_range(0, 2) == 0;
     for (int i = 0; i < BLK_WORDS; i++) begin
       blk.words[i] = prog[((addr-BASE)>>2)-first+i];
+      blk.look[i]  = look_at({addr[XLEN-1:4], 2'(i), 2'b00});
     end
     for (int i = first; i < BLK_WORDS; i++) begin
       if (blk.words[i][30:28] == CLS_SEQ && blk.words[i][27:24] == SEQ_LOOP) begin
@@ -230,15 +240,17 @@ module tb_fetch_align;
           e = expected.pop_front();
           ok = (line.pc == e.pc) && (int'(line.count) == e.count) && (line.instr == e.instr) &&
               (line.pred_npc == e.pred_npc) && (line.pred_taken == e.taken) &&
-              (line.pred_loop == e.loop) && !line.fetch_err;
+              (line.pred_loop == e.loop) && (line.btb == e.btb) && !line.fetch_err;
           check(ok, $sformatf(
-                "line %h count %0d npc %h, expected %h count %0d npc %h",
+                "line %h count %0d npc %h btb %h, expected %h count %0d npc %h btb %h",
                 line.pc,
                 line.count,
                 line.pred_npc,
+                line.btb,
                 e.pc,
                 e.count,
-                e.pred_npc
+                e.pred_npc,
+                e.btb
                 ));
           check(!e.is_loop || e.loop_early || e.setup_seen, $sformatf(
                 "LOOP line %h was not predecoded", e.pc));
@@ -300,8 +312,9 @@ module tb_fetch_align;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
     repeat (40000) @(posedge clk);
-    $display("%0d lines delivered, %0d LOOP setups, %0d LOOPs set up by fetch, %0d straddling lines",
-             delivered, loops_seen, early_loops, straddles);
+    $display(
+        "%0d lines delivered, %0d LOOP setups, %0d LOOPs set up by fetch, %0d straddling lines",
+        delivered, loops_seen, early_loops, straddles);
     check(delivered > 10000 && loops_seen > 50 && early_loops > 50, "too little traffic");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fetch_align failed");
