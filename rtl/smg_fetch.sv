@@ -115,6 +115,7 @@ module smg_fetch
   logic [BLK_WORDS-1:0][XLEN-1:0] f2_words;
   logic [BLK_WORDS-1:0] f2_last;
   btb_pred_t btb_pred;
+  btb_look_t [BLK_WORDS-1:0] btb_look;
   waddr_t ras_top;
 
   assign f2_fire = f2_valid_q && imem_rvalid_i;
@@ -183,6 +184,7 @@ module smg_fetch
     f2_blk_out.last = 2'd3;
     f2_blk_out.words = f2_words;
     f2_blk_out.err = imem_err_i;
+    f2_blk_out.look = btb_look;
     f2_correct_pc = {f2_blk_q + blk_addr_t'(1), 2'b00};
     cut = NO_OFFSET;
 
@@ -212,15 +214,27 @@ module smg_fetch
   assign f2_next_pc = loop_cut ? f2_setup.ls[XLEN-1:2] : f2_correct_pc;
 
   // branch target buffer and return stack
+  //
+  // The BTB's output lasts one cycle, so the set is read again in every cycle in which F2 keeps
+  // its block, and F1 cannot fetch then. Redirects stay off the read address and enable.
+  logic f2_hold;
+  logic btb_rd_en;
+  logic [BTB_IDX_W-1:0] btb_rd_idx;
+
+  assign f2_hold = f2_valid_q && !imem_rvalid_i;
+  assign btb_rd_en = f1_accept || f2_hold;
+  assign btb_rd_idx = f2_hold ? f2_blk_q[BTB_IDX_W-1:0] : f1_blk[BTB_IDX_W-1:0];
+
   smg_btb u_btb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .rd_en_i    (f1_apply),
-      .rd_idx_i   (f1_blk[BTB_IDX_W-1:0]),
+      .rd_en_i    (btb_rd_en),
+      .rd_idx_i   (btb_rd_idx),
       .cmp_tag_i  (f2_blk_q[BLK_W-1:BTB_IDX_W]),
       .cmp_first_i(f2_off_q),
       .cmp_last_i (f2_last),
       .pred_o     (btb_pred),
+      .look_o     (btb_look),
       .upd_i      (e1_btb_upd_i)
   );
 
@@ -428,6 +442,11 @@ module smg_fetch
                            (imem_rdata_i)))
   `SMG_ASSERT(RedirectKnown_A, !$isunknown(e1_redirect_i.valid) && !$isunknown(e4_redirect_i.valid))
   `SMG_ASSERT(FixOnlyOnStale_A, stale_fix |-> f2_stale_q)
+  `SMG_ASSERT(BtbReadForF2_A, f2_valid_q |-> $past(btb_rd_en))
+  `SMG_ASSERT(BtbOneReader_A, !(f1_accept && f2_hold))
+  `SMG_ASSERT(
+      BtbAllocOnRedirect_A,
+      e1_btb_upd_i.valid && e1_btb_upd_i.taken && !e1_btb_upd_i.look.hit && e1_btb_upd_i.mispred |-> e1_redirect_i.valid)
   `SMG_ASSERT(SetupOnlyOnLine_A, al_setup.valid |-> !flush_all)
 
 endmodule

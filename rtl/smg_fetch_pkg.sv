@@ -63,8 +63,8 @@ package smg_fetch_pkg;
     word_t le;
   } loop_setup_t;
 
+  // one word of a BTB way, the valid bits are kept apart in flip-flops
   typedef struct packed {
-    logic                 valid;
     logic [BTB_TAG_W-1:0] tag;
     word_off_t            off;
     logic [XLEN-3:0]      target;

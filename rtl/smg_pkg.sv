@@ -595,12 +595,14 @@ package smg_pkg;
 
   // pc is the address of the last instruction of the line
   typedef struct packed {
-    logic  valid;
-    word_t pc;
-    word_t target;
-    logic  taken;
-    logic  is_call;
-    logic  is_ret;
+    logic      valid;
+    word_t     pc;
+    word_t     target;
+    logic      taken;
+    logic      is_call;
+    logic      is_ret;
+    logic      mispred;
+    btb_look_t look;
   } btb_update_t;
 
   // loop registers, one set per copy

@@ -26,21 +26,22 @@ module smg_sequencer
 );
 
   // E1 line register
-  logic           valid_q;
-  word_t          pc_q;
-  word_t          npc_seq_q;
-  word_t          last_pc_q;
-  word_t          pred_npc_q;
-  logic     [2:0] count_q;
-  logic           illegal_q;
-  logic           fetch_err_q;
+  logic            valid_q;
+  word_t           pc_q;
+  word_t           npc_seq_q;
+  word_t           last_pc_q;
+  word_t           pred_npc_q;
+  logic      [2:0] count_q;
+  logic            illegal_q;
+  logic            fetch_err_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  seq_dec_t       seq_q;  // the system register index travels in the control line
+  seq_dec_t        seq_q;  // the system register index travels in the control line
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           has_fp_q;
-  logic     [1:0] mem_valid_q;
-  mem_dec_t [1:0] mem_q;
-  logic           e1_adv;
+  logic            has_fp_q;
+  logic      [1:0] mem_valid_q;
+  mem_dec_t  [1:0] mem_q;
+  btb_look_t       btb_q;
+  logic            e1_adv;
 
   assign e1_adv = !ctrl_i.freeze && !ctrl_i.e2_wait;
 
@@ -67,6 +68,7 @@ module smg_sequencer
       has_fp_q <= 1'b0;
       mem_valid_q <= '0;
       mem_q <= '0;
+      btb_q <= '0;
     end else if (e1_adv && is_issue_i) begin
       pc_q <= is_line_i.pc;
       npc_seq_q <= is_line_i.npc_seq;
@@ -83,6 +85,7 @@ module smg_sequencer
       ));
       mem_valid_q <= {is_line_i.mem[1].valid, is_line_i.mem[0].valid};
       mem_q <= is_line_i.mem;
+      btb_q <= is_line_i.btb;
     end
   end
 
@@ -230,6 +233,8 @@ module smg_sequencer
     e1_btb_upd_o.taken = transfer;
     e1_btb_upd_o.is_call = (seq_q.op == SEQ_CALL) || (seq_q.op == SEQ_CALLR);
     e1_btb_upd_o.is_ret = (seq_q.op == SEQ_RET);
+    e1_btb_upd_o.mispred = mispred;
+    e1_btb_upd_o.look = btb_q;
   end
 
   always_comb begin

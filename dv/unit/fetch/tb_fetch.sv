@@ -772,7 +772,9 @@ module tb_fetch #(
                   target: (lines[k].kind == L_BR) ? lines[lines[k].target].pc : next_pc,
                   taken: transfer,
                   is_call: lines[k].kind == L_CALL,
-                  is_ret: lines[k].kind == L_RET
+                  is_ret: lines[k].kind == L_RET,
+                  mispred: 1'b0,
+                  look: e1_q.btb
               };
             end
             e1_fx = loop_step(after, k, transfer, next_pc, after);
@@ -810,6 +812,7 @@ module tb_fetch #(
             if (next_pc != e1_q.pred_npc) begin
               e1_flush = 1'b1;
               e1_redirect = '{valid: 1'b1, pc: next_pc};
+              btb_upd.mispred = btb_upd.valid;
               mispredicts++;
               last_redirect_cycle = int'(cycle);
               // a target in external memory may wait for a refill, so only the program memory
@@ -929,6 +932,8 @@ module tb_fetch #(
     last_body_line = -1;
     dma_req = '0;
     dbg_req = '0;
+    // the branch target buffer's macros check their write enable in reset too
+    drive_idle();
 
     // random program, no stalls: every line in order and the exact mispredict penalty
     gen_program(1'b0);

@@ -5,7 +5,7 @@ FETCH_UNIT_DIR := dv/unit/fetch
 FETCH_BUILD := $(BUILD_DIR)/fetch
 FETCH_PKG := -Irtl rtl/smg_pkg.sv rtl/smg_fetch_pkg.sv
 FETCH_MEM := rtl/smg_ram_sp.sv rtl/smg_ptcm.sv rtl/smg_icache.sv rtl/smg_imem.sv
-FETCH_CORE := rtl/smg_btb.sv rtl/smg_ras.sv rtl/smg_loop_ctrl.sv rtl/smg_fetch_align.sv \
+FETCH_CORE := rtl/smg_ram_2p.sv rtl/smg_btb.sv rtl/smg_ras.sv rtl/smg_loop_ctrl.sv rtl/smg_fetch_align.sv \
   rtl/smg_fetch.sv
 
 FETCH_ALIGN_SOURCES := $(FETCH_PKG) rtl/smg_fetch_align.sv $(FETCH_UNIT_DIR)/tb_fetch_align.sv
