@@ -253,6 +253,56 @@ restores both from the committed copy, so a call or return discarded by an
 exception or interrupt leaves no trace (``make tb-case-ras_exception
 tb-case-ras_irq``).
 
+Branch target buffer
+--------------------
+
+The BTB holds 256 entries in 64 sets of four ways. Address bits 9:4 select
+the set and bits 31:10 form the tag. An entry belongs to the last word of a line
+that ends in a control transfer and holds the tag, the word offset within
+the block, the target, the call and return kinds and a 2-bit counter. Each
+way is one 64 x 58 two-port RAM. The valid bits and the round-robin victim
+pointer are flip-flops with a reset.
+
+F1 reads the set of the block it fetches, and F2 compares the four ways. A
+valid way whose tag matches and whose counter is 2 or 3 predicts the line
+ending at its offset as taken, and the first such line in the block wins.
+The RAM output lasts one cycle, so while F2 waits for its block the set of
+that block is read again in every cycle.
+
+For every word of the block, F2 also records whether a valid way holds that
+word, which way, and its counter, or else the lowest free way of the set. A
+line takes the record of its last word to E1, where the update is written
+without reading the RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Line in E1
+     - Write
+   * - hit, not taken
+     - counter decremented, through the write mask
+   * - hit, taken
+     - counter incremented, with the target and kinds
+   * - miss, taken, mispredicted
+     - whole entry with a counter of 2, into the recorded free way or else
+       the victim way, which sets its valid bit and advances the victim
+       pointer
+   * - any other
+     - none
+
+An entry is allocated only by a line that mispredicts, and the write
+reaches the RAM on the clock edge of that line's redirect. The redirect
+flushes every younger lookup, and the refetch reads the set after the
+write. A branch therefore never holds two entries, and the record that a
+line carries still describes its set when the line reaches E1. A taken
+branch that misses the BTB but is predicted correctly by other means (a
+loop end, or a target equal to the next sequential line) is not allocated. The RTL asserts both the rule and the record.
+
+A counter recorded at lookup can be stale when an older instance of the same
+branch updates it in between. That costs at most a prediction, never a
+result.
+
 Memory path
 -----------
 
