@@ -30,7 +30,7 @@ module smg_ram_2p #(
   logic [PAD_W-1:0] wr_data;
   logic [MACRO_AW-1:0] rd_row;
   logic [MACRO_AW-1:0] wr_row;
-  logic [SEL_W-1:0] rd_sel_d, rd_sel_q;
+  logic [SEL_W-1:0] rd_sel_d;
   logic [SEL_W-1:0] wr_sel;
   logic [ROWS-1:0][PAD_W-1:0] tile_rdata;
 
@@ -86,13 +86,14 @@ module smg_ram_2p #(
   end
 
   if (ROWS > 1) begin : g_rows
+    logic [SEL_W-1:0] rd_sel_q;
+
     always_ff @(posedge clk_i) begin
       if (rd_en_i) rd_sel_q <= rd_sel_d;
     end
 
     assign rd_data_o = tile_rdata[rd_sel_q][WIDTH-1:0];
   end else begin : g_one_row
-    assign rd_sel_q  = '0;
     assign rd_data_o = tile_rdata[0][WIDTH-1:0];
   end
 
