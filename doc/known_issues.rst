@@ -71,13 +71,6 @@ Missed targets and sign-off
        FIR's input samples lie in a hole.
        These figures predate the BTB and cache tags in register-file macros
        and the core synthesized without the commit record.
-   * - BTB allocation on a correctly predicted taken branch
-     - ``tb-case-btb_seq_target`` fails. Four taken branches and a taken
-       branch to the next sequential line share one BTB set, and the case
-       counts 11 mispredicts where 4 are allowed. This fits an entry
-       allocated for the branch to the next sequential line, which never
-       mispredicts, evicting one of the four. The rule that only a
-       mispredicted taken branch allocates is not built yet.
 
 Weaknesses
 ----------
