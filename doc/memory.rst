@@ -152,7 +152,7 @@ cache replacement state are flip-flops.
    * - cache tags
      - 128 sets of four 19-bit tags
      - ``smg_ram_2p``
-     - fakeregfile_128x64
+     - 2 of fakeregfile_128x64, the 76 bits of a set in two columns
    * - BTB
      - 4 ways of 64 entries of 58 bits
      - ``smg_ram_2p``

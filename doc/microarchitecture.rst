@@ -297,7 +297,8 @@ flushes every younger lookup, and the refetch reads the set after the
 write. A branch therefore never holds two entries, and the record that a
 line carries still describes its set when the line reaches E1. A taken
 branch that misses the BTB but is predicted correctly by other means (a
-loop end, or a target equal to the next sequential line) is not allocated. The RTL asserts both the rule and the record.
+loop end, or a target equal to the next sequential line) is not allocated.
+The RTL asserts both the rule and the record.
 
 A counter recorded at lookup can be stale when an older instance of the same
 branch updates it in between. That costs at most a prediction, never a
