@@ -177,7 +177,8 @@ module smg_tb_cases_timing
         tb_top.case_irq_latency();
         results_at_end();
       join
-      "case_branch_delays", "case_btb_alias4", "case_btb_seq_target", "case_btb_alias5":
+      "case_branch_delays", "case_btb_alias4", "case_btb_seq_target", "case_btb_alias5",
+          "case_btb_taken_bubble", "case_btb_self_block":
       results_at_end();
       "case_stall_counters":
       fork

@@ -28,7 +28,7 @@ TB_CASES += ras_exception ras_irq loop_nest
 TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_CASES += unc_late_fault dbg_halt_l7 bp_running
 TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
-TB_CASES += btb_alias4 btb_seq_target btb_alias5
+TB_CASES += btb_alias4 btb_seq_target btb_alias5 btb_taken_bubble btb_self_block
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \

@@ -760,6 +760,8 @@ static const case_entry_t cases[] = {
   {"case_btb_alias4", case_btb_alias4},
   {"case_btb_seq_target", case_btb_seq_target},
   {"case_btb_alias5", case_btb_alias5},
+  {"case_btb_taken_bubble", case_btb_taken_bubble},
+  {"case_btb_self_block", case_btb_self_block},
   {"case_hfp_fp_exc", case_hfp_fp_exc},
   {"case_hfp_mixed", case_hfp_mixed},
   {"case_hfp_fcmp", case_hfp_fcmp},

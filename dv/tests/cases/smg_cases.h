@@ -53,10 +53,12 @@ void case_branch_delays(case_t *c);
 void case_stall_counters(case_t *c);
 void case_dma_order(case_t *c);
 
-/* BTB aliasing cases of smg_cases_btb.c */
+/* BTB cases of smg_cases_btb.c */
 void case_btb_alias4(case_t *c);
 void case_btb_seq_target(case_t *c);
 void case_btb_alias5(case_t *c);
+void case_btb_taken_bubble(case_t *c);
+void case_btb_self_block(case_t *c);
 
 /* half-precision cases of smg_cases_hfp.c */
 void case_hfp_fp_exc(case_t *c);

@@ -122,3 +122,172 @@ void case_btb_alias5(case_t *c) {
   expect_at_least(p, branches + OUTER_PASSES - 1, M_COUNT, M_SCRATCH);
   expect(p, EXPECT_AT_MOST, branches * OUTER_PASSES, M_COUNT);
 }
+
+/* Loops closed by a taken conditional branch, each run twice from a fresh site with a short and a
+   long count. Fetch reads one 16-byte block a cycle, and a BTB hit on a taken branch costs one
+   fetch cycle, so a body of n lines over k blocks takes k + 1 fetch cycles a pass and issues in n.
+   The alignment buffer hides the bubble once fetch runs ahead of issue, so a pass costs
+   max(n, k + 1) cycles: lines + 1 for lines of 12 or 16 bytes, lines for lines short enough. The
+   warm-up cancels in the difference of the two runs. Each run misses the BTB on its first pass and
+   mispredicts the exit, for which the entry predicts taken: 2 mispredicts. */
+#define SHORT_PASSES 8
+#define LONG_PASSES 40
+#define SHIFT_SHORT_PASSES 6
+#define SHIFT_LONG_PASSES 30
+#define LOOP_MISPREDICTS 2
+#define PENALTY 5
+#define READ_GAP 3
+#define MAX_BODY 8
+
+#define R_PASSES 1
+#define X_PASSES 41
+#define W_CYCLE0 10
+#define W_CYCLE1 11
+#define W_SCRATCH 12
+#define W_MISS0 13
+#define W_MISS1 14
+#define W_SHORT_CYCLES 15
+#define W_SHORT_MISSES 16
+#define W_LONG_CYCLES 17
+#define W_LONG_MISSES 18
+#define W_DIFF 19
+
+typedef struct {
+  int lines;
+  int words[MAX_BODY];
+  int top_word;
+  int cycles_per_pass;
+} loop_shape_t;
+
+/* independent filler: reads only registers that the setup wrote */
+static uint32_t filler(int slot, int line) {
+  int reg = 48 + (line & 7);
+  switch (slot) {
+    case 0: return smg_e_alu(SMG_BLK_X, SMG_ADD_W, reg, 4, 8, SMG_SZ_1);
+    case 1: return smg_e_alu(SMG_BLK_Y, SMG_SUB_W, reg, 12, 4, SMG_SZ_1);
+    case 2: return smg_e_shfi(SMG_BLK_X, SMG_SHLI_W, reg + 8, 16, line + 1, SMG_SZ_1);
+    default: return smg_e_agui(SMG_K, SMG_A_MOV, 2 + (line & 7), 0, 100 + line);
+  }
+}
+
+static void fillers(smg_prog_t *p, int count, int line) {
+  for (int slot = 0; slot < count; slot++) smg_emit(p, filler(slot, line));
+}
+
+/* J1 counts the passes: the first line compares it with 1, the line with the J slot free before the
+   branch decrements it, and the branch is taken while it was not 1 */
+static void counted_body(smg_prog_t *p, const loop_shape_t *s) {
+  int top = smg_new_label(p);
+  int last = s->lines - 1;
+  int decrement = s->words[last] >= 2 ? last : last - 1;
+  smg_bind(p, top);
+  for (int line = 0; line < s->lines; line++) {
+    int used = 0;
+    if (line == 0) {
+      smg_emit(p, smg_e_agui(SMG_J, SMG_A_CMP, 0, R_PASSES, 1));
+      used++;
+    }
+    if (line == decrement) used++;
+    if (line == last) used++;
+    fillers(p, s->words[line] - used, line);
+    if (line == decrement) smg_emit(p, smg_e_agui(SMG_J, SMG_A_ADD, R_PASSES, R_PASSES, -1));
+    if (line == last) smg_emit_br(p, SMG_C_JEQ, 1, top);
+    smg_endl(p);
+  }
+}
+
+/* One 16-byte line. No line can both count and compare with an address-unit result, so the
+   shifter halves X41 and the ALU compares it with 1 (X0); each pass then waits one cycle on the
+   last, which gives the same 2 cycles as the bubble. The branch tests the compare of the pass
+   before, so the run clears XF.EQ first and starts X41 at 2^(passes - 2). */
+static void shifted_body(smg_prog_t *p) {
+  int top = smg_new_label(p);
+  smg_bind(p, top);
+  smg_emit(p, smg_e_shfi(SMG_BLK_X, SMG_SHRI_W, X_PASSES, X_PASSES, 1, SMG_SZ_1));
+  smg_emit(p, smg_e_alu(SMG_BLK_X, SMG_CMP_W, 0, X_PASSES, 0, SMG_SZ_1));
+  smg_emit(p, filler(3, 0));
+  smg_emit_br(p, SMG_C_XEQ, 1, top);
+  smg_endl(p);
+}
+
+/* one run between reads of MISPRED and CYCLE_LO, with the loop's first line at word top_word of a
+   block */
+static void timed_run(smg_prog_t *p, const loop_shape_t *s, int passes, int cycles, int misses) {
+  int shifted = s->lines == 1;
+  if (shifted) {
+    line_const(p, SMG_J, R_T0, 1u << (passes - 2));
+    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_MOVJ, X_PASSES, R_T0, 0, SMG_SZ_1));
+    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_CMP_W, 0, 4, 8, SMG_SZ_1));
+  } else {
+    smg_line1(p, smg_e_agui(SMG_J, SMG_A_MOV, R_PASSES, 0, passes));
+  }
+  nops(p, 4);
+  while (((smg_here(p) + 4u * READ_GAP + 8u) & 15u) != 4u * (uint32_t)s->top_word) smg_line1(p, smg_e_nop());
+
+  /* MISPRED is read at commit but counts in E1, so the read is kept READ_GAP lines ahead of the
+     first branch to keep its first miss out of the start value */
+  smg_line1(p, smg_e_mfs(W_MISS0, SMG_SR_MISPRED));
+  nops(p, READ_GAP);
+  smg_line1(p, smg_e_mfs(W_CYCLE0, SMG_SR_CYCLE_LO));
+  if (shifted)
+    shifted_body(p);
+  else
+    counted_body(p, s);
+  smg_line1(p, smg_e_mfs(W_CYCLE1, SMG_SR_CYCLE_LO));
+  smg_line1(p, smg_e_mfs(W_MISS1, SMG_SR_MISPRED));
+
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, cycles, W_CYCLE1, W_CYCLE0));
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, misses, W_MISS1, W_MISS0));
+  nops(p, 4);
+}
+
+/* every line a cycle, each mispredict its penalty and every predicted pass but the last its
+   share of the bubble that issue does not hide; the warm-up can only add to this */
+static int32_t run_floor(const loop_shape_t *s, int passes) {
+  return passes * s->lines + 1 + LOOP_MISPREDICTS * PENALTY + (passes - 2) * (s->cycles_per_pass - s->lines);
+}
+
+static void measure_loop(smg_prog_t *p, const loop_shape_t *s) {
+  int shifted = s->lines == 1;
+  int short_passes = shifted ? SHIFT_SHORT_PASSES : SHORT_PASSES;
+  int long_passes = shifted ? SHIFT_LONG_PASSES : LONG_PASSES;
+  if (s->lines > MAX_BODY || (s->lines == 2 && s->words[1] < 2)) {
+    p->error = 1;
+    return;
+  }
+  timed_run(p, s, short_passes, W_SHORT_CYCLES, W_SHORT_MISSES);
+  timed_run(p, s, long_passes, W_LONG_CYCLES, W_LONG_MISSES);
+
+  expect(p, EXPECT_EQUAL, LOOP_MISPREDICTS, W_SHORT_MISSES);
+  expect(p, EXPECT_EQUAL, LOOP_MISPREDICTS, W_LONG_MISSES);
+  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, W_DIFF, W_LONG_CYCLES, W_SHORT_CYCLES));
+  expect(p, EXPECT_EQUAL, (long_passes - short_passes) * s->cycles_per_pass, W_DIFF);
+  expect_at_least(p, run_floor(s, short_passes), W_SHORT_CYCLES, W_SCRATCH);
+  expect_at_least(p, run_floor(s, long_passes), W_LONG_CYCLES, W_SCRATCH);
+}
+
+/* bodies from the block start; cycles a pass as max(lines, blocks + 1) */
+void case_btb_taken_bubble(case_t *c) {
+  static const loop_shape_t shapes[] = {
+      {1, {4}, 0, 2},                      /* one 16-byte line, 1 block */
+      {2, {3, 3}, 0, 3},                   /* two 12-byte lines, 2 blocks */
+      {3, {3, 3, 3}, 0, 4},                /* three 12-byte lines, 3 blocks */
+      {4, {4, 4, 4, 4}, 0, 5},             /* four 16-byte lines, 4 blocks */
+      {4, {2, 2, 2, 2}, 0, 4},             /* four 8-byte lines, 2 blocks, hidden */
+      {8, {1, 1, 1, 1, 1, 1, 1, 1}, 0, 8}, /* eight 4-byte lines, 2 blocks, hidden */
+  };
+  for (size_t i = 0; i < sizeof(shapes) / sizeof(shapes[0]); i++) measure_loop(c->p, &shapes[i]);
+}
+
+/* Loops whose branch targets its own fetch block. The refetch after the allocating mispredict
+   reads the set that the redirect has just written, so a write that reaches the RAM late shows as a
+   second miss and a third mispredict. */
+void case_btb_self_block(case_t *c) {
+  static const loop_shape_t shapes[] = {
+      {2, {1, 2}, 0, 2},    /* 12 bytes from the block start */
+      {2, {1, 2}, 1, 2},    /* the same from word 1, behind a line of the run's own reads */
+      {1, {4}, 0, 2},       /* one line branching to itself */
+      {3, {1, 1, 2}, 0, 3}, /* the whole block, hidden */
+  };
+  for (size_t i = 0; i < sizeof(shapes) / sizeof(shapes[0]); i++) measure_loop(c->p, &shapes[i]);
+}
