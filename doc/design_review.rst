@@ -156,7 +156,9 @@ First review
      - minor
      - One fetch cycle per BTB-predicted taken branch is stated; kernels
        use zero-overhead loops.
-     - tb-fir-fp32 (efficiency from the counters, bubbles included)
+     - tb-fir-fp32 (efficiency from the counters, bubbles included);
+       tb-case-btb_taken_bubble (cycles a pass of loops closed by a
+       branch, from the core's cycle counter)
 
 Second review
 -------------
@@ -352,7 +354,7 @@ reviewer found that the BTB update holds without a read of the array,
 provided that the allocation write reaches the RAM on the clock edge of the
 redirect. Every allocation then comes from a mispredict, which flushes every
 younger lookup, and one branch never holds two entries (:doc:`memory`).
-tb-case-btb_seq_target covers that rule.
+tb-case-btb_seq_target and tb-case-btb_self_block cover that rule.
 
 Gaps closed after the reviews
 -----------------------------

@@ -202,6 +202,23 @@ is run and counted, and does not fail the build.
      - the BTB allocation rule: taken branches whose target is the next
        line in sequence, which never mispredict and are never allocated,
        beside branches that are, so that no branch holds two entries
+   * - tb-case-btb_taken_bubble
+     - loops closed by a taken conditional branch, with bodies of one to
+       eight lines of 4 to 16 bytes, each run with 8 and with 40 passes
+       (6 and 30 for the one-line body). The difference of the two cycle
+       counts gives the cost of a pass, max(lines, fetch blocks + 1), which
+       is one cycle more than the lines for the bodies of 12- and 16-byte
+       lines and equal to the lines where the alignment buffer hides the
+       bubble. Each run has exactly 2 mispredicts (the first miss and the
+       exit), and its cycle count is at least the lines, the penalties and
+       the bubbles not hidden
+   * - tb-case-btb_self_block
+     - loops whose branch targets its own fetch block (two lines of 12
+       bytes from word 0 and from word 1 of the block, one line branching to
+       itself, three lines filling the block), with the same checks. The
+       refetch after the allocating mispredict reads the set just written,
+       so an allocation that reaches the RAM after the redirect edge adds a
+       mispredict
    * - tb-fft
      - the 256-point FFT in lockstep, exact against the model and within
        the bound below against NumPy
