@@ -3,6 +3,10 @@
 module smg_ram_2p #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64,
+    // rows of one register-file macro, 64 or 128
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned MACRO_DEPTH = 64,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
     input  logic             clk_i,
@@ -17,9 +21,7 @@ module smg_ram_2p #(
 
 `ifdef SMG_ASAP7_MACROS
 
-  // register-file macros of 64 bits, 64 or 128 rows deep
   localparam int unsigned MACRO_W = 64;
-  localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -97,7 +99,9 @@ module smg_ram_2p #(
     assign rd_data_o = tile_rdata[0][WIDTH-1:0];
   end
 
-  `SMG_ASSERT_STATIC(ValidMacroShape_A, (DEPTH % MACRO_DEPTH == 0) || (ROWS == 1))
+  `SMG_ASSERT_STATIC(
+      ValidMacroShape_A,
+      (MACRO_DEPTH == 64 || MACRO_DEPTH == 128) && ((DEPTH % MACRO_DEPTH == 0) || (ROWS == 1)))
 
 `else
 

@@ -1,8 +1,9 @@
 `timescale 1ns / 1ps
 
 module tb_ram_2p #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned WIDTH  = 58,
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 58,
+    parameter int unsigned MACRO_DEPTH = 64,
     parameter int unsigned CYCLES = 20000
 );
 
@@ -34,7 +35,8 @@ module tb_ram_2p #(
 
   smg_ram_2p #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .MACRO_DEPTH(MACRO_DEPTH)
   ) u_ram (
       .clk_i    (clk),
       .rd_en_i  (rd_en),

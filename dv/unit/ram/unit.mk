@@ -6,8 +6,8 @@ RAM_SHAPES := btb tags small wide
 RAM_SHAPE_btb := -GDEPTH=64 -GWIDTH=58
 RAM_SHAPE_tags := -GDEPTH=128 -GWIDTH=76
 RAM_SHAPE_small := -GDEPTH=16 -GWIDTH=8
-# three macro columns and two macro rows
-RAM_SHAPE_wide := -GDEPTH=256 -GWIDTH=130
+# three columns and two rows of the 128-row macro
+RAM_SHAPE_wide := -GDEPTH=256 -GWIDTH=130 -GMACRO_DEPTH=128
 
 # the same shapes on the register-file macros, through the testbench's own models of them
 RAM_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(RAM_SOURCES) dv/gate/fakeregfile_64x64.sv \
