@@ -73,8 +73,8 @@ when it is next fetched.
 
 Each way keeps its data in a single-port RAM of two 32-byte rows per set.
 The tags of a set share one row of a two-port RAM with one read port, one
-write port and a bit write mask (two ``fakeregfile_128x64`` macros side by
-side at 128 sets). The valid bits and the pseudo-LRU trees are flip-flops.
+write port and a bit write mask (four ``fakeregfile_64x64`` macros at 128
+sets, two rows of two). The valid bits and the pseudo-LRU trees are flip-flops.
 A lookup reads the tag row in F1, beside the data ways, and compares it in
 F2. A refill writes the tag of its way through the mask in the cycle it
 starts, and clears the way's valid bit at the same edge. A lookup of the
@@ -152,7 +152,7 @@ cache replacement state are flip-flops.
    * - cache tags
      - 128 sets of four 19-bit tags
      - ``smg_ram_2p``
-     - 2 of fakeregfile_128x64, the 76 bits of a set in two columns
+     - 4 of fakeregfile_64x64, two rows of 64 sets by two columns
    * - BTB
      - 4 ways of 64 entries of 58 bits
      - ``smg_ram_2p``
@@ -242,10 +242,15 @@ A read returns its row on ``rd_data_o`` in the next cycle only, and
 A read of the row that is written in the same cycle returns the old row.
 A write changes only the bits whose ``wr_mask_i`` bits are set.
 
-With the macros, a DEPTH of up to 64 is built from 64-row macros and a
-larger one from 128-row macros, in which case DEPTH must be a multiple of
-128. The width is split into 64-bit columns, the last one padded, and a
-column whose mask bits are all clear is not written.
+With the macros, the parameter MACRO_DEPTH chooses ``fakeregfile_64x64``
+(64, the default) or ``fakeregfile_128x64`` (128). A DEPTH above
+MACRO_DEPTH must be a multiple of it and is built from rows of macros, with
+the read row chosen by a register of the read address. The width is split
+into 64-bit columns, the last one padded, and a column whose mask bits are
+all clear is not written. The BTB and the cache tags use the 64-row macro,
+because the router could not reach the pins of the 128-row one: its power
+rails run 0.024 um from its pin column, and the layout of the tags in two
+such macros left 609 router violations at their pins.
 
 BTB
 ~~~
