@@ -245,8 +245,10 @@ manual.
      - The list of known issues still named faults that the changes had
        closed, and missed the new weaknesses.
      - minor
-     - The list was rewritten with the changes.
-     - none; a fault of the manual only
+     - The list was rewritten with the changes, and a target listed as
+       failing that passes now fails the test run.
+     - make test (a target of ``dv/known_failures.txt`` that passes, or
+       that is not in the suite, is an unexpected result)
    * - T3
      - Two rules gave the instruction-cache depth, one of which allowed a
        64 KB cache and the other a depth that no macro could build.

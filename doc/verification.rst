@@ -92,7 +92,8 @@ Tests
 
 ``make test`` runs every unit and top-level test and ends with the line
 ``N passed, N failed``. A failing test that is listed in the known issues
-is run and counted, and does not fail the build.
+is run and counted, and does not fail the build. A listed test that passes
+fails the build, so that the list is kept to the tests that fail.
 
 .. list-table::
    :header-rows: 1

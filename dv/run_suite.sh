@@ -13,6 +13,11 @@ for target in "$@"; do
   if make --no-print-directory "$target" >"$log_dir/$target.log" 2>&1; then
     status=PASS
     passed=$((passed + 1))
+    # a listed failure that passes is a stale entry of the known issues
+    if grep -qx "$target" "$known_file" 2>/dev/null; then
+      status="PASS (listed as failing)"
+      unexpected=$((unexpected + 1))
+    fi
   else
     status=FAIL
     failed=$((failed + 1))
