@@ -1,9 +1,15 @@
 #!/usr/bin/env python3
-"""Prove a netlist with kept modules equal to its RTL with eqcheck, one job for each kept module
-and set of parameters, each with the kept modules below it as black boxes."""
+"""Prove a hierarchical netlist equal to its RTL, module by module, with eqcheck.
+
+Each kept module of the netlist is proved against a gatesyn reference of its RTL module, with
+the parameters of its place and its own kept modules as black boxes. The proofs start at the
+top and follow the instances down, so every module is proved once for each set of parameters.
+"""
 
 import argparse
 import concurrent.futures
+import gzip
+import json
 import os
 import re
 import shutil
@@ -13,113 +19,266 @@ import time
 
 MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(", re.M)
 INSTANCE_RE = re.compile(r"^(\s*)(\S+)\s+(\\\S+\s|[A-Za-z_][\w$]*)\s*\(", re.M)
-BOX_RE = re.compile(r"^module\s+(\S+?)\s*\(([^)]*)\)", re.M)
 BOX_COMMENT_RE = re.compile(r"^//\s*(\S+):\s*(\S+)\s*#\((.*)\)\s*$", re.M)
 PARAM_RE = re.compile(r"\.(\w+)\(([^)]*)\)")
-PIN_RE = re.compile(r"\.(\w+)\s*\(")
-KEYWORDS = {"module", "input", "output", "inout", "wire", "assign"}
-VERDICTS = {0: "equivalent", 1: "NOT equivalent", 2: "no answer", 3: "candidate refused",
-            4: "job refused", 5: "could not run"}
-
-# A proof of a compute block wrote more certificate than the default 8 GB and filled the disk, so
-# proofs of over LARGE_CELLS cells run one at a time, each with the free space less a reserve.
+# The proof of a compute block wrote more than the 8 GB of certificate that the equivalence tool
+# allows by default and filled the disk, so proofs of over LARGE_CELLS cells run one at a time,
+# beside the others, each with the free disk space less DISK_RESERVE_GB as its budget.
 LARGE_CELLS = 100000
 DISK_RESERVE_GB = 3
 
 
+def split_modules(netlist):
+    """Module name to module text, from a netlist file."""
+    text = open(netlist).read()
+    modules = {}
+    starts = [(m.start(), m.group(1)) for m in MODULE_RE.finditer(text)]
+    for index, (start, name) in enumerate(starts):
+        end = text.index("endmodule", start) + len("endmodule")
+        modules[name] = text[start:end] + "\n"
+    return modules
+
+
+def instances(module_text, types):
+    """Instance name to module type, for instances whose type is in types."""
+    found = {}
+    for m in INSTANCE_RE.finditer(module_text):
+        if m.group(2) in types:
+            found[m.group(3).strip()] = m.group(2)
+    return found
+
+
 def clean(name):
+    """A module name as a plain identifier."""
     return re.sub(r"\W", "_", name.lstrip("\\"))
 
 
 def literal(value):
     """A Verilog literal as a decimal number for -G."""
-    m = re.fullmatch(r"(\d*)'[sS]?([bBhHdDoO])([0-9a-fA-F_]+)", value.strip())
+    value = value.strip()
+    m = re.fullmatch(r"(\d*)'([sS]?)([bBhHdDoO])([0-9a-fA-F_xXzZ]+)", value)
     if not m:
-        return value.strip()
-    base = {"b": 2, "h": 16, "d": 10, "o": 8}[m.group(2).lower()]
-    return str(int(m.group(3).replace("_", ""), base))
+        return value
+    base = {"b": 2, "h": 16, "d": 10, "o": 8}[m.group(3).lower()]
+    return str(int(m.group(4).replace("_", ""), base))
 
 
-def base_module(name, rtl):
-    """The longest RTL module name that the netlist module's name begins with."""
-    plain = name.lstrip("\\")
-    bases = [m for m in rtl if plain == m or plain.startswith(m + "_") or plain.startswith(m + "$")]
-    return max(bases, key=len) if bases else None
+def box_parameters(boxes_file):
+    """Box name to (RTL module, parameters), from the comments of a reference's boxes file."""
+    result = {}
+    for m in BOX_COMMENT_RE.finditer(open(boxes_file).read()):
+        params = [(name, literal(value)) for name, value in PARAM_RE.findall(m.group(3))]
+        result[m.group(1)] = (m.group(2), params)
+    return result
 
 
-def instances(text, types):
-    """Instance name to type, for the instances of the given types."""
-    return {m.group(3).strip(): m.group(2) for m in INSTANCE_RE.finditer(text) if m.group(2) in types}
+STATEMENT_RE = re.compile(r"^\s*(input|output|wire)\s*(?:\[(\d+):(\d+)\])?\s*(\\\S+\s|[A-Za-z_][\w$]*)\s*;", re.M)
+PIN_RE = re.compile(r"\.(\w+)\s*\(")
+ITEM_RE = re.compile(r"^(\\\S+|[A-Za-z_][\w$]*)\s*(?:\[(\d+)(?::(\d+))?\])?$")
 
 
-def instance_pins(text, name):
-    """The pin names of one instance."""
-    for m in INSTANCE_RE.finditer(text):
-        if m.group(3).strip() == name:
-            end = text.index(";", m.end())
-            return set(PIN_RE.findall(text, m.end(), end))
-    return set()
+def closing(text, start):
+    """The offset of the parenthesis that closes the one before start, past escaped names."""
+    depth = 1
+    index = start
+    while depth:
+        char = text[index]
+        if char == "\\":
+            while not text[index].isspace():
+                index += 1
+            continue
+        if char == "(":
+            depth += 1
+        elif char == ")":
+            depth -= 1
+        index += 1
+    return index - 1
 
 
-def connections(text, name):
-    """Pin name to connected expression, for one instance."""
-    for m in INSTANCE_RE.finditer(text):
-        if m.group(3).strip() == name:
-            body = text[m.end():text.index(";", m.end())]
-            return dict(re.findall(r"\.(\w+)\(((?:\\\S+\s|[^()])*)\)", body))
-    return {}
-
-
-def bit_items(expr, widths):
-    """The bits of an expression, most significant first, as names or name[index]."""
+def split_items(expr):
+    """The items of a concatenation, most significant first."""
     expr = expr.strip()
-    items = re.findall(r"\\\S+\s*(?:\[[\d:]+\])?|[^,{}\s]+(?:\s*\[[\d:]+\])?", expr[1:-1] if expr.startswith("{") else expr)
-    bits = []
-    for item in items:
-        item = item.replace(" ", "")
-        constant = re.match(r"(\d+)'", item)
-        select = re.fullmatch(r"(.+?)\[(\d+)(?::(\d+))?\]", item)
-        if constant:
-            bits += [None] * int(constant.group(1))
-        elif select and select.group(3) is not None:
-            high, low = int(select.group(2)), int(select.group(3))
-            step = -1 if high >= low else 1
-            bits += [f"{select.group(1)}[{i}]" for i in range(high, low + step, step)]
-        elif item in widths:
-            high, low = widths[item]
-            step = -1 if high >= low else 1
-            bits += [f"{item}[{i}]" for i in range(high, low + step, step)]
+    if not (expr.startswith("{") and expr.endswith("}")):
+        return [expr]
+    items, depth, current = [], 0, ""
+    index = 0
+    body = expr[1:-1]
+    while index < len(body):
+        char = body[index]
+        if char == "\\":
+            end = index
+            while end < len(body) and not body[end].isspace():
+                end += 1
+            current += body[index:end] + " "
+            index = end
+            continue
+        if char in "{(":
+            depth += 1
+        elif char in "})":
+            depth -= 1
+        if char == "," and depth == 0:
+            items.append(current.strip())
+            current = ""
         else:
-            bits.append(item)
-    return bits
+            current += char
+        index += 1
+    if current.strip():
+        items.append(current.strip())
+    return items
 
 
-def declared_widths(text):
-    return {m.group(3): (int(m.group(1)), int(m.group(2)))
-            for m in re.finditer(r"^\s*(?:wire|input|output)\s*\[(\d+):(\d+)\]\s*(\S+)\s*;", text, re.M)}
+def liberty_outputs(files):
+    """Cell name to its output pins and buses, from Liberty files."""
+    outputs = {}
+    for path in files:
+        opener = gzip.open if path.endswith(".gz") else open
+        cell = pin = None
+        with opener(path, "rt") as lib:
+            for line in lib:
+                m = re.match(r"\s*(cell|pin|bus)\s*\(\s*\"?([^\")\s]+)\"?\s*\)", line)
+                if m:
+                    if m.group(1) == "cell":
+                        cell = m.group(2)
+                        outputs.setdefault(cell, set())
+                    else:
+                        pin = re.sub(r"\[\d+\]$", "", m.group(2))
+                    continue
+                if cell and pin and re.match(r"\s*direction\s*:\s*\"?output", line):
+                    outputs[cell].add(pin)
+    return outputs
+
+
+class Module:
+    """Ports, widths and instances of one netlist module, bit by bit."""
+
+    def __init__(self, text):
+        self.text = text
+        header_end = text.index(";")
+        self.order = [p.strip() for p in text[text.index("(") + 1:text.rindex(")", 0, header_end)].split(",")]
+        self.ports = {}
+        self.widths = {}
+        for m in STATEMENT_RE.finditer(text):
+            kind, msb, lsb, name = m.group(1), m.group(2), m.group(3), m.group(4).strip()
+            if msb is not None:
+                self.widths[name] = (int(msb), int(lsb))
+            if kind != "wire":
+                self.ports[name] = kind
+        self.instances = []
+        for m in INSTANCE_RE.finditer(text):
+            kind = m.group(2)
+            if kind in ("module", "input", "output", "wire", "inout", "assign"):
+                continue
+            end = closing(text, m.end())
+            pins = {}
+            for p in PIN_RE.finditer(text, m.end(), end):
+                close = closing(text, p.end())
+                pins[p.group(1)] = (text[p.end():close], p.end(), close)
+            self.instances.append((kind, m.group(3).strip(), pins, m.end(), end))
+
+    def bits(self, expr):
+        """The bits of an expression as (name, index), most significant first; None for a constant."""
+        result = []
+        for item in split_items(expr):
+            if not item:
+                continue
+            if re.match(r"^\d*'[bBhHdD]", item):
+                m = re.match(r"^(\d+)'", item)
+                result += [None] * (int(m.group(1)) if m else 1)
+                continue
+            m = ITEM_RE.match(item)
+            if not m:
+                raise RuntimeError(f"unread connection {item}")
+            name = m.group(1)
+            if m.group(2) is not None and m.group(3) is None:
+                result.append((name, int(m.group(2))))
+            elif m.group(2) is not None or name in self.widths:
+                msb, lsb = (int(m.group(2)), int(m.group(3))) if m.group(2) is not None else self.widths[name]
+                step = -1 if msb >= lsb else 1
+                result += [(name, i) for i in range(msb, lsb + step, step)]
+            else:
+                result.append((name, None))
+        return result
+
+    def port_bits(self, name):
+        if name in self.widths:
+            msb, lsb = self.widths[name]
+            step = -1 if msb >= lsb else 1
+            return [(name, i) for i in range(msb, lsb + step, step)]
+        return [(name, None)]
+
+
+def render(bit):
+    """A bit as Verilog text."""
+    if bit is None:
+        return "1'b0"
+    name, index = bit
+    if name.startswith("\\"):
+        name += " "
+    return name if index is None else f"{name}[{index}]"
+
+
+def ranges(bits):
+    """Bits as short text, runs of one vector joined."""
+    runs = []
+    for name, index in bits:
+        if runs and runs[-1][0] == name and index is not None and runs[-1][2] is not None \
+                and runs[-1][2] - 1 == index:
+            runs[-1][2] = index
+        else:
+            runs.append([name, index, index])
+    return ", ".join(name if high is None else f"{name}[{high}]" if high == low else f"{name}[{high}:{low}]"
+                     for name, high, low in runs)
+
+
+def wrap(text, top, module, unread):
+    """The module renamed, under a wrapper of its name whose unread output bits are zero."""
+    text = re.sub(rf"^module\s+{re.escape(top)}\s*\(", f"module {top}_core (", text, count=1, flags=re.M)
+    lines = [f"module {top} (" + ", ".join(module.order) + ");"]
+    for port in module.order:
+        width = "[%d:%d] " % module.widths[port] if port in module.widths else ""
+        lines.append(f"  {module.ports[port]} {width}{port};")
+    wrapped = sorted({port for port, _ in unread})
+    for port in wrapped:
+        width = "[%d:%d] " % module.widths[port] if port in module.widths else ""
+        lines.append(f"  wire {width}{port}_core;")
+    links = ", ".join(f".{port}({port}_core)" if port in wrapped else f".{port}({port})" for port in module.order)
+    lines.append(f"  {top}_core u_core ({links});")
+    for port in wrapped:
+        bits = ", ".join("1'b0" if bit in unread else render((f"{port}_core", bit[1]))
+                         for bit in module.port_bits(port))
+        lines.append(f"  assign {port} = {{{bits}}};")
+    lines.append("endmodule")
+    return text + "\n" + "\n".join(lines) + "\n"
 
 
 class Prover:
     def __init__(self, args):
         self.args = args
-        text = open(args.netlist).read()
-        self.netlist = {}
-        for m in MODULE_RE.finditer(text):
-            end = text.index("endmodule", m.start()) + len("endmodule")
-            self.netlist[m.group(1)] = text[m.start():end] + "\n"
+        self.netlist = split_modules(args.netlist)
+        self.sources = args.sources
         rtl = set()
-        for source in args.sources:
+        for source in self.sources:
             rtl.update(re.findall(r"^\s*module\s+(\w+)", open(source).read(), re.M))
-        # a copy of a module in the netlist is named after it with a suffix
-        self.kept = sorted({base for base in (base_module(name, rtl) for name in self.netlist) if base})
-        self.jobs = []
+        # a netlist module is a copy of the longest RTL module whose name begins its own
+        self.kept = {}
+        for name in self.netlist:
+            plain = name.lstrip("\\")
+            bases = [m for m in rtl if plain == m or plain.startswith(m + "_") or plain.startswith(m + "$")]
+            if bases:
+                self.kept[name] = max(bases, key=len)
         self.rows = []
+        self.failed = False
+        self.jobs = []
+        self.notes = {}
+        self.details = {}
+        self.cache = {}
+        self.reads = {}
+        self.outputs = liberty_outputs(args.lib)
 
-    def cells(self, module):
-        return sum(1 for m in INSTANCE_RE.finditer(self.netlist[module])
-                   if m.group(2) not in self.netlist and m.group(2) not in KEYWORDS)
+    def log(self, text):
+        print(text, flush=True)
 
-    def reference(self, folder, rtl_module, params):
+    def reference(self, folder, rtl_module, params, keep):
         cmd = ["gatesyn", "ref", "--top", rtl_module, "--boxes-by-parameters", "-o", "in/ref.v",
                "--findings", "in/ref.found"]
         for define in self.args.define:
@@ -128,91 +287,308 @@ class Prover:
             cmd += ["--lib", lib]
         for name, value in params:
             cmd += ["-G", f"{name}={value}"]
-        for module in self.kept:
+        for module in keep:
             if module != rtl_module:
                 cmd += ["--blackbox", module]
+        cmd += self.sources
         with open(os.path.join(folder, "ref.log"), "w") as log:
-            return subprocess.run(cmd + self.args.sources, cwd=folder, stdout=log,
-                                  stderr=subprocess.STDOUT).returncode
+            return subprocess.run(cmd, cwd=folder, stdout=log, stderr=subprocess.STDOUT).returncode
+
+    def parsed(self, name):
+        if name not in self.cache:
+            module = Module(self.netlist[name])
+            loads, drivers, kept_loads = set(), {}, {}
+            for port, kind in module.ports.items():
+                if kind != "input":
+                    loads.update(module.port_bits(port))
+            for kind, inst, pins, _, _ in module.instances:
+                if kind in self.outputs:
+                    outs = self.outputs[kind]
+                elif kind in self.netlist:
+                    outs = {p for p, d in self.parsed(kind)[0].ports.items() if d == "output"}
+                else:
+                    outs = None
+                for pin, (expr, _, _) in pins.items():
+                    bits = module.bits(expr)
+                    # a pin of unknown direction counts as both, so that nothing is taken as unread
+                    if outs is None or pin in outs:
+                        for bit in bits:
+                            drivers[bit] = (kind, pins)
+                    if outs is not None and pin in outs:
+                        continue
+                    if kind in self.netlist:
+                        # an input of a kept module is a load only if that module reads the bit
+                        for position, bit in enumerate(bits):
+                            if bit:
+                                kept_loads.setdefault(bit, []).append((kind, pin, position))
+                    else:
+                        loads.update(b for b in bits if b)
+            self.cache[name] = (module, loads, drivers, kept_loads)
+        return self.cache[name]
+
+    def read(self, name, bit):
+        """Whether a net of a netlist module has a load there or in the kept modules below."""
+        key = (name, bit)
+        if key not in self.reads:
+            _, loads, _, kept_loads = self.parsed(name)
+            self.reads[key] = bit in loads
+            for kind, pin, position in kept_loads.get(bit, []):
+                port_bits = self.parsed(kind)[0].port_bits(pin)
+                if position >= len(port_bits) or self.read(kind, port_bits[position]):
+                    self.reads[key] = True
+        return self.reads[key]
+
+    def parents(self, net_module):
+        """(parent module, instance) for every instance of a netlist module."""
+        found = []
+        pattern = re.compile(rf"^\s*{re.escape(net_module)}\s", re.M)
+        for name, text in self.netlist.items():
+            if name != net_module and pattern.search(text):
+                module = self.parsed(name)[0]
+                found += [(name, inst) for inst in module.instances if inst[0] == net_module]
+        return found
+
+    def root(self, module, drivers, bit):
+        """The net behind a chain of buffers and inverters, and whether the chain inverts."""
+        inverted = False
+        seen = set()
+        while bit in drivers and bit not in seen:
+            seen.add(bit)
+            kind, pins = drivers[bit]
+            if re.match(r"(BUF|HB)", kind):
+                pass
+            elif re.match(r"INV", kind):
+                inverted = not inverted
+            else:
+                break
+            source = module.bits(pins["A"][0]) if "A" in pins else []
+            if len(source) != 1 or source[0] is None:
+                break
+            bit = source[0]
+        return bit, inverted
+
+    def copied_pin(self, parent, inst, pin):
+        """The pin bit of the same instance that a new input pin copies, through buffers and
+        inverters of the parent, as (pin, position, inverted), or None."""
+        module, _, drivers, _ = self.parsed(parent)
+        kind, name, pins, _, _ = inst
+        bits = module.bits(pins[pin][0])
+        if len(bits) != 1 or bits[0] is None:
+            return None
+        target = self.root(module, drivers, bits[0])
+        child = self.parsed(kind)[0]
+        for other, (expr, _, _) in sorted(pins.items()):
+            if other == pin or child.ports.get(other) != "input":
+                continue
+            for position, bit in enumerate(module.bits(expr)):
+                if bit is None:
+                    continue
+                source, inverted = self.root(module, drivers, bit)
+                if source == target[0]:
+                    return other, position, inverted != target[1]
+        return None
+
+    def drop_new_ports(self, net_module, box_ports, ref_types):
+        """Takes back the input ports that layout gave a kept instance beyond those of its box,
+        where each copies another input bit of the same instance through buffers or inverters."""
+        module = self.parsed(net_module)[0]
+        edits, notes = [], []
+        for kind, name, pins, open_at, close_at in module.instances:
+            if name not in ref_types:
+                continue
+            new = sorted(set(pins) - box_ports[ref_types[name]])
+            for pin in new:
+                child = self.parsed(kind)[0]
+                copies = {self.copied_pin(parent, inst, pin) for parent, inst in self.parents(kind)}
+                copy = copies.pop() if len(copies) == 1 else None
+                if child.ports.get(pin) != "input" or pin in child.widths or copy is None:
+                    raise RuntimeError(f"instance {name} has the new pin {pin}, which copies no other pin")
+                other, position, inverted = copy
+                source = render(child.port_bits(other)[position])
+                self.retire_port(kind, pin, ("~" if inverted else "") + source)
+                note = f"new pin {name}.{pin} = {'~' if inverted else ''}{source}"
+                notes.append((note, note))
+            if new:
+                links = ",\n    ".join(f".{pin}({expr})" for pin, (expr, _, _) in pins.items() if pin not in new)
+                edits.append((open_at, close_at, links))
+        if edits:
+            text = module.text
+            for begin, end, replacement in sorted(edits, reverse=True):
+                text = text[:begin] + replacement + text[end:]
+            self.netlist[net_module] = text
+            self.cache.pop(net_module, None)
+            self.reads.clear()
+        return notes
+
+    def retire_port(self, net_module, port, source):
+        """Turns an input port of a netlist module into a wire that copies source."""
+        module = self.parsed(net_module)[0]
+        text = module.text
+        header_end = text.index(";")
+        ports = [p for p in module.order if p != port]
+        header = f"module {text.split()[1]} (" + ",\n    ".join(ports) + ");"
+        body = re.sub(rf"^(\s*)input\s+{re.escape(port)}\s*;", rf"\1wire {port};", text[header_end + 1:],
+                      count=1, flags=re.M)
+        body = body[:body.rindex("endmodule")] + f" assign {port} = {source};\nendmodule\n"
+        self.netlist[net_module] = header + body
+        self.cache.pop(net_module, None)
+        self.reads.clear()
+
+    def unread_outputs(self, net_module):
+        """Output bits whose nets have no load at every instance of the module."""
+        module = self.parsed(net_module)[0]
+        outputs = {bit for port, kind in module.ports.items() if kind == "output"
+                    for bit in module.port_bits(port)}
+        parents = self.parents(net_module) if outputs else []
+        if not parents:
+            return []
+        unread = []
+        for port in sorted({port for port, _ in outputs}):
+            port_bits = module.port_bits(port)
+            readers = set()
+            for parent, (_, _, pins, _, _) in parents:
+                if port not in pins:
+                    continue
+                parent_bits = self.parsed(parent)[0].bits(pins[port][0])
+                if len(parent_bits) != len(port_bits):
+                    readers.update(port_bits)
+                    continue
+                readers.update(bit for bit, net in zip(port_bits, parent_bits)
+                               if bit in outputs and net is not None and self.read(parent, net))
+            unread += [bit for bit in port_bits if bit in outputs and bit not in readers]
+        return unread
+
+    def unread_box_inputs(self, net_module, ref_types):
+        """Instance to pin to the positions of input bits that the kept module does not read."""
+        module = self.parsed(net_module)[0]
+        found = {}
+        for kind, name, pins, _, _ in module.instances:
+            if name not in ref_types:
+                continue
+            child = self.parsed(kind)[0]
+            for pin, (expr, _, _) in pins.items():
+                if child.ports.get(pin) != "input":
+                    continue
+                port_bits = child.port_bits(pin)
+                bits = module.bits(expr)
+                if len(bits) != len(port_bits):
+                    continue
+                for position, (port_bit, bit) in enumerate(zip(port_bits, bits)):
+                    if not self.read(kind, port_bit):
+                        found.setdefault(name, {}).setdefault(pin, []).append(position)
+        return found
 
     def candidate(self, folder, net_module):
-        """The netlist module under a plain name, its kept instances named as the reference's boxes."""
-        ref = open(os.path.join(folder, "in/ref.v")).read()
-        boxes = open(os.path.join(folder, "in/ref.v.boxes")).read()
-        box_ports = {m.group(1): {p.strip() for p in m.group(2).split(",")} for m in BOX_RE.finditer(boxes)}
-        ref_types = instances(ref, set(box_ports))
-        net_types = instances(self.netlist[net_module], set(self.netlist))
-        if set(ref_types) != set(net_types):
-            raise RuntimeError(f"kept instances differ: reference only {sorted(set(ref_types) - set(net_types))},"
-                               f" netlist only {sorted(set(net_types) - set(ref_types))}")
+        """The netlist module, its kept instances given the box names of the reference.
 
-        text = self.netlist[net_module]
-        for name, box in ref_types.items():
-            for pin in sorted(instance_pins(text, name) - box_ports[box]):
-                text = self.take_back(text, name, net_types[name], pin)
-        self.netlist[net_module] = text
+        Layout removes logic whose outputs nothing reads, also behind the ports of a kept module,
+        and may drive a bit that nothing reads with any value. An output bit is left out on both
+        sides when its net has no load at every instance of the module, and an input bit of a
+        kept instance is tied low on both sides when that module does not read it.
+        """
+        ref = open(os.path.join(folder, "in/ref.v")).read()
+        boxes_file = os.path.join(folder, "in/ref.v.boxes")
+        boxes_text = open(boxes_file).read()
+        box_names = set(MODULE_RE.findall(boxes_text))
+        box_ports = {m.group(1): set(p.strip() for p in m.group(2).split(","))
+                     for m in re.finditer(r"^module\s+(\S+?)\s*\(([^)]*)\)", boxes_text, re.M)}
+        ref_types = instances(ref, box_names)
+        net_types = instances(self.netlist[net_module], set(self.netlist))
+        missing = sorted(set(ref_types) - set(net_types))
+        extra = sorted(set(net_types) - set(ref_types))
+        if missing or extra:
+            raise RuntimeError(f"kept instances differ: reference only {missing}, netlist only {extra}")
+
+        notes = self.drop_new_ports(net_module, box_ports, ref_types)
+        module = self.parsed(net_module)[0]
+        text = module.text
+
+        # inputs of kept instances that they do not read
+        unread_inputs = self.unread_box_inputs(net_module, ref_types)
+        edits = []
+        for kind, name, pins, _, _ in module.instances:
+            for pin, positions in sorted(unread_inputs.get(name, {}).items()):
+                expr, start, close = pins[pin]
+                bits = module.bits(expr)
+                for position in positions:
+                    bits[position] = None
+                edits.append((start, close, "{" + ", ".join(render(b) for b in bits) + "}"))
+                child = self.parsed(kind)[0]
+                notes.append((f"{name}.{pin} {len(positions)} of {len(bits)} bits not read",
+                              f"{name}.{ranges([child.port_bits(pin)[p] for p in positions])} not read"))
+                ref = self.tie_ref_pin(ref, ref_types[name], name, pin, positions, boxes_text)
+        for start, close, replacement in sorted(edits, reverse=True):
+            text = text[:start] + replacement + text[close:]
+
+        # outputs that no instance reads
+        unread = self.unread_outputs(net_module)
+        for port in sorted({port for port, _ in unread}):
+            bits = [bit for bit in unread if bit[0] == port]
+            notes.append((f"{port} {len(bits)} of {len(module.port_bits(port))} bits not read",
+                          f"{ranges(bits)} not read"))
 
         def retype(m):
             name = m.group(3).strip()
-            return f"{m.group(1)}{ref_types[name]} {name} (" if name in ref_types else m.group(0)
+            if name in ref_types:
+                return f"{m.group(1)}{ref_types[name]} {name} ("
+            return m.group(0)
 
         text = INSTANCE_RE.sub(retype, text)
-        text = MODULE_RE.sub(f"module {clean(net_module)} (", text, count=1)
+        # the module under proof takes a plain name, since the layout may escape it
+        text = MODULE_RE.sub(lambda m: f"module {clean(net_module)} (", text, count=1)
+        rtl_top = MODULE_RE.findall(ref)[0]
+        if unread:
+            text = wrap(text, clean(net_module), module, unread)
+            ref = wrap(ref, rtl_top, module, unread)
         open(os.path.join(folder, "in/net.v"), "w").write(text)
-        return MODULE_RE.findall(ref)[0], ref_types, net_types
+        open(os.path.join(folder, "in/ref.v"), "w").write(ref)
+        if notes:
+            self.notes[net_module] = "; ".join(short for short, _ in notes)
+            self.details[net_module] = [full for _, full in notes]
+            with open(os.path.join(folder, "left_out.txt"), "w") as out:
+                out.write("\n".join(self.details[net_module]) + "\n")
+        return ref_types, net_types
 
-    def take_back(self, text, inst, child, pin):
-        """Repair after the clock tree can give a kept instance a new input port (LPN-0191) that a
-        buffer drives with a copy of another of its input bits. The port becomes a wire of the
-        module that copies that bit, and the pin leaves the instance. Any other new port stops the
-        proof."""
-        pins = connections(text, inst)
-        buffers = {m.group(3).strip(): (m.group(1).startswith("INV"), m.group(2).strip()) for m in re.finditer(
-            r"^\s*((?:BUF|INV|HB)\w*)\s+\S+\s*\(\.A\(([^()]+)\),\s*\.Y\(([^()]+)\)\);", text, re.M)}
+    def tie_ref_pin(self, ref, box, inst, pin, positions, boxes_text):
+        """The reference with the given bits of an instance pin tied low."""
+        box_text = re.search(rf"^module\s+{re.escape(box)}\s*\(.*?^endmodule", boxes_text, re.M | re.S).group(0)
+        m = re.search(rf"^\s*input\s*(?:\[(\d+):(\d+)\])?\s*{re.escape(pin)}\s*;", box_text, re.M)
+        msb, lsb = (int(m.group(1)), int(m.group(2))) if m.group(1) else (0, 0)
+        width = abs(msb - lsb) + 1
+        for match in INSTANCE_RE.finditer(ref):
+            if match.group(2) == box and match.group(3).strip() == inst:
+                break
+        else:
+            raise RuntimeError(f"reference has no instance {inst}")
+        end = closing(ref, match.end())
+        for p in PIN_RE.finditer(ref, match.end(), end):
+            if p.group(1) == pin:
+                break
+        else:
+            raise RuntimeError(f"reference instance {inst} has no pin {pin}")
+        close = closing(ref, p.end())
+        if width == 1:
+            return ref[:p.end()] + "1'b0" + ref[close:]
+        wire = f"unread_{len(re.findall('unread_', ref))}"
+        step = -1 if msb >= lsb else 1
+        bits = ", ".join("1'b0" if position in positions else f"{wire}_all[{index}]"
+                         for position, index in enumerate(range(msb, lsb + step, step)))
+        declare = (f"  wire [{msb}:{lsb}] {wire}_all;\n  wire [{msb}:{lsb}] {wire};\n"
+                   f"  assign {wire}_all = {ref[p.end():close]};\n  assign {wire} = {{{bits}}};\n")
+        start = match.start() + len(match.group(1))
+        return ref[:start] + declare + ref[start:p.end()] + wire + ref[close:]
 
-        def root(net):
-            inverted = False
-            while net in buffers:
-                flip, net = buffers[net]
-                inverted ^= flip
-            return net, inverted
-
-        source, inverted = root(pins.get(pin, "").strip())
-        widths = declared_widths(text)
-        child_text = self.netlist[child]
-        child_widths = declared_widths(child_text)
-        copy = None
-        for other, expr in pins.items():
-            if other == pin or not re.search(rf"^\s*input\b.*\b{other}\s*;", child_text, re.M):
-                continue
-            for position, bit in enumerate(bit_items(expr, widths)):
-                if bit and root(bit)[0] == source:
-                    high, low = child_widths.get(other, (0, 0))
-                    index = high - position if high >= low else high + position
-                    copy = (f"{other}[{index}]" if other in child_widths else other, inverted ^ root(bit)[1])
-        users = len(re.findall(rf"^\s*{re.escape(child)}\s", "".join(self.netlist.values()), re.M))
-        if copy is None or users != 1:
-            raise RuntimeError(f"new port {inst}.{pin}")
-
-        # the port becomes a wire of the module, and the pin leaves the instance
-        header, body = child_text.split(";", 1)
-        header = re.sub(rf",\s*{re.escape(pin)}\s*\)", ")", re.sub(rf"\b{re.escape(pin)},\s*", "", header))
-        body = re.sub(rf"^(\s*)input\s+{re.escape(pin)}\s*;", rf"\1wire {pin};", body, count=1, flags=re.M)
-        body = body[:body.rindex("endmodule")] + f" assign {pin} = {'~' if copy[1] else ''}{copy[0]};\nendmodule\n"
-        self.netlist[child] = header + ";" + body
-        print(f"new port {inst}.{pin} taken back as a copy of {'~' if copy[1] else ''}{copy[0]}", flush=True)
-        return re.sub(rf",\s*\.{re.escape(pin)}\([^()]*\)", "", text, count=1)
-
-    def write_job(self, folder, rtl_top, net_module, rtl_module):
-        header = self.netlist[net_module].split(";", 1)[0]
+    def job(self, folder, rtl_top, net_top, rtl_module):
+        libs = ", ".join(self.args.lib)
+        header = self.netlist[net_top].split(";", 1)[0]
         resets = [port for port in ("rst_ni", "dbg_rst_ni") if re.search(rf"\b{port}\b", header)]
         lines = [
             "input_paths:",
             "  - ['in/ref.v', 'in/ref.v.boxes']",
             "  - ['in/net.v', 'in/ref.v.boxes']",
             f"verilog_design1_top: '{rtl_top}'",
-            f"verilog_design2_top: '{clean(net_module)}'",
-            f"liberty_files: [{', '.join(self.args.lib)}]",
+            f"verilog_design2_top: '{clean(net_top)}'",
+            f"liberty_files: [{libs}]",
             "mode: replace",
             "golden_x: free",
             "coarse_cells: true",
@@ -223,39 +599,50 @@ class Prover:
             f"threads: {self.args.threads}",
         ]
         if resets:
-            lines += ["reset: {" + ", ".join(f"{port}: 0" for port in resets) + "}", "reset_cycles: 1"]
+            lines.append("reset: {" + ", ".join(f"{port}: 0" for port in resets) + "}")
+            lines.append("reset_cycles: 1")
         if rtl_module in self.args.plain_controls:
             lines += ["controls: plain", "control_rule: off"]
+        if self.args.hints:
+            lines.append("hints: ['in/stages']")
         open(os.path.join(folder, "job.yaml"), "w").write("\n".join(lines) + "\n")
 
     def prepare(self, net_module, rtl_module, params, path):
+        """Writes the reference, candidate and job of one module, then those below it."""
         folder = os.path.join(self.args.work, clean(net_module))
         if os.path.isdir(folder):
             return
         os.makedirs(os.path.join(folder, "in"))
-        if self.reference(folder, rtl_module, params) != 0:
-            self.rows.append((path, net_module, self.cells(net_module), "reference refused", 0.0, 1))
+        keep = sorted(set(self.kept.values()))
+        if self.reference(folder, rtl_module, params, keep) != 0:
+            self.rows.append((path, net_module, 0, "reference refused", 0.0))
+            self.failed = True
             return
+        tops = MODULE_RE.findall(open(os.path.join(folder, "in/ref.v")).read())
+        rtl_top = tops[0] if tops else rtl_module
         try:
-            rtl_top, ref_types, net_types = self.candidate(folder, net_module)
+            ref_types, net_types = self.candidate(folder, net_module)
         except RuntimeError as why:
-            self.rows.append((path, net_module, self.cells(net_module), str(why), 0.0, 1))
+            self.rows.append((path, net_module, 0, str(why), 0.0))
+            self.failed = True
             return
-        self.write_job(folder, rtl_top, net_module, rtl_module)
+        if self.args.hints:
+            shutil.copytree(self.args.hints, os.path.join(folder, "in/stages"), copy_function=os.link)
+        self.job(folder, rtl_top, net_module, rtl_module)
         self.jobs.append((path, net_module, folder))
-
-        # the modules below, with the parameters that the reference gave their boxes
-        comments = open(os.path.join(folder, "in/ref.v.boxes")).read()
-        box_params = {m.group(1): (m.group(2), [(n, literal(v)) for n, v in PARAM_RE.findall(m.group(3))])
-                      for m in BOX_COMMENT_RE.finditer(comments)}
+        boxes = box_parameters(os.path.join(folder, "in/ref.v.boxes"))
         for inst, box in sorted(ref_types.items()):
-            child, child_params = box_params.get(box, (box, []))
-            self.prepare(net_types[inst], child, child_params, path + "." + inst.lstrip("\\"))
+            child_rtl, child_params = boxes.get(box, (box, []))
+            self.prepare(net_types[inst], child_rtl, child_params, f"{path}.{inst}")
+
+    def cells(self, net_module):
+        text = self.netlist[net_module]
+        return sum(1 for m in INSTANCE_RE.finditer(text) if m.group(2) not in self.netlist
+                   and m.group(2) not in ("module", "input", "output", "wire", "inout", "assign"))
 
     def prove(self, job):
         path, net_module, folder = job
-        cells = self.cells(net_module)
-        if cells > LARGE_CELLS:
+        if self.cells(net_module) > LARGE_CELLS:
             free_gb = shutil.disk_usage(folder).free // 2**30
             with open(os.path.join(folder, "job.yaml"), "a") as job_file:
                 job_file.write(f"budget_cert_gb: {max(1, free_gb - DISK_RESERVE_GB)}\n")
@@ -263,26 +650,42 @@ class Prover:
         with open(os.path.join(folder, "run.log"), "w") as log:
             code = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=folder, stdout=log,
                                   stderr=subprocess.STDOUT).returncode
-        return path, net_module, cells, VERDICTS.get(code, f"exit {code}"), time.time() - start, code
+        seconds = time.time() - start
+        verdict = {0: "equivalent", 1: "NOT equivalent", 2: "no answer", 3: "candidate refused",
+                   4: "job refused", 5: "could not run"}.get(code, f"exit {code}")
+        return (path, net_module, self.cells(net_module), verdict if code else "equivalent", seconds,
+                code)
 
     def run(self):
         os.makedirs(self.args.work, exist_ok=True)
+        top = self.args.top
         params = [tuple(p.split("=", 1)) for p in self.args.param]
-        self.prepare(self.args.top, self.args.top, params, self.args.top)
-
-        # large proofs one at a time beside the pool of the others
-        large = [job for job in self.jobs if self.cells(job[1]) > LARGE_CELLS]
-        others = sorted((job for job in self.jobs if job not in large), key=lambda job: -self.cells(job[1]))
+        self.prepare(top, top, params, top)
+        jobs = sorted(self.jobs, key=lambda j: -self.cells(j[1]))
+        large = [j for j in jobs if self.cells(j[1]) > LARGE_CELLS]
+        others = [j for j in jobs if j not in large]
         with concurrent.futures.ThreadPoolExecutor(self.args.parallel) as pool:
-            futures = [pool.submit(self.prove, job) for job in others]
-            self.rows += [self.prove(job) for job in large] + [future.result() for future in futures]
-
-        print(f"{'module':<28} {'instance':<48} {'cells':>8} {'result':<18} {'time (s)':>8}")
-        for path, module, cells, verdict, seconds, _ in sorted(self.rows):
-            print(f"{module:<28} {path:<48} {cells:>8} {verdict:<18} {seconds:>8.0f}")
-        proved = sum(1 for row in self.rows if row[5] == 0)
-        print(f"equivalence: {proved} of {len(self.rows)} modules proved")
-        return 0 if self.rows and proved == len(self.rows) else 1
+            futures = [pool.submit(self.prove, j) for j in others]
+            results = [self.prove(j) for j in large] + [f.result() for f in futures]
+        for path, module, cells, verdict, seconds, code in results:
+            if code != 0:
+                self.failed = True
+            self.rows.append((path, module, cells, verdict, seconds))
+        self.rows.sort()
+        self.log(f"{'module':<28} {'instance':<44} {'cells':>8} {'result':<18} {'time (s)':>8}  left out")
+        for path, module, cells, verdict, seconds in self.rows:
+            note = self.notes.get(module, "")
+            self.log(f"{module:<28} {path:<44} {cells:>8} {verdict:<18} {seconds:>8.0f}  {note}".rstrip())
+        for module in sorted(self.details):
+            for line in self.details[module]:
+                self.log(f"left out of {module}: {line}")
+        summary = {"proofs": len(self.rows), "failed": self.failed,
+                   "rows": [dict(zip(("instance", "module", "cells", "result", "seconds"), r),
+                                 left_out=self.details.get(r[1], [])) for r in self.rows]}
+        json.dump(summary, open(os.path.join(self.args.work, "proofs.json"), "w"), indent=1)
+        proved = sum(1 for r in self.rows if r[3] == "equivalent")
+        self.log(f"equivalence: {proved} of {len(self.rows)} modules proved")
+        return 1 if self.failed or not self.rows else 0
 
 
 def main():
@@ -293,14 +696,15 @@ def main():
     parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--hints")
     parser.add_argument("--plain-controls", action="append", default=[])
-    parser.add_argument("--budget", type=int, default=1800)
+    parser.add_argument("--budget", type=int, default=1200)
     parser.add_argument("--threads", type=int, default=2)
-    parser.add_argument("--parallel", type=int, default=3)
+    parser.add_argument("--parallel", type=int, default=4)
     parser.add_argument("sources", nargs="+")
     args = parser.parse_args()
     args.work = os.path.abspath(args.work)
-    args.sources = [os.path.abspath(source) for source in args.sources]
+    args.sources = [os.path.abspath(s) for s in args.sources]
     sys.exit(Prover(args).run())
 
 
