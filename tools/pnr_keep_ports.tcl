@@ -4,8 +4,9 @@ set_opt_config -keep_module_ports 1
 
 # The floorplan's eliminate_dead_logic does not heed -keep_module_ports: it removes the logic
 # behind a port bit of a kept module that nothing reads on the other side, and repairs may drive
-# such a bit from other logic. Every net with a driver and no load is marked don't-touch, so that
-# each module keeps the logic of its text.
+# such a bit from other logic. Every net with a driver and no load is marked don't-touch, which
+# keeps that logic through the floorplan but not through every later step, so the proofs still
+# handle such bits.
 set dangling 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND CLOCK} || [llength [$net getBTerms]] > 0} {
