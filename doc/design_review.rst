@@ -118,9 +118,8 @@ First review
      - The grant is registered in E1 and the SRAM address driven in E2; a
        lost grant or overlap is flagged in a register and the line waits in
        E2.
-     - make synth and make pnr: the registered grant and E2 wait are in
-       place, and the worst paths lie in the MAC/FP unit (see
-       :doc:`known_issues`)
+     - make pnr: the whole core meets 2,780 ps at both corners with the
+       registered grant and E2 wait in place; make synth
    * - R11
      - Interrupt latency reached 23 cycles behind a full store queue and
        older store lines.
@@ -332,8 +331,8 @@ them.
        AND-OR, the FP16 rebias is part of the exponent constant, and the
        binary32 or half result is selected in E3, before the E4 register.
      - make synth and make synth-unit of the compute block, worst
-       binary32 and half paths before and after (:doc:`known_issues`
-       lists the whole-core layout)
+       binary32 and half paths before and after; make pnr (every binary32
+       path of the lanes has non-negative slack in the whole-core layout)
    * - H3
      - BF16 vectors from the project's own rational reference alone would
        pass a misreading shared by the model and that reference (a

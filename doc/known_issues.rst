@@ -5,8 +5,8 @@ Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
 in ``dv/known_failures.txt`` without failing the build.
 
-Missed targets and sign-off
----------------------------
+Sign-off
+--------
 
 .. list-table::
    :header-rows: 1
@@ -15,62 +15,19 @@ Missed targets and sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Met at reduced memory depths before the half-precision datapath
-       entered the MAC unit: that routed layout of the whole core
-       (``make pnr``) has +94.8 ps of setup slack at WC and +689.8 ps at
-       BC, and hold slack of +11.1 ps at WC and +5.9 ps at BC. The RTL of
-       this revision has not been laid out. The
-       full-size core is synthesized only (``make synth``): the synthesis
-       tool's estimate of the layout meets 2.78 ns with 1 ps to spare, and
-       with ideal clocks and wires by fan-out, before repair, the worst
-       setup slack is -394.9 ps and the total -92.9 ns (best figure of the
-       runs: -297 ps). Those worst paths lie in the MAC/FP unit (the 16-bit
-       accumulate from the E3 control into the accumulators, and the FP
-       lanes' E2 product), the shifter and the compute block's E1 selects.
-       The figures move by up to 200 ps from one run to the next.
-       These figures predate the BTB and cache tags in register-file macros
-       and the core synthesized without the commit record.
-   * - ``make pnr``
-     - Fails, so this revision is not a release. The last layout, made
-       before the half-precision datapath entered the MAC unit, meets every
-       timing and routing criterion. The whole core at reduced memory
-       depths, with all logic at full size, routes with no DRC violation
-       and no unrouted net and meets setup and hold at WC and BC. Of its 38
-       module proofs 36 passed. The proofs of the instruction memory and
-       the BTB gave no answer within 1,800 s and 2,400 s, because no
-       relation was found between their registers without a reset, also
-       where the BTB's proof let those registers take any value after the
-       reset. The figures are in the README of the ``syn`` folder. The
-       full-size memories have not been laid out.
-       These figures predate the BTB and cache tags in register-file macros
-       and the core synthesized without the commit record.
-   * - half-precision datapaths in the layout
-     - The whole-core layout and its module proofs have not been run with
-       the half datapaths in place, so the plan's rule that every binary32
-       path keeps non-negative slack after layout is not shown. In
-       synthesis alone (``make synth``, ideal clocks, before repair) the
-       worst path into the FP lanes' E2 product, from the E1 operand
-       selects, has -220.8 ps against -221 ps before the half datapaths,
-       no half-datapath path is among the 50 worst endpoints, and the
-       synthesis tool's layout estimate meets 2.78 ns with 1 ps to spare;
-       its latest path is the load bypass into a lane's E2 product. The
-       compute block alone (``make synth-unit SYNTH_TOP=smg_cblock``) gives
-       -169.6 ps on the binary32 load bypass against -155.7 ps before, and
-       -207.0 ps on the load bypass into a half datapath's product.
-       These figures predate the BTB and cache tags in register-file macros
-       and the core synthesized without the commit record.
+     - Met at reduced memory depths by the release revision's routed layout
+       of the whole core (``make pnr``): setup +68.7 ps at WC and +685.2 ps
+       at BC, hold +52.1 ps at WC and +17.6 ps at BC. The full-size core is
+       synthesized only (``make synth``): the synthesis tool's estimate of
+       the layout meets 2.78 ns with 5 ps to spare, and with ideal clocks
+       and wires by fan-out, before repair, the worst setup slack is
+       -342.7 ps and the total -76.6 ns, in the shifter, the FP lanes' E2
+       product, the fetch unit's loop registers behind the cache lookup and
+       the address units. The full-size memories have not been laid out.
    * - netlist simulation
-     - ``make gate`` passes on the synthesized netlist: started from X and
-       halted on reset, every output is known from the release of reset
-       on, and the 16-bit FIR booted through the ports matches the model.
-       A waveform dump shows reset registers that still hold X only in
-       fields masked by their valid bits: the operand-match bits of the
-       address units until the first line issues, and the BTB's read
-       register for ways never written. The routed netlist has not been
-       simulated, because it is built at reduced memory depths, where the
-       FIR's input samples lie in a hole.
-       These figures predate the BTB and cache tags in register-file macros
-       and the core synthesized without the commit record.
+     - ``make gate`` passes on the synthesized full-size netlist. The routed
+       netlist has not been simulated, because it is built at reduced
+       memory depths, where the FIR's input samples lie in a hole.
 
 Weaknesses
 ----------
@@ -87,15 +44,38 @@ Weaknesses
        one. Output bits of a module that no parent reads are left out of
        its proof, and input bits of a kept instance that it does not read
        are tied low in its parent's proof. Whether a bit is read is taken
-       from the structure of the routed netlist. The BTB's registers without
-       a reset may take any value after the reset in its proof, which was
-       run before its entries moved into register-file macros. The proof
-       of the debug unit runs with the equivalence tool's control rule off,
-       because the rule finds no partner in the RTL for the flip-flops of a
-       reset synchronizer that drive clears; a structural check that every
-       clear comes from a port or a synchronizer's last stage through
-       buffers and inverters takes its place. The proofs compare the routed netlist with the RTL at the
+       from the structure of the routed netlist. The layout removes the
+       logic behind such bits in steps after the floorplan although the
+       nets are marked don't-touch before it, so the proof script keeps
+       that handling, at 712 lines. The proof of the debug unit runs with
+       the equivalence tool's control rule off, because the rule finds no
+       partner in the RTL for the flip-flops of a reset synchronizer that
+       drive clears; a structural check that every clear comes from a port
+       or a synchronizer's last stage through buffers and inverters takes
+       its place. The proofs compare the routed netlist with the RTL at the
        layout's reduced memory depths only.
+   * - logic that nothing reads
+     - The commit record and the unit outputs that only fill it are built
+       in simulation only, and a lint pass of the synthesis view flags a
+       signal that nothing reads. Its waivers still cover a few bits that
+       only assertions read: the E2 arrangement fields of the ALU and the
+       shifter and the shifter's E2 size (8 flip-flops a compute block), the
+       valid bit of the data memory's DMA response and the error bit of the
+       program TCM's tag queue in the DMA slave. Fields of control and line
+       structs that a unit passes on whole are built in the sender and read
+       in part by the receiver; synthesis keeps them at the kept modules'
+       ports, and the layout removes some of them.
+   * - register-file macro of 128 rows
+     - ``fakeregfile_128x64`` did not route beside the core's logic: its
+       power rails lie 0.024 um from its pin column, and two of them left
+       609 router violations at their pins. The two-port wrapper still maps
+       to it with ``MACRO_DEPTH = 128``, which its unit test runs on the
+       macro models, but no layout uses it.
+   * - mutants on the new lines
+     - The lines of the BTB's update, the tag RAM and the two-port wrapper
+       carry no mutant rows. The front end's share of the table is full,
+       and its files hold no new line of the data class that the draw
+       needs for its half of control faults.
    * - ordering models
      - Cut to finish within five minutes: a store queue of two entries,
        one DMA beat waiting at a time, one watched word, and in the
