@@ -6,6 +6,16 @@ compute blocks and two address units. The blocks are fed from a 256 KB
 four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
+This revision is release 1.0. It holds every feature of the first release
+and packed FP16 and BF16. Its whole-core layout (`make pnr`), at 256 rows
+per data memory half-bank, 256 rows of program TCM and 128 cache sets with
+all logic at full size, routes with no DRC violation, meets setup and hold
+at 2,780 ps at both corners, and every one of its 38 kept modules is proved
+equal to its RTL. The full-size core is synthesized (`make synth`) and its
+netlist runs the booted FIR from X (`make gate`), but it has not been laid
+out. The figures are in the table below and in `syn/README.rst`, and what
+is missing or weak is in `doc/known_issues.rst`.
+
 ```
                  +--------------------------------------------------+
   AXI4 master <--+ AXI master <-- icache <-- fetch, BTB, RAS, loops |
@@ -113,16 +123,18 @@ they ran on.
 | DMA transactions accepted and not finished | at most 8 | 8 with responses held; the 9th accepted one cycle after a response | tb-case-dma_limit |
 | nested zero-overhead loops, distinct and shared end lines | no cycle beyond the lines | cycles equal to lines in all six nests | tb-case-loop_nest |
 | calls and returns discarded by an exception or interrupt | no mispredict beyond each transfer's first BTB miss | 8 mispredicts for 8 transfers in each test | tb-case-ras_exception, tb-case-ras_irq |
+| four taken branches sharing one BTB set, alone and beside a taken branch to the next line | one mispredict for each branch's first miss | 4 mispredicts in both | tb-case-btb_alias4, tb-case-btb_seq_target |
+| loops closed by a BTB-predicted taken branch, one to eight lines, and loops that branch into their own fetch block | one fetch cycle per taken branch, hidden where fetch runs ahead; two mispredicts a loop | cycles a pass and mispredicts as derived, for all ten loops | tb-case-btb_taken_bubble, tb-case-btb_self_block |
 | three hot lines of one cache set against misses beside them, 24 passes | no target | 4 refills of the hot lines (36 with one global round-robin victim), 1,397 cycles | tb-case-icache_plru |
 | FP lanes against softfloat vectors, with every class-HFP operation | all pass | 31,500 binary32 and 17,980 half-precision instructions, 0 failures | test-mac |
 | half-precision datapath against the model's FP16 and BF16 lanes | all pass | 224,722 checks, 0 failures | test-fma-half |
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 37 s | gate |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 21 s | gate |
 | one-line RTL faults | each caught or waived | 36 of 37 caught, 1 waived with its reason | mutants |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.3% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
-| compute block cells | no target | 150,366 with the half-precision datapaths, 129,299 without them | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,780 ps | -394.9 ps with ideal clocks before repair (worst FP lane path -220.8 ps, no half-datapath path among the 50 worst); met with 1 ps by the synthesis tool's layout estimate; 595,437 cells | synth |
-| whole-core layout at reduced memory depths, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | on the RTL before the half-precision datapaths: every net routed, 0 DRC, setup +94.8 ps at WC and +689.8 ps at BC, hold +11.1 ps at WC and +5.9 ps at BC; 36 of 38 modules proved equal to their RTL, the instruction memory and the BTB gave no answer; not passed. This revision's RTL has not been laid out | pnr |
+| RTL line and branch coverage | 90% | 98.4% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
+| compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
+| clock, slow corner, full-size synthesis | 2,780 ps | -342.7 ps with ideal clocks before repair (worst FP lane path -269.4 ps, no half-datapath path among the 50 worst); met with 5 ps by the synthesis tool's layout estimate; 499,776 cells | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +68.7 ps at WC and +685.2 ps at BC, hold +52.1 ps at WC and +17.6 ps at BC, worst binary32 FP lane path +123.3 ps and half-datapath path +146.7 ps at WC; 38 of 38 modules proved equal to their RTL | pnr |
