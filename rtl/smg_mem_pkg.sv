@@ -20,6 +20,130 @@ package smg_mem_pkg;
   typedef logic [ROW_W-1:0] row_data_t;
   typedef logic [HALF_BANKS-1:0] hb_vec_t;
 
+  // error correction, Hsiao (39,32)
+  localparam int unsigned ECC_W = 7;
+  localparam int unsigned CHK_ROW_W = 64;  // one check macro row, the top 8 bits unused
+
+  typedef logic [ECC_W-1:0] ecc_t;
+  typedef logic [ROW_WORDS-1:0][ECC_W-1:0] row_chk_t;
+
+  // column of data bit i of the parity-check matrix, entry 31 first
+  localparam logic [XLEN-1:0][ECC_W-1:0] ECC_COL = {
+    7'h70,
+    7'h68,
+    7'h64,
+    7'h62,
+    7'h54,
+    7'h52,
+    7'h51,
+    7'h4C,
+    7'h4A,
+    7'h49,
+    7'h46,
+    7'h45,
+    7'h43,
+    7'h38,
+    7'h34,
+    7'h32,
+    7'h31,
+    7'h2C,
+    7'h2A,
+    7'h29,
+    7'h25,
+    7'h23,
+    7'h1C,
+    7'h1A,
+    7'h19,
+    7'h16,
+    7'h15,
+    7'h13,
+    7'h0E,
+    7'h0D,
+    7'h0B,
+    7'h07
+  };
+
+  typedef struct packed {
+    word_t data;   // corrected
+    ecc_t  check;  // corrected
+    ecc_t  syn;
+    logic  ce;
+    logic  ue;
+  } ecc_dec_t;
+
+  // ECCCTL as the memory sees it
+  typedef struct packed {
+    logic       en;
+    logic       scrub;
+    logic [4:0] ilog;   // INTERVAL is 2 ** ilog, 4 to 16
+  } ecc_ctrl_t;
+
+  // what one access found: the lowest bad word, a UE word ahead of a CE word
+  typedef struct packed {
+    logic        ce;
+    logic        ue;
+    logic [15:0] waddr;  // word offset in the data memory
+    ecc_t        syn;
+  } ecc_evt_t;
+
+  // sources of error reports, in the order of their rank for ECCADDR
+  typedef enum logic [2:0] {
+    ECC_SRC_PORT0  = 3'd0,
+    ECC_SRC_PORT1  = 3'd1,
+    ECC_SRC_DEBUG  = 3'd2,
+    ECC_SRC_DMA    = 3'd3,
+    ECC_SRC_PATROL = 3'd4
+  } ecc_src_e;
+
+  localparam int unsigned ECC_SRCS = 5;
+
+  // a row for the repair slot
+  typedef struct packed {
+    logic    valid;
+    hb_idx_t hb;
+    row_t    row;
+  } ecc_rep_t;
+
+  function automatic ecc_t ecc_encode(word_t data);
+    ecc_t check;
+    for (int r = 0; r < ECC_W; r++) begin
+      check[r] = 1'b0;
+      for (int i = 0; i < XLEN; i++) check[r] ^= data[i] & ECC_COL[i][r];
+    end
+    return check;
+  endfunction
+
+  // With en clear the stored bits pass unchanged and nothing is reported.
+  function automatic ecc_dec_t ecc_decode(word_t data, ecc_t check, logic en);
+    ecc_dec_t dec;
+    dec.syn   = ecc_encode(data) ^ check;
+    dec.data  = data;
+    dec.check = check;
+    dec.ce    = 1'b0;
+    dec.ue    = en && (dec.syn != '0);
+    for (int i = 0; i < XLEN; i++) begin
+      if (en && dec.syn == ECC_COL[i]) begin
+        dec.data[i] = ~data[i];
+        dec.ce      = 1'b1;
+        dec.ue      = 1'b0;
+      end
+    end
+    for (int j = 0; j < ECC_W; j++) begin
+      if (en && dec.syn == ecc_t'(1 << j)) begin
+        dec.check[j] = ~check[j];
+        dec.ce       = 1'b1;
+        dec.ue       = 1'b0;
+      end
+    end
+    return dec;
+  endfunction
+
+  function automatic row_chk_t ecc_encode_row(row_data_t data);
+    row_chk_t check;
+    for (int w = 0; w < ROW_WORDS; w++) check[w] = ecc_encode(data[w*XLEN+:XLEN]);
+    return check;
+  endfunction
+
   // one port's access as decoded in E1; the fault and watchpoint fields are filled in E2
   typedef struct packed {
     logic              valid;
@@ -61,6 +185,7 @@ package smg_mem_pkg;
     wmask_t    even_mask;
     wmask_t    odd_mask;
     row_data_t data;
+    row_chk_t  check;
   } sq_req_t;
 
   typedef struct packed {
@@ -69,6 +194,7 @@ package smg_mem_pkg;
     logic      even_pend;
     logic      odd_pend;
     row_data_t data;       // rotated to row word positions
+    row_chk_t  check;
   } sq_entry_t;
 
   // DMA beat into data memory
@@ -79,22 +205,26 @@ package smg_mem_pkg;
     row_t      row;
     bmask_t    strb;
     row_data_t data;
+    row_chk_t  check;  // of the whole words; a partial word is encoded when it is merged
   } dma_req_t;
 
   typedef struct packed {
     logic      valid;
+    logic      err;    // a word of the beat is uncorrectable
     row_data_t data;
   } dma_rsp_t;
 
   // half-bank requesters, in the order of the grant vector
-  typedef enum logic [1:0] {
-    REQ_PORT0 = 2'd0,
-    REQ_PORT1 = 2'd1,
-    REQ_SQ    = 2'd2,
-    REQ_DMA   = 2'd3
+  typedef enum logic [2:0] {
+    REQ_PORT0 = 3'd0,
+    REQ_PORT1 = 3'd1,
+    REQ_SQ    = 3'd2,
+    REQ_DMA   = 3'd3,
+    REQ_SCRUB = 3'd4,
+    REQ_SWEEP = 3'd5
   } requester_e;
 
-  localparam int unsigned REQUESTERS = 4;
+  localparam int unsigned REQUESTERS = 6;
 
   // a write grant seen by the alignment buffers
   typedef struct packed {

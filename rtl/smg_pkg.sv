@@ -511,6 +511,9 @@ package smg_pkg;
   localparam sysreg_idx_t SR_IPEND1 = 8'h25;
   localparam sysreg_idx_t SR_IPRIO0 = 8'h28;
   localparam sysreg_idx_t SR_ICCTL = 8'h30;
+  localparam sysreg_idx_t SR_ECCCTL = 8'h31;
+  localparam sysreg_idx_t SR_ECCSTAT = 8'h32;
+  localparam sysreg_idx_t SR_ECCADDR = 8'h33;
   localparam sysreg_idx_t SR_CYCLE_LO = 8'h40;
   localparam sysreg_idx_t SR_CYCLE_HI = 8'h41;
   localparam sysreg_idx_t SR_LINES = 8'h42;
@@ -553,7 +556,8 @@ package smg_pkg;
     EXC_ACCESS   = 4'd5,
     EXC_FP       = 4'd6,
     EXC_TRAP     = 4'd7,
-    EXC_AXI      = 4'd8
+    EXC_AXI      = 4'd8,
+    EXC_MEMERR   = 4'd9
   } exc_cause_e;
 
   typedef struct packed {
