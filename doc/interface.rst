@@ -96,6 +96,16 @@ Ports
      - out
      - logic
      - the core waits in IDLE
+   * - ecc_ce_o
+     - out
+     - logic
+     - ECCSTAT.CE is set: a correctable data-memory error has been found
+       since software last cleared it
+   * - ecc_ue_o
+     - out
+     - logic
+     - ECCSTAT.UE is set: an uncorrectable data-memory error has been found
+       since software last cleared it
 
 The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 ``axi_rsp_t``, ``apb_req_t`` and ``apb_rsp_t`` of ``smg_pkg``, whose fields
@@ -126,16 +136,24 @@ nothing. A write beat whose strobes cover only part of a 32-bit word in data
 memory, or part of a 32-byte row in the program TCM, is written by
 read-modify-write.
 
+With ECCCTL.EN set, a read beat that returns a byte of an uncorrectable
+word answers SLVERR, with the data as stored, and the other beats of its burst
+are unaffected. A write burst in which a partial word met an uncorrectable
+word answers SLVERR on B. That word keeps its old contents and every other
+word of the burst is written. DECERR ranks above SLVERR. The errors are
+described in :doc:`memory`.
+
 At most eight transactions, reads and writes together, are accepted and not
 yet finished. A write is finished by its B handshake and a read by the R
 handshake of its last beat. The B response of a write is sent only after the
 last beat of its burst has been granted at its half-bank or at the program
-TCM arbiter, so a fetch, load or DMA read that starts after the B handshake
-sees the written data. While seven are open, only one of AWREADY and
-ARREADY is asserted. It goes to the channel whose turn it is, unless only the
-other channel has had its address waiting since the cycle before, and the
-turn passes to the other channel each time the eighth slot is taken. While
-eight are open, both are low.
+TCM arbiter, and no earlier than the write cycle of the last merge of a
+partial word in the burst, so a fetch, load or DMA read that starts after
+the B handshake sees the written data. While seven are open, only one of
+AWREADY and ARREADY is asserted. It goes to the channel whose turn it is,
+unless only the other channel has had its address waiting since the cycle
+before, and the turn passes to the other channel each time the eighth slot
+is taken. While eight are open, both are low.
 
 One full beat is moved per cycle into a half-bank that the core leaves free,
 so a long stream of reads or of writes runs at one beat a cycle while RREADY
@@ -208,6 +226,267 @@ written, so that every invalidate shows in the record, and is not listed in
 a build without the cache. MFS reads of volatile registers return their values
 in ``wr``.
 
+Error-correction signals between units
+--------------------------------------
+
+The error correction of the data memory (:doc:`memory`) adds the ports below
+to units of the core. The other ports of these units are unchanged. The
+types are those of ``smg_mem_pkg``.
+
+.. list-table:: ``smg_dmem``
+   :header-rows: 1
+   :widths: 20 8 24 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ecc_ctrl_i
+     - in
+     - ecc_ctrl_t
+     - EN, SCRUB and ILOG of ECCCTL
+   * - init_start_i
+     - in
+     - logic
+     - one-cycle pulse that starts a sweep
+   * - init_busy_o
+     - out
+     - logic
+     - a sweep is pending or running
+   * - port_rchk_o
+     - out
+     - row_chk_t [1:0][1:0]
+     - check bits of the rows on ``port_rdata_o``, indexed [port][odd], in
+       the same cycle
+   * - rep_i
+     - in
+     - ecc_rep_t
+     - a row to repair, from a load or a debug read
+   * - ecc_evt_o
+     - out
+     - ecc_evt_t [1:0]
+     - events of [0] a DMA read beat or merge and [1] a patrol read
+   * - dma_wr_err_o
+     - out
+     - logic
+     - in the write cycle of a merge, two cycles after its grant: a merged
+       word was UE
+
+``smg_dmem`` writes the check bits of ``sq_req_i.check`` and
+``dma_req_i.check`` with the words they belong to, sets ``dma_rsp_o.err``
+on a read beat with a UE word, and reports the write grants of repairs and
+sweep rows on ``hb_write_o`` as well.
+
+.. list-table:: ``smg_lsu``
+   :header-rows: 1
+   :widths: 20 8 24 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ecc_ctrl_i
+     - in
+     - ecc_ctrl_t
+     - ECCCTL; only EN is used
+   * - dmem_port_rchk_i
+     - in
+     - row_chk_t [1:0][1:0]
+     - check bits of the rows read, from ``smg_dmem``
+   * - e4_exc_i
+     - in
+     - logic
+     - the line in E4 raises an exception (or a double fault) in this
+       cycle
+   * - ecc_evt_o
+     - out
+     - ecc_evt_t [2:0]
+     - events of [0] a port 0 load, [1] a port 1 load and [2] a debug read
+   * - ecc_rep_o
+     - out
+     - ecc_rep_t
+     - a row to repair
+   * - sq_empty_o
+     - out
+     - logic
+     - the store queue is empty; present in every build
+
+MEMERR reaches commit on ``e4_fault_o`` with the other data faults.
+
+.. list-table:: ``smg_ecc_ctrl``, new, in ``smg_core``
+   :header-rows: 1
+   :widths: 20 8 24 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - clk_i, rst_ni
+     - in
+     - logic
+     - clock and core reset
+   * - wr_i, wr_idx_i, wr_data_i
+     - in
+     - logic, sysreg_idx_t, word_t
+     - system-register write bus of the commit unit
+   * - rd_idx_i
+     - in
+     - sysreg_idx_t
+     - index of a system-register read
+   * - rd_data_o
+     - out
+     - word_t
+     - the register read for indices 0x31 to 0x33, 0 for any other
+   * - ecc_evt_i
+     - in
+     - ecc_evt_t [ECC_SRCS-1:0]
+     - events in source order (``ecc_src_e``): port 0, port 1, debug, DMA,
+       patrol
+   * - sq_empty_i
+     - in
+     - logic
+     - the store queue is empty
+   * - init_busy_i
+     - in
+     - logic
+     - ``init_busy_o`` of ``smg_dmem``
+   * - ecc_ctrl_o
+     - out
+     - ecc_ctrl_t
+     - ECCCTL, to ``smg_dmem`` and ``smg_lsu``
+   * - init_start_o
+     - out
+     - logic
+     - pulse once an INIT write is pending and the store queue is empty
+   * - ecc_ce_o, ecc_ue_o
+     - out
+     - logic
+     - the CE and UE flags, driven to the core ports
+
+.. list-table:: Other units
+   :header-rows: 1
+   :widths: 20 8 24 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``smg_dma_slave`` dma_wr_err_i
+     - in
+     - logic
+     - ``dma_wr_err_o`` of ``smg_dmem``; the burst of that merge answers
+       SLVERR on B
+   * - ``smg_commit`` sq_empty_i
+     - in
+     - logic
+     - the store queue is empty, for the MTS that sets INIT
+   * - ``smg_commit`` e4_exc_o
+     - out
+     - logic
+     - the line in E4 raises an exception or a double fault in this cycle
+
+The half-bank arbiter ``smg_bank_arb`` grants six requesters, in this order
+in its grant vector: PORT0, PORT1, SQ, DMA, SCRUB, SWEEP.
+
+.. list-table:: ``smg_bank_arb``, new ports
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Port
+     - Dir
+     - Function
+   * - scrub_req_i
+     - in
+     - a patrol read or a repair wants this half-bank
+   * - scrub_repair_i
+     - in
+     - the scrub request is a repair (locked read-modify-write)
+   * - scrub_expired_i
+     - in
+     - the scrub request has expired
+   * - sweep_req_i
+     - in
+     - this half-bank is sweeping and has rows left
+   * - repair_write_o
+     - out
+     - the locked cycle after a repair's grant, as ``rmw_write_o`` is for a
+       DMA partial-word write
+   * - lock_o
+     - out
+     - a lock is held in this cycle (``rmw_write_o`` or
+       ``repair_write_o``)
+
+The arbiter alone applies the rule that limits a repair by DMA's wait. The
+scrub unit requests no repair while a sweep is pending or running.
+
+Every encoder is an ``smg_ecc_enc`` and every decoder an ``smg_ecc_dec``.
+
+.. list-table:: Encoder and decoder
+   :header-rows: 1
+   :widths: 20 8 12 60
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``smg_ecc_enc`` data_i
+     - in
+     - word_t
+     - data word
+   * - ``smg_ecc_enc`` check_o
+     - out
+     - ecc_t
+     - its 7 check bits
+   * - ``smg_ecc_dec`` en_i
+     - in
+     - logic
+     - ECCCTL.EN; when low, data and check bits pass as stored and
+       ``ce_o`` and ``ue_o`` stay low
+   * - ``smg_ecc_dec`` data_i, check_i
+     - in
+     - word_t, ecc_t
+     - the stored word
+   * - ``smg_ecc_dec`` data_o, check_o
+     - out
+     - word_t, ecc_t
+     - the word corrected
+   * - ``smg_ecc_dec`` syn_o
+     - out
+     - ecc_t
+     - the syndrome
+   * - ``smg_ecc_dec`` ce_o, ue_o
+     - out
+     - logic
+     - the word is CE or UE
+
+.. list-table:: Struct types and fields
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Type or field
+     - Contents
+   * - ``ecc_ctrl_t``
+     - ``en``, ``scrub`` and ``ilog`` of ECCCTL, ``ilog`` already clamped
+       to 4 to 16
+   * - ``ecc_evt_t``
+     - what one access found: ``ce`` and ``ue``, set when it found a word
+       of that class; ``waddr``, address bits 17:2 of the logged word (the
+       lowest-addressed UE word, else the lowest-addressed CE word); ``syn``,
+       that word's syndrome. An event is present when ``ce`` or ``ue`` is
+       set
+   * - ``ecc_rep_t``
+     - ``valid``, and the half-bank ``hb`` and ``row`` to repair
+   * - ``sq_req_t.check``, ``sq_entry_t.check``
+     - check bits of the eight row words of a store-queue entry
+   * - ``dma_req_t.check``
+     - check bits of the words of a write beat whose four strobes are set;
+       those of other words are don't-care
+   * - ``dma_req_t.strb``
+     - on a write the strobes, and now on a read the bytes that the beat
+       returns
+   * - ``dma_rsp_t.err``
+     - the read beat holds a UE word
+
 Where requests meet
 -------------------
 
@@ -238,6 +517,10 @@ Where requests meet
    * - DMA write and a DAB that holds or is filling the row
      - the DAB row is cleared or its fill cancelled; later DAB loads read
        the new data
+   * - patrol read, repair or INIT sweep and any other access to a row
+     - the ranking and the outcome of each pair are given in :doc:`memory`
+       (Error correction); a repair never undoes a store, DMA write or
+       debug write, and accesses take effect in grant order
    * - fetch, DMA and debug on the program TCM
      - fetch first, then debug, then DMA; DMA that has waited three cycles
        goes first

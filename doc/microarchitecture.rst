@@ -308,9 +308,9 @@ Memory path
 -----------
 
 Port 0 carries the access addressed through J and port 1 the one through K.
-Each half-bank has an arbiter that grants, highest first: DMA that has
-waited three cycles, the store queue when urgent, core port 0, core port 1,
-the store queue, DMA. The store queue has four entries, fills at commit and
+Each half-bank has an arbiter between the two core ports, the store queue,
+DMA, the scrub unit and the INIT sweep, with the ranking that :doc:`memory`
+gives. The store queue has four entries, fills at commit and
 drains oldest first, one entry per cycle. It is urgent when full, when a load
 or DMA access overlaps its oldest entry, or when that entry has waited eight
 cycles. Each port has a data alignment buffer that keeps the two rows its
@@ -333,6 +333,72 @@ add and the fault causes are worked out in E2 from the registered access and
 travel to commit with the line. A load that only a watchpoint will fault
 therefore still reads its rows and may fill its DAB, which changes no
 architectural state.
+
+Error-correction datapath
+-------------------------
+
+The code of the data memory (:doc:`memory`) adds encoders where write data
+are registered, decoders where read data are used, a check array beside
+every half-bank, a scrub unit and a control unit. Every encoder is an
+``smg_ecc_enc`` and every decoder an ``smg_ecc_dec``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Code logic
+   * - store queue
+     - eight encoders on each of its two enqueue ports, which encode the
+       row words of an entry as it is written, at commit or for a debug
+       write on port 0; the entry keeps the check bits
+   * - DMA slave
+     - eight encoders on the W beat as it enters the write buffer, one per
+       word, whose result counts only for words with all four strobes set
+   * - load-store unit
+     - per port, a decoder for each word of the two rows, after the word
+       by word choice between the DAB and the RAM output and before the
+       alignment rotate, so the rotate takes corrected data; the DABs keep
+       data and check bits; the debug read's word is decoded here too
+   * - data memory
+     - per half-bank, the check array ``u_chk`` beside the data RAM
+       ``u_ram`` and eight decoders on the RAM output, which serve the one
+       DMA read beat, merge, patrol read or repair that reads the half-bank
+       in a cycle; encoders in the merge path
+   * - scrub unit
+     - ``smg_scrub``, one inside ``smg_dmem`` for the eight half-banks:
+       the patrol position and slot timer, the expiry, the repair slot, the
+       start of a sweep and the sweep's row counters
+   * - half-bank arbiter
+     - the scrub and sweep requesters, the locks of a repair and of a DMA
+       partial-word write, and the rule that limits a repair by DMA's wait
+   * - ECC control
+     - ``smg_ecc_ctrl`` in ``smg_core``: ECCCTL, ECCSTAT and ECCADDR, the
+       collection of the five event sources, the INIT handshake with the
+       store queue and the memory, and the outputs ``ecc_ce_o`` and
+       ``ecc_ue_o``
+   * - commit
+     - the wait in E4 of an MTS that sets INIT, MEMERR in the exception
+       choice, and ``e4_exc_o``, which tells the load-store unit that the
+       line in E4 raises an exception
+
+The load path classifies the words an access uses in E3, apart from the
+data path. For each port it forms whether any word is CE or UE and which
+word is the lowest-addressed bad one, with its syndrome, and registers this
+into E4 beside the data, where a frozen line holds it. The line reports it
+when it leaves E4. The classification only feeds registers, so the data
+path from the RAM outputs to the E4 load register gains only the syndrome
+XOR tree and the correcting XOR of each word.
+
+The write of a merge or a repair runs in one cycle from the RAM output
+through the decoders, the byte merge and the encoders into the RAM inputs.
+The half-bank grants nobody in the locked cycle before it, in which the RAM
+reads the row, so no other write can land between the read and the write.
+
+The E3 budget of the load path with the decoders in place is given below,
+from the full-size run of ``make synth``.
+
+.. E3 budget figures go here
 
 Fixed figures
 -------------
