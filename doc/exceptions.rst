@@ -48,6 +48,11 @@ younger line and enters the exception handler.
    * - 8
      - AXI
      - an external data access answered with an error
+   * - 9
+     - MEMERR
+     - with ECCCTL.EN set, a data-memory load of the line found an
+       uncorrectable error (UE) in a word it uses, read from the RAM or
+       from a DAB (:doc:`memory`)
 
 When a line has several faults, the highest in the table is taken, and for
 data faults of equal rank port 0 before port 1. A line with two external
@@ -56,6 +61,15 @@ data-memory range raises FETCH. The fault address of a watchpoint, access,
 misalignment or AXI fault is the first byte of the access. An AXI fault can only arise
 on a line with no other fault, because the external access is made only
 then.
+
+MEMERR ranks below every other cause, AXI included. Its fault address is
+the byte address of the lowest-addressed UE word of the faulting port's
+access, which is word aligned and can lie below the first byte of a DAB
+load. Like any faulting line, a line with MEMERR commits nothing, its stores
+included, and it makes no external access, because a UE is known before an
+external access would be made. A load with a MISALIGN or ACCESS fault
+reads nothing and so cannot raise MEMERR. A load with a watchpoint fault
+does read its rows, and the line then reports WATCH.
 
 On entry the core sets EPC to the line's PC, ECAUSE to the cause and detail
 (the trap code for TRAP, for FP the flags that were both raised and

@@ -48,8 +48,8 @@ Registers
    * - System registers
      - 32 bits each
      - Status, FP control and status, exception state, interrupt return
-       registers, loop registers, interrupt controller, counters (see
-       :doc:`sysregs`)
+       registers, loop registers, interrupt controller, error correction of
+       the data memory, counters (see :doc:`sysregs`)
 
 Compute registers are addressed as a single register, a pair, a quad or an
 octet (1, 2, 4 or 8 consecutive registers). The first register of a group

@@ -45,8 +45,8 @@ their read values from the commit record.
    * - 0x05
      - EADDR
      - 0
-     - fault address: data address for watchpoint, misalignment, access and
-       AXI faults; line PC for fetch faults; 0 otherwise
+     - fault address: data address for watchpoint, misalignment, access,
+       AXI and MEMERR faults; line PC for fetch faults; 0 otherwise
    * - 0x06
      - EVEC
      - 0x0008_0040
@@ -100,6 +100,23 @@ their read values from the commit record.
      - bit 0 INV: writing 1 invalidates every line of the instruction cache
        (reads as 0), ordered as :doc:`memory` states; without the cache the
        register reads as 0 and ignores writes
+   * - 0x31
+     - ECCCTL
+     - 0x0000_0800
+     - bit 0 EN (check and correct data-memory reads), bit 1 SCRUB (patrol
+       on), bit 2 INIT (writing 1 starts the sweep, reads as 0), bits 12:8
+       ILOG (patrol INTERVAL = 2^ILOG cycles)
+   * - 0x32
+     - ECCSTAT
+     - 0
+     - bit 0 INIT_BUSY (read only), bit 1 CE and bit 2 UE (sticky flags,
+       writing 1 clears), bits 15:8 UECNT and bits 31:16 CECNT (read only,
+       saturating) (volatile)
+   * - 0x33
+     - ECCADDR
+     - 0
+     - bits 17:2 word of the logged error, bits 24:18 its syndrome, bit 31
+       set for a UE (read only, volatile)
    * - 0x40, 0x41
      - CYCLE_LO, CYCLE_HI
      - 0
@@ -161,3 +178,34 @@ counter at 2^64). Writing a counter sets it, and the event of that cycle is not 
 write to CYCLE_HI is held and becomes the high half at the next carry out of
 CYCLE_LO. A carry out of CYCLE_LO in the cycle of a write still reaches
 CYCLE_HI.
+
+Error correction
+----------------
+
+ECCCTL controls the code of the data memory, whose rules are given in
+:doc:`memory`. A write of ILOG below 4 stores 4 and one above 16 stores 16,
+so INTERVAL runs from 16 to 65,536 cycles. Like every MTS, an MTS to ECCCTL
+commits and then refetches every younger line, so every later line sees the
+new setting. DMA beats granted around it may see either setting. The sweep
+that INIT starts is described in :doc:`memory`. The commit record lists an
+MTS of ECCCTL with the value stored, INIT as 0 and ILOG after clamping.
+
+ECCSTAT and ECCADDR are written by the errors that reads find. An error
+event sets the CE or UE flag of its class and adds to the count of that
+class, which stays at 0xFF (UECNT) or 0xFFFF (CECNT) once it gets there.
+Writing 1 to CE clears CE and CECNT, and writing 1 to UE clears UE and
+UECNT. An event of a class in the cycle of such a write wins: the flag stays
+set and the count restarts from the events of that cycle. Writes to
+INIT_BUSY and to the counts are ignored. INIT_BUSY reads 1 while a sweep is
+pending or running.
+
+ECCADDR holds the first error logged since CE and UE were last both clear.
+Bits 17:2 are address bits 17:2 of the word, so bits 17:0 read as the byte
+offset of the word in the data memory, bits 1:0 and 30:25 read as 0, and
+bit 31 is clear for a CE. The choice of the logged word is given in
+:doc:`memory`.
+
+The core outputs ``ecc_ce_o`` and ``ecc_ue_o`` are high while CE and UE are
+set. ``rst_ni`` returns the three registers to their reset values, and
+``dbg_rst_ni`` leaves them as they are. The debugger reads and writes them
+as system registers.

@@ -33,6 +33,9 @@
 #define SMG_SR_IPEND1 0x25u
 #define SMG_SR_IPRIO(n) (0x28u + (n))
 #define SMG_SR_ICCTL 0x30u
+#define SMG_SR_ECCCTL 0x31u
+#define SMG_SR_ECCSTAT 0x32u
+#define SMG_SR_ECCADDR 0x33u
 #define SMG_SR_CYCLE_LO 0x40u
 #define SMG_SR_CYCLE_HI 0x41u
 #define SMG_SR_LINES 0x42u
@@ -49,6 +52,34 @@
 
 /* ICCTL fields */
 #define SMG_ICCTL_INV (1u << 0)
+
+/* ECCCTL fields */
+#define SMG_ECCCTL_EN (1u << 0)
+#define SMG_ECCCTL_SCRUB (1u << 1)
+#define SMG_ECCCTL_INIT (1u << 2)
+#define SMG_ECCCTL_ILOG_SHIFT 8
+#define SMG_ECCCTL_ILOG_MASK (0x1Fu << SMG_ECCCTL_ILOG_SHIFT)
+#define SMG_ECCCTL_ILOG_MIN 4u
+#define SMG_ECCCTL_ILOG_MAX 16u
+#define SMG_ECCCTL_ILOG_RESET 8u
+
+/* ECCSTAT fields; CE and UE are cleared by writing 1, with their counts */
+#define SMG_ECCSTAT_INIT_BUSY (1u << 0)
+#define SMG_ECCSTAT_CE (1u << 1)
+#define SMG_ECCSTAT_UE (1u << 2)
+#define SMG_ECCSTAT_UECNT_SHIFT 8
+#define SMG_ECCSTAT_UECNT_MASK (0xFFu << SMG_ECCSTAT_UECNT_SHIFT)
+#define SMG_ECCSTAT_CECNT_SHIFT 16
+#define SMG_ECCSTAT_CECNT_MASK (0xFFFFu << SMG_ECCSTAT_CECNT_SHIFT)
+
+/* ECCADDR fields */
+#define SMG_ECCADDR_WORD_SHIFT 2
+#define SMG_ECCADDR_WORD_MASK (0xFFFFu << SMG_ECCADDR_WORD_SHIFT)
+#define SMG_ECCADDR_SYN_SHIFT 18
+#define SMG_ECCADDR_SYN_MASK (0x7Fu << SMG_ECCADDR_SYN_SHIFT)
+#define SMG_ECCADDR_UE (1u << 31)
+#define SMG_ECCADDR_OFFSET(v) ((v) & SMG_ECCADDR_WORD_MASK)
+#define SMG_ECCADDR_SYN(v) (((v) >> SMG_ECCADDR_SYN_SHIFT) & 0x7Fu)
 
 /* STATUS fields */
 #define SMG_STATUS_IE (1u << 0)
@@ -88,6 +119,7 @@
 #define SMG_EXC_FP 6u
 #define SMG_EXC_TRAP 7u
 #define SMG_EXC_AXI 8u
+#define SMG_EXC_MEMERR 9u
 #define SMG_ECAUSE_CODE(v) ((v) & 0xFu)
 #define SMG_ECAUSE_DETAIL(v) (((v) >> 8) & 0xFFu)
 
