@@ -345,13 +345,84 @@ them.
      - test-half-ref; test-model-half; test-mac (vector sources as
        stated)
 
-BTB and cache tags in RAM
--------------------------
+Error correction, BTB and cache tags in RAM
+-------------------------------------------
 
-The plan's sections on SECDED with patrol scrub and on the BTB and cache
-tags in RAM macros were reviewed in the same way. Every fault reported
-concerns SECDED, which is later work and not part of this design. The
-reviewer found that the BTB update holds without a read of the array,
+The plan's sections on the error correction of the data memory with patrol
+scrub and on the BTB and cache tags in RAM macros were reviewed in the same
+way, before the design work on the code. The reviewer reported the five
+faults below, all in the error correction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - An 8-word DAB load from word 4 of an even row keeps both rows in its
+       DAB. The next DAB load takes words 4 to 7 of the odd row from the
+       DAB, where no decoder sat, so one flipped bit reached a register
+       uncorrected and two raised no MEMERR. Rows filled while EN was clear
+       were also served unchecked once EN was set.
+     - major
+     - A DAB holds its rows raw with their check bits, and each port
+       decodes after the word by word choice between the DAB and the RAM
+       and before the alignment rotate, with EN as it is then.
+     - tb-case-ecc_dab_flip
+   * - S2
+     - A debug write reached the half-bank without check bits. Writing 0x1
+       over a zero word left check bits of zero, the next load took the
+       word for a CE and returned 0, and the repair then wrote 0 over the
+       debugger's value.
+     - major
+     - A debug write enters the store queue on port 0 and is encoded with
+       its entry, as a store is.
+     - tb-case-ecc_debug_write
+   * - S3
+     - Software that loaded only its buffers by DMA and then set EN and
+       SCRUB met false UEs. Patrol read rows never written, whose random
+       check bits give a UE for 88 of the 128 syndromes, and set the UE
+       flag and ``ecc_ue_o`` on its first visits.
+     - major
+     - EN needs only the words that software reads to have been written,
+       and SCRUB needs the whole memory written, by the sweep or by
+       whole-word writes.
+     - tb-case-ecc_patrol_fir (tests with SCRUB set start with a sweep)
+   * - S4
+     - A sweep that granted only itself in every half-bank held off a DMA
+       stream started beside INIT for the whole sweep, 1,024 cycles,
+       against the bound of one DMA grant in every four cycles.
+     - major
+     - The sweep is a requester of each half-bank with its own row
+       counter, ranked just below DMA that has waited three cycles, and DMA
+       writes during the sweep take effect in grant order against its row
+       writes. A half-bank's sweep ends within 4/3 x HB_ROWS + 1 cycles
+       under whole-word DMA writes.
+     - tb-case-ecc_init_dma; test-mem-arb
+   * - S5
+     - A repair or DMA partial-word write granted in the cycle the INIT
+       line committed still held its half-bank when the sweep wanted its
+       first rows. The sweep fell behind, or a zero write was lost and
+       random check bits stayed, or the repair wrote old data over a swept
+       row.
+     - minor
+     - The sweep starts in the first cycle in which no half-bank holds a
+       lock. From INIT until the sweep ends no repair starts, patrol pauses
+       and the repair slot is emptied.
+     - tb-case-ecc_init_repair; make model
+
+The reviewer worked a repair against a store drain, a DMA write and a debug
+write to the same word, the DMA bound under locked repairs and DMA
+partial-word writes, and patrol progress under a FIR that keeps both ports
+busy, and found that they hold. The cost of the decoders on the E3 load path
+could not be judged without the access time of the macros, and its budget
+is given in :doc:`microarchitecture`.
+
+The reviewer found that the BTB update holds without a read of the array,
 provided that the allocation write reaches the RAM on the clock edge of the
 redirect. Every allocation then comes from a mispredict, which flushes every
 younger lookup, and one branch never holds two entries (:doc:`memory`).
