@@ -4,6 +4,7 @@ TESTS :=
 -include dv/unit/mac/half_unit.mk
 -include dv/unit/exec/unit.mk
 -include dv/unit/mem/unit.mk
+-include dv/unit/mem/arb_lock.mk
 -include dv/unit/ecc/unit.mk
 -include dv/unit/ram/unit.mk
 -include dv/unit/fetch/unit.mk
