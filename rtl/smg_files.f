@@ -24,6 +24,7 @@ smg_decode_slot.sv
 smg_dispatch.sv
 smg_dma_slave.sv
 smg_dmem.sv
+smg_ecc_ctrl.sv
 smg_ecc_dec.sv
 smg_ecc_enc.sv
 smg_exec_regfile.sv

@@ -1,7 +1,8 @@
-# Unit tests of the interrupt controller, the debug port, the AXI master and the counters.
+# Unit tests of the interrupt controller, the debug port, the AXI master, the counters and the
+# error-correction registers.
 
 SYS_UNIT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-SYS_UNIT_TESTS := intc axi_master debug perf_counters
+SYS_UNIT_TESTS := intc axi_master debug perf_counters ecc_ctrl
 SYS_UNIT_SEEDS ?= 1 2 3
 SYS_UNIT_BUILD ?= $(BUILD_DIR)/unit/sys
 SYS_UNIT_RTL := $(wildcard $(SYS_UNIT_DIR)/../../../rtl/smg_*.sv)
