@@ -4,6 +4,7 @@ TESTS :=
 -include dv/unit/mac/half_unit.mk
 -include dv/unit/exec/unit.mk
 -include dv/unit/mem/unit.mk
+-include dv/unit/mem/dma_ecc.mk
 -include dv/unit/ram/unit.mk
 -include dv/unit/fetch/unit.mk
 -include dv/unit/ctrl/unit.mk

@@ -16,6 +16,7 @@ module smg_dma_slave
     output dma_req_t dma_req_o,
     input  logic     dma_gnt_i,
     input  dma_rsp_t dma_rsp_i,
+    input  logic     dma_wr_err_i,
     output tcm_req_t tcm_req_o,
     input  logic     tcm_gnt_i,
     input  tcm_rsp_t tcm_rsp_i
@@ -60,6 +61,7 @@ module smg_dma_slave
     logic               last;
     bmask_t             strb;
     row_data_t          data;
+    row_chk_t           check;
   } beat_t;
 
   typedef struct packed {
@@ -195,6 +197,16 @@ module smg_dma_slave
     end
   end
 
+  // check bits of the whole words, as the beat enters the buffer
+  row_chk_t w_check;
+
+  for (genvar w = 0; w < ROW_WORDS; w++) begin : g_enc
+    smg_ecc_enc u_enc (
+        .data_i (axi_req_i.w.data[w*XLEN+:XLEN]),
+        .check_o(w_check[w])
+    );
+  end
+
   always_comb begin
     w_beat        = '0;
     w_beat.valid  = 1'b1;
@@ -205,6 +217,7 @@ module smg_dma_slave
     w_beat.last   = wb_q.left == '0;
     w_beat.strb   = axi_req_i.w.strb;
     w_beat.data   = axi_req_i.w.data;
+    w_beat.check  = w_check;
   end
 
   assign wq_push = w_hs;
@@ -243,6 +256,16 @@ module smg_dma_slave
       .count_o(ar_level)
   );
 
+  // bytes a read beat returns, from its address to the end of its aligned transfer
+  function automatic bmask_t read_bytes(logic [4:0] offset, logic [2:0] size);
+    logic [5:0] first, past;
+    bmask_t bytes;
+    first = {1'b0, offset};
+    past  = size > 3'd5 ? 6'd32 : ({1'b0, offset} & ~((6'd1 << size) - 6'd1)) + (6'd1 << size);
+    for (int b = 0; b < ROW_BYTES; b++) bytes[b] = 6'(b) >= first && 6'(b) < past;
+    return bytes;
+  endfunction
+
   always_comb begin
     r_beat        = '0;
     r_beat.valid  = 1'b1;
@@ -250,6 +273,7 @@ module smg_dma_slave
     r_beat.addr   = rb_q.addr;
     r_beat.id     = rb_q.id;
     r_beat.last   = rb_q.left == '0;
+    r_beat.strb   = read_bytes(rb_q.addr[4:0], rb_q.size);
   end
 
   // a read beat is taken only with room for its data in the R buffer
@@ -316,12 +340,13 @@ module smg_dma_slave
     dma_req_o.row   = port_q.addr[15:6];
     dma_req_o.strb  = port_q.strb;
     dma_req_o.data  = port_q.data;
+    dma_req_o.check = port_q.check;
 
     tcm_req_o       = '0;
     tcm_req_o.valid = tcm_issue;
     tcm_req_o.write = port_q.write;
     tcm_req_o.addr  = {port_q.addr[15:5], 5'd0};
-    tcm_req_o.strb  = port_q.strb;
+    tcm_req_o.strb  = port_q.write ? port_q.strb : '0;
     tcm_req_o.wdata = port_q.data;
   end
 
@@ -371,10 +396,11 @@ module smg_dma_slave
     r_in   = '0;
     r_push = 1'b0;
     if (pipe_valid_q[DMEM_READ_LATENCY-1]) begin
-      r_push    = 1'b1;
-      r_in.id   = pipe_tag_q[DMEM_READ_LATENCY-1].id;
+      r_push = 1'b1;
+      r_in.id = pipe_tag_q[DMEM_READ_LATENCY-1].id;
       r_in.last = pipe_tag_q[DMEM_READ_LATENCY-1].last;
-      r_in.resp = pipe_tag_q[DMEM_READ_LATENCY-1].err ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+      r_in.resp = pipe_tag_q[DMEM_READ_LATENCY-1].err ? AXI_RESP_DECERR :
+          dma_rsp_i.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       r_in.data = pipe_tag_q[DMEM_READ_LATENCY-1].err ? '0 : dma_rsp_i.data;
     end else if (tcm_rsp_i.valid) begin
       r_push    = 1'b1;
@@ -424,16 +450,86 @@ module smg_dma_slave
   assign axi_rsp_o.r = r_out_q;
   assign r_hs = axi_rsp_o.r_valid && axi_req_i.r_ready;
 
-  // write responses, once the last beat is granted
+  // write responses
 
+  // The memory reports an uncorrectable merged word two cycles after the merge is granted, so a
+  // burst answers once its last merge result is known. Bursts without a merge in flight answer in
+  // the grant cycle of their last beat, to keep whole-word streams at their response timing.
+  localparam int unsigned MERGE_DELAY = 2;
+
+  typedef struct packed {
+    logic               valid;
+    logic               merge;
+    logic               b_wait;
+    logic               decerr;
+    logic [AXI_IDW-1:0] id;
+  } wr_track_t;
+
+  wr_track_t [MERGE_DELAY-1:0] wr_pipe_q;
+  wr_track_t wr_now;
+  // the merge flag of the oldest beat is read only by the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_track_t wr_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic burst_err_q, burst_err, merge_pending, b_pending, b_now;
+  wmask_t port_full_words, port_any_words;
   axi_b_t b_in, b_head;
   logic b_push, b_empty;
 
-  assign b_push = port_done && port_q.write && port_q.last;
-  assign b_in = '{
-          id: port_q.id,
-          resp: (port_q.target == TGT_NONE) ? AXI_RESP_DECERR : AXI_RESP_OKAY
-      };
+  always_comb begin
+    for (int w = 0; w < ROW_WORDS; w++) begin
+      port_full_words[w] = &port_q.strb[w*4+:4];
+      port_any_words[w]  = |port_q.strb[w*4+:4];
+    end
+  end
+
+  always_comb begin
+    merge_pending = 1'b0;
+    b_pending = 1'b0;
+    for (int s = 0; s < MERGE_DELAY; s++) begin
+      merge_pending |= wr_pipe_q[s].valid && wr_pipe_q[s].merge;
+      b_pending |= wr_pipe_q[s].valid && wr_pipe_q[s].b_wait;
+    end
+  end
+
+  always_comb begin
+    wr_now = '0;
+    wr_now.valid = port_done && port_q.write;
+    wr_now.merge = port_q.target == TGT_DMEM && port_full_words != port_any_words;
+    wr_now.decerr = port_q.target == TGT_NONE;
+    wr_now.id = port_q.id;
+    b_now = wr_now.valid && port_q.last && !wr_now.merge && !merge_pending && !b_pending;
+    wr_now.b_wait = port_q.last && !b_now;
+  end
+
+  assign wr_out = wr_pipe_q[MERGE_DELAY-1];
+  assign burst_err = burst_err_q || (wr_out.valid && dma_wr_err_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_pipe_q   <= '0;
+      burst_err_q <= 1'b0;
+    end else begin
+      wr_pipe_q <= {wr_pipe_q[MERGE_DELAY-2:0], wr_now};
+      if (b_push) burst_err_q <= 1'b0;
+      else burst_err_q <= burst_err;
+    end
+  end
+
+  // DECERR ranks over SLVERR
+  always_comb begin
+    b_push = 1'b0;
+    b_in   = '0;
+    if (b_now) begin
+      b_push = 1'b1;
+      b_in.id = wr_now.id;
+      b_in.resp = wr_now.decerr ? AXI_RESP_DECERR : burst_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end else if (wr_out.valid && wr_out.b_wait) begin
+      b_push = 1'b1;
+      b_in.id = wr_out.id;
+      b_in.resp = wr_out.decerr ? AXI_RESP_DECERR : burst_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end
+  end
 
   smg_mem_fifo #(
       .T    (axi_b_t),
@@ -498,5 +594,10 @@ module smg_dma_slave
   `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q)
   `SMG_ASSERT(RZeroIdle_A, !axi_rsp_o.r_valid |-> axi_rsp_o.r == '0)
   `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready})
+  `SMG_ASSERT(WrErrOnMerge_A, dma_wr_err_i |-> wr_out.valid && wr_out.merge)
+  `SMG_ASSERT(OneAnswerPerCycle_A, !(b_now && wr_out.valid && wr_out.b_wait))
+  `SMG_ASSERT(NoAnswerBeforeMerge_A, b_now |-> !merge_pending && !wr_now.merge)
+  `SMG_ASSERT(ReadErrWithData_A, dma_rsp_i.err |-> dma_rsp_i.valid)
+  `SMG_ASSERT(ReadBytesSet_A, dma_req_o.valid && !dma_req_o.write |-> dma_req_o.strb != '0)
 
 endmodule
