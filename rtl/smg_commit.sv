@@ -16,6 +16,7 @@ module smg_commit
     // pipeline control
     input  logic                           lsu_freeze_i,
     input  logic                           lsu_e2_wait_i,
+    input  logic                           sq_empty_i,
     output pipe_ctrl_t                     ctrl_o,
     output logic                           flush_o,
     output logic                           hold_o,
@@ -26,6 +27,7 @@ module smg_commit
     input  fault_t       [       1:0]      e4_fault_i,
     input  logic         [       1:0]      e4_wp_halt_i,
     output logic                           e4_unc_go_o,
+    output logic                           e4_exc_o,
     input  fp_flags_t    [       1:0]      e4_fflags_i,
     input  logic         [       3:0]      e4_flags_we_i,
     input  flags_t       [       3:0]      e4_flags_i,
@@ -67,6 +69,7 @@ module smg_commit
     output word_t                          sr_wdata_o,
     input  word_t                          intc_rdata_i,
     input  word_t                          perf_rdata_i,
+    input  word_t                          ecc_rdata_i,
     // debug
     input  logic                           halt_req_i,
     input  logic                           resume_req_i,
@@ -108,7 +111,7 @@ module smg_commit
   word_t irq_vec_q;
   logic loop_dirty_q, drained_q;
 
-  logic e1_adv;
+  logic e1_adv, freeze, init_wait;
   logic [2:0] kill;
 
   status_t status;
@@ -117,7 +120,13 @@ module smg_commit
   word_t [IRQ_LEVELS-1:0] reti;
   logic [2:0] act_top;
 
-  assign e1_adv = !lsu_freeze_i && !lsu_e2_wait_i;
+  // An MTS that starts the initialization sweep holds the pipeline until the store queue has
+  // drained, so that no store committed ahead of it lands after the sweep has zeroed its row.
+  assign init_wait = e4_q.valid && e4_q.seq_op == SEQ_MTS && e4_q.sysreg == SR_ECCCTL &&
+      e4_q.seq_data[2] && !sq_empty_i && !halted_q;
+  assign freeze = lsu_freeze_i || init_wait;
+
+  assign e1_adv = !freeze && !lsu_e2_wait_i;
 
   // control line through E2..E4
 
@@ -134,7 +143,7 @@ module smg_commit
         e2_q.valid <= 1'b0;
       end
 
-      if (!lsu_freeze_i) begin
+      if (!freeze) begin
         e3_q <= e2_q;
         e3_q.valid <= e2_q.valid && e1_adv && !kill[1];
         e3_q.unc <= e2_q.mem_valid & e2_uncached_i;
@@ -142,7 +151,7 @@ module smg_commit
         e3_q.valid <= 1'b0;
       end
 
-      if (!lsu_freeze_i) begin
+      if (!freeze) begin
         e4_q <= e3_q;
         e4_q.valid <= e3_q.valid && !kill[2];
       end
@@ -157,7 +166,7 @@ module smg_commit
   fp_flags_t fp_raised, fp_trap;
   logic bp_hit;
 
-  assign e4_live = e4_q.valid && !lsu_freeze_i && !halted_q;
+  assign e4_live = e4_q.valid && !freeze && !halted_q;
   assign is_rti = e4_q.seq_op == SEQ_RTI;
   assign is_rte = e4_q.seq_op == SEQ_RTE;
   assign is_mts = e4_q.seq_op == SEQ_MTS;
@@ -184,7 +193,8 @@ module smg_commit
     for (int p = 0; p < 2; p++) begin
       cand = e4_fault_i[p];
       cand.detail = 8'(p);
-      if (cand.valid && cand.cause != EXC_AXI) fault_pre_axi = better(fault_pre_axi, cand);
+      if (cand.valid && cand.cause != EXC_AXI && cand.cause != EXC_MEMERR)
+        fault_pre_axi = better(fault_pre_axi, cand);
     end
     if (|fp_trap) begin
       fault_pre_axi = better(fault_pre_axi,
@@ -194,11 +204,17 @@ module smg_commit
       fault_pre_axi = better(fault_pre_axi,
                              '{valid: 1'b1, cause: EXC_TRAP, detail: e4_q.trap_code, addr: 32'd0});
     end
+    // AXI, then MEMERR, below every other cause
     fault = fault_pre_axi;
     for (int p = 0; p < 2; p++) begin
       cand = e4_fault_i[p];
       cand.detail = 8'(p);
       if (cand.valid && cand.cause == EXC_AXI) fault = better(fault, cand);
+    end
+    for (int p = 0; p < 2; p++) begin
+      cand = e4_fault_i[p];
+      cand.detail = 8'(p);
+      if (cand.valid && cand.cause == EXC_MEMERR && !fault.valid) fault = cand;
     end
   end
 
@@ -236,7 +252,7 @@ module smg_commit
   // interrupt placed in front of the oldest line not yet past its memory grant
   assign irq_cut_e2 = e2_q.valid && (e2_q.mem_valid == 2'b00 || lsu_e2_wait_i);
   assign ev_irq_cut = (irq_state_q == IRQ_IDLE) && irq_req_i && !halted_q && !halt_pending_q &&
-      !first_q && !flush_q && !lsu_freeze_i && !ev_exc && !ev_double && !ev_bp &&
+      !first_q && !flush_q && !freeze && !ev_exc && !ev_double && !ev_bp &&
       !ev_serial;
 
   // entry once the older lines have left, under the committed state
@@ -311,7 +327,7 @@ module smg_commit
   end
 
   assign ctrl_o = '{
-          freeze: lsu_freeze_i,
+          freeze: freeze,
           e2_wait: lsu_e2_wait_i,
           is_stall: 1'b0,
           kill: kill,
@@ -442,6 +458,7 @@ module smg_commit
       .loop_i       (commit_loop_i),
       .intc_rdata_i (intc_rdata_i),
       .perf_rdata_i (perf_rdata_i),
+      .ecc_rdata_i  (ecc_rdata_i),
       .exc_i        (ev_exc),
       .exc_cause_i  (fault.cause),
       .exc_detail_i (fault.detail),
@@ -470,6 +487,7 @@ module smg_commit
   assign rm_o = (fpcr.rm > RM_RMM) ? RM_RNE : fpcr.rm;
   assign dbg_sys_rdata_o = sys_rdata;
   assign e4_mfs_valid_o = e4_q.valid && is_mfs;
+  assign e4_exc_o = ev_exc || ev_double;
   assign e4_mfs_data_o = sys_rdata;
 
   // front end loop copy
@@ -485,8 +503,8 @@ module smg_commit
 
   assign ev_line_o = ev_commit;
   assign ev_instrs_o = ev_commit ? e4_q.count : 3'd0;
-  assign ev_stall_wait_o = lsu_e2_wait_i && !lsu_freeze_i;
-  assign ev_stall_frz_o = lsu_freeze_i;
+  assign ev_stall_wait_o = lsu_e2_wait_i && !freeze;
+  assign ev_stall_frz_o = freeze;
   assign ev_fma_ops_o = ev_commit ? 4'(e4_fma_ops_i[0]) + 4'(e4_fma_ops_i[1]) : 4'd0;
   assign ev_mac_ops_o = ev_commit ? 5'(e4_mac_ops_i[0]) + 5'(e4_mac_ops_i[1]) : 5'd0;
   assign ev_hfma_ops_o = ev_commit ? 5'(e4_hfma_ops_i[0]) + 5'(e4_hfma_ops_i[1]) : 5'd0;
@@ -615,7 +633,12 @@ module smg_commit
   // checks
 
   `SMG_ASSERT(commit_needs_e4_line, ctrl_o.commit |-> e4_q.valid)
-  `SMG_ASSERT(freeze_needs_e4_line, lsu_freeze_i |-> e4_q.valid)
+  `SMG_ASSERT(freeze_needs_e4_line, freeze |-> e4_q.valid)
+  `SMG_ASSERT(init_wait_no_event, init_wait |-> !(ev_commit || ev_exc || ev_double || ev_bp))
+  `SMG_ASSERT(init_mts_after_drain,
+              ev_commit && is_mts && e4_q.sysreg == SR_ECCCTL && e4_q.seq_data[2] |-> sq_empty_i)
+  `SMG_ASSERT(exc_out_is_event, e4_exc_o |-> e4_q.valid && fault.valid && !ctrl_o.commit)
+  `SMG_ASSERT(memerr_is_last, fault.valid && fault.cause == EXC_MEMERR |-> !fault_pre_axi.valid)
   `SMG_ASSERT(one_boundary_event, $onehot0({ev_commit, ev_exc, ev_double, ev_bp}))
   `SMG_ASSERT(kill_is_prefix, kill[2] |-> kill[1] && kill[0])
   `SMG_ASSERT(kill_prefix_e2, kill[1] |-> kill[0])

@@ -25,6 +25,7 @@ module smg_commit_sysregs
     input  loop_regs_t                   loop_i,
     input  word_t                        intc_rdata_i,
     input  word_t                        perf_rdata_i,
+    input  word_t                        ecc_rdata_i,
     // events
     input  logic                         exc_i,
     input  exc_cause_e                   exc_cause_i,
@@ -95,6 +96,12 @@ module smg_commit_sysregs
       [SR_IEN0 : SR_IPEND1]: ;
       [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: wr_rec_data_o = wr_data_i & 32'h7777_7777;
       [SR_CYCLE_LO : SR_HFMA_OPS]: ;
+      SR_ECCCTL: begin
+        wr_rec_data_o = {19'd0, wr_data_i[12:8], 6'd0, wr_data_i[1:0]};
+        if (wr_data_i[12:8] < 5'd4) wr_rec_data_o[12:8] = 5'd4;
+        if (wr_data_i[12:8] > 5'd16) wr_rec_data_o[12:8] = 5'd16;
+      end
+      SR_ECCSTAT, SR_ECCADDR: ;
       SR_ICCTL: begin
         wr_rec_o = wr_i && ICACHE_EN;
         wr_rec_data_o = {31'd0, wr_data_i[0]};
@@ -177,6 +184,7 @@ module smg_commit_sysregs
       SR_FLAGS: rd_data_o = {16'd0, flags_q[3], flags_q[2], flags_q[1], flags_q[0]};
       [SR_IEN0 : SR_IPEND1], [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: rd_data_o = intc_rdata_i;
       [SR_CYCLE_LO : SR_HFMA_OPS]: rd_data_o = perf_rdata_i;
+      [SR_ECCCTL : SR_ECCADDR]: rd_data_o = ecc_rdata_i;
       SR_CORE_ID: rd_data_o = {30'd0, ICACHE_EN, FPU_EN};
       default: rd_data_o = '0;
     endcase
