@@ -29,7 +29,9 @@ module smg_core
     input  apb_req_t               apb_req_i,
     output apb_rsp_t               apb_rsp_o,
     output logic                   halted_o,
-    output logic                   idle_o
+    output logic                   idle_o,
+    output logic                   ecc_ce_o,
+    output logic                   ecc_ue_o
 );
 
   logic       core_rst_n;
@@ -247,7 +249,6 @@ module smg_core
   st_rec_t     [1:0]      e4_st;
   commit_rec_t            rec;
   logic        [1:0]      e1_addr_valid;
-  logic                   sq_empty;
 `endif
 
   smg_cblock #(
@@ -415,6 +416,40 @@ module smg_core
   logic                                dma_gnt;
   dma_rsp_t                            dma_rsp;
 
+  // error correction
+  logic                                init_busy;
+  logic                                dma_wr_err;
+  logic                                sq_empty;
+  // the memory and the load-store unit do not read these yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  ecc_ctrl_t                           ecc_ctrl;
+  logic                                init_start;
+  logic                                e4_exc;
+  row_chk_t     [           1:0][ 1:0] dmem_port_rchk;
+  ecc_rep_t                            ecc_rep;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ecc_evt_t     [           2:0]       lsu_ecc_evt;
+  ecc_evt_t     [           1:0]       dmem_ecc_evt;
+  ecc_evt_t     [  ECC_SRCS-1:0]       ecc_evt;
+
+  // These outputs of the memory and the load-store unit are held inactive until those units drive
+  // them, which leaves the memory unprotected and the ECC registers without events.
+  assign init_busy = 1'b0;
+  assign dma_wr_err = 1'b0;
+  assign dmem_port_rchk = '0;
+  assign ecc_rep = '0;
+  assign lsu_ecc_evt = '0;
+  assign dmem_ecc_evt = '0;
+`ifdef SYNTHESIS
+  assign sq_empty = 1'b1;
+`endif
+
+  assign ecc_evt[ECC_SRC_PORT0] = lsu_ecc_evt[0];
+  assign ecc_evt[ECC_SRC_PORT1] = lsu_ecc_evt[1];
+  assign ecc_evt[ECC_SRC_DEBUG] = lsu_ecc_evt[2];
+  assign ecc_evt[ECC_SRC_DMA] = dmem_ecc_evt[0];
+  assign ecc_evt[ECC_SRC_PATROL] = dmem_ecc_evt[1];
+
   smg_lsu #(
       .DMEM_ADDR(DMEM_BASE),
       .PTCM_ADDR(PTCM_BASE),
@@ -494,16 +529,17 @@ module smg_core
       .DMEM_ROWS(HB_ROWS),
       .TCM_ROWS (PTCM_ROWS)
   ) u_dma (
-      .clk_i    (clk_i),
-      .rst_ni   (core_rst_n),
-      .axi_req_i(axi_s_req_i),
-      .axi_rsp_o(axi_s_rsp_o),
-      .dma_req_o(dma_req),
-      .dma_gnt_i(dma_gnt),
-      .dma_rsp_i(dma_rsp),
-      .tcm_req_o(dma_tcm_req),
-      .tcm_gnt_i(dma_tcm_gnt),
-      .tcm_rsp_i(dma_tcm_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .axi_req_i   (axi_s_req_i),
+      .axi_rsp_o   (axi_s_rsp_o),
+      .dma_req_o   (dma_req),
+      .dma_gnt_i   (dma_gnt),
+      .dma_rsp_i   (dma_rsp),
+      .dma_wr_err_i(dma_wr_err),
+      .tcm_req_o   (dma_tcm_req),
+      .tcm_gnt_i   (dma_tcm_gnt),
+      .tcm_rsp_i   (dma_tcm_rsp)
   );
 
   smg_axi_master u_axi (
@@ -532,6 +568,7 @@ module smg_core
   word_t                       sr_wdata;
   word_t                       intc_rdata;
   word_t                       perf_rdata;
+  word_t                       ecc_rdata;
   logic                        halt_req;
   logic                        resume_req;
   logic                        step_req;
@@ -564,6 +601,7 @@ module smg_core
       .boot_addr_i     (boot_addr_i),
       .lsu_freeze_i    (lsu_freeze),
       .lsu_e2_wait_i   (lsu_e2_wait),
+      .sq_empty_i      (sq_empty),
       .ctrl_o          (ctrl_base),
       .flush_o         (flush),
       .hold_o          (hold),
@@ -573,6 +611,7 @@ module smg_core
       .e4_fault_i      (e4_fault),
       .e4_wp_halt_i    (e4_wp_halt),
       .e4_unc_go_o     (e4_unc_go),
+      .e4_exc_o        (e4_exc),
       .e4_fflags_i     (e4_fflags),
       .e4_flags_we_i   (e4_flags_we),
       .e4_flags_i      (e4_flags),
@@ -611,6 +650,7 @@ module smg_core
       .sr_wdata_o      (sr_wdata),
       .intc_rdata_i    (intc_rdata),
       .perf_rdata_i    (perf_rdata),
+      .ecc_rdata_i     (ecc_rdata),
       .halt_req_i      (halt_req),
       .resume_req_i    (resume_req),
       .step_req_i      (step_req),
@@ -671,6 +711,23 @@ module smg_core
       .sr_wdata_i     (sr_wdata),
       .sr_rdata_o     (perf_rdata),
       .counters_o     (perf_counters)
+  );
+
+  smg_ecc_ctrl u_ecc_ctrl (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .wr_i        (sr_we),
+      .wr_idx_i    (sr_idx),
+      .wr_data_i   (sr_wdata),
+      .rd_idx_i    (sr_idx),
+      .rd_data_o   (ecc_rdata),
+      .ecc_evt_i   (ecc_evt),
+      .sq_empty_i  (sq_empty),
+      .init_busy_i (init_busy),
+      .ecc_ctrl_o  (ecc_ctrl),
+      .init_start_o(init_start),
+      .ecc_ce_o    (ecc_ce_o),
+      .ecc_ue_o    (ecc_ue_o)
   );
 
   smg_debug #(

@@ -33,6 +33,10 @@ module smg_tb_boot
   logic halted_core;
   logic idle;
   logic idle_core;
+  logic ecc_ce;
+  logic ecc_ce_core;
+  logic ecc_ue;
+  logic ecc_ue_core;
 
   always #(Period / 2) clk = ~clk;
   always @(negedge clk) cycle++;
@@ -52,7 +56,9 @@ module smg_tb_boot
       .apb_req_i  (apb_req),
       .apb_rsp_o  (apb_rsp_core),
       .halted_o   (halted_core),
-      .idle_o     (idle_core)
+      .idle_o     (idle_core),
+      .ecc_ce_o   (ecc_ce_core),
+      .ecc_ue_o   (ecc_ue_core)
   );
 `else
   smg_core #(
@@ -71,7 +77,9 @@ module smg_tb_boot
       .apb_req_i  (apb_req),
       .apb_rsp_o  (apb_rsp_core),
       .halted_o   (halted_core),
-      .idle_o     (idle_core)
+      .idle_o     (idle_core),
+      .ecc_ce_o   (ecc_ce_core),
+      .ecc_ue_o   (ecc_ue_core)
   );
 `endif
 
@@ -81,12 +89,16 @@ module smg_tb_boot
   assign #(OutputDelay) apb_rsp = apb_rsp_core;
   assign #(OutputDelay) halted = halted_core;
   assign #(OutputDelay) idle = idle_core;
+  assign #(OutputDelay) ecc_ce = ecc_ce_core;
+  assign #(OutputDelay) ecc_ue = ecc_ue_core;
 `else
   assign axi_m_req = axi_m_req_core;
   assign axi_s_rsp = axi_s_rsp_core;
   assign apb_rsp = apb_rsp_core;
   assign halted = halted_core;
   assign idle = idle_core;
+  assign ecc_ce = ecc_ce_core;
+  assign ecc_ue = ecc_ue_core;
 `endif
 
 `ifndef SMG_GATE
@@ -139,8 +151,8 @@ module smg_tb_boot
   logic slave_known;
 
   always_comb begin
-    control_known = !$isunknown({handshakes, apb_rsp.pready, halted, idle});
-    ports_known = !$isunknown({axi_m_req, axi_s_rsp, apb_rsp, halted, idle});
+    control_known = !$isunknown({handshakes, apb_rsp.pready, halted, idle, ecc_ce, ecc_ue});
+    ports_known = !$isunknown({axi_m_req, axi_s_rsp, apb_rsp, halted, idle, ecc_ce, ecc_ue});
     apb_known = !$isunknown(apb_rsp.pready);
     if (apb_rsp.pready) apb_known &= !$isunknown(apb_rsp.pslverr);
     if (apb_rsp.pready && !apb_req.pwrite) apb_known &= !$isunknown(apb_rsp.prdata);
