@@ -6,6 +6,7 @@ TESTS :=
 -include dv/unit/mem/unit.mk
 -include dv/unit/mem/arb_lock.mk
 -include dv/unit/ecc/unit.mk
+-include dv/unit/mem/dma_ecc.mk
 -include dv/unit/ram/unit.mk
 -include dv/unit/fetch/unit.mk
 -include dv/unit/ctrl/unit.mk
