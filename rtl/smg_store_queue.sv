@@ -50,6 +50,7 @@ module smg_store_queue
     req_o.even_mask = head.rows.even_mask;
     req_o.odd_mask  = head.rows.odd_mask;
     req_o.data      = head.data;
+    req_o.check     = head.check;
     if (head.valid && head.even_pend) req_o.hb[even_hb] = 1'b1;
     if (head.valid && head.odd_pend) req_o.hb[odd_hb] = 1'b1;
   end
@@ -62,6 +63,21 @@ module smg_store_queue
   assign push_num = 2'(enq_i[0]) + 2'(enq_i[1]);
   assign count_push = count_q + (SQ_AW + 1)'(push_num);
   assign count_d = pop ? count_push - (SQ_AW + 1)'(1) : count_push;
+
+  // row words of each new entry and their check bits
+  row_data_t [1:0] enq_row;
+  row_chk_t  [1:0] enq_check;
+
+  for (genvar p = 0; p < 2; p++) begin : g_enc
+    assign enq_row[p] = rotate_to_row(enq_data_i[p], enq_addr_i[p][4:2]);
+
+    for (genvar w = 0; w < ROW_WORDS; w++) begin : g_word
+      smg_ecc_enc u_enc (
+          .data_i (enq_row[p][w*XLEN+:XLEN]),
+          .check_o(enq_check[p][w])
+      );
+    end
+  end
 
   // entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,7 +107,8 @@ module smg_store_queue
           entry_q[slot].rows      <= rows;
           entry_q[slot].even_pend <= rows.even;
           entry_q[slot].odd_pend  <= rows.odd;
-          entry_q[slot].data      <= rotate_to_row(enq_data_i[p], enq_addr_i[p][4:2]);
+          entry_q[slot].data      <= enq_row[p];
+          entry_q[slot].check     <= enq_check[p];
         end
       end
       tail_q  <= tail_q + push_num;
@@ -169,6 +186,13 @@ module smg_store_queue
   end
 `endif
   `SMG_ASSERT(ValidCount_A, $countones(valid_vec) == int'(count_q))
+  for (genvar w = 0; w < ROW_WORDS; w++) begin : g_check_word
+    `SMG_ASSERT(DrainCheckBits_A,
+                head.valid && (head.rows.even_mask[w] || head.rows.odd_mask[w]) |->
+                    head.check[w] == ecc_encode(
+                    head.data[w*XLEN+:XLEN]
+                ))
+  end
   `SMG_ASSERT(UrgentAge_A, age_q <= SQ_AGE_W'(SQ_AGE_URGENT))
 
 endmodule

@@ -99,6 +99,56 @@ module tb_mem_sq;
     return 4 * $urandom_range(0, 32 - words);
   endfunction
 
+  // the code's data columns, bit 0 first, to check the package's encoder independently
+  localparam logic [6:0] COLUMNS[32] = '{
+      7'h07,
+      7'h0B,
+      7'h0D,
+      7'h0E,
+      7'h13,
+      7'h15,
+      7'h16,
+      7'h19,
+      7'h1A,
+      7'h1C,
+      7'h23,
+      7'h25,
+      7'h29,
+      7'h2A,
+      7'h2C,
+      7'h31,
+      7'h32,
+      7'h34,
+      7'h38,
+      7'h43,
+      7'h45,
+      7'h46,
+      7'h49,
+      7'h4A,
+      7'h4C,
+      7'h51,
+      7'h52,
+      7'h54,
+      7'h62,
+      7'h64,
+      7'h68,
+      7'h70
+  };
+
+  function automatic ecc_t columns_encode(word_t data);
+    ecc_t check = '0;
+    for (int i = 0; i < 32; i++) if (data[i]) check ^= COLUMNS[i];
+    return check;
+  endfunction
+
+  initial begin
+    check(ecc_encode('0) == 7'h00 && ecc_encode('1) == 7'h60, "code of zero and all ones");
+    for (int i = 0; i < 1000; i++) begin
+      automatic word_t d = $urandom;
+      check(ecc_encode(d) == columns_encode(d), $sformatf("encoder on %h", d));
+    end
+  end
+
   // probes of this cycle, as word ranges
   word_t probe_first[3];
   int unsigned probe_words[3];
@@ -150,6 +200,7 @@ module tb_mem_sq;
             check((a[5] ? req.odd_row : req.even_row) == row, "drain row");
             check((a[5] ? req.odd_mask[a[4:2]] : req.even_mask[a[4:2]]) == 1'b1, "drain mask");
             check(req.data[32*a[4:2]+:32] == h.data[k], "drain data");
+            check(req.check[a[4:2]] == ecc_encode(h.data[k]), "drain check bits");
           end
         end
         check(req.hb == exp_hb, $sformatf("drain half-banks %b expected %b", req.hb, exp_hb));
