@@ -13,13 +13,16 @@ module smg_dab
     input logic [1:0] fill_i,  // rows of idx_i read for this DAB, granted now
     input logic [1:0] rvalid_i,
     input row_data_t [1:0] rdata_i,
+    input row_chk_t [1:0] rchk_i,
     input hb_write_t [HALF_BANKS-1:0] last_write_i,  // write grants of the last cycle
-    output row_data_t [1:0] data_o
+    output row_data_t [1:0] data_o,
+    output row_chk_t [1:0] check_o
 );
 
   logic [1:0] valid, keep_q, fill_d1_q, fill_d2_q;
   row_idx_t [1:0] tag, tag_q, want_q;
   row_data_t [1:0] data_q;
+  row_chk_t [1:0] check_q;
   logic [1:0] cleared;
   row_idx_t [1:0] want;
 
@@ -53,12 +56,17 @@ module smg_dab
     always_ff @(posedge clk_i) begin
       want_q[s] <= want[s];
       tag_q[s]  <= tag[s];
-      if (fill_d2_q[s] && rvalid_i[s]) data_q[s] <= rdata_i[s];
+      // rows are kept raw, so that every use is decoded with the EN of its own cycle
+      if (fill_d2_q[s] && rvalid_i[s]) begin
+        data_q[s]  <= rdata_i[s];
+        check_q[s] <= rchk_i[s];
+      end
     end
 
     `SMG_ASSERT(FillDataArrive_A, fill_d2_q[s] |-> rvalid_i[s])
   end
 
-  assign data_o = data_q;
+  assign data_o  = data_q;
+  assign check_o = check_q;
 
 endmodule
