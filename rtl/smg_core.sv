@@ -247,7 +247,6 @@ module smg_core
   st_rec_t     [1:0]      e4_st;
   commit_rec_t            rec;
   logic        [1:0]      e1_addr_valid;
-  logic                   sq_empty;
 `endif
 
   smg_cblock #(
@@ -415,6 +414,27 @@ module smg_core
   logic                                dma_gnt;
   dma_rsp_t                            dma_rsp;
 
+  // The memory does not yet return check bits, so the rows read are encoded from their data
+  // here and the code is left off.
+  row_chk_t     [           1:0][ 1:0] dmem_port_rchk;
+  ecc_evt_t     [           2:0]       lsu_ecc_evt;
+  ecc_rep_t                            lsu_ecc_rep;
+  logic                                sq_empty;
+
+  for (genvar p = 0; p < 2; p++) begin : g_port_rchk
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      for (genvar w = 0; w < ROW_WORDS; w++) begin : g_word
+        smg_ecc_enc u_enc (
+            .data_i (dmem_port_rdata[p][h][w*XLEN+:XLEN]),
+            .check_o(dmem_port_rchk[p][h][w])
+        );
+      end
+    end
+  end
+
+  logic unused_lsu_ecc;
+  assign unused_lsu_ecc = ^{lsu_ecc_evt, lsu_ecc_rep};
+
   smg_lsu #(
       .DMEM_ADDR(DMEM_BASE),
       .PTCM_ADDR(PTCM_BASE),
@@ -423,6 +443,7 @@ module smg_core
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
       .ctrl_i              (ctrl),
+      .ecc_ctrl_i          ('0),
       .e1_mem_i            (e1_mem),
       .e1_addr_i           (e1_addr),
       .e1_addr_up_i        (e1_addr_up),
@@ -436,9 +457,10 @@ module smg_core
       .e4_ld_next_o        (e4_ld_next),
 `ifndef SYNTHESIS
       .e4_st_o             (e4_st),
-      .sq_empty_o          (sq_empty),
 `endif
+      .sq_empty_o          (sq_empty),
       .e4_unc_go_i         (e4_unc_go),
+      .e4_exc_i            (1'b0),
       .freeze_o            (lsu_freeze),
       .wp_lo_i             (wp_lo),
       .wp_hi_i             (wp_hi),
@@ -457,6 +479,7 @@ module smg_core
       .dmem_port_req_o     (dmem_port_req),
       .dmem_port_gnt_i     (dmem_port_gnt),
       .dmem_port_rdata_i   (dmem_port_rdata),
+      .dmem_port_rchk_i    (dmem_port_rchk),
       .dmem_port_rvalid_i  (dmem_port_rvalid),
       .dmem_port_lost_dma_i(dmem_port_lost_dma),
       .dmem_sq_req_o       (dmem_sq_req),
@@ -464,7 +487,9 @@ module smg_core
       .dmem_sq_gnt_i       (dmem_sq_gnt),
       .dmem_hb_write_i     (dmem_hb_write),
       .dma_rows_i          (dma_rows),
-      .dma_overlap_o       (dma_overlap)
+      .dma_overlap_o       (dma_overlap),
+      .ecc_evt_o           (lsu_ecc_evt),
+      .ecc_rep_o           (lsu_ecc_rep)
   );
 
   smg_dmem #(

@@ -11,6 +11,7 @@ module smg_lsu
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  pipe_ctrl_t                          ctrl_i,
+    input  ecc_ctrl_t                           ecc_ctrl_i,
     input  mem_dec_t     [           1:0]       e1_mem_i,
     input  word_t        [           1:0]       e1_addr_i,
     input  word_t        [           1:0]       e1_addr_up_i,
@@ -26,10 +27,9 @@ module smg_lsu
     output st_rec_t      [           1:0]       e4_st_o,
 `endif
     input  logic                                e4_unc_go_i,
+    input  logic                                e4_exc_i,
     output logic                                freeze_o,
-`ifndef SYNTHESIS
     output logic                                sq_empty_o,
-`endif
     input  logic         [           1:0][31:0] wp_lo_i,
     input  logic         [           1:0][31:0] wp_hi_i,
     input  logic         [           1:0]       wp_en_i,
@@ -47,6 +47,7 @@ module smg_lsu
     output port_req_t    [           1:0]       dmem_port_req_o,
     input  hb_vec_t      [           1:0]       dmem_port_gnt_i,
     input  row_data_t    [           1:0][ 1:0] dmem_port_rdata_i,
+    input  row_chk_t     [           1:0][ 1:0] dmem_port_rchk_i,
     input  logic         [           1:0][ 1:0] dmem_port_rvalid_i,
     input  logic                                dmem_port_lost_dma_i,
     output sq_req_t                             dmem_sq_req_o,
@@ -54,7 +55,9 @@ module smg_lsu
     input  hb_vec_t                             dmem_sq_gnt_i,
     input  hb_write_t    [HALF_BANKS-1:0]       dmem_hb_write_i,
     input  row_pair_t                           dma_rows_i,
-    output logic                                dma_overlap_o
+    output logic                                dma_overlap_o,
+    output ecc_evt_t     [           2:0]       ecc_evt_o,
+    output ecc_rep_t                            ecc_rep_o
 );
 
   // e1 decode, and the fault causes of the access in E2
@@ -127,6 +130,7 @@ module smg_lsu
   logic [1:0][1:0] r_hit, r_read;
   logic [1:0][1:0] dab_hit;
   row_data_t [1:0][1:0] dab_data;
+  row_chk_t [1:0][1:0] dab_check;
   logic [1:0] pipe_overlap, sq_overlap;
   port_req_t [1:0] pipe_req;
   logic dbg_port_req;
@@ -247,8 +251,10 @@ module smg_lsu
         .fill_i      (fill),
         .rvalid_i    (dmem_port_rvalid_i[p]),
         .rdata_i     (dmem_port_rdata_i[p]),
+        .rchk_i      (dmem_port_rchk_i[p]),
         .last_write_i(last_write),
-        .data_o      (dab_data[p])
+        .data_o      (dab_data[p]),
+        .check_o     (dab_check[p])
     );
   end
 
@@ -311,31 +317,106 @@ module smg_lsu
 
   // e3 load data
 
+  // what a load found in the words it uses, word k counted from the start of the row of its
+  // address
+  typedef struct packed {
+    logic       ce;
+    logic       ue;
+    logic [3:0] word;     // lowest UE word, else lowest CE word
+    ecc_t       syn;
+    logic [3:0] ce_word;  // lowest CE word, for the repair
+  } load_ecc_t;
+
+  function automatic logic [3:0] lowest(logic [2*ROW_WORDS-1:0] flags);
+    logic [3:0] k;
+    k = '0;
+    for (int i = 2 * ROW_WORDS - 1; i >= 0; i--) begin
+      if (flags[i]) k = 4'(i);
+    end
+    return k;
+  endfunction
+
   row_data_t [1:0][1:0] rows_q;
+  row_chk_t  [1:0][1:0] rows_check_q;
   vec_t [1:0] e3_result, e3_hold_q, e3_data;
+  load_ecc_t [1:0] e3_ecc_now, e3_ecc, e3_ecc_hold_q;
+  row_chk_t [1:0][1:0] check_fixed;
 
   for (genvar p = 0; p < 2; p++) begin : g_align
-    row_data_t [1:0] row;
+    row_data_t [1:0] row, row_fixed;
+    row_chk_t [1:0] row_check;
+    wmask_t [1:0] row_ce, row_ue, row_used;
+    ecc_t [1:0][ROW_WORDS-1:0] row_syn;
     row_data_t first, second;
+    logic [2*ROW_WORDS-1:0] ce_order, ue_order;
+    ecc_t [2*ROW_WORDS-1:0] syn_order;
+    logic checked;
 
     for (genvar s = 0; s < 2; s++) begin : g_half
       assign row[s] = e3_hit_q[p][s] ? dab_data[p][s] :
                       dmem_port_rvalid_i[p][s] ? dmem_port_rdata_i[p][s] : rows_q[p][s];
+      assign row_check[s] = e3_hit_q[p][s] ? dab_check[p][s] :
+                            dmem_port_rvalid_i[p][s] ? dmem_port_rchk_i[p][s] : rows_check_q[p][s];
 
       // read data that arrive while their line still waits in E2
       always_ff @(posedge clk_i) begin
-        if (dmem_port_rvalid_i[p][s]) rows_q[p][s] <= dmem_port_rdata_i[p][s];
+        if (dmem_port_rvalid_i[p][s]) begin
+          rows_q[p][s]       <= dmem_port_rdata_i[p][s];
+          rows_check_q[p][s] <= dmem_port_rchk_i[p][s];
+        end
+      end
+
+      for (genvar w = 0; w < ROW_WORDS; w++) begin : g_word
+        smg_ecc_dec u_dec (
+            .en_i   (ecc_ctrl_i.en),
+            .data_i (row[s][w*XLEN+:XLEN]),
+            .check_i(row_check[s][w]),
+            .data_o (row_fixed[s][w*XLEN+:XLEN]),
+            .check_o(check_fixed[p][s][w]),
+            .syn_o  (row_syn[s][w]),
+            .ce_o   (row_ce[s][w]),
+            .ue_o   (row_ue[s][w])
+        );
       end
     end
 
-    assign first = e3_acc_q[p].addr[5] ? row[1] : row[0];
-    assign second = e3_acc_q[p].addr[5] ? row[0] : row[1];
+    assign first = e3_acc_q[p].addr[5] ? row_fixed[1] : row_fixed[0];
+    assign second = e3_acc_q[p].addr[5] ? row_fixed[0] : row_fixed[1];
     assign e3_result[p] = align_rows(first, second, e3_acc_q[p].addr[4:1]);
     assign e3_data[p] = e3_first_q ? e3_result[p] : e3_hold_q[p];
 
     // a frozen line keeps its data, because the RAM outputs move on
     always_ff @(posedge clk_i) begin
       e3_hold_q[p] <= e3_data[p];
+    end
+
+    // classes of the used words in address order, which feed registers only
+    assign row_used[0] = e3_rows_q[p].even_mask;
+    assign row_used[1] = e3_rows_q[p].odd_mask;
+    assign checked = e3_valid_q[p] && e3_acc_q[p].load && !e3_acc_q[p].fault.valid;
+
+    always_comb begin
+      if (e3_acc_q[p].addr[5]) begin
+        ce_order  = {row_ce[0] & row_used[0], row_ce[1] & row_used[1]};
+        ue_order  = {row_ue[0] & row_used[0], row_ue[1] & row_used[1]};
+        syn_order = {row_syn[0], row_syn[1]};
+      end else begin
+        ce_order  = {row_ce[1] & row_used[1], row_ce[0] & row_used[0]};
+        ue_order  = {row_ue[1] & row_used[1], row_ue[0] & row_used[0]};
+        syn_order = {row_syn[1], row_syn[0]};
+      end
+      e3_ecc_now[p].ce      = checked && |ce_order;
+      e3_ecc_now[p].ue      = checked && |ue_order;
+      e3_ecc_now[p].ce_word = lowest(ce_order);
+      e3_ecc_now[p].word    = |ue_order ? lowest(ue_order) : e3_ecc_now[p].ce_word;
+      e3_ecc_now[p].syn     = syn_order[e3_ecc_now[p].word];
+    end
+
+    assign e3_ecc[p] = e3_first_q ? e3_ecc_now[p] : e3_ecc_hold_q[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) e3_ecc_hold_q[p] <= '0;
+      else e3_ecc_hold_q[p] <= e3_ecc[p];
     end
   end
 
@@ -355,17 +436,51 @@ module smg_lsu
   unc_req_t unc_req_d, unc_req_q;
 
   vec_t [1:0] e4_data_q, e4_st_q;
-  logic [1:0] e4_ext, e4_dmem_st;
+  load_ecc_t [1:0] e4_ecc_q;
+  logic [1:0] e4_ext, e4_dmem_st, e4_memerr;
   logic e4_ext_need, e4_unc_port;
   logic [SQ_AW:0] sq_count;
   logic sq_empty;
   logic [2:0] sq_free;
   logic freeze_sq, freeze_unc;
 
+  // address bits 17:5 of the first (second) row of a load
+  function automatic logic [ROW_IDX_W:0] row_of(row_idx_t even_idx, row_idx_t odd_idx,
+                                                logic start_odd, logic second);
+    logic odd;
+    odd = start_odd ^ second;
+    return {odd ? odd_idx : even_idx, odd};
+  endfunction
+
+  function automatic ecc_rep_t rep_of(logic [ROW_IDX_W:0] row_half);
+    ecc_rep_t rep;
+    rep.valid = 1'b1;
+    rep.hb    = hb_of(row_half[ROW_IDX_W:1], row_half[0]);
+    rep.row   = row_half[1+:HB_ROW_AW];
+    return rep;
+  endfunction
+
+  logic [1:0][ROW_IDX_W+3:0] e4_waddr;
+  logic [1:0][  ROW_IDX_W:0] e4_rep_row;
+
   for (genvar p = 0; p < 2; p++) begin : g_e4
+    row_idx_t even_idx, odd_idx;
+
     assign e4_ext[p] = e4_valid_q[p] && e4_acc_q[p].ext && !e4_acc_q[p].fault.valid;
     assign e4_dmem_st[p] = e4_valid_q[p] && e4_acc_q[p].store && e4_acc_q[p].dmem &&
                            !e4_acc_q[p].fault.valid;
+    assign e4_memerr[p] = e4_valid_q[p] && e4_ecc_q[p].ue;
+    assign even_idx = e4_rows_q[p].even_idx;
+    assign odd_idx = e4_rows_q[p].odd_idx;
+    assign e4_waddr[p] = {
+      row_of(even_idx, odd_idx, e4_acc_q[p].addr[5], e4_ecc_q[p].word[3]), e4_ecc_q[p].word[2:0]
+    };
+    assign e4_rep_row[p] = row_of(even_idx, odd_idx, e4_acc_q[p].addr[5], e4_ecc_q[p].ce_word[3]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) e4_ecc_q[p] <= '0;
+      else if (active) e4_ecc_q[p] <= e3_ecc[p];
+    end
 
     always_ff @(posedge clk_i) begin
       if (active) begin
@@ -384,6 +499,11 @@ module smg_lsu
         if (e4_ext[p] && unc_state_q == UNC_DONE && !unc_dbg_q && unc_err_q) begin
           e4_fault_o[p].valid = 1'b1;
           e4_fault_o[p].cause = EXC_AXI;
+        end else if (e4_memerr[p]) begin
+          e4_fault_o[p].valid  = 1'b1;
+          e4_fault_o[p].cause  = EXC_MEMERR;
+          e4_fault_o[p].detail = 8'(p);
+          e4_fault_o[p].addr   = {e4_acc_q[p].addr[XLEN-1:ROW_IDX_W+6], e4_waddr[p], 2'b00};
         end
       end
 
@@ -424,7 +544,8 @@ module smg_lsu
   end
 
   assign e4_unc_port = !e4_ext[0];
-  assign e4_ext_need = |e4_ext;
+  // A load error stops the line, so an external access of the same line is never made.
+  assign e4_ext_need = |e4_ext && !(|e4_memerr);
   assign e4_wp_halt_o = (e4_valid_q[0] ? e4_acc_q[0].wp_halt : '0) |
                         (e4_valid_q[1] ? e4_acc_q[1].wp_halt : '0);
 
@@ -450,6 +571,11 @@ module smg_lsu
   dbg_state_e dbg_state_q, dbg_state_d;
   word_t dbg_addr_q;
   logic  dbg_err_q;
+  word_t dbg_word;
+  ecc_t dbg_check, dbg_syn;
+  logic dbg_ce, dbg_ue;
+  ecc_evt_t dbg_evt_d, dbg_evt_q;
+  ecc_rep_t dbg_rep_d, dbg_rep_q;
   logic dbg_accept, dbg_err, dbg_dmem, dbg_hole, dbg_ext, dbg_unc_start, pipe_empty;
   dbg_mem_rsp_t dbg_rsp_d;
 
@@ -548,6 +674,18 @@ module smg_lsu
 
   assign dbg_port_req = dbg_state_q == DBG_RD;
 
+  // the one word of a debug read
+  smg_ecc_dec u_dbg_dec (
+      .en_i   (ecc_ctrl_i.en),
+      .data_i (dmem_port_rdata_i[0][dbg_addr_q[5]][dbg_addr_q[4:2]*XLEN+:XLEN]),
+      .check_i(dmem_port_rchk_i[0][dbg_addr_q[5]][dbg_addr_q[4:2]]),
+      .data_o (dbg_word),
+      .check_o(dbg_check),
+      .syn_o  (dbg_syn),
+      .ce_o   (dbg_ce),
+      .ue_o   (dbg_ue)
+  );
+
   always_comb begin
     dbg_state_d = dbg_state_q;
     dbg_rsp_d   = '0;
@@ -570,7 +708,8 @@ module smg_lsu
       DBG_RD_DATA: begin
         dbg_state_d     = DBG_IDLE;
         dbg_rsp_d.valid = 1'b1;
-        dbg_rsp_d.rdata = dmem_port_rdata_i[0][dbg_addr_q[5]][dbg_addr_q[4:2]*XLEN+:XLEN];
+        dbg_rsp_d.rdata = dbg_word;
+        dbg_rsp_d.err   = dbg_ue;
       end
       DBG_EXT: begin
         if (unc_state_q == UNC_DONE) begin
@@ -589,15 +728,32 @@ module smg_lsu
     endcase
   end
 
+  // errors of a debug read are reported with its answer
+  always_comb begin
+    dbg_evt_d = '0;
+    dbg_rep_d = '0;
+    if (dbg_state_q == DBG_RD_DATA) begin
+      dbg_evt_d.ce    = dbg_ce;
+      dbg_evt_d.ue    = dbg_ue;
+      dbg_evt_d.waddr = dbg_addr_q[ROW_IDX_W+5:2];
+      dbg_evt_d.syn   = dbg_syn;
+      if (dbg_ce) dbg_rep_d = rep_of(dbg_addr_q[ROW_IDX_W+5:5]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dbg_state_q <= DBG_IDLE;
       dbg_addr_q  <= '0;
       dbg_err_q   <= 1'b0;
       dbg_rsp_o   <= '0;
+      dbg_evt_q   <= '0;
+      dbg_rep_q   <= '0;
     end else begin
       dbg_state_q <= dbg_state_d;
       dbg_rsp_o   <= dbg_rsp_d;
+      dbg_evt_q   <= dbg_evt_d;
+      dbg_rep_q   <= dbg_rep_d;
       if (dbg_accept) begin
         dbg_addr_q <= dbg_req_i.addr;
         dbg_err_q  <= dbg_err;
@@ -649,13 +805,48 @@ module smg_lsu
       .dma_overlap_o (dma_overlap_o)
   );
 
+  // load errors, reported as the line leaves E4 by commit or exception
+
+  logic report;
+  ecc_rep_t load_rep;
+
+  assign report = ctrl_i.commit || e4_exc_i;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      ecc_evt_o[p] = '0;
+      if (report && e4_valid_q[p]) begin
+        ecc_evt_o[p].ce    = e4_ecc_q[p].ce;
+        ecc_evt_o[p].ue    = e4_ecc_q[p].ue;
+        ecc_evt_o[p].waddr = e4_waddr[p];
+        ecc_evt_o[p].syn   = e4_ecc_q[p].syn;
+      end
+    end
+    ecc_evt_o[2] = dbg_evt_q;
+
+    load_rep = '0;
+    if (report && e4_valid_q[1] && e4_ecc_q[1].ce) begin
+      load_rep = rep_of(e4_rep_row[1]);
+    end
+    if (report && e4_valid_q[0] && e4_ecc_q[0].ce) begin
+      load_rep = rep_of(e4_rep_row[0]);
+    end
+    ecc_rep_o = load_rep.valid ? load_rep : dbg_rep_q;
+  end
+
   // fields this unit does not use
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.is_stall, dbg_addr_q[31:18], dbg_addr_q[1:0]};
+  assign unused_inputs = ^{
+    ctrl_i.is_stall,
+    dbg_addr_q[31:18],
+    dbg_addr_q[1:0],
+    ecc_ctrl_i.scrub,
+    ecc_ctrl_i.ilog,
+    check_fixed,
+    dbg_check
+  };
 
-`ifndef SYNTHESIS
   assign sq_empty_o = sq_empty;
-`endif
   assign e2_wait_o = e2_wait_q;
 
   // the event comes from this cycle's arbitration, so the volatile counter takes it a cycle late
@@ -701,6 +892,23 @@ module smg_lsu
                     e4_ld_next_o[p].n
                 )))
   end
+  for (genvar p = 0; p < 2; p++) begin : g_ecc_check
+    `SMG_ASSERT(MemerrOnPerformedLoad_A,
+                e4_fault_o[p].valid && e4_fault_o[p].cause == EXC_MEMERR |->
+                    e4_acc_q[p].load && !e4_acc_q[p].fault.valid)
+    `SMG_ASSERT(LoadEventAtBoundary_A,
+                ecc_evt_o[p].ce || ecc_evt_o[p].ue |-> ctrl_i.commit || e4_exc_i)
+    `SMG_ASSERT(NothingFoundWithoutEn_A,
+                e3_first_q && !ecc_ctrl_i.en |-> !e3_ecc_now[p].ce && !e3_ecc_now[p].ue)
+  end
+  `SMG_ASSERT(MemerrCommitsNothing_A, ctrl_i.commit |-> !(|e4_memerr))
+  `SMG_ASSERT(NoExternalWithMemerr_A,
+              unc_state_q == UNC_IDLE && unc_state_d == UNC_REQ && !dbg_unc_start |-> !(|e4_memerr))
+  `SMG_ASSERT(DbgReportAlone_A, dbg_evt_q.ce || dbg_evt_q.ue |-> !report || !(|e4_valid_q))
+  `SMG_ASSERT(DbgUeAnswersError_A, dbg_evt_q.ue |-> dbg_rsp_o.valid && dbg_rsp_o.err)
+  `SMG_ASSERT(RepairFromCe_A,
+              ecc_rep_o.valid |-> ecc_evt_o[0].ce || ecc_evt_o[1].ce || ecc_evt_o[2].ce)
+  `SMG_ASSERT_KNOWN(RepairKnown_A, ecc_rep_o.valid)
   `SMG_ASSERT_KNOWN(FreezeKnown_A, freeze_o)
   `SMG_ASSERT_KNOWN(WaitKnown_A, e2_wait_o)
 
