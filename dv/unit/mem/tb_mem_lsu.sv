@@ -6,6 +6,7 @@ module tb_mem_lsu;
 
   localparam int unsigned CYCLES_RANDOM = 6000;
   localparam int unsigned CYCLES_HOT = 3000;
+  localparam int unsigned CYCLES_ECC = 1500;
   localparam word_t HOT_WORD = 32'h0000_8000;
   localparam word_t EXT_BASE = 32'h1000_0000;
 
@@ -47,10 +48,15 @@ module tb_mem_lsu;
   logic unc_gnt;
   unc_rsp_t unc_rsp;
   logic perf_bank_dma;
+  ecc_ctrl_t ecc_ctrl = '0;
+  ecc_evt_t [2:0] ecc_evt;
+  ecc_rep_t ecc_rep;
+  logic e4_exc;
 
   port_req_t [1:0] port_req;
   hb_vec_t [1:0] port_gnt;
-  row_data_t [1:0][1:0] port_rdata;
+  row_data_t [1:0][1:0] port_rdata, port_rdata_ram;
+  row_chk_t [1:0][1:0] port_rchk;
   logic [1:0][1:0] port_rvalid;
   logic port_lost_dma;
   sq_req_t sq_req;
@@ -71,6 +77,7 @@ module tb_mem_lsu;
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .ctrl_i              (ctrl),
+      .ecc_ctrl_i          (ecc_ctrl),
       .e1_mem_i            (e1_mem),
       .e1_addr_i           (e1_addr),
       .e1_addr_up_i        (e1_addr_up),
@@ -83,6 +90,7 @@ module tb_mem_lsu;
       .e4_ld_o             (e4_ld),
       .e4_st_o             (e4_st),
       .e4_unc_go_i         (e4_unc_go),
+      .e4_exc_i            (e4_exc),
       .freeze_o            (freeze),
       .sq_empty_o          (sq_empty),
       .wp_lo_i             (wp_lo),
@@ -102,6 +110,7 @@ module tb_mem_lsu;
       .dmem_port_req_o     (port_req),
       .dmem_port_gnt_i     (port_gnt),
       .dmem_port_rdata_i   (port_rdata),
+      .dmem_port_rchk_i    (port_rchk),
       .dmem_port_rvalid_i  (port_rvalid),
       .dmem_port_lost_dma_i(port_lost_dma),
       .dmem_sq_req_o       (sq_req),
@@ -109,7 +118,9 @@ module tb_mem_lsu;
       .dmem_sq_gnt_i       (sq_gnt),
       .dmem_hb_write_i     (hb_write),
       .dma_rows_i          (dma_rows),
-      .dma_overlap_o       (dma_overlap)
+      .dma_overlap_o       (dma_overlap),
+      .ecc_evt_o           (ecc_evt),
+      .ecc_rep_o           (ecc_rep)
   );
 
   smg_dmem u_dmem (
@@ -117,7 +128,7 @@ module tb_mem_lsu;
       .rst_ni         (rst_n),
       .port_req_i     (port_req),
       .port_gnt_o     (port_gnt),
-      .port_rdata_o   (port_rdata),
+      .port_rdata_o   (port_rdata_ram),
       .port_rvalid_o  (port_rvalid),
       .port_lost_dma_o(port_lost_dma),
       .sq_req_i       (sq_req),
@@ -143,6 +154,19 @@ module tb_mem_lsu;
       .tcm_gnt_i(1'b0),
       .tcm_rsp_i('0)
   );
+
+  // Check bits are made here from the data the memory returns, and the bits of ecc_flip are
+  // then flipped in every word the ports read, as if stored flipped.
+  word_t ecc_flip = '0;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int h = 0; h < 2; h++) begin
+        port_rchk[p][h]  = ecc_encode_row(port_rdata_ram[p][h]);
+        port_rdata[p][h] = port_rdata_ram[p][h] ^ {ROW_WORDS{ecc_flip}};
+      end
+    end
+  end
 
   // models
 
@@ -231,6 +255,10 @@ module tb_mem_lsu;
     return a;
   endfunction
 
+  function automatic bit reads_dmem(line_t l, int p);
+    return l.mem[p].valid && !l.mem[p].store && !l.ext[p] && l.cause[p] == EXC_NONE;
+  endfunction
+
   function automatic line_t new_line();
     line_t l;
     int unsigned nports;
@@ -251,6 +279,7 @@ module tb_mem_lsu;
       m.route = m.store ? route_e'($urandom_range(0, 2)) : route_e'($urandom_range(0, 5));
       if (m.route == ROUTE_SPLIT && m.n == SZ_SINGLE) m.n = SZ_PAIR;
       m.dab = !m.store && $urandom_range(0, 2) == 0;
+      if ($countones(ecc_flip) > 1) m.dab = 1'b0;
       m.reg_idx = cb_idx_t'($urandom_range(0, 7) * 8);
       kind = $urandom_range(0, 99);
       if (dab_mode) begin
@@ -310,6 +339,10 @@ module tb_mem_lsu;
     if (l.mem[0].valid && l.mem[1].valid && l.ext[0] && l.ext[1]) begin
       if (l.cause[1] == EXC_NONE) l.cause[1] = EXC_ACCESS;
     end
+    // with two bits flipped every data-memory load finds an uncorrectable first word
+    for (int p = 0; p < 2; p++) begin
+      if ($countones(ecc_flip) > 1 && ecc_ctrl.en && reads_dmem(l, p)) l.cause[p] = EXC_MEMERR;
+    end
     return l;
   endfunction
 
@@ -352,6 +385,7 @@ module tb_mem_lsu;
   assign e4_unc_go = stage[3].valid && !line_faults(stage[3]);
   assign do_commit = stage[3].valid && !frozen && !e4_fault_any;
   assign do_flush = stage[3].valid && !frozen && e4_fault_any;
+  assign e4_exc = do_flush;
 
   always_comb begin
     ctrl = '0;
@@ -471,10 +505,50 @@ module tb_mem_lsu;
     end
   endtask
 
+  // load errors reported as the line leaves E4; a DAB load may still use a row kept from before
+  // the flip, which reads clean
+  int unsigned cov_ce = 0, cov_ue = 0;
+
+  task automatic check_ecc(line_t l);
+    bit any_ce = 1'b0;
+    bit found, double, fields;
+    double = $countones(ecc_flip) > 1;
+    for (int p = 0; p < 2; p++) begin
+      found = ecc_flip != '0 && ecc_ctrl.en;
+      found &= l.cause[p] == EXC_MEMERR || reads_dmem(l, p);
+      fields = ecc_evt[p].ce == !double && ecc_evt[p].ue == double;
+      fields &= ecc_evt[p].syn == ecc_encode(ecc_flip);
+      fields &= l.mem[p].dab || ecc_evt[p].waddr == l.addr[p][17:2];
+      if (!found) begin
+        check(!ecc_evt[p].ce && !ecc_evt[p].ue, $sformatf("no error event port %0d", p));
+      end else if (l.mem[p].dab && !ecc_evt[p].ce) begin
+        check(!ecc_evt[p].ue, $sformatf("DAB load error event port %0d", p));
+      end else begin
+        check(fields, $sformatf("error event port %0d addr %h got %p", p, l.addr[p], ecc_evt[p]));
+        if (ecc_evt[p].ce) cov_ce++;
+        if (ecc_evt[p].ue) cov_ue++;
+      end
+      any_ce |= ecc_evt[p].ce;
+    end
+    check(ecc_rep.valid == any_ce, "repair queued with a corrected load");
+    if (ecc_evt[0].ce && !l.mem[0].dab) begin
+      check(ecc_rep.hb == {l.addr[0][17:16], l.addr[0][5]} && ecc_rep.row == l.addr[0][15:6],
+            "repair row");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && (frozen || !stage[3].valid)) begin
+      check(!ecc_evt[0].ce && !ecc_evt[0].ue && !ecc_evt[1].ce && !ecc_evt[1].ue,
+            "load error events only as a line leaves E4");
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !frozen) begin
       if (stage[3].valid) begin
         check_faults(stage[3]);
+        check_ecc(stage[3]);
         check(e4_wp_halt == stage[3].wp_halt, "watchpoint halt");
         if (stage[3].wp_halt != '0) cov_wp_halt++;
         if (stage[3].cause[0] == EXC_WATCH || stage[3].cause[1] == EXC_WATCH) cov_wp_fault++;
@@ -516,7 +590,7 @@ module tb_mem_lsu;
   task automatic debug_access(word_t addr, bit write);
     automatic word_t wdata = $urandom;
     automatic int unsigned guard = 0;
-    bit exp_err;
+    bit exp_err, ecc_read;
     word_t exp_rdata;
     dbg_busy = 1'b1;
     dbg_addr = addr;
@@ -524,6 +598,8 @@ module tb_mem_lsu;
     dbg_unc_err = $urandom_range(0, 4) == 0;
     dbg_unc_data = rand_vec();
     exp_err = (addr[1:0] != 0) || in_ptcm(addr) || (!in_dmem(addr) && dbg_unc_err);
+    ecc_read = in_dmem(addr) && !exp_err && !write && ecc_ctrl.en && ecc_flip != '0;
+    if (ecc_read && $countones(ecc_flip) > 1) exp_err = 1'b1;
     if (in_dmem(addr)) begin
       for (int b = 0; b < 4; b++) exp_rdata[8*b+:8] = rd_byte(arch_mem, addr + b);
     end else begin
@@ -564,6 +640,16 @@ module tb_mem_lsu;
     if (!exp_err && !write) begin
       check(!$isunknown(exp_rdata) && dbg_rsp.rdata == exp_rdata, $sformatf(
             "debug read at %h got %h expected %h", addr, dbg_rsp.rdata, exp_rdata));
+    end
+    if (ecc_read) begin
+      automatic bit double = $countones(ecc_flip) > 1;
+      automatic bit fields = ecc_evt[2].ce == !double && ecc_evt[2].ue == double;
+      fields &= ecc_evt[2].waddr == addr[17:2] && ecc_evt[2].syn == ecc_encode(ecc_flip);
+      fields &= ecc_rep.valid == !double;
+      fields &= double || (ecc_rep.hb == {addr[17:16], addr[5]} && ecc_rep.row == addr[15:6]);
+      check(fields, $sformatf("debug read error event at %h got %p", addr, ecc_evt[2]));
+    end else begin
+      check(!ecc_evt[2].ce && !ecc_evt[2].ue && !ecc_rep.valid, "no debug read error event");
     end
     dbg_busy = 1'b0;
     dbg_done++;
@@ -980,7 +1066,26 @@ module tb_mem_lsu;
     end
     repeat (40) @(posedge clk);
     dab_mode = 1'b0;
-    gen_on   = 1'b0;
+
+    // the code on, then one and two data bits flipped in every word the ports read
+    for (int flips = 0; flips <= 2; flips++) begin
+      gen_on = 1'b0;
+      while (stage[0].valid || stage[1].valid || stage[2].valid || stage[3].valid) @(posedge clk);
+      @(negedge clk);
+      ecc_ctrl.en = 1'b1;
+      ecc_flip = '0;
+      for (int f = 0; f < flips; f++) ecc_flip[(9*f+$urandom_range(0, 8))%32] = 1'b1;
+      gen_on = 1'b1;
+      for (int c = 0; c < CYCLES_ECC; c++) begin
+        @(posedge clk);
+        if (aw_todo.size() + ar_todo.size() < 4 && $urandom_range(0, 3) == 0) random_dma();
+        if (c == CYCLES_ECC / 2) quiet_period();
+      end
+    end
+    gen_on = 1'b0;
+    while (stage[0].valid || stage[1].valid || stage[2].valid || stage[3].valid) @(posedge clk);
+    @(negedge clk);
+    ecc_flip = '0;
     repeat (20) @(posedge clk);
     wait_dma_idle();
     repeat (50) @(posedge clk);
@@ -1008,7 +1113,9 @@ module tb_mem_lsu;
              dbg_done, kills, cov_wp_halt, cov_wp_fault);
     $display("DAB loads in the rewritten window %0d, after a rewrite %0d", dab_win_loads,
              dab_win_new);
+    $display("load error events: corrected %0d, uncorrectable %0d", cov_ce, cov_ue);
     check(dab_win_new > 500, "DAB loads after DMA rewrites");
+    check(cov_ce > 100 && cov_ue > 100, "load error coverage");
     check(dbg_done >= 30 && kills > 10 && cov_wp_halt > 10 && cov_wp_fault > 10,
           "debug, kill and watchpoint coverage");
     check(
