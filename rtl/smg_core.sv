@@ -417,32 +417,17 @@ module smg_core
   dma_rsp_t                            dma_rsp;
 
   // error correction
+  ecc_ctrl_t                           ecc_ctrl;
+  logic                                init_start;
   logic                                init_busy;
   logic                                dma_wr_err;
   logic                                sq_empty;
-  // the memory and the load-store unit do not read these yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  ecc_ctrl_t                           ecc_ctrl;
-  logic                                init_start;
   logic                                e4_exc;
   row_chk_t     [           1:0][ 1:0] dmem_port_rchk;
   ecc_rep_t                            ecc_rep;
-  /* verilator lint_on UNUSEDSIGNAL */
   ecc_evt_t     [           2:0]       lsu_ecc_evt;
   ecc_evt_t     [           1:0]       dmem_ecc_evt;
   ecc_evt_t     [  ECC_SRCS-1:0]       ecc_evt;
-
-  // These outputs of the memory and the load-store unit are held inactive until those units drive
-  // them, which leaves the memory unprotected and the ECC registers without events.
-  assign init_busy = 1'b0;
-  assign dma_wr_err = 1'b0;
-  assign dmem_port_rchk = '0;
-  assign ecc_rep = '0;
-  assign lsu_ecc_evt = '0;
-  assign dmem_ecc_evt = '0;
-`ifdef SYNTHESIS
-  assign sq_empty = 1'b1;
-`endif
 
   assign ecc_evt[ECC_SRC_PORT0] = lsu_ecc_evt[0];
   assign ecc_evt[ECC_SRC_PORT1] = lsu_ecc_evt[1];
@@ -458,6 +443,7 @@ module smg_core
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
       .ctrl_i              (ctrl),
+      .ecc_ctrl_i          (ecc_ctrl),
       .e1_mem_i            (e1_mem),
       .e1_addr_i           (e1_addr),
       .e1_addr_up_i        (e1_addr_up),
@@ -471,9 +457,10 @@ module smg_core
       .e4_ld_next_o        (e4_ld_next),
 `ifndef SYNTHESIS
       .e4_st_o             (e4_st),
-      .sq_empty_o          (sq_empty),
 `endif
+      .sq_empty_o          (sq_empty),
       .e4_unc_go_i         (e4_unc_go),
+      .e4_exc_i            (e4_exc),
       .freeze_o            (lsu_freeze),
       .wp_lo_i             (wp_lo),
       .wp_hi_i             (wp_hi),
@@ -492,6 +479,7 @@ module smg_core
       .dmem_port_req_o     (dmem_port_req),
       .dmem_port_gnt_i     (dmem_port_gnt),
       .dmem_port_rdata_i   (dmem_port_rdata),
+      .dmem_port_rchk_i    (dmem_port_rchk),
       .dmem_port_rvalid_i  (dmem_port_rvalid),
       .dmem_port_lost_dma_i(dmem_port_lost_dma),
       .dmem_sq_req_o       (dmem_sq_req),
@@ -499,7 +487,9 @@ module smg_core
       .dmem_sq_gnt_i       (dmem_sq_gnt),
       .dmem_hb_write_i     (dmem_hb_write),
       .dma_rows_i          (dma_rows),
-      .dma_overlap_o       (dma_overlap)
+      .dma_overlap_o       (dma_overlap),
+      .ecc_evt_o           (lsu_ecc_evt),
+      .ecc_rep_o           (ecc_rep)
   );
 
   smg_dmem #(
