@@ -47,6 +47,7 @@ smg_ram_sp.sv
 smg_ras.sv
 smg_rst_sync.sv
 smg_scoreboard.sv
+smg_scrub.sv
 smg_sequencer.sv
 smg_shifter.sv
 smg_store_queue.sv
