@@ -61,3 +61,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/smg_fetch.sv" -match "*'boot_addr_i'*"
 
 // the block behind the head is read for its words, range and flags; the head gives the address
 lint_off -rule UNUSEDSIGNAL -file "*/smg_fetch_align.sv" -match "*'next'*"
+
+// the data memory's check-bit, error and sweep outputs, which the core leaves unread until the
+// load-store unit, the DMA slave and the error-control registers take them
+lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dmem_init_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dmem_port_rchk'*"
+lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dmem_ecc_evt'*"
+lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dma_wr_err'*"
