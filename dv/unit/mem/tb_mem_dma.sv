@@ -39,6 +39,9 @@ module tb_mem_dma;
   dma_req_t dma_req;
   logic dma_gnt;
   dma_rsp_t dma_rsp;
+  row_chk_t [1:0][1:0] port_rchk;
+  ecc_evt_t [1:0] ecc_evt;
+  logic init_busy, dma_wr_err;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
   tcm_req_t tcm_req;
@@ -63,8 +66,23 @@ module tb_mem_dma;
       .dma_rows_o     (dma_rows),
       .dma_gnt_o      (dma_gnt),
       .dma_rsp_o      (dma_rsp),
-      .hb_write_o     (hb_write)
+      .hb_write_o     (hb_write),
+      .ecc_ctrl_i     ('0),
+      .init_start_i   (1'b0),
+      .init_busy_o    (init_busy),
+      .port_rchk_o    (port_rchk),
+      .rep_i          ('0),
+      .ecc_evt_o      (ecc_evt),
+      .dma_wr_err_o   (dma_wr_err)
   );
+
+  // with EN clear the memory reports nothing
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check(ecc_evt == '0 && !dma_wr_err && !init_busy && !dma_rsp.err,
+            "no error report with EN clear");
+    end
+  end
 
   smg_dma_slave u_dma (
       .clk_i    (clk),

@@ -62,6 +62,9 @@ module tb_mem_lsu;
   dma_req_t dma_req;
   logic dma_gnt;
   dma_rsp_t dma_rsp;
+  row_chk_t [1:0][1:0] port_rchk;
+  ecc_evt_t [1:0] ecc_evt;
+  logic init_busy, dma_wr_err;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
   tcm_req_t tcm_req;
@@ -128,8 +131,23 @@ module tb_mem_lsu;
       .dma_rows_o     (dma_rows),
       .dma_gnt_o      (dma_gnt),
       .dma_rsp_o      (dma_rsp),
-      .hb_write_o     (hb_write)
+      .hb_write_o     (hb_write),
+      .ecc_ctrl_i     ('0),
+      .init_start_i   (1'b0),
+      .init_busy_o    (init_busy),
+      .port_rchk_o    (port_rchk),
+      .rep_i          ('0),
+      .ecc_evt_o      (ecc_evt),
+      .dma_wr_err_o   (dma_wr_err)
   );
+
+  // with EN clear the memory reports nothing
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check(ecc_evt == '0 && !dma_wr_err && !init_busy && !dma_rsp.err,
+            "no error report with EN clear");
+    end
+  end
 
   smg_dma_slave u_dma (
       .clk_i    (clk),
@@ -691,13 +709,13 @@ module tb_mem_lsu;
   axi_resp_e b_exp[$];
   axi_ax_t aw_todo[$], ar_todo[$];
 
-  logic [HALF_BANKS-1:0][3:0] arb_gnt;
+  logic [HALF_BANKS-1:0][REQUESTERS-1:0] arb_gnt;
   logic [HALF_BANKS-1:0][2:0] arb_wait;
   logic [HALF_BANKS-1:0] arb_lock;
   for (genvar h = 0; h < HALF_BANKS; h++) begin : g_probe
     assign arb_gnt[h]  = u_dmem.g_hb[h].u_arb.gnt_o;
     assign arb_wait[h] = u_dmem.g_hb[h].u_arb.wait_q;
-    assign arb_lock[h] = u_dmem.g_hb[h].u_arb.lock_q;
+    assign arb_lock[h] = u_dmem.g_hb[h].u_arb.lock_o;
   end
 
   string hist[$];
