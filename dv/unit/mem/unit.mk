@@ -13,6 +13,7 @@ MEM_ARB_SOURCES := $(MEM_PKGS) rtl/smg_bank_arb.sv $(MEM_UNIT_DIR)/tb_mem_arb.sv
 MEM_SQ_SOURCES := $(MEM_PKGS) rtl/smg_store_queue.sv $(MEM_UNIT_DIR)/tb_mem_sq.sv
 MEM_LSU_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu.sv
 MEM_DMA_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_dma.sv
+MEM_SCRUB_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_scrub.sv
 MEM_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_DMA_SOURCES) \
   $(MEM_UNIT_DIR)/fakeram7_256x32.sv $(MEM_UNIT_DIR)/fakeram7_256x256.sv \
   dv/gate/fakeregfile_128x64.sv
@@ -21,10 +22,12 @@ VERILATOR ?= verilator
 MEM_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
   --x-assign unique --x-initial unique
 
-TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros
+TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub
 
-.PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-verilator
-test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-verilator
+.PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
+  test-mem-verilator
+test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
+  test-mem-verilator
 
 test-mem-arb:
 	$(call sim_run,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED))
@@ -37,6 +40,11 @@ test-mem-lsu:
 
 test-mem-dma:
 	$(call sim_run,$(MEM_DMA_SOURCES),tb_mem_dma,$(SEED))
+
+# the scrub unit, repairs and the INIT sweep, with the memory around them and its arrays reached
+# by backdoor
+test-mem-scrub:
+	$(call sim_run,$(MEM_SCRUB_SOURCES),tb_mem_scrub,$(SEED))
 
 # the DMA testbench on the tiled macros, with the testbench's own models of them
 test-mem-macros:
