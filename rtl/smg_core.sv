@@ -410,10 +410,6 @@ module smg_core
   logic                                dmem_sq_urgent;
   hb_vec_t                             dmem_sq_gnt;
   hb_write_t    [HALF_BANKS-1:0]       dmem_hb_write;
-  logic                                dmem_init_busy;
-  row_chk_t     [           1:0][ 1:0] dmem_port_rchk;
-  ecc_evt_t     [           1:0]       dmem_ecc_evt;
-  logic                                dma_wr_err;
   row_pair_t                           dma_rows;
   logic                                dma_overlap;
   dma_req_t                            dma_req;
@@ -515,11 +511,11 @@ module smg_core
       .dma_gnt_o      (dma_gnt),
       .dma_rsp_o      (dma_rsp),
       .hb_write_o     (dmem_hb_write),
-      .ecc_ctrl_i     ('0),
-      .init_start_i   (1'b0),
-      .init_busy_o    (dmem_init_busy),
+      .ecc_ctrl_i     (ecc_ctrl),
+      .init_start_i   (init_start),
+      .init_busy_o    (init_busy),
       .port_rchk_o    (dmem_port_rchk),
-      .rep_i          ('0),
+      .rep_i          (ecc_rep),
       .ecc_evt_o      (dmem_ecc_evt),
       .dma_wr_err_o   (dma_wr_err)
   );
