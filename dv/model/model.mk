@@ -6,7 +6,7 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -std=c11 -Wall -Wextra
 SVDPI_INC ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
-MODEL_SRC := $(MODEL_DIR)/smg_model.c $(MODEL_DIR)/smg_model_fp.c $(MODEL_DIR)/smg_model_half.c $(MODEL_DIR)/smg_enc.c \
+MODEL_SRC := $(MODEL_DIR)/smg_model.c $(MODEL_DIR)/smg_model_fp.c $(MODEL_DIR)/smg_model_half.c $(MODEL_DIR)/smg_model_ecc.c $(MODEL_DIR)/smg_enc.c \
   $(MODEL_DIR)/smg_gen.c $(MODEL_DIR)/kernels/fir_fp32.c $(MODEL_DIR)/kernels/fir_q15.c \
   $(MODEL_DIR)/kernels/fft256.c
 MODEL_DPI_SRC := $(MODEL_SRC) $(MODEL_DIR)/smg_dpi.c

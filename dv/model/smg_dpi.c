@@ -463,6 +463,10 @@ int smg_dpi_rec_end(void) {
              s->fetch_undefined_addr);
     bad = 1;
   }
+  if (!bad && s->ecc.why[0]) {
+    snprintf(msg, sizeof(msg), "%s", s->ecc.why);
+    bad = 1;
+  }
   if (bad) {
     report(msg, &exp, info.words, info.count);
     D.mismatches++;
@@ -662,6 +666,21 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
     if (!internal && smg_ext_error(a)) want_err = 1;
     if (s && smg_in_hole(s, a)) want_err = 1;
   }
+  // a debug read of a data-memory word through the code
+  int ecc_cls = SMG_ECC_CLEAN, ecc_certain = 1;
+  uint32_t ecc_data = 0, ecc_alt = 0;
+  uint8_t ecc_syn = 0;
+  if (!write && want_err == 0 && addr == A_MEMDATA && G.memaddr_known && G.halted && s &&
+      G.memaddr - SMG_DMEM_BASE < SMG_DMEM_SIZE) {
+    uint64_t m = smg_ecc_mask(s, G.memaddr);
+    ecc_cls = smg_ecc_view(m, smg_rd32(s, G.memaddr), smg_ecc_en(s), &ecc_data, &ecc_alt, &ecc_syn);
+    ecc_certain = !(m & SMG_FLIP_MAYBE);
+    if (ecc_cls == SMG_ECC_UE) want_err = 1;
+  }
+  if (ecc_cls != SMG_ECC_CLEAN) {
+    smg_ecc_event(s, ecc_cls == SMG_ECC_CE, ecc_certain, ecc_cls == SMG_ECC_UE, 1, G.memaddr, ecc_syn);
+    if (ecc_cls == SMG_ECC_CE) smg_ecc_row_found(s, G.memaddr);
+  }
   if (want_err >= 0 && err != want_err) {
     fprintf(stderr, "MISMATCH test %s seed %d debug port %s %03x: PSLVERR %d, model %d\n", D.test, D.seed,
             write ? "write" : "read", addr, err, want_err);
@@ -760,6 +779,14 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
         if (!reg_ref(s, G.regsel, &word, &acc, &high) || !*known_flag(G.regsel)) break;
         if ((G.regsel & 7u) == 7u) {
           uint32_t want = smg_sr_read(s, (int)((G.regsel >> 8) & 0xFFu));
+          if (((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCSTAT) {
+            if (smg_ecc_stat_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, rdata);
+            break;
+          }
+          if (((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCADDR) {
+            if (smg_ecc_addr_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, s->ecc.addr);
+            break;
+          }
           if (rdata != want) bad |= dbg_mismatch("system register", addr, rdata, want);
         } else if (word) {
           if (rdata != *word) bad |= dbg_mismatch("register", addr, rdata, *word);
@@ -774,6 +801,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
     case A_MEMDATA:
       if (check && s && G.halted && G.memaddr_known && !dma_owned(G.memaddr)) {
         uint32_t want = smg_rd32(s, G.memaddr);
+        if (G.memaddr - SMG_DMEM_BASE < SMG_DMEM_SIZE) want = rdata == ecc_alt ? ecc_alt : ecc_data;
         if (rdata != want) bad |= dbg_mismatch("memory word", addr, rdata, want);
       }
       break;
@@ -788,4 +816,67 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
       break;
   }
   return bad;
+}
+
+/* data-memory code */
+
+unsigned int smg_dpi_ecc_encode(unsigned int data) { return smg_ecc_encode(data); }
+
+void smg_dpi_ecc_flip(unsigned int addr, int bit, int sure) {
+  if (!D.st) return;
+  smg_ecc_flip(D.st, addr, bit);
+  if (!sure) smg_ecc_row_found(D.st, addr);
+}
+
+int smg_dpi_ecc_stat_read(unsigned int *value) {
+  if (!D.st || !D.st->ecc.stat_read) return 0;
+  *value = D.st->ecc.stat_value;
+  return 1;
+}
+
+unsigned long long smg_dpi_ecc_mask(unsigned int addr) { return D.st ? smg_ecc_mask(D.st, addr) : 0; }
+
+void smg_dpi_ecc_written(unsigned int addr) {
+  if (D.st) smg_ecc_clear(D.st, addr);
+}
+
+int smg_dpi_ecc_view(unsigned int addr, int en, unsigned int value, unsigned int *data, unsigned int *alt, int *syn,
+                     int *certain) {
+  uint8_t sy = 0;
+  uint64_t m = D.st ? smg_ecc_mask(D.st, addr) : 0;
+  int cls = smg_ecc_view(m, value, en, data, alt, &sy);
+  *syn = sy;
+  *certain = !(m & SMG_FLIP_MAYBE);
+  return cls;
+}
+
+int smg_dpi_ecc_ctl(void) { return D.st ? (int)D.st->sr[SMG_SR_ECCCTL] : (int)SMG_ECCCTL_RESET; }
+
+int smg_dpi_ecc_inits(void) { return D.st ? D.st->ecc.inits : 0; }
+
+int smg_dpi_ecc_dma_issue(int ce, int ue) {
+  if (!D.st) return 0;
+  smg_ecc_t *e = &D.st->ecc;
+  e->pend_ce += (uint32_t)ce;
+  e->pend_ue += (uint32_t)ue;
+  if ((ce || ue) && e->ce_lo == 0 && e->ue_lo == 0) e->addr_known = 0;
+  return e->epoch;
+}
+
+void smg_dpi_ecc_dma_done(int epoch, int pend_ce, int pend_ue, int ce, int ce_certain, int ue, unsigned int row) {
+  if (!D.st) return;
+  smg_ecc_t *e = &D.st->ecc;
+  e->pend_ce -= (uint32_t)pend_ce > e->pend_ce ? e->pend_ce : (uint32_t)pend_ce;
+  e->pend_ue -= (uint32_t)pend_ue > e->pend_ue ? e->pend_ue : (uint32_t)pend_ue;
+  int same = epoch == e->epoch;
+  int was_set = e->ce_lo > 0 || e->ue_lo > 0;
+  smg_ecc_event(D.st, ce, ce_certain && same, ue, same, 0, 0);
+  if ((ce || ue) && !was_set) e->addr_known = 0;
+  if (ce) smg_ecc_row_found(D.st, row);
+}
+
+int smg_dpi_ecc_stat_check(unsigned int value) {
+  if (!D.st || !smg_ecc_stat_check(D.st, value)) return 0;
+  fprintf(stderr, "MISMATCH test %s seed %d: %s\n", D.test, D.seed, D.st->ecc.why);
+  return 1;
 }

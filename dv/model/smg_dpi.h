@@ -115,6 +115,53 @@ void smg_dpi_dbg_reset(void);
 int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rdata, int err, int core_reset,
                        int check);
 
+/* Data-memory code. The testbench flips bits by backdoor and passes each flip here; a write of the
+   word clears them. The model then predicts data, MEMERR and PSLVERR, and holds the ECCSTAT and
+   ECCADDR values read by MFS or the debugger against bounds, since patrol and repairs run on their
+   own timing. */
+
+/* int unsigned smg_dpi_ecc_encode(int unsigned data); check bits of a word */
+unsigned int smg_dpi_ecc_encode(unsigned int data);
+
+/* void smg_dpi_ecc_flip(int unsigned addr, int bit, int sure); bit 0 to 31 data, 32 to 38 check bits
+   0 to 6; sure 0 when an access may meet the word as it changes, so its next CE may go unseen */
+void smg_dpi_ecc_flip(unsigned int addr, int bit, int sure);
+
+/* int smg_dpi_ecc_stat_read(output int unsigned value); 1 when the last line read ECCSTAT by MFS */
+int smg_dpi_ecc_stat_read(unsigned int *value);
+
+/* longint unsigned smg_dpi_ecc_mask(int unsigned addr); flipped bits as smg_dpi_ecc_flip numbers
+   them, bit 63 set when a repair may have cleared a single flip */
+unsigned long long smg_dpi_ecc_mask(unsigned int addr);
+
+/* void smg_dpi_ecc_written(int unsigned addr); DMA wrote the whole word */
+void smg_dpi_ecc_written(unsigned int addr);
+
+/* int smg_dpi_ecc_view(int unsigned addr, int en, int unsigned value, output int unsigned data,
+                        output int unsigned alt, output int syn, output int certain);
+   class (0 clean, 1 CE, 2 UE) of a read of the word whose true value is value, the data returned, the
+   data a repair that may have happened returns instead, the syndrome, and 0 in certain when a
+   repair may have made the word clean */
+int smg_dpi_ecc_view(unsigned int addr, int en, unsigned int value, unsigned int *data, unsigned int *alt, int *syn,
+                     int *certain);
+
+/* int smg_dpi_ecc_ctl(); ECCCTL as the committed lines left it */
+int smg_dpi_ecc_ctl(void);
+
+/* int smg_dpi_ecc_inits(); sweeps started */
+int smg_dpi_ecc_inits(void);
+
+/* int smg_dpi_ecc_dma_issue(int ce, int ue); DMA accesses that may report a CE or a UE, issued;
+   returns the token for smg_dpi_ecc_dma_done */
+int smg_dpi_ecc_dma_issue(int ce, int ue);
+
+/* void smg_dpi_ecc_dma_done(int token, int pend_ce, int pend_ue, int ce, int ce_certain, int ue,
+                             int unsigned row); the same accesses answered, with the events they made */
+void smg_dpi_ecc_dma_done(int epoch, int pend_ce, int pend_ue, int ce, int ce_certain, int ue, unsigned int row);
+
+/* int smg_dpi_ecc_stat_check(int unsigned value); an ECCSTAT value read elsewhere, 0 when within bounds */
+int smg_dpi_ecc_stat_check(unsigned int value);
+
 #ifdef __cplusplus
 }
 #endif

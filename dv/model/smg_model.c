@@ -73,9 +73,10 @@ static uint8_t rd8(const smg_state_t *s, uint32_t a) {
 }
 
 static void wr8(smg_state_t *s, uint32_t a, uint8_t v) {
-  if (in_range(a, SMG_DMEM_BASE, SMG_DMEM_SIZE))
+  if (in_range(a, SMG_DMEM_BASE, SMG_DMEM_SIZE)) {
     s->dmem[a - SMG_DMEM_BASE] = v;
-  else if (in_range(a, SMG_PTCM_BASE, SMG_PTCM_SIZE))
+    if (s->ecc.flips) smg_ecc_clear(s, a);
+  } else if (in_range(a, SMG_PTCM_BASE, SMG_PTCM_SIZE))
     s->ptcm[a - SMG_PTCM_BASE] = v;
   else if (!smg_ext_error(a))
     smg_ext_wr8(&s->ext, a, v);
@@ -127,7 +128,10 @@ void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
   uint32_t hb_rows = s->hb_rows, ptcm_rows = s->ptcm_rows;
   ext_clear(&s->ext);
   ext_clear(&s->fetch_old);
+  free(s->ecc.flips);
   memset(s, 0, sizeof(*s));
+  s->sr[SMG_SR_ECCCTL] = SMG_ECCCTL_RESET;
+  s->ecc.addr_known = 1;
   s->hb_rows = hb_rows;
   s->ptcm_rows = ptcm_rows;
   s->sr[SMG_SR_EVEC] = 0x00080040u;
@@ -141,18 +145,27 @@ void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
 void smg_copy(smg_state_t *dst, const smg_state_t *src) {
   ext_clear(&dst->ext);
   ext_clear(&dst->fetch_old);
+  free(dst->ecc.flips);
   memcpy(dst, src, sizeof(*dst));
   ext_clone(&dst->ext, &src->ext);
   ext_clone(&dst->fetch_old, &src->fetch_old);
+  dst->ecc.flips = NULL;
+  if (src->ecc.flips) {
+    dst->ecc.flips = (uint64_t *)malloc(SMG_DMEM_WORDS * sizeof(uint64_t));
+    memcpy(dst->ecc.flips, src->ecc.flips, SMG_DMEM_WORDS * sizeof(uint64_t));
+  }
 }
 
 void smg_free(smg_state_t *s) {
   ext_clear(&s->ext);
   ext_clear(&s->fetch_old);
+  free(s->ecc.flips);
+  s->ecc.flips = NULL;
 }
 
 int smg_sr_volatile(int i) {
-  return i == SMG_SR_IPEND0 || i == SMG_SR_IPEND1 || (i >= SMG_SR_CYCLE_LO && i <= SMG_SR_HFMA_OPS);
+  return i == SMG_SR_IPEND0 || i == SMG_SR_IPEND1 || i == SMG_SR_ECCSTAT || i == SMG_SR_ECCADDR ||
+         (i >= SMG_SR_CYCLE_LO && i <= SMG_SR_HFMA_OPS);
 }
 
 /* writable mask of a system register; 0 means not writable (not listed, read only or volatile) */
@@ -166,6 +179,7 @@ static uint32_t sr_mask(int i) {
     case SMG_SR_EADDR: return 0xFFFFFFFFu;
     case SMG_SR_EVEC: return 0xFFFFFFFCu;
     case SMG_SR_IVBASE: return 0xFFFFFFF0u;
+    case SMG_SR_ECCCTL: return 0x00001F03u;
     case SMG_SR_IEN0:
     case SMG_SR_IEN1:
     case SMG_SR_IMODE0:
@@ -191,7 +205,12 @@ uint32_t smg_sr_read(const smg_state_t *s, int index) { return sr_read(s, index 
 /* a write as by MTS: reserved bits cleared, read-only, unlisted and volatile registers unchanged */
 void smg_sr_write(smg_state_t *s, int index, uint32_t value) {
   index &= 0xFF;
-  if (!smg_sr_volatile(index)) s->sr[index] = value & sr_mask(index);
+  if (index == SMG_SR_ECCCTL)
+    smg_ecc_ctl_write(s, s->sr[index], value);
+  else if (index == SMG_SR_ECCSTAT)
+    smg_ecc_stat_write(s, value);
+  else if (!smg_sr_volatile(index))
+    s->sr[index] = value & sr_mask(index);
 }
 
 /* line context */
@@ -224,6 +243,17 @@ typedef struct {
   uint64_t fma_ops;
   uint64_t hfma_ops;
   uint64_t mac_ops;
+  /* per port: CE (1 possible, 2 certain) and UE with the word each logs */
+  int ecc_ce[2];
+  int ecc_ue[2];
+  uint32_t ecc_ce_addr[2];
+  uint32_t ecc_ue_addr[2];
+  uint8_t ecc_ce_syn[2];
+  uint8_t ecc_ue_syn[2];
+  int ecc_ctl_wr;
+  uint32_t ecc_ctl_val;
+  int ecc_stat_wr;
+  uint32_t ecc_stat_val;
 } line_t;
 
 static void key_add(line_t *l, int file, int kbank, int idx) {
@@ -906,6 +936,46 @@ static void exec_agu(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
   wr->data[0] = r;
 }
 
+/* a load's view of a data-memory word with the EN of the line; alt is the value a repair that may
+   have happened gives instead */
+static uint32_t ecc_word(line_t *l, int u, uint32_t a, uint32_t *alt) {
+  uint32_t v = smg_rd32(l->s, a), d;
+  uint64_t m = smg_ecc_mask(l->s, a);
+  uint8_t syn;
+  *alt = v;
+  if (!m) return v;
+  int cls = smg_ecc_view(m, v, smg_ecc_en(l->s), &d, alt, &syn);
+  if (cls == SMG_ECC_UE && (!l->ecc_ue[u] || a < l->ecc_ue_addr[u])) {
+    l->ecc_ue[u] = 1;
+    l->ecc_ue_addr[u] = a;
+    l->ecc_ue_syn[u] = syn;
+  }
+  if (cls == SMG_ECC_CE) {
+    int certain = !(m & SMG_FLIP_MAYBE);
+    if (!l->ecc_ce[u] || a < l->ecc_ce_addr[u]) {
+      l->ecc_ce_addr[u] = a;
+      l->ecc_ce_syn[u] = syn;
+    }
+    l->ecc_ce[u] = l->ecc_ce[u] == 0 ? 1 + certain : (l->ecc_ce[u] == 2 && certain ? 2 : 1);
+  }
+  return d;
+}
+
+/* a word of a load, which a DAB load may place on a half-word boundary */
+static uint32_t ecc_load32(line_t *l, int u, uint32_t a, uint32_t *alt) {
+  uint32_t k = a & 3u, alt0, alt1;
+  if (!k) return ecc_word(l, u, a, alt);
+  uint32_t lo = ecc_word(l, u, a - k, &alt0), hi = ecc_word(l, u, a - k + 4u, &alt1);
+  *alt = (alt0 >> (8u * k)) | (alt1 << (32u - 8u * k));
+  return (lo >> (8u * k)) | (hi << (32u - 8u * k));
+}
+
+/* a register of the load takes the repaired value when the core returned it */
+static void take_alt(line_t *l, smg_wr_t *w, int k, uint32_t alt) {
+  uint32_t v;
+  if (w->data[k] != alt && seen_value(l, w->file, w->index + k, &v) && v == alt) w->data[k] = alt;
+}
+
 static uint32_t rev32(uint32_t x) {
   x = ((x >> 1) & 0x55555555u) | ((x & 0x55555555u) << 1);
   x = ((x >> 2) & 0x33333333u) | ((x & 0x33333333u) << 2);
@@ -1030,30 +1100,42 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
     return;
   }
 
-  // load from the state before the line
-  for (int i = 0; i < n; i++) data[i] = faulted ? 0u : smg_rd32(s, addr + 4u * (uint32_t)i);
+  // load from the state before the line, through the code
+  uint32_t alt[8];
+  for (int i = 0; i < n; i++) {
+    uint32_t a = addr + 4u * (uint32_t)i;
+    alt[i] = 0;
+    data[i] = faulted ? 0u : ext ? smg_rd32(s, a) : ecc_load32(l, u, a, &alt[i]);
+    if (faulted || ext) alt[i] = data[i];
+  }
   smg_wr_t *wr;
   switch (route) {
     case 0:
     case 1:
       wr = wr_add(l, route, 0, reg, n, 1);
       memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
+      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
       break;
     case 2:
       wr = wr_add(l, SMG_RF_X, 0, reg, n / 2, 1);
       memcpy(wr->data, data, sizeof(uint32_t) * (size_t)(n / 2));
+      for (int i = 0; i < n / 2; i++) take_alt(l, wr, i, alt[i]);
       wr = wr_add(l, SMG_RF_Y, 0, reg, n / 2, 1);
       memcpy(wr->data, data + n / 2, sizeof(uint32_t) * (size_t)(n / 2));
+      for (int i = 0; i < n / 2; i++) take_alt(l, wr, i, alt[n / 2 + i]);
       break;
     case 3:
       wr = wr_add(l, SMG_RF_X, 0, reg, n, 1);
       memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
+      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
       wr = wr_add(l, SMG_RF_Y, 0, reg, n, 1);
       memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
+      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
       break;
     default:
       wr = wr_add(l, SMG_RF_J + route - 4, 0, reg, n, 1);
       memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
+      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
       break;
   }
 
@@ -1146,7 +1228,17 @@ static void exec_seq(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
       int idx = (int)BITS(w, 23, 16);
       uint32_t v = s->ag[0][pay & 31];
       uint32_t mk = sr_mask(idx);
-      if (smg_sr_volatile(idx))
+      if (idx == SMG_SR_ECCSTAT) {
+        l->ecc_stat_wr = 1;
+        l->ecc_stat_val = v;
+      }
+      if (idx == SMG_SR_ECCCTL) {
+        uint32_t ilog = (v >> 8) & 0x1Fu;
+        ilog = ilog < 4 ? 4 : ilog > 16 ? 16 : ilog;
+        l->ecc_ctl_wr = 1;
+        l->ecc_ctl_val = v;
+        wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = (v & (SMG_ECCCTL_EN | SMG_ECCCTL_SCRUB)) | (ilog << 8);
+      } else if (smg_sr_volatile(idx))
         wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v;
       else if (idx == SMG_SR_ICCTL && s->icache_en) {
         wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v & SMG_ICCTL_INV;
@@ -1160,7 +1252,13 @@ static void exec_seq(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
       uint32_t v = sr_read(s, idx);
       if (smg_sr_volatile(idx)) {
         v = 0;
-        seen_value(l, SMG_RF_J, (int)(pay & 31), &v);
+        int seen = seen_value(l, SMG_RF_J, (int)(pay & 31), &v);
+        if (seen && idx == SMG_SR_ECCSTAT) {
+          smg_ecc_stat_check(s, v);
+          s->ecc.stat_read = 1;
+          s->ecc.stat_value = v;
+        }
+        if (seen && idx == SMG_SR_ECCADDR) smg_ecc_addr_check(s, v);
       }
       wr_add(l, SMG_RF_J, 0, (int)(pay & 31), 1, 1)->data[0] = v;
       break;
@@ -1293,6 +1391,21 @@ static int watch_eval(const smg_watch_t *w, const smg_info_t *info, int *port, u
   return hit;
 }
 
+/* The errors of a line's loads are reported as it leaves E4, by a commit or any exception, after a
+   write-1-to-clear of ECCSTAT in the same line. A line stopped by another cause may or may not have
+   read memory, so its events are only possible. */
+static void ecc_line_events(smg_state_t *s, line_t *l, int reads_sure) {
+  if (l->ecc_stat_wr && !l->fcause) smg_ecc_stat_write(s, l->ecc_stat_val);
+  for (int u = 0; u < 2; u++) {
+    int ce = l->ecc_ce[u] != 0, ue = l->ecc_ue[u];
+    if (!ce && !ue) continue;
+    uint32_t a = ue ? l->ecc_ue_addr[u] : l->ecc_ce_addr[u];
+    uint8_t syn = ue ? l->ecc_ue_syn[u] : l->ecc_ce_syn[u];
+    smg_ecc_event(s, ce, reads_sure && l->ecc_ce[u] == 2, ue, reads_sure, a, syn);
+    if (ce) smg_ecc_row_found(s, l->ecc_ce_addr[u]);
+  }
+}
+
 static void enter_exception(smg_state_t *s, smg_rec_t *r) {
   if (s->sr[SMG_SR_STATUS] & SMG_STATUS_EXC) {
     r->next_pc = r->pc;
@@ -1321,6 +1434,8 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   l.pc = s->pc;
   l.rm = (int)(s->sr[SMG_SR_FPCR] & 7);
   s->fetch_undefined = 0;
+  s->ecc.why[0] = 0;
+  s->ecc.stat_read = 0;
   if (l.rm > 4) l.rm = 0;
   r->kind = SMG_REC_COMMIT;
   r->pc = s->pc;
@@ -1432,6 +1547,12 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   for (int u = 0; u < 2 && !l.fcause; u++)
     if (l.ext_valid[u] && smg_ext_error(l.ext_addr[u])) fault(&l, SMG_EXC_AXI, u, l.ext_addr[u]);
 
+  // an uncorrectable word ranks below every other cause; port 0 wins
+  int memerr_only = !l.fcause;
+  for (int u = 0; u < 2 && memerr_only; u++)
+    if (l.ecc_ue[u]) fault(&l, SMG_EXC_MEMERR, u, l.ecc_ue_addr[u]);
+  ecc_line_events(s, &l, memerr_only);
+
   if (l.fcause) {
     int cause = l.fcause;
     r->nwr = 0;
@@ -1444,7 +1565,8 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
     if (cause == SMG_EXC_FETCH) r->fault_addr = s->pc;
     if (cause == SMG_EXC_TRAP) r->detail = l.trap_code;
     if (cause == SMG_EXC_FP) r->detail = (int)(l.fpfl & ((s->sr[SMG_SR_FPCR] >> 3) & 0x1F));
-    if (cause == SMG_EXC_WATCH || cause == SMG_EXC_MISALIGN || cause == SMG_EXC_ACCESS || cause == SMG_EXC_AXI) {
+    if (cause == SMG_EXC_WATCH || cause == SMG_EXC_MISALIGN || cause == SMG_EXC_ACCESS || cause == SMG_EXC_AXI ||
+        cause == SMG_EXC_MEMERR) {
       r->detail = l.fport;
       r->fault_addr = l.faddr;
     }
@@ -1490,7 +1612,9 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   }
   r->next_pc = next;
 
+  uint32_t ctl_old = s->sr[SMG_SR_ECCCTL];
   apply(s, r);
+  if (l.ecc_ctl_wr) smg_ecc_ctl_write(s, ctl_old, l.ecc_ctl_val);
   if (l.icache_inv) smg_icache_invalidate(s);
   s->pc = next;
   s->idle = l.idle;

@@ -33,7 +33,8 @@ enum {
   SMG_EXC_ACCESS,
   SMG_EXC_FP,
   SMG_EXC_TRAP,
-  SMG_EXC_AXI
+  SMG_EXC_AXI,
+  SMG_EXC_MEMERR
 };
 
 /* fp flags, FPSR order */
@@ -73,6 +74,9 @@ enum {
   SMG_SR_IPEND1 = 0x25,
   SMG_SR_IPRIO0 = 0x28,
   SMG_SR_ICCTL = 0x30,
+  SMG_SR_ECCCTL = 0x31,
+  SMG_SR_ECCSTAT = 0x32,
+  SMG_SR_ECCADDR = 0x33,
   SMG_SR_CYCLE_LO = 0x40,
   SMG_SR_CYCLE_HI = 0x41,
   SMG_SR_LINES = 0x42,
@@ -91,6 +95,23 @@ enum {
 #define SMG_STATUS_IE 0x1u
 #define SMG_STATUS_EXC 0x2u
 #define SMG_ICCTL_INV 0x1u
+
+/* data-memory code */
+#define SMG_ECCCTL_EN 0x1u
+#define SMG_ECCCTL_SCRUB 0x2u
+#define SMG_ECCCTL_INIT 0x4u
+#define SMG_ECCCTL_RESET 0x00000800u
+#define SMG_DMEM_WORDS (SMG_DMEM_SIZE / 4u)
+#define SMG_CE_MAX 0xFFFFu
+#define SMG_UE_MAX 0xFFu
+
+/* consumer's view of a word */
+enum { SMG_ECC_CLEAN, SMG_ECC_CE, SMG_ECC_UE };
+
+/* flip mask of a word: data bits in 31:0, check bits in 38:32 */
+#define SMG_FLIP_BITS 0x7FFFFFFFFFull
+/* a repair may have cleared the word's single flip */
+#define SMG_FLIP_MAYBE (1ull << 63)
 
 typedef struct {
   uint8_t file;
@@ -138,6 +159,23 @@ typedef struct {
   uint8_t **page;
 } smg_ext_t;
 
+/* Bits flipped by the testbench, and what ECCSTAT and ECCADDR may read. Patrol and repairs run on
+   their own timing, so the counts are kept as bounds: lo counts the events that certainly happened,
+   hi those that may have, and pend the DMA events not yet resolved. */
+typedef struct {
+  uint64_t *flips;
+  uint32_t ce_lo, ce_hi, ue_lo, ue_hi;
+  uint32_t pend_ce, pend_ue;
+  int patrol_ce, patrol_ue;
+  int addr_known;
+  uint32_t addr;
+  int epoch;
+  int inits;
+  int stat_read;
+  uint32_t stat_value;
+  char why[200];
+} smg_ecc_t;
+
 /* data watchpoints as the debugger set them (WPnLO, WPnHI, WPCTRL) */
 typedef struct {
   uint32_t lo[2];
@@ -178,6 +216,7 @@ typedef struct {
   /* the last line fetched a word changed since the last invalidate, whose value is undefined */
   int fetch_undefined;
   uint32_t fetch_undefined_addr;
+  smg_ecc_t ecc;
 } smg_state_t;
 
 /* what a line did, for the generator and the tests */
@@ -220,6 +259,21 @@ void smg_wr32(smg_state_t *s, uint32_t addr, uint32_t v);
 int smg_ext_error(uint32_t addr);
 int smg_in_hole(const smg_state_t *s, uint32_t addr);
 void smg_set_ext_volatile(int on);
+
+/* data-memory code */
+uint8_t smg_ecc_encode(uint32_t data);
+int smg_ecc_decode(int en, uint32_t data, uint8_t check, uint32_t *data_out, uint8_t *check_out, uint8_t *syn);
+uint64_t smg_ecc_mask(const smg_state_t *s, uint32_t addr);
+void smg_ecc_flip(smg_state_t *s, uint32_t addr, int bit);
+void smg_ecc_clear(smg_state_t *s, uint32_t addr);
+int smg_ecc_view(uint64_t mask, uint32_t value, int en, uint32_t *data, uint32_t *alt, uint8_t *syn);
+int smg_ecc_en(const smg_state_t *s);
+void smg_ecc_row_found(smg_state_t *s, uint32_t addr);
+void smg_ecc_event(smg_state_t *s, int ce, int ce_certain, int ue, int ue_certain, uint32_t addr, uint8_t syn);
+void smg_ecc_ctl_write(smg_state_t *s, uint32_t old, uint32_t value);
+void smg_ecc_stat_write(smg_state_t *s, uint32_t value);
+int smg_ecc_stat_check(smg_state_t *s, uint32_t value);
+int smg_ecc_addr_check(smg_state_t *s, uint32_t value);
 
 /* fp32 */
 uint32_t smg_fp_fma(uint32_t a, uint32_t b, uint32_t c, int rm, unsigned *fl);

@@ -41,6 +41,10 @@ module smg_tb_apb
                 ));
     end
     model_checked++;
+    if (smg_dpi_ecc_ctl() != ecc_ctl_last) begin
+      ecc_ctl_last   = smg_dpi_ecc_ctl();
+      ecc_en_changed = cycle;
+    end
     if (is_write && !err && addr == DBG_MEMADDR) memaddr = {wdata[31:2], 2'b00};
     if (is_write && !err && addr == DBG_MEMDATA) debug_store(memaddr, wdata);
   endfunction
@@ -165,6 +169,12 @@ module smg_tb_apb
   task automatic mem_read(input word_t addr, output word_t value, input bit expect_err = 1'b0);
     write(DBG_MEMADDR, addr);
     read(DBG_MEMDATA, value, expect_err);
+  endtask
+
+  // a debug read whose PSLVERR the model predicts from the bits flipped in the word
+  task automatic mem_read_checked(input word_t addr, output word_t value, output bit err);
+    write(DBG_MEMADDR, addr);
+    transfer(1'b0, DBG_MEMDATA, '0, value, err);
   endtask
 
   task automatic mem_write(input word_t addr, input word_t value, input bit expect_err = 1'b0);

@@ -17,6 +17,12 @@ module smg_tb_dma
     longint start;
     logic [255:0] data[$];
     logic [31:0] strb[$];
+    bit ecc_en;
+    int ecc_token;
+    int ecc_nce;
+    int ecc_nue;
+    bit ecc_ce[$];
+    bit ecc_ue[$];
   } txn_t;
 
   // traffic shape, set by the test
@@ -56,6 +62,8 @@ module smg_tb_dma
   longint accept_cycles[$];
   longint done_cycles[$];
   longint errors_seen = 0;
+  longint ecc_read_errors = 0;
+  longint ecc_write_errors = 0;
   int max_w_stall = 0;
   int w_stall = 0;
   int max_ar_stall = 0;
@@ -251,6 +259,117 @@ module smg_tb_dma
     return t;
   endfunction
 
+  // data-memory code: what a read or a partial-word write meets, from the flips the model holds
+
+  function automatic word_t true_word(word_t a);
+    word_t w;
+    for (int b = 0; b < 4; b++) w[8*b+:8] = expect_byte(a + b);
+    return w;
+  endfunction
+
+  // class of a read of one word (0 clean, 1 CE, 2 UE), the data returned, the data a repair that
+  // may have happened returns instead, and the data as stored
+  function automatic int word_view(word_t a, bit en, output word_t data, output word_t alt,
+                                   output word_t stored, output bit sure);
+    longint unsigned mask;
+    int unsigned d;
+    int unsigned al;
+    int syn;
+    int certain;
+    int cls;
+    data = true_word(a);
+    alt = data;
+    stored = data;
+    sure = 1'b1;
+    if (!in_dmem(a)) return 0;
+    mask = smg_dpi_ecc_mask(a);
+    if (mask[38:0] == 0) return 0;
+    cls = smg_dpi_ecc_view(a, int'(en), data, d, al, syn, certain);
+    stored = data ^ mask[31:0];
+    data = d;
+    alt = al;
+    sure = certain != 0;
+    return cls;
+  endfunction
+
+  // a read beat: its worst class, and two acceptable values of every byte it carries. A CE word in
+  // a beat that answers SLVERR may come corrected or as stored.
+  function automatic int beat_view(word_t row, logic [31:0] m, bit en, output logic [255:0] d0,
+                                   output logic [255:0] d1, output bit ce, output bit ce_sure);
+    int worst;
+    int cls[8];
+    word_t stored[8];
+    worst = 0;
+    ce = 1'b0;
+    ce_sure = 1'b1;
+    d0 = '0;
+    d1 = '0;
+    for (int w = 0; w < 8; w++) begin
+      word_t data;
+      word_t alt;
+      bit sure;
+      cls[w] = 0;
+      if (m[4*w+:4] == '0) continue;
+      cls[w] = word_view(row + 4 * w, en, data, alt, stored[w], sure);
+      d0[32*w+:32] = data;
+      d1[32*w+:32] = alt;
+      if (cls[w] == 1) begin
+        ce = 1'b1;
+        ce_sure &= sure;
+      end
+      if (cls[w] > worst) worst = cls[w];
+    end
+    if (worst == 2) begin
+      for (int w = 0; w < 8; w++) if (cls[w] == 1) d1[32*w+:32] = stored[w];
+    end
+    return worst;
+  endfunction
+
+  function automatic bit partial_word(logic [3:0] s);
+    return s != '0 && s != 4'hF;
+  endfunction
+
+  // events the transaction may report, told to the model as it is accepted
+  function automatic void ecc_issue(ref txn_t t, input bit write);
+    int nce;
+    int nue;
+    nce = 0;
+    nue = 0;
+    t.ecc_en = smg_dpi_ecc_ctl() & 1;
+    t.ecc_ce.delete();
+    t.ecc_ue.delete();
+    for (int b = 0; b <= int'(t.ax.len); b++) begin
+      word_t row;
+      bit ce;
+      bit ue;
+      row = {beat_addr(t.ax, b) [31:5], 5'd0};
+      ce  = 1'b0;
+      ue  = 1'b0;
+      for (int w = 0; w < 8; w++) begin
+        word_t data;
+        word_t alt;
+        word_t stored;
+        bit sure;
+        int cls;
+        if (write ? !partial_word(t.strb[b][4*w+:4]) : lanes(t.ax, b) [4*w+:4] == '0) continue;
+        cls = word_view(row + 4 * w, 1'b1, data, alt, stored, sure);
+        if (cls == 1) ce = 1'b1;
+        if (cls == 2) ue = 1'b1;
+        if (write && cls == 1) nce++;
+        if (write && cls == 2) nue++;
+      end
+      t.ecc_ce.push_back(ce);
+      t.ecc_ue.push_back(ue);
+      if (!write) begin
+        nce += int'(ce);
+        nue += int'(ue);
+      end
+    end
+    t.ecc_nce = nce;
+    t.ecc_nue = nue;
+    t.ecc_token = smg_dpi_ecc_dma_issue(nce, nue);
+  endfunction
+
   function automatic void apply_write(txn_t t);
     for (int b = 0; b <= int'(t.ax.len); b++) begin
       word_t row;
@@ -283,7 +402,7 @@ module smg_tb_dma
         note_fail($sformatf(
                   "DMA: read of %08h outside the ranges answered %0d, expected DECERR", a, r.resp));
       end else errors_seen++;
-    end else if (r.resp != AXI_RESP_OKAY) begin
+    end else if (t.word && r.resp != AXI_RESP_OKAY) begin
       note_fail($sformatf("DMA: read of %08h answered %0d", a, r.resp));
     end else if (t.word) begin
       word_t value;
@@ -295,20 +414,56 @@ module smg_tb_dma
       end
       beats_checked++;
     end else begin
+      bit en_now;
+      bit matched;
+      bit ce;
+      bit ce_sure;
+      int bad_byte;
+      int worst;
+      logic [255:0] d0;
+      logic [255:0] d1;
       m = lanes(t.ax, t.beats_done);
-      for (int i = 0; i < 32; i++) begin
-        if (m[i] && !unknown.exists(row + i) && r.data[8*i+:8] !== expect_byte(row + i)) begin
-          note_fail($sformatf(
-                    "DMA: read of byte %08h returned %02h, expected %02h",
-                    row + i,
-                    r.data[8*i+:8],
-                    expect_byte(
-                        row + i
-                    )
-                    ));
-          break;
+      en_now = smg_dpi_ecc_ctl() & 1;
+      matched = 1'b0;
+      bad_byte = -1;
+
+      // a beat near a change of EN may see either setting
+      for (int k = 0; k < 2 && !matched; k++) begin
+        bit en;
+        axi_resp_e want;
+        en = k == 0 ? en_now : t.ecc_en;
+        if (k == 1 && t.ecc_en == en_now && cycle - ecc_en_changed > 8) break;
+        if (k == 1 && t.ecc_en == en_now) en = !en_now;
+        worst = beat_view(row, m, en, d0, d1, ce, ce_sure);
+        want = worst == 2 ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        bad_byte = -1;
+        for (int i = 0; i < 32 && bad_byte < 0; i++) begin
+          if (m[i] && !unknown.exists(row + i) && r.data[8*i+:8] !== d0[8*i+:8] &&
+              r.data[8*i+:8] !== d1[8*i+:8])
+            bad_byte = i;
         end
+        matched = r.resp == want && bad_byte < 0;
+        if (matched) ce_sure &= k == 0 && cycle - ecc_en_changed > 8;
       end
+      if (!matched && bad_byte >= 0) begin
+        note_fail($sformatf(
+                  "DMA: read of byte %08h returned %02h, expected %02h (response %0d)",
+                  row + bad_byte,
+                  r.data[8*bad_byte+:8],
+                  d0[8*bad_byte+:8],
+                  r.resp
+                  ));
+      end else if (!matched) begin
+        note_fail($sformatf(
+                  "DMA: read of %08h answered %0d, the flipped bits give %0d",
+                  a,
+                  r.resp,
+                  worst == 2 ? AXI_RESP_SLVERR : AXI_RESP_OKAY
+                  ));
+      end
+      if (r.resp == AXI_RESP_SLVERR) ecc_read_errors++;
+      smg_dpi_ecc_dma_done(t.ecc_token, int'(t.ecc_ce[t.beats_done]), int'(t.ecc_ue[t.beats_done]),
+                           int'(matched && ce), int'(ce_sure), int'(r.resp == AXI_RESP_SLVERR), row);
       beats_checked++;
     end
     if (r.last !== (t.beats_done == int'(t.ax.len))) begin
@@ -342,14 +497,81 @@ module smg_tb_dma
         note_fail($sformatf("DMA: write to %08h outside the ranges answered %0d", t.ax.addr, b.resp
                   ));
       end else errors_seen++;
-    end else if (b.resp != AXI_RESP_OKAY) begin
-      note_fail($sformatf("DMA: write to %08h answered %0d", t.ax.addr, b.resp));
-    end else if (!t.word) begin
-      apply_write(t);
+    end else if (t.word) begin
+      if (b.resp != AXI_RESP_OKAY)
+        note_fail($sformatf("DMA: write to %08h answered %0d", t.ax.addr, b.resp));
+    end else begin
+      ecc_write_done(t, b.resp);
     end
     if (!t.word) mark_rows(1'b1, t.ax, -1);
     in_flight--;
     writes_done++;
+  endfunction
+
+  // A partial word merges into the word as the code returns it; an uncorrectable word is left as it
+  // was and the burst answers SLVERR. A write near a change of EN may see either setting.
+  function automatic void ecc_write_done(txn_t t, axi_resp_e resp);
+    bit en_now;
+    bit en;
+    bit matched;
+    en_now  = smg_dpi_ecc_ctl() & 1;
+    matched = 1'b0;
+    for (int k = 0; k < 2 && !matched; k++) begin
+      bit ue;
+      en = k == 0 ? en_now : !en_now;
+      if (k == 1 && t.ecc_en == en_now && cycle - ecc_en_changed > 8) break;
+      ue = 1'b0;
+      for (int b = 0; b <= int'(t.ax.len); b++) begin
+        word_t row;
+        row = {beat_addr(t.ax, b) [31:5], 5'd0};
+        for (int w = 0; w < 8; w++) begin
+          word_t data;
+          word_t alt;
+          word_t stored;
+          bit sure;
+          if (!partial_word(t.strb[b][4*w+:4])) continue;
+          if (word_view(row + 4 * w, en, data, alt, stored, sure) == 2) ue = 1'b1;
+        end
+      end
+      matched = resp == (ue ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+    end
+    if (!matched) begin
+      note_fail($sformatf("DMA: write to %08h answered %0d", t.ax.addr, resp));
+      en = en_now;
+    end
+    if (resp == AXI_RESP_SLVERR) ecc_write_errors++;
+
+    for (int b = 0; b <= int'(t.ax.len); b++) begin
+      word_t row;
+      row = {beat_addr(t.ax, b) [31:5], 5'd0};
+      for (int w = 0; w < 8; w++) begin
+        logic [3:0] s;
+        word_t a;
+        word_t base;
+        word_t alt;
+        word_t stored;
+        bit sure;
+        int cls;
+        s = t.strb[b][4*w+:4];
+        a = row + 4 * w;
+        if (s == '0) continue;
+        cls = 0;
+        base = true_word(a);
+        alt = base;
+        if (s != 4'hF) cls = word_view(a, en, base, alt, stored, sure);
+        if (s != 4'hF && in_dmem(a)) begin
+          smg_dpi_ecc_dma_done(t.ecc_token, 0, 0, int'(cls == 1), int'(sure && matched), int'(cls == 2), a);
+        end
+        if (cls == 2) continue;
+        for (int i = 0; i < 4; i++) begin
+          sh[a+i] = s[i] ? t.data[b][8*(4*w+i)+:8] : base[8*i+:8];
+          if (!s[i] && base[8*i+:8] !== alt[8*i+:8]) unknown[a+i] = 1'b1;
+          else if (unknown.exists(a + i)) unknown.delete(a + i);
+        end
+        if (in_dmem(a)) smg_dpi_ecc_written(a);
+      end
+    end
+    smg_dpi_ecc_dma_done(t.ecc_token, t.ecc_nce, t.ecc_nue, 0, 0, 0, 0);
   endfunction
 
   // outstanding writes at a reset may or may not have landed
@@ -435,10 +657,12 @@ module smg_tb_dma
       if (trace && rsp_i.b_valid && req_q.b_ready)
         $display("dma %0d: B id %0d resp %0d", cycle, rsp_i.b.id, rsp_i.b.resp);
       if (req_q.ar_valid && rsp_i.ar_ready) begin
+        ecc_issue(ar_txn, 1'b0);
         rd_q.push_back(ar_txn);
         next.ar_valid = 1'b0;
       end
       if (req_q.aw_valid && rsp_i.aw_ready) begin
+        ecc_issue(aw_txn, 1'b1);
         wr_q.push_back(aw_txn);
         next.aw_valid = 1'b0;
       end

@@ -52,6 +52,25 @@ module smg_tb_monitor
     passed++;
   endfunction
 
+  // a sweep zeroes the data memory; ECCSTAT read by MFS shows the flags that drive ecc_ce_o and
+  // ecc_ue_o in the same cycle
+  function automatic void ecc_after_record();
+    int unsigned stat;
+    if (smg_dpi_ecc_inits() != ecc_inits_seen) begin
+      ecc_inits_seen = smg_dpi_ecc_inits();
+      shadow.delete();
+      dmem_swept = 1'b1;
+    end
+    if (smg_dpi_ecc_ctl() != ecc_ctl_last) begin
+      ecc_ctl_last   = smg_dpi_ecc_ctl();
+      ecc_en_changed = cycle;
+    end
+    if (ecc_outputs_present && smg_dpi_ecc_stat_read(stat) != 0) begin
+      check(ecc_outputs === {stat[2], stat[1]}, $sformatf(
+            "ecc_ue_o, ecc_ce_o %b while ECCSTAT reads %08h", ecc_outputs, stat));
+    end
+  endfunction
+
   function automatic void take(commit_rec_t rec);
     int rc;
     smg_dpi_rec_begin(cycle, int'(rec.kind), rec.pc, rec.next_pc, int'(rec.count), int'(rec.cause),
@@ -96,6 +115,8 @@ module smg_tb_monitor
       stop_request = 1'b1;
       return;
     end
+
+    ecc_after_record();
 
     case (rec.kind)
       REC_COMMIT: begin

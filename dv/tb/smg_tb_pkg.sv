@@ -63,6 +63,42 @@ package smg_tb_pkg;
     input int check
   );
 
+  // data-memory code
+  import "DPI-C" function int unsigned smg_dpi_ecc_encode(input int unsigned data);
+  import "DPI-C" function void smg_dpi_ecc_flip(
+    input int unsigned addr,
+    input int bit_index,
+    input int sure
+  );
+  import "DPI-C" function longint unsigned smg_dpi_ecc_mask(input int unsigned addr);
+  import "DPI-C" function void smg_dpi_ecc_written(input int unsigned addr);
+  import "DPI-C" function int smg_dpi_ecc_view(
+    input int unsigned addr,
+    input int en,
+    input int unsigned value,
+    output int unsigned data,
+    output int unsigned alt,
+    output int syn,
+    output int certain
+  );
+  import "DPI-C" function int smg_dpi_ecc_ctl();
+  import "DPI-C" function int smg_dpi_ecc_inits();
+  import "DPI-C" function int smg_dpi_ecc_dma_issue(
+    input int ce,
+    input int ue
+  );
+  import "DPI-C" function void smg_dpi_ecc_dma_done(
+    input int token,
+    input int pend_ce,
+    input int pend_ue,
+    input int ce,
+    input int ce_certain,
+    input int ue,
+    input int unsigned row
+  );
+  import "DPI-C" function int smg_dpi_ecc_stat_check(input int unsigned value);
+  import "DPI-C" function int smg_dpi_ecc_stat_read(output int unsigned value);
+
   // directed programs write their marks and results here
   localparam word_t MARK_ADDR = 32'h0000_0080;
   localparam word_t RESULT_BASE = 32'h0000_0100;
@@ -134,6 +170,22 @@ package smg_tb_pkg;
 
   bus_write_t bus_writes[$];
 
+  // ecc_ce_o and ecc_ue_o of the core, where the build has them
+  logic [1:0] ecc_outputs = '0;
+  bit ecc_outputs_present = 1'b0;
+  int ecc_inits_seen = 0;
+  bit dmem_swept = 1'b0;
+  longint ecc_en_changed = -1000;
+  int ecc_ctl_last = 32'h800;
+
+  // check bits of a half-bank row, word w at bits 7w+6:7w
+  function automatic logic [63:0] ecc_check_row(logic [255:0] row);
+    logic [63:0] c;
+    c = '0;
+    for (int w = 0; w < 8; w++) c[7*w+:7] = 7'(smg_dpi_ecc_encode(row[32*w+:32]));
+    return c;
+  endfunction
+
   function automatic void note_fail(string what);
     failed++;
     $display("FAIL %s seed %0d cycle %0d: %s", test_name, seed, cycle, what);
@@ -146,6 +198,7 @@ package smg_tb_pkg;
 
   function automatic byte unsigned dmem_expected(int unsigned addr);
     if (shadow.exists(addr)) return shadow[addr];
+    if (dmem_swept) return 8'h00;
     return 8'(smg_dpi_dmem_word(addr & ~32'h3) >> (8 * (addr & 3)));
   endfunction
 
@@ -161,6 +214,9 @@ package smg_tb_pkg;
     bus_writes.delete();
     stop_request = 1'b0;
     mark = '0;
+    dmem_swept = 1'b0;
+    ecc_inits_seen = 0;
+    ecc_ctl_last = 32'h800;
   endfunction
 
   function automatic bit in_dmem(word_t addr);

@@ -32,6 +32,8 @@ module tb_top
   apb_rsp_t apb_rsp;
   logic halted;
   logic idle;
+  logic ecc_ce;
+  logic ecc_ue;
 
   always #(Period / 2) clk = ~clk;
   always @(negedge clk) cycle++;
@@ -59,8 +61,22 @@ module tb_top
       .apb_req_i  (apb_req),
       .apb_rsp_o  (apb_rsp),
       .halted_o   (halted),
+`ifdef SMG_TB_ECC_RTL
+      .idle_o     (idle),
+      .ecc_ce_o   (ecc_ce),
+      .ecc_ue_o   (ecc_ue)
+`else
       .idle_o     (idle)
+`endif
   );
+
+`ifdef SMG_TB_ECC_RTL
+  initial ecc_outputs_present = 1'b1;
+  always_comb ecc_outputs = {ecc_ue, ecc_ce};
+`else
+  assign ecc_ce = 1'b0;
+  assign ecc_ue = 1'b0;
+`endif
 
   bind smg_commit smg_tb_monitor u_mon (
       .clk_i (clk_i),
@@ -106,8 +122,68 @@ module tb_top
 
     function automatic void poke(int row, logic [ROW_W-1:0] value);
       u_core.u_dmem.g_hb[h].u_ram.mem_q[row] = value;
+`ifdef SMG_TB_ECC_RTL
+      u_core.u_dmem.g_hb[h].u_chk.mem_q[row] = ecc_check_row(value);
+`endif
+    endfunction
+
+    function automatic void poke_data(int row, logic [ROW_W-1:0] value);
+      u_core.u_dmem.g_hb[h].u_ram.mem_q[row] = value;
+    endfunction
+
+    function automatic logic [63:0] peek_check(int row);
+`ifdef SMG_TB_ECC_RTL
+      return u_core.u_dmem.g_hb[h].u_chk.mem_q[row];
+`else
+      return '0;
+`endif
+    endfunction
+
+    function automatic void poke_check(int row, logic [63:0] value);
+`ifdef SMG_TB_ECC_RTL
+      u_core.u_dmem.g_hb[h].u_chk.mem_q[row] = value;
+`endif
     endfunction
   end
+
+  function automatic void hb_poke_data(int h, int row, logic [ROW_W-1:0] value);
+    case (h)
+      0: g_hb[0].poke_data(row, value);
+      1: g_hb[1].poke_data(row, value);
+      2: g_hb[2].poke_data(row, value);
+      3: g_hb[3].poke_data(row, value);
+      4: g_hb[4].poke_data(row, value);
+      5: g_hb[5].poke_data(row, value);
+      6: g_hb[6].poke_data(row, value);
+      default: g_hb[7].poke_data(row, value);
+    endcase
+  endfunction
+
+  function automatic logic [63:0] hb_peek_check(int h, int row);
+    case (h)
+      0: return g_hb[0].peek_check(row);
+      1: return g_hb[1].peek_check(row);
+      2: return g_hb[2].peek_check(row);
+      3: return g_hb[3].peek_check(row);
+      4: return g_hb[4].peek_check(row);
+      5: return g_hb[5].peek_check(row);
+      6: return g_hb[6].peek_check(row);
+      default: return g_hb[7].peek_check(row);
+    endcase
+  endfunction
+
+  function automatic void hb_poke_check(int h, int row, logic [63:0] value);
+    case (h)
+      0: g_hb[0].poke_check(row, value);
+      1: g_hb[1].poke_check(row, value);
+      2: g_hb[2].poke_check(row, value);
+      3: g_hb[3].poke_check(row, value);
+      4: g_hb[4].poke_check(row, value);
+      5: g_hb[5].poke_check(row, value);
+      6: g_hb[6].poke_check(row, value);
+      default: g_hb[7].poke_check(row, value);
+    endcase
+  endfunction
 
   function automatic void hb_poke(int h, int row, logic [ROW_W-1:0] value);
     case (h)
@@ -140,6 +216,47 @@ module tb_top
     logic [ROW_W-1:0] row;
     row = hb_peek(2 * int'(addr[17:16]) + int'(addr[5]), int'(addr[15:6]));
     return row[32*addr[4:2]+:32];
+  endfunction
+
+  function automatic logic [6:0] dmem_peek_check(word_t addr);
+    logic [63:0] row;
+    row = hb_peek_check(2 * int'(addr[17:16]) + int'(addr[5]), int'(addr[15:6]));
+    return row[7*addr[4:2]+:7];
+  endfunction
+
+  // One bit of a data-memory word flipped in the RAM arrays, and the model told: 0 to 31 are data
+  // bits, 32 to 38 check bits 0 to 6. Pass sure = 0 where an access may meet the word as it changes.
+  function automatic void ecc_flip(word_t addr, int bit_index, bit sure = 1'b1);
+    int h;
+    int r;
+    h = 2 * int'(addr[17:16]) + int'(addr[5]);
+    r = int'(addr[15:6]);
+    if (bit_index < 32) begin
+      logic [ROW_W-1:0] row;
+      row = hb_peek(h, r);
+      row[32*addr[4:2]+bit_index] = ~row[32*addr[4:2]+bit_index];
+      hb_poke_data(h, r, row);
+    end else begin
+      logic [63:0] row;
+`ifndef SMG_TB_ECC_RTL
+      note_fail($sformatf("check bit %0d of %08h cannot be flipped: this build has no check arrays",
+                          bit_index - 32, addr));
+`endif
+      row = hb_peek_check(h, r);
+      row[7*addr[4:2]+bit_index-32] = ~row[7*addr[4:2]+bit_index-32];
+      hb_poke_check(h, r, row);
+    end
+    smg_dpi_ecc_flip(addr, bit_index, int'(sure));
+  endfunction
+
+  // the word as the RAM should hold it: the committed value with the bits flipped since
+  function automatic bit dmem_word_ok(word_t addr, word_t value);
+    longint unsigned mask;
+    word_t want;
+    want = dmem_expected_word(addr);
+    mask = smg_dpi_ecc_mask(addr);
+    if (value === want) return 1'b1;
+    return mask[38:0] != 0 && value === (want ^ mask[31:0]);
   endfunction
 
   function automatic void preload();
@@ -267,7 +384,7 @@ module tb_top
     bad = 0;
     for (word_t a = DMEM_BASE; a < DMEM_BASE + DMEM_SIZE; a += 4) begin
       if (a >= skip_lo && a < skip_hi) continue;
-      if (dmem_peek(a) !== dmem_expected_word(a)) begin
+      if (!dmem_word_ok(a, dmem_peek(a))) begin
         if (show && bad < 5) begin
           $display("  data memory %08h: %08h, expected %08h", a, dmem_peek(a), dmem_expected_word(a
                    ));

@@ -1432,6 +1432,94 @@ static void icctl_program(int invalidate, int *undefined, int *icctl_recs) {
   }
 }
 
+static void set_sr_line(int sysreg, uint32_t v) {
+  kconst(SMG_J, 26, v);
+  smg_line1(&P, smg_e_mts(sysreg, 26));
+}
+
+static void fault_slot(uint32_t a, uint32_t b) {
+  fault_line_begin();
+  uint32_t start = smg_here(&P);
+  smg_line2(&P, a, b);
+  fault_line_end(start);
+}
+
+/* the code over every single and double flip of random words and of 0 and 0xFFFFFFFF */
+static void test_ecc_code(void) {
+  uint32_t words[10] = {0, 0xFFFFFFFFu};
+  uint32_t seed = 12345;
+  int bad_single = 0, bad_double = 0, correctable = 0;
+  for (int i = 2; i < 10; i++) {
+    seed = seed * 1103515245u + 12345u;
+    words[i] = seed ^ (seed << 13);
+  }
+  CHECK("ecc: code of 0 is 0", smg_ecc_encode(0) == 0);
+  CHECK("ecc: code of all ones is 0x60", smg_ecc_encode(0xFFFFFFFFu) == 0x60);
+  for (int k = 0; k < 10; k++) {
+    uint32_t d = words[k];
+    uint8_t c = smg_ecc_encode(d);
+    for (int a = 0; a < 39; a++) {
+      uint32_t fd = a < 32 ? 1u << a : 0u;
+      uint8_t fc = a < 32 ? 0 : (uint8_t)(1u << (a - 32));
+      uint32_t out;
+      uint8_t chk, syn;
+      int cls = smg_ecc_decode(1, d ^ fd, c ^ fc, &out, &chk, &syn);
+      if (cls != SMG_ECC_CE || out != d || chk != c) bad_single++;
+      if (smg_ecc_decode(0, d ^ fd, c ^ fc, &out, &chk, &syn) != SMG_ECC_CLEAN || out != (d ^ fd)) bad_single++;
+      for (int b = a + 1; b < 39; b++) {
+        uint32_t gd = fd ^ (b < 32 ? 1u << b : 0u);
+        uint8_t gc = fc ^ (b < 32 ? 0 : (uint8_t)(1u << (b - 32)));
+        if (smg_ecc_decode(1, d ^ gd, c ^ gc, &out, &chk, &syn) != SMG_ECC_UE || out != (d ^ gd)) bad_double++;
+      }
+    }
+  }
+  CHECK("ecc: every single flip corrected", bad_single == 0);
+  CHECK("ecc: every double flip uncorrectable, data as stored", bad_double == 0);
+  for (int syn = 0; syn < 128; syn++) {
+    uint32_t out;
+    uint8_t chk, sy;
+    if (smg_ecc_decode(1, 0, (uint8_t)syn, &out, &chk, &sy) != SMG_ECC_UE) correctable++;
+  }
+  CHECK("ecc: 40 of the 128 syndromes are clean or correctable", correctable == 40);
+}
+
+/* loads through the code: CE corrected, UE raises MEMERR with the lowest bad word, EN clear */
+static void test_ecc_loads(void) {
+  prog(1);
+  for (uint32_t i = 0; i < 16; i++) smg_wr32(&S, 0x2000u + 4u * i, 0x5000u + i);
+  set_sr_line(SMG_SR_ECCCTL, 0x401u);
+  kconst(SMG_J, 0, 0x2000u);
+  kconst(SMG_K, 0, 0x2020u);
+  smg_line1(&P, smg_e_ld(SMG_J, 4, SMG_RT_X, 0, 0, SMG_AM_OFF, 0));
+  fault_slot(smg_e_ld(SMG_K, 8, SMG_RT_Y, 0, 0, SMG_AM_OFF, 0), smg_e_st(SMG_J, 1, SMG_RT_X, 0, 0, SMG_AM_OFF, 8));
+  set_sr_line(SMG_SR_ECCCTL, 0u);
+  smg_line1(&P, smg_e_ld(SMG_J, 4, SMG_RT_X, 8, 0, SMG_AM_OFF, 0));
+  smg_line1(&P, smg_e_ld(SMG_K, 8, SMG_RT_Y, 8, 0, SMG_AM_OFF, 0));
+  smg_ecc_flip(&S, 0x2004u, 7);
+  smg_ecc_flip(&S, 0x2008u, 35);
+  smg_ecc_flip(&S, 0x202Cu, 3);
+  smg_ecc_flip(&S, 0x202Cu, 33);
+  smg_ecc_flip(&S, 0x2038u, 0);
+  smg_ecc_flip(&S, 0x2038u, 1);
+  CHECK("ecc program ends", run(400));
+  CHECK("ecc: CE in data and check bits corrected", X(1) == 0x5001u && X(2) == 0x5002u);
+  int at = -1;
+  for (int i = 0; i < nrec; i++)
+    if (recs[i].kind == SMG_REC_EXCEPTION && at < 0) at = i;
+  CHECK("ecc: UE raises MEMERR", at >= 0 && recs[at].cause == SMG_EXC_MEMERR);
+  CHECK("ecc: detail is the port and EADDR the lowest bad word",
+        at >= 0 && recs[at].detail == 1 && recs[at].fault_addr == 0x202Cu);
+  CHECK("ecc: the store of the faulting line is dropped", smg_rd32(&S, 0x2010u) == 0x5004u);
+  CHECK("ecc: with EN clear the stored data", X(9) == (0x5001u ^ 0x80u) && X(10) == 0x5002u);
+  CHECK("ecc: with EN clear no fault", Y(11) == (0x500Bu ^ 0x8u) && Y(14) == (0x500Eu ^ 0x3u));
+  CHECK("ecc: certain counts", S.ecc.ce_lo == 1 && S.ecc.ue_lo == 1 && S.ecc.ce_hi == 1 && S.ecc.ue_hi == 1);
+  CHECK("ecc: ECCADDR logs the first event", S.ecc.addr_known && S.ecc.addr == (0x2004u | ((uint32_t)smg_ecc_encode(0x80u) << 18)));
+  CHECK("ecc: a CE row may be repaired", (smg_ecc_mask(&S, 0x2004u) & SMG_FLIP_MAYBE) != 0);
+  CHECK("ecc: ECCCTL keeps ILOG within 4 to 16", S.sr[SMG_SR_ECCCTL] == 0x400u);
+  smg_wr32(&S, 0x202Cu, 1);
+  CHECK("ecc: a write clears the flips", smg_ecc_mask(&S, 0x202Cu) == 0);
+}
+
 static void test_icctl(void) {
   int undefined, recs;
   icctl_program(1, &undefined, &recs);
@@ -1465,6 +1553,8 @@ int main(int argc, char **argv) {
   test_builds();
   test_record_rules();
   test_icctl();
+  test_ecc_code();
+  test_ecc_loads();
   test_generator();
   test_dpi();
   if (vectors)
