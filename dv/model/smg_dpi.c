@@ -776,17 +776,18 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
         uint32_t *word;
         uint64_t *acc;
         int high;
+        if ((G.regsel & 7u) == 7u && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCSTAT) {
+          if (smg_ecc_stat_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, rdata);
+          break;
+        }
+        if ((G.regsel & 7u) == 7u && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCADDR) {
+          if (smg_ecc_addr_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, s->ecc.addr);
+          break;
+        }
         if (!reg_ref(s, G.regsel, &word, &acc, &high) || !*known_flag(G.regsel)) break;
         if ((G.regsel & 7u) == 7u) {
           uint32_t want = smg_sr_read(s, (int)((G.regsel >> 8) & 0xFFu));
-          if (((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCSTAT) {
-            if (smg_ecc_stat_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, rdata);
-            break;
-          }
-          if (((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCADDR) {
-            if (smg_ecc_addr_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, s->ecc.addr);
-            break;
-          }
+
           if (rdata != want) bad |= dbg_mismatch("system register", addr, rdata, want);
         } else if (word) {
           if (rdata != *word) bad |= dbg_mismatch("register", addr, rdata, *word);
