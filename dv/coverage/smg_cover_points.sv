@@ -24,7 +24,11 @@ module smg_cover_points
     input fetch_line_t        de_line_i,
     input logic               de_ready_i,
     input refill_req_t        refill_req_i,
-    input refill_beat_t       refill_beat_i
+    input refill_beat_t       refill_beat_i,
+    input apb_req_t           apb_req_i,
+    input apb_rsp_t           apb_rsp_i,
+    input commit_rec_t        rec_i,
+    input logic         [1:0] ecc_flags_i
 );
 
   function automatic logic [BANKS-1:0] banks_of(hb_vec_t halves);
@@ -88,6 +92,71 @@ module smg_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni) octet_split_wrap);
   BankThreeWayHeld_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) three_on_bank && axi_held);
+
+  // data-memory code: MEMERR on a port, beside a store, on both ports, after a DAB load
+  logic [1:0] memerr;
+  logic [1:0] memerr_beside_store;
+  logic [1:0][7:0] dab_recent_q;
+  for (genvar p = 0; p < 2; p++) begin : gen_memerr
+    assign memerr[p] = e4_fault_i[p].valid && e4_fault_i[p].cause == EXC_MEMERR;
+    assign memerr_beside_store[p] = memerr[p] && e4_st_i[1-p].valid;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) dab_recent_q[p] <= '0;
+      else dab_recent_q[p] <= {dab_recent_q[p][6:0], e1_mem_i[p].valid && e1_mem_i[p].dab};
+    end
+  end
+
+  // DMA answers SLVERR on a read beat or a write burst; the debugger's read answers PSLVERR
+  logic dma_read_slverr;
+  logic dma_write_slverr;
+  logic debug_read_err;
+  logic debug_write_done;
+  assign dma_read_slverr = axi_s_rsp_i.r_valid && axi_s_req_i.r_ready &&
+      axi_s_rsp_i.r.resp == AXI_RESP_SLVERR;
+  assign dma_write_slverr = axi_s_rsp_i.b_valid && axi_s_req_i.b_ready &&
+      axi_s_rsp_i.b.resp == AXI_RESP_SLVERR;
+  assign debug_read_err = apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready &&
+      !apb_req_i.pwrite && apb_req_i.paddr == DBG_MEMDATA && apb_rsp_i.pslverr;
+  assign debug_write_done = apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready &&
+      apb_req_i.pwrite && apb_req_i.paddr == DBG_MEMDATA && !apb_rsp_i.pslverr;
+
+  // ECCCTL written by a committed line while DMA requests the memory and a load is in E4
+  logic ecc_ctl_write;
+  always_comb begin
+    ecc_ctl_write = 1'b0;
+    for (int i = 0; i < COMMIT_WR_SLOTS; i++) begin
+      if (rec_i.valid && rec_i.wr[i].valid && rec_i.wr[i].file == RF_SYS &&
+          rec_i.wr[i].index == SR_ECCCTL)
+        ecc_ctl_write = 1'b1;
+    end
+  end
+
+  EccMemerr_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |memerr);
+  EccMemerrPort1_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) memerr[1]);
+  EccMemerrBothPorts_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &memerr);
+  EccMemerrBesideStore_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |memerr_beside_store);
+  EccDabMemerr_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  (memerr[0] && dab_recent_q[0] != '0) || (memerr[1] && dab_recent_q[1] != '0));
+  EccDmaReadSlverr_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dma_read_slverr);
+  EccDmaWriteSlverr_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dma_write_slverr);
+  EccDebugPslverr_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) debug_read_err);
+  EccDebugWriteThenLoad_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  debug_write_done ##[1:$] (e4_ld_i[0].valid || e4_ld_i[1].valid));
+  EccEnToggleUnderTraffic_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  ecc_ctl_write && dma_req_i.valid && (e4_ld_i[0].valid || e4_ld_i[1].valid));
+  EccFlagOutputs_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_flags_i[0] && ecc_flags_i[1]);
 
   // a predicted taken branch whose target line crosses into the next cache line while a
   // refill is in flight between the prediction and the target line
@@ -153,5 +222,13 @@ bind smg_core smg_cover_points #(
     .de_line_i      (de_line),
     .de_ready_i     (de_ready),
     .refill_req_i   (refill_req),
-    .refill_beat_i  (refill_beat)
+    .refill_beat_i  (refill_beat),
+    .apb_req_i      (apb_req_i),
+    .apb_rsp_i      (apb_rsp_o),
+    .rec_i          (u_commit.rec_o),
+`ifdef SMG_TB_ECC_RTL
+    .ecc_flags_i    ({ecc_ue_o, ecc_ce_o})
+`else
+    .ecc_flags_i    (2'b00)
+`endif
 );

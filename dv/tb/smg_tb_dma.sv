@@ -365,8 +365,8 @@ module smg_tb_dma
         nue += int'(ue);
       end
     end
-    t.ecc_nce = nce;
-    t.ecc_nue = nue;
+    t.ecc_nce   = nce;
+    t.ecc_nue   = nue;
     t.ecc_token = smg_dpi_ecc_dma_issue(nce, nue);
   endfunction
 
@@ -438,8 +438,9 @@ module smg_tb_dma
         want = worst == 2 ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         bad_byte = -1;
         for (int i = 0; i < 32 && bad_byte < 0; i++) begin
-          if (m[i] && !unknown.exists(row + i) && r.data[8*i+:8] !== d0[8*i+:8] &&
-              r.data[8*i+:8] !== d1[8*i+:8])
+          if (m[i] && !unknown.exists(
+                  row + i
+              ) && r.data[8*i+:8] !== d0[8*i+:8] && r.data[8*i+:8] !== d1[8*i+:8])
             bad_byte = i;
         end
         matched = r.resp == want && bad_byte < 0;
@@ -463,7 +464,8 @@ module smg_tb_dma
       end
       if (r.resp == AXI_RESP_SLVERR) ecc_read_errors++;
       smg_dpi_ecc_dma_done(t.ecc_token, int'(t.ecc_ce[t.beats_done]), int'(t.ecc_ue[t.beats_done]),
-                           int'(matched && ce), int'(ce_sure), int'(r.resp == AXI_RESP_SLVERR), row);
+                           int'(matched && ce), int'(ce_sure), int'(r.resp == AXI_RESP_SLVERR),
+                           row);
       beats_checked++;
     end
     if (r.last !== (t.beats_done == int'(t.ax.len))) begin
@@ -555,18 +557,19 @@ module smg_tb_dma
         s = t.strb[b][4*w+:4];
         a = row + 4 * w;
         if (s == '0) continue;
-        cls = 0;
+        cls  = 0;
         base = true_word(a);
-        alt = base;
+        alt  = base;
         if (s != 4'hF) cls = word_view(a, en, base, alt, stored, sure);
         if (s != 4'hF && in_dmem(a)) begin
-          smg_dpi_ecc_dma_done(t.ecc_token, 0, 0, int'(cls == 1), int'(sure && matched), int'(cls == 2), a);
+          smg_dpi_ecc_dma_done(t.ecc_token, 0, 0, int'(cls == 1), int'(sure && matched),
+                               int'(cls == 2), a);
         end
         if (cls == 2) continue;
         for (int i = 0; i < 4; i++) begin
           sh[a+i] = s[i] ? t.data[b][8*(4*w+i)+:8] : base[8*i+:8];
           if (!s[i] && base[8*i+:8] !== alt[8*i+:8]) unknown[a+i] = 1'b1;
-          else if (unknown.exists(a + i)) unknown.delete(a + i);
+          else if (s[i] && unknown.exists(a + i)) unknown.delete(a + i);
         end
         if (in_dmem(a)) smg_dpi_ecc_written(a);
       end
@@ -930,6 +933,21 @@ module smg_tb_dma
     ax.burst = AXI_BURST_INCR;
     t = make_txn(write, ax);
     if (write) t.strb[0] = '1;
+    directed_q.push_back(t);
+  endfunction
+
+  // a burst of len + 1 beats of 32 bytes, a write with the same strobes on every beat
+  function automatic void queue_burst(bit write, word_t addr, int len, logic [31:0] strb);
+    axi_ax_t ax;
+    txn_t t;
+    ax = '0;
+    ax.id = write ? 4'd12 : 4'd13;
+    ax.addr = addr;
+    ax.size = 3'd5;
+    ax.burst = AXI_BURST_INCR;
+    ax.len = 8'(len);
+    t = make_txn(write, ax);
+    if (write) foreach (t.strb[b]) t.strb[b] = strb & lanes(ax, b);
     directed_q.push_back(t);
   endfunction
 

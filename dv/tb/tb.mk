@@ -10,9 +10,9 @@ TB_ECC_DEF := $(if $(filter 1,$(TB_ECC_RTL)),+define+SMG_TB_ECC_RTL)
 
 TB_SV := $(TB_ECC_DEF) $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv \
-  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv
+  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv
 TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
-  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c
+  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c dv/tests/cases/smg_cases_ecc.c
 TB_MAX_CYCLES ?= 400000
 
 # half-precision cases and FIR kernels; the kernels run under directed-case names
@@ -35,6 +35,8 @@ TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_CASES += unc_late_fault dbg_halt_l7 bp_running
 TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
 TB_CASES += btb_alias4 btb_seq_target btb_alias5 btb_taken_bubble btb_self_block
+TB_CASES += ecc_load ecc_load_store ecc_dab ecc_dab_flip ecc_debug_read ecc_debug_write ecc_dma_read \
+  ecc_dma_partial ecc_en_toggle
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
@@ -61,6 +63,13 @@ $(TB_RANDOM): tb-random-%:
 	$(call tb_run,$*,random,1)
 	$(call tb_run,$*,random_irq,2)
 	$(call tb_run,$*,random_long,3)
+
+# the random programs with EN set and single bits flipped in random words
+TESTS += tb-random-ecc
+.PHONY: tb-random-ecc
+tb-random-ecc:
+	$(call tb_run,full,random,21,+ecc)
+	$(call tb_run,full,random_irq,22,+ecc)
 
 tb-reset-core:
 	$(call tb_run,noicache,reset_core,3)

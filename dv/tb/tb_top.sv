@@ -239,8 +239,11 @@ module tb_top
     end else begin
       logic [63:0] row;
 `ifndef SMG_TB_ECC_RTL
-      note_fail($sformatf("check bit %0d of %08h cannot be flipped: this build has no check arrays",
-                          bit_index - 32, addr));
+      note_fail($sformatf(
+                "check bit %0d of %08h cannot be flipped: this build has no check arrays",
+                bit_index - 32,
+                addr
+                ));
 `endif
       row = hb_peek_check(h, r);
       row[7*addr[4:2]+bit_index-32] = ~row[7*addr[4:2]+bit_index-32];
@@ -479,12 +482,42 @@ module tb_top
     end
   endtask
 
+  // With +ecc the debugger sets EN while the core halts on reset, and single bits flip in random
+  // words of banks 0 to 2 now and then. A word takes a second flip only after it has been written,
+  // so every load stays exact; the counts are left to the model's bounds.
+  bit ecc_flipping = 1'b0;
+  int ecc_flips = 0;
+
+  task automatic ecc_random_start();
+    bit ok;
+    wait_halted(400, ok);
+    check(ok, "core halts on reset to have EN set");
+    expect_reason(HALT_RESET);
+    u_apb.reg_write(DREG_SYS, SR_ECCCTL, 32'h0000_0801);
+    u_apb.set_halt_on_reset(1'b0);
+    resume_core();
+    ecc_flipping = 1'b1;
+    fork
+      while (ecc_flipping && !stop_request) begin
+        word_t a;
+        repeat ($urandom_range(300, 60)) @(posedge clk);
+        a = 32'h0000_1000 + 4 * $urandom_range(16'hBBFF);
+        if (ecc_flipping && smg_dpi_ecc_mask(a) == 0) begin
+          ecc_flip(a, $urandom_range(38), 1'b0);
+          ecc_flips++;
+        end
+      end
+    join_none
+  endtask
+
   // tests
 
   task automatic run_random();
     int done;
     bit irq_on;
+    bit ecc_on;
     irq_on = program_name == "random_irq";
+    ecc_on = $test$plusargs("ecc");
     power_on();
     load_program();
     u_dma.mode   = $test$plusargs("dma_off") ? DMA_OFF : DMA_RANDOM;
@@ -493,8 +526,12 @@ module tb_top
     u_axi_mem.ready_pct = 70;
     u_axi_mem.latency_max = 6;
     u_irq.random_on = irq_on;
+    if (ecc_on) u_apb.set_halt_on_reset(1'b1);
     release_core();
+    if (ecc_on) ecc_random_start();
     wait_done(done);
+    ecc_flipping = 1'b0;
+    if (ecc_on) $display("%s: %0d bits flipped with EN set", test_name, ecc_flips);
     u_irq.random_on = 1'b0;
     u_dma.drain();
     if (!stop_request) u_dma.sweep();

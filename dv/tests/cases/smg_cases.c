@@ -767,6 +767,15 @@ static const case_entry_t cases[] = {
   {"case_hfp_fcmp", case_hfp_fcmp},
   {"case_hfp_bcast", case_hfp_bcast},
   {"case_hfp_illegal", case_hfp_illegal},
+  {"case_ecc_load", case_ecc_load},
+  {"case_ecc_load_store", case_ecc_load_store},
+  {"case_ecc_dab", case_ecc_dab},
+  {"case_ecc_dab_flip", case_ecc_dab_flip},
+  {"case_ecc_debug_read", case_ecc_debug_read},
+  {"case_ecc_debug_write", case_ecc_debug_write},
+  {"case_ecc_dma_read", case_ecc_dma},
+  {"case_ecc_dma_partial", case_ecc_dma},
+  {"case_ecc_en_toggle", case_ecc_en_toggle},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */

@@ -60,6 +60,16 @@ void case_btb_alias5(case_t *c);
 void case_btb_taken_bubble(case_t *c);
 void case_btb_self_block(case_t *c);
 
+/* data-memory code cases of smg_cases_ecc.c */
+void case_ecc_load(case_t *c);
+void case_ecc_load_store(case_t *c);
+void case_ecc_dab(case_t *c);
+void case_ecc_dab_flip(case_t *c);
+void case_ecc_debug_read(case_t *c);
+void case_ecc_debug_write(case_t *c);
+void case_ecc_dma(case_t *c);
+void case_ecc_en_toggle(case_t *c);
+
 /* half-precision cases of smg_cases_hfp.c */
 void case_hfp_fp_exc(case_t *c);
 void case_hfp_mixed(case_t *c);
