@@ -2,11 +2,17 @@
 
 TB_DIR := dv/tb
 TB_BUILD := $(BUILD_DIR)/tb
-TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
+
+# The check arrays and the core's ecc_ce_o and ecc_ue_o are reached only when the RTL has them, so
+# the testbench builds on a core without the data-memory code too (TB_ECC_RTL=0 or 1 overrides).
+TB_ECC_RTL ?= $(if $(and $(shell grep -l ecc_ce_o rtl/smg_core.sv 2>/dev/null),$(shell grep -l u_chk rtl/smg_dmem.sv 2>/dev/null)),1,0)
+TB_ECC_DEF := $(if $(filter 1,$(TB_ECC_RTL)),+define+SMG_TB_ECC_RTL)
+
+TB_SV := $(TB_ECC_DEF) $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv \
-  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv
+  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv
 TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
-  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c
+  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c dv/tests/cases/smg_cases_ecc.c
 TB_MAX_CYCLES ?= 400000
 
 # half-precision cases and FIR kernels; the kernels run under directed-case names
@@ -29,6 +35,8 @@ TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_CASES += unc_late_fault dbg_halt_l7 bp_running
 TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
 TB_CASES += btb_alias4 btb_seq_target btb_alias5 btb_taken_bubble btb_self_block
+TB_CASES += ecc_load ecc_load_store ecc_dab ecc_dab_flip ecc_debug_read ecc_debug_write ecc_dma_read \
+  ecc_dma_partial ecc_en_toggle
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
@@ -56,6 +64,13 @@ $(TB_RANDOM): tb-random-%:
 	$(call tb_run,$*,random_irq,2)
 	$(call tb_run,$*,random_long,3)
 
+# the random programs with EN set and single bits flipped in random words
+TESTS += tb-random-ecc
+.PHONY: tb-random-ecc
+tb-random-ecc:
+	$(call tb_run,full,random,21,+ecc)
+	$(call tb_run,full,random_irq,22,+ecc)
+
 tb-reset-core:
 	$(call tb_run,noicache,reset_core,3)
 
@@ -78,7 +93,7 @@ $(addprefix tb-case-,$(TB_CASES)): tb-case-%:
 
 # the core at the layout's reduced memory depths, with a directed program that reaches into the holes
 TB_REDUCED_DEPTHS ?= -GHB_ROWS=256 -GPTCM_ROWS=256 -GICACHE_SETS=128
-REDUCED_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
+REDUCED_SV := $(TB_ECC_DEF) $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/smg_tb_reduced.sv
 REDUCED_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_case_reduced.c
 
