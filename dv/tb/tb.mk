@@ -142,3 +142,4 @@ tb-fir-fp16 tb-fir-bf16: tb-fir-%:
 	@mkdir -p $(TB_BUILD)
 	$(call tb_run,full,case_fir_$*,1,+fir_dump=$(TB_BUILD)/fir_$*_core.txt)
 	$(PYTHON) dv/model/tests/check_fir_half.py $(TB_BUILD)/fir_$*_core.txt
+include dv/tb/scrub.mk
