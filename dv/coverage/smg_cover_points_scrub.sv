@@ -30,7 +30,7 @@ module smg_cover_points_scrub (
   ResetInSweep_C :
   cover property (@(posedge clk_i) $fell(rst_ni) && tb_top.u_cases_scrub.reset_in_sweep);
 
-`ifdef SMG_ECC_RTL
+`ifdef SMG_TB_ECC_RTL
   // the corrected-error output while the core runs
   CeWhileRunning_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(

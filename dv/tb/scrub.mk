@@ -1,13 +1,12 @@
 # data-memory code: scrub-side cases and the release figures with the code on
 
-# The check arrays and ecc_ce_o are reached once the memory has its scrub unit.
-SCRUB_DEFINES := $(if $(wildcard rtl/smg_scrub.sv),+define+SMG_ECC_RTL)
-
-TB_SV += $(SCRUB_DEFINES) $(TB_DIR)/smg_tb_cases_scrub.sv dv/coverage/smg_cover_points_scrub.sv
+TB_SV += $(TB_DIR)/smg_tb_cases_scrub.sv dv/coverage/smg_cover_points_scrub.sv
 TB_C += dv/tests/cases/smg_cases_scrub.c
 
 SCRUB_CASES := ecc_patrol_fir ecc_repair_race ecc_init_dma ecc_init_repair ecc_reset_repair \
   ecc_reset_sweep
+# in the coverage runs of the whole core too
+TB_CASES += $(SCRUB_CASES)
 SCRUB_FIGURES := tb-fir-fp32-ecc tb-fir-q15-ecc tb-fir-dma-ecc \
   $(addprefix tb-case-,$(addsuffix _ecc,dma_stream dma_limit irq_latency mispredict))
 

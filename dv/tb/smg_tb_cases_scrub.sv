@@ -9,12 +9,6 @@ module smg_tb_cases_scrub
     input apb_rsp_t apb_rsp_i
 );
 
-  import "DPI-C" function void smg_dpi_ecc_flip(
-    input int unsigned addr,
-    input int bit_index
-  );
-  import "DPI-C" function int smg_scrub_stand_ins();
-
   // ECCCTL and ECCSTAT fields
   localparam word_t CtlEn = 32'h1;
   localparam word_t CtlScrub = 32'h2;
@@ -94,61 +88,19 @@ module smg_tb_cases_scrub
     return data;
   endfunction
 
-  // backdoor of the check arrays
-
-`ifdef SMG_ECC_RTL
-  for (genvar h = 0; h < HALF_BANKS; h++) begin : g_chk
-    function automatic logic [63:0] peek(int row);
-      return tb_top.u_core.u_dmem.g_hb[h].u_chk.mem_q[row];
-    endfunction
-
-    function automatic void poke(int row, logic [63:0] value);
-      tb_top.u_core.u_dmem.g_hb[h].u_chk.mem_q[row] = value;
-    endfunction
-  end
+  // check arrays, through the testbench's backdoor (all zero in a build without them)
 
   function automatic logic [63:0] chk_row(int h, int row);
-    case (h)
-      0: return g_chk[0].peek(row);
-      1: return g_chk[1].peek(row);
-      2: return g_chk[2].peek(row);
-      3: return g_chk[3].peek(row);
-      4: return g_chk[4].peek(row);
-      5: return g_chk[5].peek(row);
-      6: return g_chk[6].peek(row);
-      default: return g_chk[7].peek(row);
-    endcase
-  endfunction
-
-  function automatic void chk_row_poke(int h, int row, logic [63:0] value);
-    case (h)
-      0: g_chk[0].poke(row, value);
-      1: g_chk[1].poke(row, value);
-      2: g_chk[2].poke(row, value);
-      3: g_chk[3].poke(row, value);
-      4: g_chk[4].poke(row, value);
-      5: g_chk[5].poke(row, value);
-      6: g_chk[6].poke(row, value);
-      default: g_chk[7].poke(row, value);
-    endcase
-  endfunction
-
-  function automatic logic ce_flag();
-    return tb_top.u_core.ecc_ce_o;
-  endfunction
+`ifdef SMG_TB_ECC_RTL
+    return tb_top.hb_peek_check(h, row);
 `else
-  // without the check arrays every check of them fails
-  function automatic logic [63:0] chk_row(int h, int row);
     return 'x;
+`endif
   endfunction
 
   function automatic void chk_row_poke(int h, int row, logic [63:0] value);
+    tb_top.hb_poke_check(h, row, value);
   endfunction
-
-  function automatic logic ce_flag();
-    return 1'bx;
-  endfunction
-`endif
 
   function automatic int hb_of(word_t addr);
     return 2 * int'(addr[17:16]) + int'(addr[5]);
@@ -185,9 +137,7 @@ module smg_tb_cases_scrub
 
   // bit 0 to 31 a data bit, 32 to 38 a check bit; the model is told
   function automatic void flip(word_t addr, int bit_index);
-    if (bit_index < 32) data_word_poke(addr, tb_top.dmem_peek(addr) ^ (32'h1 << bit_index));
-    else chk_word_poke(addr, chk_word(addr) ^ (7'h1 << (bit_index - 32)));
-    smg_dpi_ecc_flip(addr, bit_index);
+    tb_top.ecc_flip(addr, bit_index);
   endfunction
 
   // check bits of every row from its data, as a write would leave them
@@ -287,7 +237,6 @@ module smg_tb_cases_scrub
     word_t value;
     longint start;
     int bad;
-    tb_top.u_apb.bus.get();
     start = cycle;
     held_sys_write(SR_ECCCTL, CtlInit | (word_t'(FigureIlog) << 8));
     do held_sys_read(SR_ECCSTAT, value); while (value[0] && cycle - start < SweepPollMax);
@@ -302,16 +251,21 @@ module smg_tb_cases_scrub
     tb_top.preload();
     encode_all();
     check(model_from_image() == 0, "the model takes the image back while the core is halted");
+
+    // the image is back, so expected memory comes from it again and not from the sweep
+    dmem_swept = 1'b0;
+    ecc_inits_seen = smg_dpi_ecc_inits();
     held_transfer(1'b1, DBG_MEMADDR, PassAddr, value);
     held_sys_write(SR_ECCCTL, CtlEn | CtlScrub | (word_t'(FigureIlog) << 8));
     held_sys_read(SR_ECCCTL, value);
     check(value == (CtlEn | CtlScrub | (word_t'(FigureIlog) << 8)), $sformatf(
           "ECCCTL reads %08h with EN and SCRUB set at INTERVAL 256", value));
-    tb_top.u_apb.bus.put();
   endtask
 
   task automatic run_figures();
     bit own_halt;
+    bit released;
+    longint halts_before;
     own_halt = test_name inside {"case_dma_stream", "case_dma_limit", "case_irq_latency",
                                  "case_mispredict"};
 
@@ -325,24 +279,34 @@ module smg_tb_cases_scrub
       wait (lockstep_on);
       @(posedge clk_i);
       tb_top.at_random_phase();
+      halts_before = halts;
       release tb_top.rst_n;
       tb_top.rst_n = 1'b1;
     end
+    released = own_halt;
     forever begin
       bit ok;
       dma_mode_e mode;
+      if (!released) begin
+        wait (tb_top.rst_n === 1'b0);
+        halts_before = halts;
+      end
+      released = 1'b0;
       wait (tb_top.rst_n === 1'b1 && lockstep_on);
       ok = 1'b0;
       for (int i = 0; i < 400 && !ok; i++) begin
         @(posedge clk_i);
-        ok = halted_i;
+        ok = halts > halts_before && halted_i;
       end
       if (ok) begin
+        // the bus is held from the halt on, so the kernel's own setup waits for the code's
+        tb_top.u_apb.bus.get();
         mode = tb_top.u_dma.mode;
         tb_top.u_dma.mode = DMA_OFF;
         while (!tb_top.u_dma.idle()) @(posedge clk_i);
         code_on_halted();
         tb_top.u_dma.mode = mode;
+        tb_top.u_apb.bus.put();
         if (own_halt) begin
           tb_top.u_apb.set_halt_on_reset(1'b0);
           tb_top.u_apb.resume();
@@ -350,7 +314,6 @@ module smg_tb_cases_scrub
       end else begin
         check(1'b0, "the core halts on reset before the kernel, for the code to be set up");
       end
-      wait (tb_top.rst_n === 1'b0);
     end
   endtask
 
@@ -407,7 +370,7 @@ module smg_tb_cases_scrub
           Pass,
           PassMargin
           ));
-    check(ce_flag() === 1'b1, "ecc_ce_o is high after patrol found the flipped word");
+    check(tb_top.ecc_ce === 1'b1, "ecc_ce_o is high after patrol found the flipped word");
     if (first < 0) return;
     $display("%s: patrol repaired %08h %0d cycles after the flip", test_name, FirVictim, first);
 
@@ -425,6 +388,8 @@ module smg_tb_cases_scrub
           ));
     patrol_repaired = second >= 0;
     wait_mark(2, 200000, ok);
+    $display("%s: the INIT sweep took %0d cycles from the MTS to INIT_BUSY read low", test_name,
+             dmem_expected_word(RESULT_BASE + 12));
   endtask
 
   // The race word is checked every cycle. While the program stores rising values no smaller one
@@ -462,7 +427,23 @@ module smg_tb_cases_scrub
     end
   end
 
-  // next cycle at which patrol reads the row of the calibration, a whole pass after the last
+  // The neighbour word shares the race word's row and no line writes it, so the cycle in which it
+  // comes back clean after a flip gives the patrol phase of the row.
+  bit neighbour_watch = 1'b0;
+  bit neighbour_dirty = 1'b0;
+  longint neighbour_clean_at = -1;
+
+  always @(negedge clk_i) begin
+    if (neighbour_watch) begin
+      if (!clean(RaceNeighbour)) neighbour_dirty = 1'b1;
+      else if (neighbour_dirty) begin
+        neighbour_dirty = 1'b0;
+        neighbour_clean_at = cycle;
+      end
+    end
+  end
+
+  // next cycle at which patrol reads the row, a whole number of passes after the calibration
   function automatic longint next_visit(longint calibrated);
     longint t;
     t = calibrated;
@@ -470,34 +451,41 @@ module smg_tb_cases_scrub
     return t;
   endfunction
 
+  // both words flipped just before the visit, so the repair finds a CE in the race word
+  task automatic race_flips(longint visit, int race_bit);
+    while (cycle < visit - 3) @(posedge clk_i);
+    flip(RaceNeighbour, race_bit + 1);
+    flip(RaceWord, race_bit);
+  endtask
+
   task automatic run_repair_race();
     longint calibrated;
-    longint waited;
+    longint started;
     bit ok;
     int offsets[4];
     offsets = '{-2, 0, 1, 3};
     wait_mark(1, 20000, ok);
     if (!ok) return;
 
-    // patrol phase of the row, from the repair of the neighbour word, which no line writes
+    // patrol phase of the row
+    neighbour_watch = 1'b1;
     flip(RaceNeighbour, 3);
-    wait_clean(RaceNeighbour, 0, Pass + PassMargin, waited);
-    check(waited >= 0, "patrol repaired the neighbour of the race word");
-    if (waited < 0) return;
-    calibrated  = cycle;
+    started = cycle;
+    while (neighbour_clean_at < started && cycle - started < Pass + PassMargin) @(posedge clk_i);
+    check(neighbour_clean_at >= started, "patrol repaired the neighbour of the race word");
+    if (neighbour_clean_at < started) return;
+    calibrated  = neighbour_clean_at;
 
-    // stores: every other cycle a new value, against repairs of the row
+    // stores of a rising value every other cycle against repairs of the row
     race_floor  = stored_value(RaceWord);
     race_sticky = 1'b0;
     race_watch  = 1'b1;
     for (int k = 0; k < 2 && mark == 1; k++) begin
-      longint visit;
-      visit = next_visit(calibrated);
-      while (cycle < visit - 3) @(posedge clk_i);
-      flip(RaceNeighbour, 9);
-      flip(RaceWord, 5 + k);
+      started = cycle;
+      race_flips(next_visit(calibrated), 5 + k);
       race_store_met = 1'b1;
-      repeat (40) @(posedge clk_i);
+      repeat (60) @(posedge clk_i);
+      if (neighbour_clean_at > started) calibrated = neighbour_clean_at;
     end
     wait_mark(2, 400000, ok);
     if (!ok) return;
@@ -512,14 +500,13 @@ module smg_tb_cases_scrub
           )
           ));
 
-    // DMA writes at chosen offsets from the repair of the row
+    // DMA writes of the row's beat around the repair; the beat also writes the neighbour, so the
+    // phase is not taken from these rounds
     for (int k = 0; k < 2; k++) begin
       longint visit;
       word_t  want;
       visit = next_visit(calibrated);
-      while (cycle < visit - 3) @(posedge clk_i);
-      flip(RaceNeighbour, 11);
-      flip(RaceWord, 20 + k);
+      race_flips(visit, 20 + k);
       while (cycle < visit + offsets[k]) @(posedge clk_i);
       tb_top.u_dma.queue_directed(1'b1, {RaceWord[31:5], 5'd0});
       want = tb_top.u_dma.directed_q[$].data[0][32*RaceWord[4:2]+:32];
@@ -542,15 +529,13 @@ module smg_tb_cases_scrub
     for (int k = 2; k < 4; k++) begin
       longint visit;
       word_t  want;
-      word_t  unused;
       tb_top.u_apb.halt(ok);
       if (!ok) return;
       visit = next_visit(calibrated);
-      want  = $urandom();
+      want = $urandom();
+      started = cycle;
       tb_top.u_apb.write(DBG_MEMADDR, RaceWord);
-      while (cycle < visit - 3) @(posedge clk_i);
-      flip(RaceNeighbour, 17);
-      flip(RaceWord, 30 - k);
+      race_flips(visit, 26 - k);
       while (cycle < visit + offsets[k] - 3) @(posedge clk_i);
       race_newest = want;
       race_landed = 1'b0;
@@ -565,21 +550,23 @@ module smg_tb_cases_scrub
             want
             ));
       race_debug_met = 1'b1;
+      if (neighbour_clean_at > started) calibrated = neighbour_clean_at;
       tb_top.resume_core();
     end
     race_watch = 1'b0;
+    neighbour_watch = 1'b0;
     $display(
         "%s: the race word never went back over two stores, two DMA writes and two debug writes",
         test_name);
   endtask
 
-  // DMA write beats seen at the slave port: last value of each word before and after a cycle
+  // DMA write beats seen at the slave port: last value of each byte before and after a cycle
   bit dma_watch = 1'b0;
   longint dma_split = 0;
   word_t aw_addr[$];
   int w_beat = 0;
-  word_t val_before[word_t];
-  word_t val_after[word_t];
+  byte unsigned val_before[word_t];
+  byte unsigned val_after[word_t];
 
   always @(posedge clk_i) begin
     if (dma_watch) begin
@@ -587,10 +574,10 @@ module smg_tb_cases_scrub
       if (dma_req_i.w_valid && dma_rsp_i.w_ready && aw_addr.size() != 0) begin
         word_t base;
         base = {aw_addr[0][31:5], 5'd0} + 32 * w_beat;
-        for (int w = 0; w < VEC_WORDS; w++) begin
-          if (dma_req_i.w.strb[4*w+:4] != 4'hF) continue;
-          if (cycle > dma_split) val_after[base+4*w] = dma_req_i.w.data[32*w+:32];
-          else val_before[base+4*w] = dma_req_i.w.data[32*w+:32];
+        for (int b = 0; b < 32; b++) begin
+          if (!dma_req_i.w.strb[b]) continue;
+          if (cycle > dma_split) val_after[base+b] = dma_req_i.w.data[8*b+:8];
+          else val_before[base+b] = dma_req_i.w.data[8*b+:8];
         end
         w_beat++;
         if (dma_req_i.w.last) begin
@@ -641,19 +628,25 @@ module smg_tb_cases_scrub
       word_t value;
       value = tb_top.dmem_peek(a);
       if (!clean(a)) wrong++;
-      else if (val_after.exists(a)) begin
-        if (value != val_after[a]) lost++;
-      end else if (val_before.exists(a)) begin
-        if (value == val_before[a] && value != 0) kept++;
-        else if (value != 0) wrong++;
-      end else if (value != 0) wrong++;
+      for (int b = 0; b < 4; b++) begin
+        byte unsigned seen;
+        seen = value[8*b+:8];
+        if (val_after.exists(a + b)) begin
+          if (seen != val_after[a+b]) lost++;
+        end else if (val_before.exists(a + b)) begin
+          if (seen == val_before[a+b] && seen != 0) kept++;
+          else if (seen != 0) wrong++;
+        end else if (seen != 0) wrong++;
+      end
     end
     $display(
-        "%s: %0d words written after the sweep, %0d before it of which %0d survived; %0d lost, %0d wrong",
+        "%s: %0d bytes written after the sweep, %0d before it of which %0d survived; %0d lost, %0d wrong",
         test_name, val_after.size(), val_before.size(), kept, lost, wrong);
-    check(lost == 0, $sformatf("%0d DMA writes granted after the sweep were lost", lost));
+    check(lost == 0, $sformatf("%0d bytes of DMA writes granted after the sweep were lost", lost));
     check(wrong == 0, $sformatf(
-          "%0d words of bank 3 hold neither zero nor their DMA value, or bad check bits", wrong));
+          "%0d words or bytes of bank 3 hold neither zero nor their DMA value, or bad check bits",
+          wrong
+          ));
     results_at_end();
   endtask
 
@@ -674,10 +667,6 @@ module smg_tb_cases_scrub
     check(bad == 0, $sformatf(
           "the sweep over pending repairs zeroed every row (%0d rows not zero)", bad));
     check(clean(MARK_ADDR), "the mark word has its check bits");
-
-    // the sweep zeroed the committed stores before it
-    shadow.delete();
-    for (int b = 0; b < 4; b++) shadow[MARK_ADDR+b] = b == 0 ? 8'd2 : 8'd0;
   endtask
 
   // rows of the memory at the reset
@@ -704,6 +693,13 @@ module smg_tb_cases_scrub
     return n;
   endfunction
 
+  // the filled words as the stores left them, taken at mark 1 before a sweep clears the shadow
+  word_t fill_value[FillWords];
+
+  function automatic void fill_expected();
+    for (int i = 0; i < FillWords; i++) fill_value[i] = dmem_expected_word(FillBase + 4 * i);
+  endfunction
+
   // filled words hold their store or zero, with matching check bits, when no flip is left
   function automatic int fill_torn(bit flipped);
     int n;
@@ -714,8 +710,8 @@ module smg_tb_cases_scrub
       a = FillBase + 4 * i;
       value = tb_top.dmem_peek(a);
       if (flipped) begin
-        if (stored_value(a) != dmem_expected_word(a) && stored_value(a) != 0) n++;
-      end else if (!clean(a) || (value != 0 && value != dmem_expected_word(a))) n++;
+        if (stored_value(a) != fill_value[i] && stored_value(a) != 0) n++;
+      end else if (!clean(a) || (value != 0 && value != fill_value[i])) n++;
     end
     return n;
   endfunction
@@ -733,6 +729,7 @@ module smg_tb_cases_scrub
 
   // a core reset in mid-repair or mid-sweep, then the same program again from boot
   task automatic run_reset(bit in_repair);
+    longint halts_before;
     word_t value;
     word_t probe;
     longint waited;
@@ -740,6 +737,7 @@ module smg_tb_cases_scrub
     bit ok;
     wait_mark(1, 20000, ok);
     if (!ok) return;
+    fill_expected();
     if (in_repair) begin
       flip_fill(5);
       waited = -1;
@@ -785,11 +783,16 @@ module smg_tb_cases_scrub
     tb_top.u_dma.forget();
     for (int b = 0; b < 64; b++) tb_top.u_dma.unknown[probe+b] = 1'b1;
     tb_top.u_apb.set_halt_on_reset(1'b1);
+    halts_before = halts;
     tb_top.release_core();
     @(posedge clk_i);
     #1ps;
     check(dma_req_i.ar_valid, "a DMA read is presented in the first cycle after rst_ni");
-    tb_top.wait_halted(400, ok);
+    ok = 1'b0;
+    for (int i = 0; i < 400 && !ok; i++) begin
+      @(posedge clk_i);
+      ok = halts > halts_before && halted_i;
+    end
     check(ok, "the core halts on reset");
     for (int i = 0; i < 100 && !release_seen; i++) @(posedge clk_i);
     check(release_seen, "the DMA read of the first cycle is answered");
@@ -833,10 +836,6 @@ module smg_tb_cases_scrub
       "case_ecc_reset_sweep": run_reset(1'b0);
       default: ;
     endcase
-    if (name.substr(0, 8) == "case_ecc_") begin
-      check(smg_scrub_stand_ins() == 0, $sformatf(
-            "the model took every flip (%0d went to the stand-in)", smg_scrub_stand_ins()));
-    end
   end
 
 endmodule

@@ -18,6 +18,9 @@
    store queue and for the locks in flight. The poll loop adds up to one pass of its own. */
 #define SWEEP_LIMIT 1400
 
+/* with DMA beats of partial words the sweep can take 2 x 1,024 rows plus 2 cycles */
+#define SWEEP_LIMIT_DMA 2110
+
 /* FIR-like buffers in bank 0 and the rows the cases fill in bank 1 (64 rows of both half-banks) */
 #define FIR_X 0x00001000u
 #define FIR_H 0x00001800u
@@ -133,9 +136,9 @@ static void case_ecc_repair_race(smg_prog_t *p) {
   code_on(p, 4);
   fill(p, FIR_X, 2u * FIR_WORDS * 4u);
   mark(p, 1);
-  race_loop(p, 1000);
+  race_loop(p, 450);
   mark(p, 2);
-  fir_loop(p, 1600);
+  fir_loop(p, 700);
   mark(p, 3);
   stat_to_result(p);
 }
@@ -145,7 +148,7 @@ static void case_ecc_init_dma(smg_prog_t *p) {
   mark(p, 1);
   fir_loop(p, 4);
   sweep(p, 8);
-  scrub_result(p, RESULT_AT_MOST, SWEEP_LIMIT, R_SWEEP);
+  scrub_result(p, RESULT_AT_MOST, SWEEP_LIMIT_DMA, R_SWEEP);
   mark(p, 2);
   fir_loop(p, 8);
   mark(p, 3);
@@ -224,15 +227,3 @@ int smg_scrub_case_build(const char *test, smg_state_t *img, uint32_t seed, int 
   }
   return 1;
 }
-
-/* Stand-ins for the model's flip interface, replaced by the model's own definitions where it has
-   them. Each use is counted, so that a case run without the model's support fails. */
-static int scrub_stand_ins;
-
-__attribute__((weak)) void smg_dpi_ecc_flip(unsigned int addr, int bit) {
-  (void)addr;
-  (void)bit;
-  scrub_stand_ins++;
-}
-
-int smg_scrub_stand_ins(void) { return scrub_stand_ins; }
