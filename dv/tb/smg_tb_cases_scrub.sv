@@ -135,9 +135,9 @@ module smg_tb_cases_scrub
     return corrected(tb_top.dmem_peek(addr), chk_word(addr));
   endfunction
 
-  // bit 0 to 31 a data bit, 32 to 38 a check bit; the model is told
+  // bit 0 to 31 a data bit, 32 to 38 a check bit; the model is told that patrol may meet it
   function automatic void flip(word_t addr, int bit_index);
-    tb_top.ecc_flip(addr, bit_index);
+    tb_top.ecc_flip(addr, bit_index, 1'b0);
   endfunction
 
   // check bits of every row from its data, as a write would leave them
