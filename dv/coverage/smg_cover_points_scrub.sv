@@ -33,9 +33,7 @@ module smg_cover_points_scrub (
 `ifdef SMG_TB_ECC_RTL
   // the corrected-error output while the core runs
   CeWhileRunning_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      tb_top.u_core.ecc_ce_o
-  ) && !halted_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(tb_top.ecc_ce) && !halted_i);
 `endif
 
 endmodule
@@ -45,3 +43,47 @@ bind tb_top smg_cover_points_scrub u_cover_points_scrub (
     .rst_ni  (rst_n),
     .halted_i(halted)
 );
+
+`ifdef SMG_TB_ECC_RTL
+// the half-bank arbiter under the scrub cases, through its ports
+module smg_cover_points_arb_scrub
+  import smg_mem_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  sq_req_i,
+    input logic                  dma_req_i,
+    input logic                  sweep_req_i,
+    input logic [REQUESTERS-1:0] gnt_o,
+    input logic                  repair_write_o,
+    input logic                  lock_o
+);
+
+  // a store or DMA write waits through the locked cycle of a repair
+  RepairLockAgainstWrite_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) repair_write_o && (sq_req_i || dma_req_i));
+
+  // DMA served in its due slot while the half-bank sweeps
+  DmaInSweep_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_req_i && gnt_o[REQ_DMA]);
+
+  // a core reset in a held lock and in a sweep
+  ResetInLock_C :
+  cover property (@(posedge clk_i) $fell(rst_ni) && $past(lock_o));
+
+  ResetInSweepRow_C :
+  cover property (@(posedge clk_i) $fell(rst_ni) && $past(sweep_req_i));
+
+endmodule
+
+bind smg_bank_arb smg_cover_points_arb_scrub u_cover_points_scrub (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .sq_req_i      (sq_req_i),
+    .dma_req_i     (dma_req_i),
+    .sweep_req_i   (sweep_req_i),
+    .gnt_o         (gnt_o),
+    .repair_write_o(repair_write_o),
+    .lock_o        (lock_o)
+);
+`endif
