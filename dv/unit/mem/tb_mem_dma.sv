@@ -85,16 +85,17 @@ module tb_mem_dma;
   end
 
   smg_dma_slave u_dma (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .axi_req_i(axi_req),
-      .axi_rsp_o(axi_rsp),
-      .dma_req_o(dma_req),
-      .dma_gnt_i(dma_gnt),
-      .dma_rsp_i(dma_rsp),
-      .tcm_req_o(tcm_req),
-      .tcm_gnt_i(tcm_gnt),
-      .tcm_rsp_i(tcm_rsp)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .axi_req_i   (axi_req),
+      .axi_rsp_o   (axi_rsp),
+      .dma_req_o   (dma_req),
+      .dma_gnt_i   (dma_gnt),
+      .dma_rsp_i   (dma_rsp),
+      .dma_wr_err_i(dma_wr_err),
+      .tcm_req_o   (tcm_req),
+      .tcm_gnt_i   (tcm_gnt),
+      .tcm_rsp_i   (tcm_rsp)
   );
 
   // models, written in grant order

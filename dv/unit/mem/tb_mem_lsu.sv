@@ -68,8 +68,8 @@ module tb_mem_lsu;
   dma_req_t dma_req;
   logic dma_gnt;
   dma_rsp_t dma_rsp;
-  row_chk_t [1:0][1:0] port_rchk;
-  ecc_evt_t [1:0] ecc_evt;
+  row_chk_t [1:0][1:0] port_rchk_ram;
+  ecc_evt_t [1:0] mem_ecc_evt;
   logic init_busy, dma_wr_err;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
@@ -146,31 +146,32 @@ module tb_mem_lsu;
       .ecc_ctrl_i     ('0),
       .init_start_i   (1'b0),
       .init_busy_o    (init_busy),
-      .port_rchk_o    (port_rchk),
+      .port_rchk_o    (port_rchk_ram),
       .rep_i          ('0),
-      .ecc_evt_o      (ecc_evt),
+      .ecc_evt_o      (mem_ecc_evt),
       .dma_wr_err_o   (dma_wr_err)
   );
 
   // with EN clear the memory reports nothing
   always @(negedge clk) begin
     if (rst_n) begin
-      check(ecc_evt == '0 && !dma_wr_err && !init_busy && !dma_rsp.err,
-            "no error report with EN clear");
+      check(mem_ecc_evt == '0 && !dma_wr_err && !init_busy && !dma_rsp.err,
+            "no error report from the memory with EN clear");
     end
   end
 
   smg_dma_slave u_dma (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .axi_req_i(axi_req),
-      .axi_rsp_o(axi_rsp),
-      .dma_req_o(dma_req),
-      .dma_gnt_i(dma_gnt),
-      .dma_rsp_i(dma_rsp),
-      .tcm_req_o(tcm_req),
-      .tcm_gnt_i(1'b0),
-      .tcm_rsp_i('0)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .axi_req_i   (axi_req),
+      .axi_rsp_o   (axi_rsp),
+      .dma_req_o   (dma_req),
+      .dma_gnt_i   (dma_gnt),
+      .dma_rsp_i   (dma_rsp),
+      .dma_wr_err_i(dma_wr_err),
+      .tcm_req_o   (tcm_req),
+      .tcm_gnt_i   (1'b0),
+      .tcm_rsp_i   ('0)
   );
 
   // Check bits are made here from the data the memory returns, and the bits of ecc_flip are
