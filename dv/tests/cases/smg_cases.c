@@ -782,6 +782,8 @@ static const case_entry_t cases[] = {
 int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en) {
   int kernel = hfp_kernel_build(test, img, seed, fpu_en, icache_en);
   if (kernel != 1) return kernel;
+  int scrub = smg_scrub_case_build(test, img, seed, fpu_en, icache_en);
+  if (scrub != 1) return scrub;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (strcmp(test, cases[i].name)) continue;
     smg_prog_t p;

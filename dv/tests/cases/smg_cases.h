@@ -82,6 +82,9 @@ int hfp_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_
 int smg_fir_fp16_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
 int smg_fir_bf16_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
 
+/* the scrub-side cases of the data-memory code; 1 for a name that is not one of them */
+int smg_scrub_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
+
 /* checks of the half-precision cases, read by the testbench over DPI */
 #ifdef __cplusplus
 extern "C" {
