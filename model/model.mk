@@ -22,8 +22,10 @@ define model_run
 endef
 
 .PHONY: model model-tools model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
+.PHONY: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
 
 model: model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
+model: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
 
 model-tools:
 	@command -v $(RUMUR) > /dev/null || { apt-get update && apt-get install -y rumur; }
@@ -47,3 +49,14 @@ model-pipeline-plan-rule: model-tools
 # DAB clear taken from the RAM write one cycle after the grant
 model-messages-late-clear: model-tools
 	$(call model_run,dmem_messages,s/ClearAtGrant: true;/ClearAtGrant: false;/,DAB hit on a fill that is stale or gone)
+
+model-scrub: model-tools
+	$(call model_run,dmem_scrub,,)
+
+# a repair granted whatever DMA has waited
+model-scrub-repair-ignores-dma: model-tools
+	$(call model_run,dmem_scrub,s/RepairWaitsForDma: true;/RepairWaitsForDma: false;/,DMA waits within its bound)
+
+# the sweep started while the half-bank holds a lock
+model-scrub-sweep-in-lock: model-tools
+	$(call model_run,dmem_scrub,s/SweepWaitsForLocks: true;/SweepWaitsForLocks: false;/,a lock is in progress when the sweep starts)
