@@ -23,9 +23,11 @@ endef
 
 .PHONY: model model-tools model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 .PHONY: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
+.PHONY: model-sweep model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
 
 model: model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 model: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
+model: model-sweep model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
 
 model-tools:
 	@command -v $(RUMUR) > /dev/null || { apt-get update && apt-get install -y rumur; }
@@ -60,3 +62,21 @@ model-scrub-repair-ignores-dma: model-tools
 # the sweep started while the half-bank holds a lock
 model-scrub-sweep-in-lock: model-tools
 	$(call model_run,dmem_scrub,s/SweepWaitsForLocks: true;/SweepWaitsForLocks: false;/,a lock is in progress when the sweep starts)
+
+model-sweep: model-tools
+	$(call model_run,dmem_sweep,,)
+
+model-sweep-repair-ignores-dma: model-tools
+	$(call model_run,dmem_sweep,s/RepairWaitsForDma: true;/RepairWaitsForDma: false;/,DMA waits within its bound)
+
+# the sweep started in a lock, with the start check left out to show the cost
+model-sweep-start-in-lock: model-tools
+	$(call model_run,dmem_sweep,s/SweepWaitsForLocks: true;/SweepWaitsForLocks: false;/;s/assert !anyLock/-- assert !anyLock/,a half-bank.s sweep ends within its bound)
+
+# partial DMA writes granted at their usual rank from INIT to the sweep start
+model-sweep-pending-locks: model-tools
+	$(call model_run,dmem_sweep,s/PendingLocksDue: true;/PendingLocksDue: false;/,the sweep starts within its bound)
+
+# a sweep bound of 5/3 x rows when every DMA beat is partial
+model-sweep-slow-figure: model-tools
+	$(call model_run,dmem_sweep,s/SweepLimit: 12;/SweepLimit: 10;/,a half-bank.s sweep ends within its bound)
