@@ -23,11 +23,11 @@ endef
 
 .PHONY: model model-tools model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 .PHONY: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
-.PHONY: model-sweep model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
+.PHONY: model-sweep model-sweep-whole-words model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
 
 model: model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 model: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
-model: model-sweep model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
+model: model-sweep model-sweep-whole-words model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
 
 model-tools:
 	@command -v $(RUMUR) > /dev/null || { apt-get update && apt-get install -y rumur; }
@@ -65,6 +65,10 @@ model-scrub-sweep-in-lock: model-tools
 
 model-sweep: model-tools
 	$(call model_run,dmem_sweep,,)
+
+# whole-word DMA only, against a bound of rows + rows / 3
+model-sweep-whole-words: model-tools
+	$(call model_run,dmem_sweep,s/SweepLimit: 12;/SweepLimit: 8;/;s/    beat | (k = WholeWords & b = 0 & !overlap)/    k = WholeWords \& (beat | b = 0 \& !overlap)/,)
 
 model-sweep-repair-ignores-dma: model-tools
 	$(call model_run,dmem_sweep,s/RepairWaitsForDma: true;/RepairWaitsForDma: false;/,DMA waits within its bound)
