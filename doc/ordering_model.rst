@@ -269,3 +269,274 @@ DAB fill read before a write and installed after it
    between the store and the second load. The DMA variant is covered in the
    load-store unit's own test (test-mem-lsu), where DMA rewrites the rows of
    streaming DAB loads.
+
+Scrub and sweep models
+----------------------
+
+Error correction adds two writers to every half-bank. The scrub unit's
+repair is a locked read-modify-write of one row, and the INIT sweep writes
+zero rows under a row counter of its own. Two further models check them with
+the existing writers (store drains, DMA whole-word writes and DMA
+read-modify-writes). ``dmem_scrub.m`` keeps data and checks order in one
+half-bank. ``dmem_sweep.m`` keeps only grant timing, which lets it have two
+half-banks and longer sweeps. Both are run by ``make model``.
+
+Data model
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Size and behaviour
+   * - Half-bank
+     - 2 rows of one word. The grant is registered and the RAM is addressed
+       in the next cycle. A lock (a DMA read-modify-write or a repair)
+       grants nobody in the cycle after its grant and writes in the cycle
+       after that.
+   * - Words
+     - One bit per 16-bit half. The watched word (row 0) also has an error
+       state: clean, one flipped bit (CE) or two (UE). A bit can flip in
+       any cycle, and every write leaves the word clean.
+   * - Core port 0
+     - Word loads of either row, raised until granted.
+   * - Store queue
+     - 2 entries, drained oldest first. Urgent when full or when the load
+       or the DMA beat overlaps the oldest entry. A debug write enters the
+       queue like a store, so it is a store commit in the model.
+   * - DMA port
+     - One beat at a time: a read, a whole-word write, or a partial write
+       of the upper half of the watched word. A new beat can be presented
+       in the cycle after a grant, which includes the locked cycle of its
+       own read-modify-write.
+   * - Scrub unit
+     - A patrol read of row 0 can be raised in any cycle in which none
+       waits. The repair slot is filled by a DMA or patrol read that finds
+       a CE, in the cycle after its RAM access, and by a load error report
+       in any cycle. A request expires one cycle after it is raised. A
+       repair writes its word only when its locked read finds a CE.
+   * - Sweep
+     - INIT is accepted when the store queue is empty. It empties the
+       repair slot, and the sweep starts in the first cycle in which no
+       half-bank holds a lock. Patrol reads and repairs are not requested
+       from INIT until the sweep ends.
+   * - Ghost memory
+     - Updated at each write grant, in grant order. A sweep grant writes
+       zero. A partial write whose word turns out to be UE is taken back
+       when the merge reads it, because that word is left as it was.
+
+The load error report stands for a load or debug read whose CE is reported
+when its line leaves E4, some cycles after the read, so the slot can take
+any row at any time and the row may have been written since.
+
+Timing model
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Size and behaviour
+   * - Half-banks
+     - Two, with 6 rows each for the sweep, and no data.
+   * - Core ports and store queue
+     - One input per half-bank, chosen afresh every cycle: idle, a
+       request that ranks above DMA, or an urgent store.
+   * - DMA port
+     - One beat at a time to either half-bank, of whole or partial words,
+       with or without an overlap that holds it until it is due.
+   * - Scrub unit
+     - A patrol read and a repair, each to either half-bank, which expire
+       in any later cycle.
+   * - Sweep
+     - As in the data model, all half-banks starting together.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Data
+     - Timing
+   * - A repair writes back the value of the last write granted before it,
+       with only the flipped bit removed
+     - yes
+     -
+   * - Every read (load, DMA read, patrol read, merge and repair read)
+       returns the latest write granted before it, and the RAM equals the
+       ghost memory whenever no write is in flight
+     - yes
+     -
+   * - One RAM access a cycle, none in a locked cycle
+     - yes
+     -
+   * - DMA waits at most 3 cycles for a grant
+     - yes
+     - yes
+   * - When a half-bank's sweep writes its last row, every row is zero
+       except a row written by DMA after its own sweep write
+     - yes
+     -
+   * - No half-bank holds a lock when the sweep starts, no repair is
+       granted from INIT until the sweep ends, and a DMA lock in a sweeping
+       half-bank is granted only in its due slot
+     - yes
+     - yes
+   * - The sweep starts within 2 cycles of INIT
+     - yes
+     - yes
+   * - A half-bank's sweep ends within 2 x rows cycles of its start
+     - yes
+     - yes
+
+Whether a DMA write granted during the sweep survives follows from the
+ghost memory. It survives when its row was swept before its grant and is
+zeroed otherwise, and the sweep-end check above then holds.
+
+Left out
+~~~~~~~~
+
+The data model has one half-bank, because two made it run past five
+minutes. The timing model covers what needs two (the lock check at the
+sweep start and DMA beats that alternate between half-banks), without data.
+Neither model has the DAB, port 1, the store queue's age rule (so store
+waits are not bounded here), EN clear, the patrol order and its interval
+timer, or core reset. Patrol reads may be raised in any cycle instead of
+once a slot, which includes every real timing. INIT is accepted only while
+no sweep is pending or running. Only the watched word takes errors and
+partial writes.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+   * - ``dmem_scrub.m``
+     - 694,771
+     - 8,458,220
+     - 20 s
+   * - ``dmem_sweep.m``
+     - 44,945
+     - 5,678,640
+     - 8 s
+   * - ``dmem_sweep.m``, whole-word DMA only
+     - 7,324
+     - 665,181
+     - 1 s
+
+They were measured with ``make model`` (targets ``model-scrub``,
+``model-sweep`` and ``model-sweep-whole-words``, 2 verifier threads) on the
+same machine as the models above. The whole target, with all the variants
+that must fail, took 5 minutes. The rules of the specification failed
+two properties of the timing model, the sweep's start bound and its length
+bound for partial DMA writes. The models run with rules 12 and 13 below and
+find no error. The data model runs with the specification's rules as they
+stand, because with one half-bank the time between INIT and the sweep start
+is always a locked cycle, so rule 12 changes nothing there.
+
+Rules settled by the scrub and sweep models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+12. From INIT until the sweep starts, a DMA partial-word write is granted
+    only when DMA has waited three cycles, as during the sweep. The sweep
+    then starts within 2 cycles of INIT.
+13. A half-bank's sweep ends within HB_ROWS + ceil(HB_ROWS / 3) cycles
+    of the sweep start when DMA writes whole words (checked at 6 rows by
+    ``model-sweep-whole-words``), and within 2 x HB_ROWS cycles when every
+    DMA beat is partial. The beat that
+    follows a partial write is presented in the locked cycle and counts
+    it as waiting, so a due slot and its lock take 2 of every 4 cycles.
+14. A CE found during the sweep, by a DMA read in its due slot or by a
+    load in a half-bank whose sweep has ended, fills the repair slot as
+    usual. The repair is requested once the sweep ends, and if its row was
+    zeroed meanwhile it finds no CE and writes nothing.
+
+Scrub and sweep counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make model`` runs each variant below and fails if its counterexample is
+no longer found. Cycle 0 is the first cycle of the trace.
+
+Repair granted whatever DMA has waited
+   Target ``model-scrub-repair-ignores-dma`` (and
+   ``model-sweep-repair-ignores-dma``). A DMA read of row 0 has waited 2
+   cycles when an expired repair of row 0 is granted (cycle 0). Cycle 1 is
+   the repair's locked cycle, so DMA, due in cycle 1, is granted in cycle
+   2 after waiting 4 cycles.
+
+   Test: preload one flipped bit in a word of row 0 of half-bank 0, set EN
+   and SCRUB with ILOG 4, and issue single-beat DMA reads of that row back
+   to back while core port 0 loads from the same half-bank every cycle.
+   Expected: every DMA beat is granted within 4 cycles of reaching the data
+   memory, and the row is repaired.
+
+Sweep started during a lock
+   Target ``model-scrub-sweep-in-lock``. A DMA partial write is granted in
+   the cycle in which INIT is accepted, and the sweep starts in the locked
+   cycle that follows. The start check fails.
+
+   Target ``model-sweep-start-in-lock`` leaves out the start check and
+   shows the cost. A repair granted with DMA at wait 1 locks cycle 0, in
+   which the sweep starts. DMA is due in cycle 1 with a partial write,
+   which locks cycle 2, and partial writes then take every fourth cycle
+   and the one after. A half-bank's sweep of 6 rows takes 13 cycles, one
+   more than rule 13 allows.
+
+   Test: write INIT with an MTS while a partial-word DMA write stream runs
+   into one half-bank. Expected: INIT_BUSY clears within
+   2 + 2 x HB_ROWS cycles of the MTS commit.
+
+Partial DMA writes hold off the sweep start
+   Target ``model-sweep-pending-locks``, found with the specification's
+   rules, in which a DMA partial write is granted at its usual rank until
+   the sweep starts. A burst whose beats alternate between the two
+   half-banks of a bank keeps a lock in one of them in every cycle.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Cycle
+        - Half-bank 0 (even)
+        - Half-bank 1 (odd)
+      * - 0
+        - INIT accepted
+        - partial write of row r granted
+      * - 1
+        - partial write of row r + 1 granted
+        - locked, sweep waiting
+      * - 2
+        - locked, sweep waiting
+        - partial write of row r + 1 granted
+      * - 3
+        - partial write of row r + 2 granted
+        - locked, sweep waiting
+
+   The pattern repeats for as long as the beats arrive, so the sweep does
+   not start and INIT_BUSY stays set. Rule 12 fixes it.
+
+   Test: a DMA write burst of 256 beats, every beat with strobes
+   0x3333_3333 (the low half of each word), into bank 1 with the beats
+   arriving back to back, and an MTS that sets INIT after the tenth beat.
+   Expected: INIT_BUSY clears within 2 + 2 x HB_ROWS cycles of the MTS
+   commit while the burst is still running.
+
+Sweep length with partial DMA writes
+   Target ``model-sweep-slow-figure``, found with the specification's
+   bound of 5/3 x HB_ROWS cycles, which assumes that DMA's wait starts
+   after the lock. A half-bank of 6 rows sweeps row 0 in cycle 0. A DMA
+   partial write, due, is granted in cycle 1 and locks cycle 2. Rows 1 and
+   2 follow. The next partial beat, presented in cycle 2, is due and
+   granted in cycle 5 and locks cycle 6. Rows 3 and 4 take cycles 7 and 8,
+   DMA takes cycle 9 and row 5 cycle 10, 11 cycles against a bound of 10.
+   Rule 13 gives the bound.
+
+   Test: the INIT sweep with a DMA stream of partial-word writes into one
+   half-bank. Expected: that half-bank's sweep ends within 2 x HB_ROWS
+   cycles, and every DMA beat is granted within 4 cycles.
