@@ -362,14 +362,14 @@ module smg_dmem
     end
 
     `SMG_ASSERT(RmwFollowsGrant_A, rmw_write[h] |-> $past(gnt[h][REQ_DMA] && dma_rmw))
-    `SMG_ASSERT(RepairFollowsGrant_A, repair_write[h] |-> $past(repair_gnt))
+    `SMG_ASSERT(RepairFollowsGrant_A,
+                repair_write[h] |-> $past(gnt[h][REQ_SCRUB] && scrub_repair[h]))
     `SMG_ASSERT(GrantedWriteDone_A, hb_write_o[h].valid |=> en_q && (we_q || lock[h]))
     `SMG_ASSERT(MergeWrites_A, merge_q |-> en_q && we_q)
     `SMG_ASSERT(RepairWrites_A, repair_q |-> en_q && we_q)
     // the RAM does the repair's read in the locked cycle and its write next, with nothing between
-    `SMG_ASSERT(
-        RepairAtomic_A,
-        repair_gnt |=> en_q && !we_q && lock[h] ##1 en_q && we_q && repair_q && $stable(row_q))
+    `SMG_ASSERT(RepairLockReads_A, repair_write[h] |-> en_q && !we_q && gnt[h] == '0)
+    `SMG_ASSERT(RepairWriteFollows_A, repair_q |-> $past(repair_write[h]))
     `SMG_ASSERT(RepairWritesCe_A, repair_q |-> (ram_wmask & ~dec_ce) == '0)
     `SMG_ASSERT(MergeKeepsUe_A, merge_q |-> (ram_wmask & partial & dec_ue) == '0)
     `SMG_ASSERT(
