@@ -217,6 +217,7 @@ module tb_mem_scrub;
     bmask_t      strb;
     bit          write;
     row_data_t   data;
+    bit          known;
   } dma_done_t;
 
   dma_op_t dma_todo[$];
@@ -347,7 +348,8 @@ module tb_mem_scrub;
               row: dma_todo[0].row,
               strb: dma_todo[0].strb,
               write: dma_todo[0].write,
-              data: dma_todo[0].data
+              data: dma_todo[0].data,
+              known: 1'b0
           };
           if (d.write) begin
             if (ref_on) begin
@@ -356,8 +358,8 @@ module tb_mem_scrub;
               end
             end
           end else begin
-            d.data = ref_row[d.hb][d.row];
-            if (!(ref_on && ref_known[d.hb][d.row])) d.data = 'x;
+            d.data  = ref_row[d.hb][d.row];
+            d.known = ref_on && ref_known[d.hb][d.row];
             dma_reads.push_back(d);
           end
           if (u_dmem.sweep_req[d.hb]) sweep_rows_dma++;
@@ -379,7 +381,7 @@ module tb_mem_scrub;
         if (dma_reads.size() != 0) begin
           d = dma_reads.pop_front();
           check(cyc == d.cyc + 2, "DMA read data two cycles after the grant");
-          if (!$isunknown(d.data)) begin
+          if (d.known) begin
             check(dma_rsp.data == d.data && !dma_rsp.err, $sformatf(
                   "DMA read of half-bank %0d row %0d", d.hb, d.row));
           end
@@ -435,6 +437,10 @@ module tb_mem_scrub;
     rep = '{valid: 1'b1, hb: hb_idx_t'(h), row: row_t'(row)};
     @(negedge clk);
     rep = '0;
+  endtask
+
+  task automatic begin_test(string name);
+    $display("%0t: %s", $time, name);
   endtask
 
   task automatic clear_logs();
@@ -1029,14 +1035,23 @@ module tb_mem_scrub;
     check_all_zero("idle sweep");
     $display("idle sweep: %0d cycles", took);
 
+    begin_test("patrol order and timing, INTERVAL 16");
     test_patrol(4);
+    begin_test("patrol order and timing, INTERVAL 64");
     test_patrol(6);
+    begin_test("patrol finds and repairs");
     test_patrol_repair();
+    begin_test("repair slot full");
     test_slot_full();
+    begin_test("repairs racing writes");
     test_race();
+    begin_test("DMA reads and merges");
     test_dma_ecc();
+    begin_test("INIT under DMA");
     test_init_dma(1'b0);
+    begin_test("INIT under DMA beside a repair");
     test_init_dma(1'b1);
+    begin_test("resets in mid-repair and mid-sweep");
     test_reset();
 
     $display("%0d passed, %0d failed", passed, failed);

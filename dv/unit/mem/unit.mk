@@ -61,3 +61,4 @@ test-mem-verilator:
 	$(call mem_vl_run,$(MEM_SQ_SOURCES),tb_mem_sq)
 	$(call mem_vl_run,$(MEM_LSU_SOURCES),tb_mem_lsu)
 	$(call mem_vl_run,$(MEM_DMA_SOURCES),tb_mem_dma)
+	$(call mem_vl_run,$(MEM_SCRUB_SOURCES),tb_mem_scrub)
