@@ -241,7 +241,8 @@ module smg_dmem
         .rdata_o(rdata[h])
     );
 
-    // check bits, read and written beside the data; the top byte is written zero
+    // check bits, read and written beside the data. The unused top byte is written zero with any
+    // write, taken from the registered mask to keep the decoders off its enables.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [CHK_ROW_W-1:0] chk_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -250,7 +251,7 @@ module smg_dmem
     for (genvar w = 0; w < ROW_WORDS; w++) begin : g_chk_mask
       assign chk_wmask[w*ECC_W+:ECC_W] = {ECC_W{ram_wmask[w]}};
     end
-    assign chk_wmask[CHK_ROW_W-1:CHK_USED_W] = {(CHK_ROW_W - CHK_USED_W) {|ram_wmask}};
+    assign chk_wmask[CHK_ROW_W-1:CHK_USED_W] = {(CHK_ROW_W - CHK_USED_W) {|wmask_q}};
     assign chk_wdata = CHK_ROW_W'(ram_wchk);
     assign rchk[h] = chk_rdata[CHK_USED_W-1:0];
 
