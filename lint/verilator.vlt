@@ -4,10 +4,9 @@ lint_off -rule UNUSEDPARAM -file "*/smg_pkg.sv"
 // the assertion macros disable on the asynchronous reset, which is not a data path
 lint_off -rule SYNCASYNCNET
 
-// the core leaves these two unread in simulation: the testbench reads the record through its
-// monitor in the commit unit, and the load-store unit testbench reads the store queue state
+// the core leaves the record unread in simulation: the testbench reads it through its monitor in
+// the commit unit
 lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'rec'*"
-lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'sq_empty'*"
 
 // Waivers below serve the synthesis view, where assertions are compiled out. None of them leaves
 // logic without a reader: the signal behind each is read elsewhere in the same or the parent unit.
@@ -61,10 +60,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/smg_fetch.sv" -match "*'boot_addr_i'*"
 
 // the block behind the head is read for its words, range and flags; the head gives the address
 lint_off -rule UNUSEDSIGNAL -file "*/smg_fetch_align.sv" -match "*'next'*"
-
-// the data memory's check-bit, error and sweep outputs, which the core leaves unread until the
-// load-store unit, the DMA slave and the error-control registers take them
-lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dmem_init_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dmem_port_rchk'*"
-lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dmem_ecc_evt'*"
-lint_off -rule UNUSEDSIGNAL -file "*/smg_core.sv" -match "*'dma_wr_err'*"

@@ -226,8 +226,19 @@ module smg_commit
     bp_hit &= e4_q.valid && !bp_skip_q;
   end
 
-  // the external access goes once nothing else can stop the line
-  assign e4_unc_go_o = e4_q.valid && |e4_q.unc && !halted_q && !bp_hit && !fault_pre_axi.valid;
+  // the external access goes once nothing else can stop the line; a load of the line that read an
+  // uncorrectable word stops it too, so a line that faults makes no access outside the core
+  logic memerr_any;
+
+  always_comb begin
+    memerr_any = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      memerr_any |= e4_fault_i[p].valid && e4_fault_i[p].cause == EXC_MEMERR;
+    end
+  end
+
+  assign e4_unc_go_o = e4_q.valid && |e4_q.unc && !halted_q && !bp_hit && !fault_pre_axi.valid &&
+      !memerr_any;
 
   // events at the line boundary
 

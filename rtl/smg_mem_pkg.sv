@@ -116,25 +116,15 @@ package smg_mem_pkg;
   // With en clear the stored bits pass unchanged and nothing is reported.
   function automatic ecc_dec_t ecc_decode(word_t data, ecc_t check, logic en);
     ecc_dec_t dec;
-    dec.syn   = ecc_encode(data) ^ check;
-    dec.data  = data;
-    dec.check = check;
-    dec.ce    = 1'b0;
-    dec.ue    = en && (dec.syn != '0);
-    for (int i = 0; i < XLEN; i++) begin
-      if (en && dec.syn == ECC_COL[i]) begin
-        dec.data[i] = ~data[i];
-        dec.ce      = 1'b1;
-        dec.ue      = 1'b0;
-      end
-    end
-    for (int j = 0; j < ECC_W; j++) begin
-      if (en && dec.syn == ecc_t'(1 << j)) begin
-        dec.check[j] = ~check[j];
-        dec.ce       = 1'b1;
-        dec.ue       = 1'b0;
-      end
-    end
+    word_t data_hit;
+    ecc_t check_hit;
+    dec.syn = ecc_encode(data) ^ check;
+    for (int i = 0; i < XLEN; i++) data_hit[i] = en && (dec.syn == ECC_COL[i]);
+    for (int j = 0; j < ECC_W; j++) check_hit[j] = en && (dec.syn == ecc_t'(1 << j));
+    dec.data  = data ^ data_hit;
+    dec.check = check ^ check_hit;
+    dec.ce    = |{data_hit, check_hit};
+    dec.ue    = en && (dec.syn != '0) && !dec.ce;
     return dec;
   endfunction
 

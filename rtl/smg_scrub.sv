@@ -42,22 +42,22 @@ module smg_scrub
     expire_len = timer_t'(1) << (ilog - 5'd4);
   end
 
-  // the sweep is pending from the start pulse until a cycle in which no half-bank holds a lock,
-  // and it requests row 0 of every half-bank in that cycle
-  logic init_pend_q, sweep_tail_q;
-  hb_vec_t sweeping_q;
+  // Each half-bank's sweep is pending from the start pulse until a cycle in which that half-bank
+  // holds no lock, and requests its row 0 in that cycle. Waiting for every half-bank at once
+  // could wait for ever behind a DMA burst whose partial beats lock the two halves in turn.
+  hb_vec_t init_pend_q, sweeping_q, sweep_go, sweep_last;
+  logic sweep_tail_q;
   logic [HALF_BANKS-1:0][ROW_AW-1:0] sweep_row_q, sweep_row;
-  logic sweep_busy, sweep_go;
-  hb_vec_t sweep_last;
+  logic sweep_busy;
 
-  assign sweep_busy = init_start_i || init_pend_q || (|sweeping_q);
-  assign sweep_go   = init_pend_q && !init_start_i && !(|lock_i);
+  assign sweep_busy = init_start_i || (|init_pend_q) || (|sweeping_q);
 
   for (genvar h = 0; h < HALF_BANKS; h++) begin : g_sweep
-    assign sweep_row[h]   = sweep_go ? '0 : sweep_row_q[h];
+    assign sweep_go[h]    = init_pend_q[h] && !init_start_i && !lock_i[h];
+    assign sweep_row[h]   = sweep_go[h] ? '0 : sweep_row_q[h];
     assign sweep_last[h]  = sweep_gnt_i[h] && (32'(sweep_row[h]) == DMEM_ROWS - 1);
     assign sweep_row_o[h] = row_t'(sweep_row[h]);
-    assign sweep_req_o[h] = sweeping_q[h] || sweep_go;
+    assign sweep_req_o[h] = sweeping_q[h] || sweep_go[h];
   end
 
   assign init_busy_o = sweep_busy || sweep_tail_q;
@@ -65,23 +65,20 @@ module smg_scrub
   // a start while a sweep runs begins it again from row 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_pend_q  <= 1'b0;
+      init_pend_q  <= '0;
       sweeping_q   <= '0;
       sweep_row_q  <= '0;
       sweep_tail_q <= 1'b0;
     end else begin
       sweep_tail_q <= |sweep_last;
-      if (init_start_i) begin
-        init_pend_q <= 1'b1;
-      end else if (sweep_go) begin
-        init_pend_q <= 1'b0;
-      end
-
       for (int h = 0; h < HALF_BANKS; h++) begin
+        if (init_start_i) init_pend_q[h] <= 1'b1;
+        else if (sweep_go[h]) init_pend_q[h] <= 1'b0;
+
         if (sweep_gnt_i[h]) sweep_row_q[h] <= sweep_row[h] + ROW_AW'(1);
-        else if (sweep_go) sweep_row_q[h] <= '0;
+        else if (sweep_go[h]) sweep_row_q[h] <= '0;
         if (sweep_last[h]) sweeping_q[h] <= 1'b0;
-        else if (sweep_go) sweeping_q[h] <= 1'b1;
+        else if (sweep_go[h]) sweeping_q[h] <= 1'b1;
       end
     end
   end
@@ -145,7 +142,7 @@ module smg_scrub
       slot_q      <= '0;
       slot_wait_q <= '0;
     end else begin
-      if (init_start_i || init_pend_q) begin
+      if (init_start_i || (|init_pend_q)) begin
         slot_q.valid <= 1'b0;
       end else if (slot_free && slot_fill.valid) begin
         slot_q      <= slot_fill;
@@ -174,7 +171,7 @@ module smg_scrub
   `SMG_ASSERT(OnePatrolGrant_A, $onehot0(gnt_i & ~repair_o))
   `SMG_ASSERT(NoRepairInSweep_A, sweep_busy |-> repair_o == '0)
   `SMG_ASSERT(NoPatrolInSweep_A, sweep_busy |-> (req_o & ~repair_o) == '0)
-  `SMG_ASSERT(SweepStartsUnlocked_A, sweep_go |-> lock_i == '0)
+  `SMG_ASSERT(SweepStartsUnlocked_A, (sweep_go & lock_i) == '0)
   `SMG_ASSERT(SweepGntHasReq_A, (sweep_gnt_i & ~sweep_req_o) == '0)
   `SMG_ASSERT(SlotRowInDepth_A, slot_q.valid |-> 32'(slot_q.row) < DMEM_ROWS)
   `SMG_ASSERT(SlotEmptyAtInit_A, init_start_i |=> !slot_q.valid)

@@ -1542,16 +1542,19 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
     info->watch_halt_either = s->watch_alt_on && ahalt != whalt;
   }
 
-  // a second external access faults on port 1; a single one is made only when nothing else faults
+  // a second external access faults on port 1
   if (l.ext_n >= 2) fault(&l, SMG_EXC_ACCESS, 1, l.ext_addr[1]);
-  for (int u = 0; u < 2 && !l.fcause; u++)
-    if (l.ext_valid[u] && smg_ext_error(l.ext_addr[u])) fault(&l, SMG_EXC_AXI, u, l.ext_addr[u]);
 
-  // an uncorrectable word ranks below every other cause; port 0 wins
+  // an uncorrectable word ranks below every other cause, port 0 first, and stops the line's
+  // external access, so it never meets an AXI fault
   int memerr_only = !l.fcause;
   for (int u = 0; u < 2 && memerr_only; u++)
     if (l.ecc_ue[u]) fault(&l, SMG_EXC_MEMERR, u, l.ecc_ue_addr[u]);
   ecc_line_events(s, &l, memerr_only);
+
+  // a single external access is made only when nothing else faults
+  for (int u = 0; u < 2 && !l.fcause; u++)
+    if (l.ext_valid[u] && smg_ext_error(l.ext_addr[u])) fault(&l, SMG_EXC_AXI, u, l.ext_addr[u]);
 
   if (l.fcause) {
     int cause = l.fcause;
