@@ -69,7 +69,8 @@ load. Like any faulting line, a line with MEMERR commits nothing, its stores
 included, and it makes no external access, because a UE is known before an
 external access would be made. A load with a MISALIGN or ACCESS fault
 reads nothing and so cannot raise MEMERR. A load with a watchpoint fault
-does read its rows, and the line then reports WATCH.
+does read its rows, but its words are not classified: the line reports
+WATCH, and the load neither counts nor queues an error.
 
 On entry the core sets EPC to the line's PC, ECAUSE to the cause and detail
 (the trap code for TRAP, for FP the flags that were both raised and

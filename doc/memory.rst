@@ -357,7 +357,8 @@ words it found in that class. The sources of events, in rank order, are:
    * - core load
      - in which its line leaves E4, by committing or by raising an
        exception of any cause (a double fault included); a line removed by
-       a flush, an interrupt or a breakpoint reports nothing
+       a flush, an interrupt or a breakpoint reports nothing, and neither
+       does a load with a fault of its own (a watchpoint in fault mode)
    * - debug read
      - of its APB answer
    * - DMA read beat
@@ -370,7 +371,8 @@ words it found in that class. The sources of events, in rank order, are:
 In each cycle the CE count adds the number of CE events and the UE count
 the number of UE events, and each count saturates. An event sets the flag
 of its class. ECCADDR records one event in a cycle in which an event arrives
-while the CE and UE flags are both clear, as they stand before that cycle:
+while the CE and UE flags are both clear, after any write-1-to-clear of that
+cycle:
 the event of the highest-ranked source, and within that access the
 lowest-addressed UE word if there is one, else the lowest-addressed CE
 word, with its syndrome. The register fields are given in :doc:`sysregs`.
@@ -489,11 +491,14 @@ that writes zero data and zero check bits into every row of every half-bank.
 The MTS waits in E4 until the store queue is empty, as an uncached access
 does, and then commits, so every store of an older line is in memory before
 the sweep. INIT_BUSY reads 1 from that commit, or from the debugger's write.
-The memory starts the sweep in the first cycle in which no half-bank holds a
-lock. From the INIT write until the sweep starts no repair is granted, the
-repair slot is emptied and patrol pauses. Note that a DMA stream of
-partial-word writes into alternating half-banks can hold a lock in every
-cycle and so delays the start until it pauses.
+Each half-bank starts its sweep in the first cycle after the start in which
+it holds no lock, so a repair or a DMA partial-word write in progress ends
+before the sweep's first write to that half-bank. From the INIT write until
+every half-bank has started no repair is granted, the repair slot is emptied
+and patrol pauses. A start that waited for all eight half-banks to be free
+at once could wait without end behind a DMA stream of partial-word writes
+into the two halves of a bank in turn, which keeps one of them locked in
+every cycle.
 
 The eight half-banks sweep in parallel, each with its own row counter from
 row 0 upward, one row per grant. In a half-bank that is sweeping and has
