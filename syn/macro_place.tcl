@@ -39,8 +39,9 @@ proc put {inst x y orient} {
   $inst setPlacementStatus LOCKED
 }
 
-# sort the macros
+# sort the macros: data and check macros of each half-bank, the rest
 set dmem {}
+set chk {}
 set others {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
@@ -48,17 +49,24 @@ foreach inst [$block getInsts] {
   }
   set name [$inst getName]
   # the database keeps the backslashes of escaped names
-  if {[regexp {u_dmem.*g_hb\\?\[(\d+)\\?\].*g_row\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]} $name -> hb tile col]} {
-    lappend dmem [list $hb $tile $col $inst]
+  set index {g_hb\\?\[(\d+)\\?\][./](u_ram|u_chk)[./].*g_row\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]}
+  if {[regexp "u_dmem.*$index" $name -> hb array tile col]} {
+    if {$array eq "u_ram"} {
+      lappend dmem [list $hb $tile $col $inst]
+    } else {
+      lappend chk [list $hb $tile $inst]
+    }
   } else {
     lappend others $inst
   }
 }
 
 # Within a half-bank the eight word columns stand in pairs with a routing channel between
-# them, and the 256-row tiles of a column are stacked. The half-banks form a grid whose
-# number of columns keeps the array near square. Every macro keeps its pins on the left,
-# because mirrored pins fall off the tracks.
+# them, and the 256-row tiles of a column are stacked. The check macros form one more pair in
+# the middle of the half-bank, even tiles on the left and odd on the right, since they are read
+# and written with every word of the row. The half-banks form a grid whose number of columns
+# keeps the array near square. Every macro keeps its pins on the left, because mirrored pins
+# fall off the tracks.
 if {[llength $dmem] > 0} {
   set gap 2.0
   set tiles 0
@@ -70,15 +78,29 @@ if {[llength $dmem] > 0} {
     set cols [expr {max($cols, $col + 1)}]
     set hbs [expr {max($hbs, $hb + 1)}]
   }
+  set chk_tiles 0
+  foreach entry $chk {
+    lassign $entry hb tile inst
+    set chk_tiles [expr {max($chk_tiles, $tile + 1)}]
+  }
 
   # the macros block M1 to M4 only, so wires leave the channels over them on M5 to M7
   set channel 10.0
   lassign [macro_size [lindex $dmem 0 3]] macro_w macro_h
   set pair_w [expr {2 * $macro_w + $channel + $gap}]
-  set hb_w [expr {($cols / 2) * $pair_w}]
+  set data_pairs [expr {$cols / 2}]
   # stacked tiles keep a pitch on the 2.16 um grid, so that the corners stay apart
   set tile_pitch [expr {ceil(($macro_h + $gap) / 2.16) * 2.16}]
   set hb_h [expr {$tiles * $tile_pitch}]
+  set chk_w 0.0
+  set chk_pair_w 0.0
+  if {$chk_tiles > 0} {
+    lassign [macro_size [lindex $chk 0 2]] chk_w chk_h
+    set chk_pair_w [expr {2 * $chk_w + $channel + $gap}]
+    set chk_pitch [expr {ceil(($chk_h + $gap) / 2.16) * 2.16}]
+    set hb_h [expr {max($hb_h, (($chk_tiles + 1) / 2) * $chk_pitch)}]
+  }
+  set hb_w [expr {$data_pairs * $pair_w + $chk_pair_w}]
 
   set grid_cols 1
   set best 1e9
@@ -97,18 +119,36 @@ if {[llength $dmem] > 0} {
   set origin_x [snap [expr {($core_lx + $core_ux - $array_w) / 2}] $site_w]
   set origin_y [snap [expr {($core_ly + $core_uy - $array_h) / 2}] $row_h]
   set array_top [expr {$origin_y + $array_h}]
-  puts "data memory array: $hbs half-banks, $grid_cols across, [format %.1f $array_w] x [format %.1f $array_h] um"
+  puts "data memory array: $hbs half-banks, $grid_cols across,\
+    [format %.1f $array_w] x [format %.1f $array_h] um, [llength $chk] check macros"
 
+  # the check pair stands after the first half of the data pairs
+  set chk_after [expr {$data_pairs / 2}]
   foreach entry $dmem {
     lassign $entry hb tile col inst
     set hb_x [expr {$origin_x + ($hb % $grid_cols) * ($hb_w + $channel)}]
     set hb_y [expr {$origin_y + ($hb / $grid_cols) * ($hb_h + $channel)}]
     set pair [expr {$col / 2}]
     set x [expr {$hb_x + $pair * $pair_w}]
+    if {$pair >= $chk_after} {
+      set x [expr {$x + $chk_pair_w}]
+    }
     if {$col % 2 == 1} {
       set x [expr {$x + $macro_w + $channel}]
     }
     set y [expr {$hb_y + $tile * $tile_pitch}]
+    put $inst [snap $x $site_w] [snap $y $row_h] R0
+  }
+
+  foreach entry $chk {
+    lassign $entry hb tile inst
+    set hb_x [expr {$origin_x + ($hb % $grid_cols) * ($hb_w + $channel)}]
+    set hb_y [expr {$origin_y + ($hb / $grid_cols) * ($hb_h + $channel)}]
+    set x [expr {$hb_x + $chk_after * $pair_w}]
+    if {$tile % 2 == 1} {
+      set x [expr {$x + $chk_w + $channel}]
+    }
+    set y [expr {$hb_y + ($tile / 2) * $chk_pitch}]
     put $inst [snap $x $site_w] [snap $y $row_h] R0
   }
 }
