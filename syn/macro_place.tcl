@@ -173,3 +173,19 @@ foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getN
     error "macro [$inst getName] reaches into the data memory array"
   }
 }
+
+# fakeregfile_128x64 leaves M4 open along its pin side, where the router drops vias from M5
+# onto the pins, but its power rails start 0.024 um from the pin column, too close for the M4
+# cover of such a via. M5 is blocked over the column, so that every pin is reached on M4 from
+# the left, as on the RAM macros.
+set pin_side_blocked {fakeregfile_128x64}
+set m5 [[$block getTech] findLayer M5]
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getName] ni $pin_side_blocked} {
+    continue
+  }
+  set box [$inst getBBox]
+  set left [$box xMin]
+  odb::dbObstruction_create $block $m5 [expr {$left - round(0.024 * $dbu)}] [$box yMin] \
+    [expr {$left + round(0.200 * $dbu)}] [$box yMax]
+}
