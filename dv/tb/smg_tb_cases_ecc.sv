@@ -70,9 +70,13 @@ module smg_tb_cases_ecc
     if (!ok) return;
     flip2(StoreRow + 32'h4C, 0, 1);
     flip2(StoreRow + 32'h14, 7, 20);
+    flip2(StoreRow + 32'h20, 2, 3);
+    flip2(StoreRow + 32'h24, 5, Check + 1);
     wait_mark(2, 8000, ok);
-    check(exceptions == 2, $sformatf(
-          "%0d exceptions, the two lines with a store raise MEMERR", exceptions));
+    check(exceptions == 4, $sformatf(
+          "%0d exceptions, the two lines with a store and the two with an uncached access raise MEMERR",
+          exceptions
+          ));
   endtask
 
   task automatic run_dab();
@@ -129,10 +133,8 @@ module smg_tb_cases_ecc
       // the model holds ECCSTAT against its bounds; the outputs follow the flags
       tb_top.u_apb.reg_read(DREG_SYS, SR_ECCSTAT, value);
       check(value[2:1] == 2'b11, $sformatf("ECCSTAT %08h after a CE and a UE debug read", value));
-      if (ecc_outputs_present) begin
-        check(ecc_outputs == value[2:1], $sformatf(
-              "ecc_ue_o, ecc_ce_o %b while the debugger reads ECCSTAT %08h", ecc_outputs, value));
-      end
+      check(ecc_outputs == value[2:1], $sformatf(
+            "ecc_ue_o, ecc_ce_o %b while the debugger reads ECCSTAT %08h", ecc_outputs, value));
     end
     resume();
     wait_mark(2, 4000, ok);

@@ -100,6 +100,16 @@ void case_ecc_load_store(case_t *c) {
   fault_record(p);
   smg_line1(p, smg_e_mfs(9, SMG_SR_EPC));
 
+  /* an uncorrectable load stops the uncached store and the uncached load of the error region on
+     the other port: the line raises MEMERR, not AXI, and the external word keeps its value */
+  line_const(p, SMG_K, 2, 0x60000400u);
+  line_const(p, SMG_K, 3, SMG_ERR_LO);
+  slot(p, smg_e_ld(SMG_J, 1, SMG_RT_Y, 16, 1, SMG_AM_OFF, 16), smg_e_st(SMG_K, 1, SMG_RT_X, 4, 2, SMG_AM_OFF, 0));
+  fault_record(p);
+  slot(p, smg_e_ld(SMG_J, 1, SMG_RT_Y, 17, 1, SMG_AM_OFF, 18), smg_e_ld(SMG_K, 1, SMG_RT_Y, 30, 3, SMG_AM_OFF, 0));
+  fault_record(p);
+  smg_line1(p, smg_e_ld(SMG_K, 1, SMG_RT_Y, 18, 2, SMG_AM_OFF, 0));
+
   /* the words the dropped stores would have written */
   smg_line2(p, smg_e_ld(SMG_J, 4, SMG_RT_X, 20, 1, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 2, SMG_RT_Y, 20, 1, SMG_AM_OFF, 0));
   read_stat(p, 5, 6);
