@@ -226,9 +226,5 @@ bind smg_core smg_cover_points #(
     .apb_req_i      (apb_req_i),
     .apb_rsp_i      (apb_rsp_o),
     .rec_i          (u_commit.rec_o),
-`ifdef SMG_TB_ECC_RTL
     .ecc_flags_i    ({ecc_ue_o, ecc_ce_o})
-`else
-    .ecc_flags_i    (2'b00)
-`endif
 );

@@ -30,11 +30,9 @@ module smg_cover_points_scrub (
   ResetInSweep_C :
   cover property (@(posedge clk_i) $fell(rst_ni) && tb_top.u_cases_scrub.reset_in_sweep);
 
-`ifdef SMG_TB_ECC_RTL
   // the corrected-error output while the core runs
   CeWhileRunning_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(tb_top.ecc_ce) && !halted_i);
-`endif
 
 endmodule
 
@@ -44,7 +42,6 @@ bind tb_top smg_cover_points_scrub u_cover_points_scrub (
     .halted_i(halted)
 );
 
-`ifdef SMG_TB_ECC_RTL
 // the half-bank arbiter under the scrub cases, through its ports
 module smg_cover_points_arb_scrub
   import smg_mem_pkg::*;
@@ -86,4 +83,3 @@ bind smg_bank_arb smg_cover_points_arb_scrub u_cover_points_scrub (
     .repair_write_o(repair_write_o),
     .lock_o        (lock_o)
 );
-`endif

@@ -91,11 +91,7 @@ module smg_tb_cases_scrub
   // check arrays, through the testbench's backdoor (all zero in a build without them)
 
   function automatic logic [63:0] chk_row(int h, int row);
-`ifdef SMG_TB_ECC_RTL
     return tb_top.hb_peek_check(h, row);
-`else
-    return 'x;
-`endif
   endfunction
 
   function automatic void chk_row_poke(int h, int row, logic [63:0] value);

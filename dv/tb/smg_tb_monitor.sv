@@ -65,7 +65,7 @@ module smg_tb_monitor
       ecc_ctl_last   = smg_dpi_ecc_ctl();
       ecc_en_changed = cycle;
     end
-    if (ecc_outputs_present && smg_dpi_ecc_stat_read(stat) != 0) begin
+    if (smg_dpi_ecc_stat_read(stat) != 0) begin
       check(ecc_outputs === {stat[2], stat[1]}, $sformatf(
             "ecc_ue_o, ecc_ce_o %b while ECCSTAT reads %08h", ecc_outputs, stat));
     end

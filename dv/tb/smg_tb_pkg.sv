@@ -170,9 +170,8 @@ package smg_tb_pkg;
 
   bus_write_t bus_writes[$];
 
-  // ecc_ce_o and ecc_ue_o of the core, where the build has them
+  // ecc_ue_o and ecc_ce_o of the core
   logic [1:0] ecc_outputs = '0;
-  bit ecc_outputs_present = 1'b0;
   int ecc_inits_seen = 0;
   bit dmem_swept = 1'b0;
   longint ecc_en_changed = -1000;

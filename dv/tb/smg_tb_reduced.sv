@@ -122,9 +122,7 @@ module smg_tb_reduced
 
     function automatic void poke(int row, logic [ROW_W-1:0] value);
       u_core.u_dmem.g_hb[h].u_ram.mem_q[row] = value;
-`ifdef SMG_TB_ECC_RTL
       u_core.u_dmem.g_hb[h].u_chk.mem_q[row] = ecc_check_row(value);
-`endif
     endfunction
   end
 

@@ -3,12 +3,7 @@
 TB_DIR := dv/tb
 TB_BUILD := $(BUILD_DIR)/tb
 
-# The check arrays and the core's ecc_ce_o and ecc_ue_o are reached only when the RTL has them, so
-# the testbench builds on a core without the data-memory code too (TB_ECC_RTL=0 or 1 overrides).
-TB_ECC_RTL ?= $(if $(and $(shell grep -l ecc_ce_o rtl/smg_core.sv 2>/dev/null),$(shell grep -l u_chk rtl/smg_dmem.sv 2>/dev/null)),1,0)
-TB_ECC_DEF := $(if $(filter 1,$(TB_ECC_RTL)),+define+SMG_TB_ECC_RTL)
-
-TB_SV := $(TB_ECC_DEF) $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
+TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv \
   $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv
 TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
@@ -93,7 +88,7 @@ $(addprefix tb-case-,$(TB_CASES)): tb-case-%:
 
 # the core at the layout's reduced memory depths, with a directed program that reaches into the holes
 TB_REDUCED_DEPTHS ?= -GHB_ROWS=256 -GPTCM_ROWS=256 -GICACHE_SETS=128
-REDUCED_SV := $(TB_ECC_DEF) $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
+REDUCED_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/smg_tb_reduced.sv
 REDUCED_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_case_reduced.c
 

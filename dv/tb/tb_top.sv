@@ -61,22 +61,12 @@ module tb_top
       .apb_req_i  (apb_req),
       .apb_rsp_o  (apb_rsp),
       .halted_o   (halted),
-`ifdef SMG_TB_ECC_RTL
       .idle_o     (idle),
       .ecc_ce_o   (ecc_ce),
       .ecc_ue_o   (ecc_ue)
-`else
-      .idle_o     (idle)
-`endif
   );
 
-`ifdef SMG_TB_ECC_RTL
-  initial ecc_outputs_present = 1'b1;
   always_comb ecc_outputs = {ecc_ue, ecc_ce};
-`else
-  assign ecc_ce = 1'b0;
-  assign ecc_ue = 1'b0;
-`endif
 
   bind smg_commit smg_tb_monitor u_mon (
       .clk_i (clk_i),
@@ -122,9 +112,7 @@ module tb_top
 
     function automatic void poke(int row, logic [ROW_W-1:0] value);
       u_core.u_dmem.g_hb[h].u_ram.mem_q[row] = value;
-`ifdef SMG_TB_ECC_RTL
       u_core.u_dmem.g_hb[h].u_chk.mem_q[row] = ecc_check_row(value);
-`endif
     endfunction
 
     function automatic void poke_data(int row, logic [ROW_W-1:0] value);
@@ -132,17 +120,11 @@ module tb_top
     endfunction
 
     function automatic logic [63:0] peek_check(int row);
-`ifdef SMG_TB_ECC_RTL
       return u_core.u_dmem.g_hb[h].u_chk.mem_q[row];
-`else
-      return '0;
-`endif
     endfunction
 
     function automatic void poke_check(int row, logic [63:0] value);
-`ifdef SMG_TB_ECC_RTL
       u_core.u_dmem.g_hb[h].u_chk.mem_q[row] = value;
-`endif
     endfunction
   end
 
@@ -238,13 +220,6 @@ module tb_top
       hb_poke_data(h, r, row);
     end else begin
       logic [63:0] row;
-`ifndef SMG_TB_ECC_RTL
-      note_fail($sformatf(
-                "check bit %0d of %08h cannot be flipped: this build has no check arrays",
-                bit_index - 32,
-                addr
-                ));
-`endif
       row = hb_peek_check(h, r);
       row[7*addr[4:2]+bit_index-32] = ~row[7*addr[4:2]+bit_index-32];
       hb_poke_check(h, r, row);
