@@ -398,9 +398,12 @@ zeroed otherwise, and the sweep-end check above then holds.
 Left out
 ~~~~~~~~
 
-The data model has one half-bank, because two made it run past five
-minutes. The timing model covers what needs two (the lock check at the
-sweep start and DMA beats that alternate between half-banks), without data.
+The data model has one half-bank in ``make model``, because two make it run
+past five minutes. It was run once with two half-banks (constant
+``HalfBankCount`` set to 2) and rule 12, and found no error in 15,006,648
+states and 306,921,531 rules fired, in 21 minutes. The timing model covers
+what needs two half-banks (the lock check at the sweep start and DMA beats
+that alternate between them) in every ``make model`` run, without data.
 Neither model has the DAB, port 1, the store queue's age rule (so store
 waits are not bounded here), EN clear, the patrol order and its interval
 timer, or core reset. Patrol reads may be raised in any cycle instead of
