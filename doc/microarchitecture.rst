@@ -398,7 +398,40 @@ reads the row, so no other write can land between the read and the write.
 The E3 budget of the load path with the decoders in place is given below,
 from the full-size run of ``make synth``.
 
-.. E3 budget figures go here
+.. list-table:: E3 load path, slow corner, ideal clock (make synth)
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Step
+     - Time (ps)
+     - Arrival (ps)
+   * - data macro read (clock to ``rd_out``)
+     - 218
+     - 218
+   * - tile and per-word choice between DAB, RAM and held row
+     - 430
+     - 648
+   * - syndrome XOR tree, match and correcting XOR
+     - 755
+     - 1,403
+   * - alignment rotate and the hold of a frozen line
+     - 387
+     - 1,790
+   * - setup of the E4 load register
+     - 75
+     - 1,865
+
+The path meets the 2,780 ps clock with 915 ps to spare, before any repair
+and with wires counted by fan-out. The same path without the code had
+1,716 ps to spare, so the decoders cost about 800 ps of it.
+
+The worst path of the merge and repair write, in the same run, runs from the
+row select of a data tile through the decoders to the write enable of the
+check macros. It reaches the write mask, which fans out to 58 macro pins
+unbuffered, at 1,605 ps and the enable at 4,671 ps, which gives a slack of
+-1,991 ps before buffering. The synthesis tool's estimate of the layout,
+which sizes and buffers such nets, meets the clock with 5 ps to spare over
+the whole core. The routed figure is in the synthesis README.
 
 Fixed figures
 -------------
