@@ -401,7 +401,9 @@ faults below, all in the error correction.
        counter, ranked just below DMA that has waited three cycles, and DMA
        writes during the sweep take effect in grant order against its row
        writes. A half-bank's sweep ends within 4/3 x HB_ROWS + 1 cycles
-       under whole-word DMA writes.
+       under whole-word DMA writes, and within 2 x HB_ROWS when every DMA
+       beat is a partial-word write, whose locked cycle DMA's wait runs
+       through.
      - tb-case-ecc_init_dma; test-mem-arb
    * - S5
      - A repair or DMA partial-word write granted in the cycle the INIT
@@ -410,10 +412,13 @@ faults below, all in the error correction.
        random check bits stayed, or the repair wrote old data over a swept
        row.
      - minor
-     - The sweep starts in the first cycle in which no half-bank holds a
-       lock. From INIT until the sweep ends no repair starts, patrol pauses
-       and the repair slot is emptied.
-     - tb-case-ecc_init_repair; make model
+     - Each half-bank starts its sweep in the first cycle in which it holds
+       no lock, so every lock in progress ends before the sweep's first
+       write there. A start that waited for all half-banks at once could
+       wait without end behind partial-word DMA beats that lock the two
+       halves of a bank in turn. From INIT until the sweep ends no repair
+       starts, patrol pauses and the repair slot is emptied.
+     - tb-case-ecc_init_repair; tb-case-ecc_init_dma; make model
 
 The reviewer worked a repair against a store drain, a DMA write and a debug
 write to the same word, the DMA bound under locked repairs and DMA

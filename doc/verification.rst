@@ -144,6 +144,32 @@ fails the build, so that the list is kept to the tests that fail.
        register-file models of ``dv/gate``: read data in the cycle after a
        read, the old row on a read and write of the same row, undefined data
        after a cycle without a read, and the bit write mask
+   * - test-ecc-codec
+     - the word encoder and decoder of the data-memory code against the
+       testbench's own copy of the matrix: the check bits of 0, of all ones,
+       of every single data bit and of 5,000 random words; for 202 words,
+       clean, every single flip of the 39 bits and every double flip, with
+       EN set and clear; and the split of the 128 syndromes into 40
+       correctable and 88 uncorrectable
+   * - test-mem-scrub
+     - the data memory with its scrub unit on behavioural RAMs of 128 rows,
+       bits flipped by backdoor: patrol order and slot timing at INTERVAL
+       16 and 64, a CE found by patrol and repaired in data and check bits,
+       a UE reported and left, the full repair slot, repairs racing a
+       store-queue write and a DMA write to the same word, DMA reads and
+       merges over CE and UE words, the INIT sweep under DMA (its bounds
+       and grant order) and a reset in mid-repair and mid-sweep
+   * - test-mem-arb-lock
+     - the half-bank arbiter against a cycle model of the ranking, the
+       locks of repairs and DMA partial-word writes, the repair's DMA-wait
+       rule and the sweep, 200,000 random cycles on each of four seeds with
+       resets in mid-traffic, with cover counts for every requester, a
+       refused repair, DMA due in a sweep and a DMA merge in a sweep
+   * - test-mem-dma-ecc
+     - the DMA slave alone against a memory that reports uncorrectable read
+       beats and merges: SLVERR on exactly those R beats and B responses,
+       DECERR still for holes, read strobes, and the check bits of every
+       whole word written against the encoder
    * - test-fetch-align, test-loop-ctrl, test-imem, test-icache,
        test-icache-16, test-icache-macros, test-fetch, test-fetch-nocache,
        test-fetch-rand
@@ -162,7 +188,10 @@ fails the build, so that the list is kept to the tests that fail.
    * - test-sys
      - the interrupt controller, the debug port (register map, PSLVERR
        rules, each reset alone at any clock phase), the AXI master (random
-       backpressure, errors, resets in mid-transfer) and the counters
+       backpressure, errors, resets in mid-transfer), the counters, and the
+       error-correction registers against a register model (reset values,
+       clamping, write-1-to-clear beside events, saturation, the ECCADDR
+       rule, the INIT handshake and the two outputs)
    * - test-model
      - the reference model on directed cases, softfloat vectors and random
        programs, and the FIR and FFT outputs against NumPy
@@ -220,6 +249,45 @@ fails the build, so that the list is kept to the tests that fail.
        refetch after the allocating mispredict reads the set just written,
        so an allocation that reaches the RAM after the redirect edge adds a
        mispredict
+   * - tb-case-ecc_load, tb-case-ecc_load_store, tb-case-ecc_dab,
+       tb-case-ecc_dab_flip, tb-case-ecc_debug_read, tb-case-ecc_debug_write,
+       tb-case-ecc_dma_read, tb-case-ecc_dma_partial, tb-case-ecc_en_toggle
+     - the error table in lockstep, bits flipped by backdoor and told to the
+       model: CE and UE of loads from the RAM and from a DAB (rows filled
+       before the flip, on a half-word offset across both halves, and rows
+       kept while EN was clear), MEMERR with its EADDR and port, a UE load
+       in a line with stores (no store reaches memory) and beside an
+       uncached store or an uncached load of the error region (MEMERR, no
+       external access), debug reads (corrected, PSLVERR) and a debug write
+       then a load of the word, DMA read beats (SLVERR on exactly the bad
+       beat), DMA partial writes over CE and UE words (word kept, B SLVERR),
+       and EN changed while loads and DMA run; ECCSTAT and ECCADDR read by
+       MFS and the debugger against the model's bounds, and ``ecc_ce_o`` and
+       ``ecc_ue_o`` against the flags
+   * - tb-case-ecc_patrol_fir, tb-case-ecc_repair_race,
+       tb-case-ecc_init_dma, tb-case-ecc_init_repair,
+       tb-case-ecc_reset_repair, tb-case-ecc_reset_sweep
+     - after a sweep with EN and SCRUB set: a flipped word found and
+       repaired by patrol under a FIR-like loop within a pass (16,384 cycles
+       at INTERVAL 16, with its margin) and one pass measured; a repair
+       racing stores, DMA writes and debug writes to its word (no older value
+       ever returns); INIT under a DMA stream with partial strobes (DMA
+       served once in every four cycles, writes after their row's sweep
+       kept, every other byte zero or its DMA value); INIT with repairs
+       pending (every row zero); a core reset in mid-repair and in mid-sweep
+       with a DMA read in the first cycle after it (contents kept, ECCCTL
+       and ECCSTAT at reset)
+   * - tb-random-ecc
+     - a random program with EN set through the debugger after the
+       preload, single bits flipped in random words now and then; every
+       load exact, counts within the model's bounds
+   * - tb-fir-fp32-ecc, tb-fir-q15-ecc, tb-fir-dma-ecc,
+       tb-case-dma_stream_ecc, tb-case-dma_limit_ecc,
+       tb-case-irq_latency_ecc, tb-case-mispredict_ecc
+     - the release's figures again, each with the measurement and limit of
+       its original, after an INIT sweep by the debugger with the core
+       halted on reset, the image written back with its check bits, and EN
+       and SCRUB set at INTERVAL 256
    * - tb-fft
      - the 256-point FFT in lockstep, exact against the model and within
        the bound below against NumPy

@@ -8,7 +8,7 @@ SCRUB_CASES := ecc_patrol_fir ecc_repair_race ecc_init_dma ecc_init_repair ecc_r
 # in the coverage runs of the whole core too
 TB_CASES += $(SCRUB_CASES)
 SCRUB_FIGURES := tb-fir-fp32-ecc tb-fir-q15-ecc tb-fir-dma-ecc \
-  $(addprefix tb-case-,$(addsuffix _ecc,dma_stream dma_limit irq_latency mispredict))
+  $(addprefix tb-case-,$(addsuffix _ecc,dma_stream dma_limit dma_word irq_latency mispredict))
 
 TESTS += $(addprefix tb-case-,$(SCRUB_CASES)) $(SCRUB_FIGURES)
 .PHONY: $(addprefix tb-case-,$(SCRUB_CASES)) $(SCRUB_FIGURES)
@@ -26,5 +26,5 @@ tb-fir-dma-ecc:
 	$(call tb_run,full,fir_fp32_dma,1,+ecc_figures)
 	$(call tb_run,full,fir_q15_dma,1,+ecc_figures)
 
-$(addprefix tb-case-,$(addsuffix _ecc,dma_stream dma_limit irq_latency mispredict)): tb-case-%_ecc:
+$(addprefix tb-case-,$(addsuffix _ecc,dma_stream dma_limit dma_word irq_latency mispredict)): tb-case-%_ecc:
 	$(call tb_run,full,case_$*,1,+ecc_figures)

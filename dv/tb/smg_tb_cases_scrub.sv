@@ -262,8 +262,8 @@ module smg_tb_cases_scrub
     bit own_halt;
     bit released;
     longint halts_before;
-    own_halt = test_name inside {"case_dma_stream", "case_dma_limit", "case_irq_latency",
-                                 "case_mispredict"};
+    own_halt = test_name inside {"case_dma_stream", "case_dma_limit", "case_dma_word",
+                                 "case_irq_latency", "case_mispredict"};
 
     // The directed cases start at release, so the core is held in reset until the halt on reset is
     // set. The kernels set it themselves.
