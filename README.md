@@ -6,8 +6,9 @@ compute blocks and two address units. The blocks are fed from a 256 KB
 four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
-This revision is release 1.0. It holds every feature of the first release
-and packed FP16 and BF16. Its whole-core layout (`make pnr`), at 256 rows
+This revision is release 1.0 with single-error-correct, double-error-detect
+protection of the data memory and its patrol scrub added. It holds every
+feature of the first release and packed FP16 and BF16. Its whole-core layout (`make pnr`), at 256 rows
 per data memory half-bank, 256 rows of program TCM and 128 cache sets with
 all logic at full size, routes with no DRC violation, meets setup and hold
 at 2,780 ps at both corners, and every one of its 38 kept modules is proved
@@ -52,6 +53,12 @@ is missing or weak is in `doc/known_issues.rst`.
 - Two load/store ports of 1, 2, 4 or 8 words with direct, split and
   broadcast routing, data alignment buffers, a 4-entry store queue, and a
   half-bank arbiter per half-bank between the ports, the queue and DMA.
+- Data memory protected by a Hsiao (39,32) code on every word, with the
+  check bits in their own macros beside the data: correction and detection
+  on core loads (MEMERR on an uncorrectable word), debug reads, DMA reads
+  and DMA partial-word merges; a patrol scrub with locked repairs, a
+  zeroing sweep, the registers ECCCTL, ECCSTAT and ECCADDR, and the
+  outputs `ecc_ce_o` and `ecc_ue_o`.
 - Two nested zero-overhead loops set up from the fetch block, a BTB and a
   return stack restored from a committed copy after a flush.
 - A 64 KB program TCM and a 32 KB 4-way instruction cache with 64-byte
@@ -89,7 +96,7 @@ virtual environment) and runs `make ci`. Outside CI:
 
 | Target | What it does |
 |---|---|
-| `make model` | the Murphi models of the data-memory ordering |
+| `make model` | the Murphi models of the data-memory ordering, the scrub unit's repairs and the sweep |
 | `make synth` | synthesis of the full-size core, with the worst path into each unit |
 | `make synth-unit SYNTH_TOP=...` | synthesis of one module alone |
 | `make pnr` | layout of the whole core at reduced memory depths with the units' hierarchy kept, sign-off timing at both corners, and an equivalence proof of every module (`syn/README.rst`); `PNR_REUSE=1` reruns sign-off and the proofs on a finished layout |
@@ -133,6 +140,15 @@ they ran on.
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
 | synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 21 s | gate |
 | one-line RTL faults | each caught or waived | 36 of 37 caught, 1 waived with its reason | mutants |
+| FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
+| FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
+| DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
+| interrupt latency and mispredict penalty, code on | at most 20 and 6 cycles | 14 running, 11 from IDLE; 5, or 6 on a straddle | tb-case-irq_latency_ecc, tb-case-mispredict_ecc |
+| one full patrol pass at INTERVAL 16 | no target; 1,024 rows x 16 = 16,384 cycles by the specification | 16,385 cycles; a flipped word repaired 4,625 cycles after the flip | tb-case-ecc_patrol_fir |
+| INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
+| error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass, with MEMERR, SLVERR and PSLVERR exact | tb-case-ecc_* |
+| code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
+| E3 load path with the decoders, full size, ideal clock | 2,780 ps | arrives at 1,790 ps, +915 ps (+1,716 ps without the code) | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
 | RTL line and branch coverage | 90% | 98.4% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
