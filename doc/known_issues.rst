@@ -66,11 +66,12 @@ Weaknesses
        in part by the receiver; synthesis keeps them at the kept modules'
        ports, and the layout removes some of them.
    * - register-file macro of 128 rows
-     - ``fakeregfile_128x64`` did not route beside the core's logic: its
-       power rails lie 0.024 um from its pin column, and two of them left
-       609 router violations at their pins. The two-port wrapper still maps
-       to it with ``MACRO_DEPTH = 128``, which its unit test runs on the
-       macro models, but no layout uses it.
+     - The router cannot reach the pins of ``fakeregfile_128x64`` from the
+       M5 layer, because its power rails lie 0.024 um from its pin column.
+       The layout puts an M5 routing blockage over the pin column of every
+       such macro, so that the pins are reached on M4 (see the synthesis
+       README). The blockage is keyed to the macro's name. The BTB and the
+       cache tags stay in ``fakeregfile_64x64``.
    * - mutants on the new lines
      - The lines of the BTB's update, the tag RAM and the two-port wrapper
        carry no mutant rows. The front end's share of the table is full,
@@ -185,3 +186,43 @@ Weaknesses
    * - mutant table
      - The first shares of the table were drawn and run before the table
        was first committed.
+   * - sweep against the plan
+     - The architecture plan lets no lock start while a sweep runs and
+       starts the sweep once no half-bank holds a lock. The design lets a
+       DMA partial-word write take its due slot as a locked
+       read-modify-write during the sweep, because DMA must still be served
+       once in every four cycles, so a half-bank's sweep can take up to
+       2 x HB_ROWS cycles under partial-word DMA rather than 4/3 x HB_ROWS.
+       Each half-bank starts its sweep on its own first cycle without a
+       lock, because a start that waited for all eight at once could wait
+       without end (:doc:`ordering_model`). A second INIT while a sweep
+       runs restarts it, which the manual tells software not to do.
+   * - decoders of the load ports
+     - Each port decodes all 16 words of the two rows it may use and
+       classifies only the words of the access, rather than choosing the
+       up to 9 words first, to keep a word choice off the path in front of
+       the decoders. That is 32 decoders where 18 would do.
+   * - error counts in the model
+     - The model cannot know when patrol or a queued repair reaches a row,
+       so it checks ECCSTAT's counts and flags against bounds while patrol
+       may run, and ECCADDR only when the first event since the flags
+       cleared is certain. It does not track what a DAB holds, so the tests
+       flip bits only before a row is filled, and a second flip of a word
+       that may have been repaired is not used.
+   * - backdoor flips
+     - The testbench flips a bit by rewriting the whole RAM row through the
+       simulation model, so a flip in the same cycle as a write of that row
+       by the design could be lost. The cases flip at points where no write
+       of the row is in flight. The repair race of tb-case-ecc_repair_race
+       is timed from a measured patrol phase, and the resets of
+       tb-case-ecc_reset_repair fall in a repair by timing, which a cover
+       point confirms rather than the test.
+   * - repair progress
+     - A repair waits at the lowest rank until it expires after INTERVAL /
+       16 cycles. Above it stay DMA that has waited three cycles and the
+       urgent store queue, so a store queue that stays urgent holds repairs
+       off, as it holds off the core ports. No bound on the time from a CE
+       to its repair is proved.
+   * - scrub unit test
+     - test-mem-scrub runs at 128 rows on the behavioural RAMs only,
+       because it flips bits through their arrays.
