@@ -744,11 +744,11 @@ With the macros, the parameter MACRO_DEPTH chooses ``fakeregfile_64x64``
 MACRO_DEPTH must be a multiple of it and is built from rows of macros, with
 the read row chosen by a register of the read address. The width is split
 into 64-bit columns, the last one padded, and a column whose mask bits are
-all clear is not written. The BTB and the cache tags use the 64-row macro,
-because the router could not reach the pins of the 128-row one: its power
-rails run 0.024 um from its pin column, and the layout of the tags in two
-such macros left 609 router violations at their pins. The check arrays of
-the data memory use the 128-row macro.
+all clear is not written. The BTB and the cache tags use the 64-row macro
+and the check arrays of the data memory the 128-row one. The power rails of
+the 128-row macro run 0.024 um from its pin column, too close for the router
+to reach the pins from above, so the layout blocks M5 over that column and
+the pins are reached on M4.
 
 BTB
 ~~~
