@@ -314,13 +314,17 @@ fails the build, so that the list is kept to the tests that fail.
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
-concurrent assertions in the simulator. ``make mutants`` runs the 37
+concurrent assertions in the simulator. ``make mutants`` runs the 47
 one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. Seven of them were drawn after the first 30, on the
 half-precision datapath and on the lines that class HFP added to the FP
-lane, the MAC unit and the decode, and the table's header gives the
-commands of that draw. ``make model`` runs the ordering models of
-:doc:`ordering_model`.
+lane, the MAC unit and the decode. Ten more were drawn on the lines that the
+data-memory code and the patrol scrub added, and the table's header gives
+the commands of these draws. Two rows are waived with their reasons. One of
+them, m57, is a real gap in the tests: the memory decodes a word of a DMA
+read beat only when the beat holds all four of its bytes, and no test reads
+part of a word that holds an error over DMA. ``make model`` runs the
+ordering models of :doc:`ordering_model`.
 
 Interrupt latency
 -----------------
