@@ -388,10 +388,11 @@ must catch it. Seven of them were drawn after the first 30, on the
 half-precision datapath and on the lines that class HFP added to the FP
 lane, the MAC unit and the decode. Ten more were drawn on the lines that the
 data-memory code and the patrol scrub added, and the table's header gives
-the commands of these draws. Two rows are waived with their reasons. One of
-them, m57, is a real gap in the tests: the memory decodes a word of a DMA
-read beat only when the beat holds all four of its bytes, and no test reads
-part of a word that holds an error over DMA. ``make model`` runs the
+the commands of these draws. One row is waived with its reason. Row m57,
+which classifies a word of a DMA read beat only when the beat holds all four
+of its bytes, survived every test when it was drawn, and test-mem-scrub now
+reads half of a word that holds an error over DMA and catches it. ``make
+model`` runs the
 ordering models of :doc:`ordering_model`.
 
 Interrupt latency

@@ -811,6 +811,13 @@ module tb_mem_scrub;
         2, 70, 4), "UE read event");
     check(repair_gnts.size() == 0, "no repair for a UE");
 
+    // a beat of two bytes still checks the word they lie in
+    clear_logs();
+    dma_read(2, 70, 32'h0003_0000);
+    wait_dma_idle();
+    check(dma_rsps.size() == 1 && dma_rsps[0].write, "UE under a half-word read answers an error");
+    check(dma_evts.size() == 1 && dma_evts[0].evt.ue, "UE event of a half-word read");
+
     // words 4 and 5 partially written: word 4 is UE and stays, word 5 is merged
     clear_logs();
     strb = '0;
