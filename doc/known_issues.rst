@@ -185,7 +185,11 @@ Weaknesses
        is a lower bound that leaves those functions out.
    * - mutant table
      - The first shares of the table were drawn and run before the table
-       was first committed.
+       was first committed. The drawing script leaves out the line of a
+       reset condition but not the reset values below it, so m53 flips a
+       reset value. m55 fell in a function that only feeds an elaboration
+       check of the code's matrix, so its kill says nothing of the
+       decoder's logic.
    * - sweep against the plan
      - The architecture plan lets no lock start while a sweep runs and
        starts the sweep once no half-bank holds a lock. The design lets a
