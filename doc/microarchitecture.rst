@@ -409,29 +409,30 @@ from the full-size run of ``make synth``.
      - 218
      - 218
    * - tile and per-word choice between DAB, RAM and held row
-     - 430
-     - 648
+     - 372
+     - 590
    * - syndrome XOR tree, match and correcting XOR
-     - 755
-     - 1,403
+     - 791
+     - 1,381
    * - alignment rotate and the hold of a frozen line
-     - 387
-     - 1,790
+     - 424
+     - 1,805
    * - setup of the E4 load register
-     - 75
-     - 1,865
+     - 61
+     - 1,866
 
-The path meets the 2,780 ps clock with 915 ps to spare, before any repair
+The path meets the 2,780 ps clock with 914 ps to spare, before any repair
 and with wires counted by fan-out. The same path without the code had
-1,716 ps to spare, so the decoders cost about 800 ps of it.
+1,716 ps to spare in the release's run, so the decoders cost about 800 ps
+of it.
 
-The worst path of the merge and repair write, in the same run, runs from the
-row select of a data tile through the decoders to the write enable of the
-check macros. It reaches the write mask, which fans out to 58 macro pins
-unbuffered, at 1,605 ps and the enable at 4,671 ps, which gives a slack of
--1,991 ps before buffering. The synthesis tool's estimate of the layout,
-which sizes and buffers such nets, meets the clock with 5 ps to spare over
-the whole core. The routed figure is in the synthesis README.
+The worst path of the merge and repair write, in the same run, runs from
+the data macros through the decoders to the write enable of the check
+macros, whose write mask fans out to 58 macro pins unbuffered. It has the
+worst slack of the run, -1,748 ps, before buffering. The synthesis tool's
+estimate of the layout, which sizes and buffers such nets, meets the clock
+with 29 ps to spare over the whole core. The routed figure at the layout's
+depths is in the synthesis README.
 
 Fixed figures
 -------------
