@@ -11,8 +11,8 @@ limit: depth 13
 smtbmc bitwuzla
 
 [script]
-traffic: read_slang -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_dma_slave.sv smg_dma_slave_props.sv smg_dma_slave_bind.sv --top smg_dma_slave
-limit: read_slang -DFORMAL -DSYNTHESIS -DFV_DMA_LIMIT -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_dma_slave.sv smg_dma_slave_props.sv smg_dma_slave_bind.sv --top smg_dma_slave
+traffic: read_slang --unroll-limit=200000 -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_dma_slave.sv smg_dma_slave_props.sv smg_dma_slave_bind.sv --top smg_dma_slave
+limit: read_slang --unroll-limit=200000 -DFORMAL -DSYNTHESIS -DFV_DMA_LIMIT -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_dma_slave.sv smg_dma_slave_props.sv smg_dma_slave_bind.sv --top smg_dma_slave
 prep -top smg_dma_slave
 
 [files]

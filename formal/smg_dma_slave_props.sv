@@ -14,6 +14,7 @@ module smg_dma_slave_props
     input dma_req_t dma_req_o,
     input logic     dma_gnt_i,
     input dma_rsp_t dma_rsp_i,
+    input logic     dma_wr_err_i,
     input tcm_req_t tcm_req_o,
     input logic     tcm_gnt_i,
     input tcm_rsp_t tcm_rsp_i
@@ -64,9 +65,55 @@ module smg_dma_slave_props
     return (addr & ~(step - word_t'(1))) + step;
   endfunction
 
-  // the memories answer each read with the row it came from, so that data shows its address
+  // The memories answer each read with the row it came from, so that data shows its address.
+  // The data memory also puts the strobes of each word into bits 30:27 and the response's
+  // error flag into bit 31 of every word, so that both can be followed to the R beat.
+  localparam row_data_t DMEM_MARKS = {ROW_WORDS{32'hF800_0000}};
+  localparam row_data_t ERR_MARKS = {ROW_WORDS{32'h8000_0000}};
+
   function automatic row_data_t row_tag(logic tcm, logic [12:0] row);
     return {ROW_WORDS{{18'd0, tcm, row}}};
+  endfunction
+
+  function automatic row_data_t dmem_tag(logic [12:0] row, bmask_t strb);
+    row_data_t words;
+    for (int w = 0; w < ROW_WORDS; w++) words[w*XLEN+:XLEN] = {1'b0, strb[4*w+:4], 14'd0, row};
+    return words;
+  endfunction
+
+  function automatic bmask_t strobes_of(row_data_t data);
+    bmask_t strb;
+    for (int w = 0; w < ROW_WORDS; w++) strb[4*w+:4] = data[w*XLEN+27+:4];
+    return strb;
+  endfunction
+
+  // bytes of the beat at addr, from addr to the end of its aligned block
+  function automatic bmask_t beat_bytes(burst_t b, word_t addr);
+    bmask_t strb;
+    logic [5:0] low, high;
+    low  = {1'b0, addr[4:0]};
+    high = (low & ~((6'd1 << b.size) - 6'd1)) + (6'd1 << b.size);
+    for (int j = 0; j < ROW_BYTES; j++) strb[j] = 6'(j) >= low && 6'(j) < high;
+    return strb;
+  endfunction
+
+  // a beat with a word of some but not all bytes, merged into the stored word
+  function automatic logic partial_beat(bmask_t strb);
+    logic partial;
+    partial = 1'b0;
+    for (int w = 0; w < ROW_WORDS; w++) begin
+      if (strb[4*w+:4] != 4'h0 && strb[4*w+:4] != 4'hF) partial = 1'b1;
+    end
+    return partial;
+  endfunction
+
+  function automatic logic whole_words_coded(row_data_t data, row_chk_t check, bmask_t strb);
+    logic same;
+    same = 1'b1;
+    for (int w = 0; w < ROW_WORDS; w++) begin
+      if (strb[4*w+:4] == 4'hF && check[w] != ecc_encode(data[w*XLEN+:XLEN])) same = 1'b0;
+    end
+    return same;
   endfunction
 
   function automatic row_data_t tag_of(target_e target, word_t addr);
@@ -156,6 +203,14 @@ module smg_dma_slave_props
   row_data_t [1:0] dmem_tag_q;
   row_data_t tcm_tag_q;
 
+  // partial write beats in their two cycles before the merge result, and bursts that failed
+  logic [1:0] partial_q;
+  ptr_t [1:0] partial_burst_q;
+  logic [QUEUE-1:0] burst_err_q;
+  logic b_err;
+
+  assign b_err = burst_err_q[b_ptr_q[2:0]] || (dma_wr_err_i && partial_burst_q[1] == b_ptr_q);
+
   // channel history
   logic aw_wait_q, w_wait_q, ar_wait_q, b_wait_q, r_wait_q;
   axi_ax_t aw_prev_q, ar_prev_q;
@@ -165,42 +220,50 @@ module smg_dma_slave_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      writes_q    <= '0;
-      reads_q     <= '0;
-      aw_tail_q   <= '0;
-      w_ptr_q     <= '0;
-      b_ptr_q     <= '0;
-      ar_tail_q   <= '0;
-      r_ptr_q     <= '0;
-      w_beat_q    <= '0;
-      w_addr_q    <= '0;
-      r_beat_q    <= '0;
-      mem_q       <= '0;
-      mem_used_q  <= '0;
-      dmem_read_q <= '0;
-      tcm_read_q  <= 1'b0;
-      dmem_tag_q  <= '0;
-      tcm_tag_q   <= '0;
-      r_addr_q    <= '0;
-      active_q    <= 1'b0;
-      read_turn_q <= 1'b0;
-      aw_wait_q   <= 1'b0;
-      w_wait_q    <= 1'b0;
-      ar_wait_q   <= 1'b0;
-      b_wait_q    <= 1'b0;
-      r_wait_q    <= 1'b0;
-      aw_prev_q   <= '0;
-      ar_prev_q   <= '0;
-      w_prev_q    <= '0;
-      b_prev_q    <= '0;
-      r_prev_q    <= '0;
+      writes_q        <= '0;
+      reads_q         <= '0;
+      aw_tail_q       <= '0;
+      w_ptr_q         <= '0;
+      b_ptr_q         <= '0;
+      ar_tail_q       <= '0;
+      r_ptr_q         <= '0;
+      w_beat_q        <= '0;
+      w_addr_q        <= '0;
+      r_beat_q        <= '0;
+      mem_q           <= '0;
+      mem_used_q      <= '0;
+      dmem_read_q     <= '0;
+      tcm_read_q      <= 1'b0;
+      dmem_tag_q      <= '0;
+      tcm_tag_q       <= '0;
+      r_addr_q        <= '0;
+      active_q        <= 1'b0;
+      read_turn_q     <= 1'b0;
+      aw_wait_q       <= 1'b0;
+      w_wait_q        <= 1'b0;
+      ar_wait_q       <= 1'b0;
+      b_wait_q        <= 1'b0;
+      r_wait_q        <= 1'b0;
+      aw_prev_q       <= '0;
+      ar_prev_q       <= '0;
+      w_prev_q        <= '0;
+      b_prev_q        <= '0;
+      r_prev_q        <= '0;
+      partial_q       <= '0;
+      partial_burst_q <= '0;
+      burst_err_q     <= '0;
     end else begin
+      partial_q <= {partial_q[0], dmem_write && partial_beat(dma_req_o.strb)};
+      partial_burst_q <= {partial_burst_q[0], mem_head.burst};
+      if (aw_hs) burst_err_q[aw_tail_q[2:0]] <= 1'b0;
+      if (dma_wr_err_i) burst_err_q[partial_burst_q[1][2:0]] <= 1'b1;
+
       active_q <= 1'b1;
       if (outstanding == (PTR_W + 1)'(DMA_OUTSTANDING - 1) && (aw_hs || ar_hs))
         read_turn_q <= aw_hs;
       dmem_read_q <= {dmem_read_q[0], dmem_read};
       tcm_read_q  <= tcm_read;
-      dmem_tag_q  <= {dmem_tag_q[0], row_tag(1'b0, {dma_req_o.hb, dma_req_o.row})};
+      dmem_tag_q  <= {dmem_tag_q[0], dmem_tag({dma_req_o.hb, dma_req_o.row}, dma_req_o.strb)};
       tcm_tag_q   <= row_tag(1'b1, {2'b00, tcm_req_o.addr[15:5]});
 
       aw_wait_q   <= axi_req_i.aw_valid && !axi_rsp_o.aw_ready;
@@ -265,7 +328,9 @@ module smg_dma_slave_props
   `FV_ASSUME_NOW(TcmGrant_M, !tcm_gnt_i || tcm_req_o.valid)
   `FV_ASSUME_NOW(
       DmemReturn_M,
-      dma_rsp_i.valid == dmem_read_q[1] && (!dma_rsp_i.valid || dma_rsp_i.data == dmem_tag_q[1]))
+      dma_rsp_i.valid == dmem_read_q[1] && (!dma_rsp_i.valid || dma_rsp_i.data == (dmem_tag_q[1] | (dma_rsp_i.err ? ERR_MARKS : '0))))
+  `FV_ASSUME_NOW(ReadErrValid_M, !dma_rsp_i.err || dma_rsp_i.valid)
+  `FV_ASSUME_NOW(WriteErrSlot_M, !dma_wr_err_i || partial_q[1])
   `FV_ASSUME_NOW(
       TcmReturn_M,
       tcm_rsp_i.valid == tcm_read_q && (!tcm_rsp_i.valid || tcm_rsp_i.rdata == tcm_tag_q))
@@ -295,26 +360,34 @@ module smg_dma_slave_props
       LastSlotTurn_P,
       outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || aw_wait_q != ar_wait_q || !active_q || axi_rsp_o.ar_ready == read_turn_q)
 
-  // one write response per burst, in order, after its last beat has reached memory
+  // one write response per burst, in order, after its last beat has reached memory and its
+  // merges have been checked, SLVERR when a merged word was uncorrectable
   `FV_ASSERT(
       WriteResponse_P,
-      !axi_rsp_o.b_valid || (w_outstanding != '0 && b_ptr_q != w_ptr_q && axi_rsp_o.b.id == b_burst.id && axi_rsp_o.b.resp == ((b_burst.target == MEM_NONE) ? AXI_RESP_DECERR : AXI_RESP_OKAY) && (mem_used_q == '0 || mem_head.burst != b_ptr_q)))
+      !axi_rsp_o.b_valid || (w_outstanding != '0 && b_ptr_q != w_ptr_q && axi_rsp_o.b.id == b_burst.id && axi_rsp_o.b.resp == ((b_burst.target == MEM_NONE) ? AXI_RESP_DECERR : b_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY) && (mem_used_q == '0 || mem_head.burst != b_ptr_q) && !(partial_q[0] && partial_burst_q[0] == b_ptr_q)))
 
-  // every read beat answered once, in order, DECERR outside both ranges
+  // every read beat answered once, in order, DECERR outside both ranges, SLVERR for an
+  // uncorrectable word
   `FV_ASSERT(
       ReadResponse_P,
-      !axi_rsp_o.r_valid || (r_outstanding != '0 && axi_rsp_o.r.id == r_burst.id && axi_rsp_o.r.last == (r_beat_q == r_burst.len) && axi_rsp_o.r.resp == ((r_burst.target == MEM_NONE) ? AXI_RESP_DECERR : AXI_RESP_OKAY)))
+      !axi_rsp_o.r_valid || (r_outstanding != '0 && axi_rsp_o.r.id == r_burst.id && axi_rsp_o.r.last == (r_beat_q == r_burst.len) && axi_rsp_o.r.resp == ((r_burst.target == MEM_NONE) ? AXI_RESP_DECERR : (r_burst.target == MEM_DMEM && axi_rsp_o.r.data[XLEN-1]) ? AXI_RESP_SLVERR : AXI_RESP_OKAY)))
 
-  // each read beat inside the ranges carries the row of its own address
-  `FV_ASSERT(ReadData_P,
-             !axi_rsp_o.r_valid || r_burst.target == MEM_NONE || axi_rsp_o.r.data == tag_of(
-             r_burst.target, r_addr))
+  // each read beat inside the ranges carries the row of its own address, and a data memory
+  // read asked for the bytes of its beat
+  `FV_ASSERT(
+      ReadData_P,
+      !axi_rsp_o.r_valid || r_burst.target == MEM_NONE || (axi_rsp_o.r.data & ~((r_burst.target == MEM_DMEM) ? DMEM_MARKS : '0)) == tag_of(
+      r_burst.target, r_addr))
+  `FV_ASSERT(ReadStrobe_P, !axi_rsp_o.r_valid || r_burst.target != MEM_DMEM || strobes_of(
+             axi_rsp_o.r.data) == beat_bytes(r_burst, r_addr))
 
   // every write beat inside the ranges reaches memory once, in order, and no other does
   `FV_ASSERT(WriteBeatRoom_P, mem_used_q < 3'(MEM_QUEUE))
   `FV_ASSERT(
       DmemWrite_P,
       !dmem_write || (mem_used_q != '0 && mem_head.target == MEM_DMEM && dma_req_o.hb == {mem_head.addr[17:16], mem_head.addr[5]} && dma_req_o.row == mem_head.addr[15:6] && dma_req_o.strb == mem_head.strb && dma_req_o.data == mem_head.data))
+  `FV_ASSERT(WriteCheck_P, !dmem_write || whole_words_coded(dma_req_o.data, dma_req_o.check,
+                                                            dma_req_o.strb))
   `FV_ASSERT(
       TcmWrite_P,
       !tcm_write || (mem_used_q != '0 && mem_head.target == MEM_TCM && tcm_req_o.addr == {mem_head.addr[15:5], 5'd0} && tcm_req_o.strb == mem_head.strb && tcm_req_o.wdata == mem_head.data))

@@ -11,22 +11,24 @@ module tb_dma_slave;
   dma_req_t dma_req_o;
   logic dma_gnt_i, tcm_gnt_i;
   dma_rsp_t dma_rsp_i;
+  logic dma_wr_err_i;
   tcm_req_t tcm_req_o;
   tcm_rsp_t tcm_rsp_i;
 
   always #5 clk_i = ~clk_i;
 
   smg_dma_slave u_dut (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .axi_req_i(axi_req_i),
-      .axi_rsp_o(axi_rsp_o),
-      .dma_req_o(dma_req_o),
-      .dma_gnt_i(dma_gnt_i),
-      .dma_rsp_i(dma_rsp_i),
-      .tcm_req_o(tcm_req_o),
-      .tcm_gnt_i(tcm_gnt_i),
-      .tcm_rsp_i(tcm_rsp_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .axi_req_i   (axi_req_i),
+      .axi_rsp_o   (axi_rsp_o),
+      .dma_req_o   (dma_req_o),
+      .dma_gnt_i   (dma_gnt_i),
+      .dma_rsp_i   (dma_rsp_i),
+      .dma_wr_err_i(dma_wr_err_i),
+      .tcm_req_o   (tcm_req_o),
+      .tcm_gnt_i   (tcm_gnt_i),
+      .tcm_rsp_i   (tcm_rsp_i)
   );
 
   // small legal bursts into data memory, the program TCM and unmapped space
@@ -58,25 +60,52 @@ module tb_dma_slave;
   // W beats follow the accepted bursts in order
   int unsigned w_lens [$];
   int unsigned w_beat;
-  int decerr, full_seen, tcm_writes, beats;
+  int decerr, slverr_writes, slverr_reads, full_seen, tcm_writes, beats;
   logic dmem_read_q;
   logic aw_taken, ar_taken, w_taken;
 
   // memories: random grants, reads answered two cycles (data memory) or one cycle (TCM) later
-  // with the row they came from, as the properties expect
+  // with the row they came from, as the properties expect. The data memory also returns the
+  // strobes and error flag of each read in its data and fails some partial-word merges.
   logic [12:0] dmem_row_q;
+  bmask_t dmem_strb_q;
+  logic [1:0] partial_q;
+
+  function automatic logic partial_beat(bmask_t strb);
+    logic partial;
+    partial = 1'b0;
+    for (int w = 0; w < ROW_WORDS; w++) begin
+      if (strb[4*w+:4] != 4'h0 && strb[4*w+:4] != 4'hF) partial = 1'b1;
+    end
+    return partial;
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dmem_read_q <= 1'b0;
-      dmem_row_q  <= '0;
-      dma_rsp_i   <= '0;
-      tcm_rsp_i   <= '0;
+      dmem_row_q <= '0;
+      dmem_strb_q <= '0;
+      partial_q <= '0;
+      dma_wr_err_i <= 1'b0;
+      dma_rsp_i <= '0;
+      tcm_rsp_i <= '0;
     end else begin
-      dmem_read_q     <= dma_req_o.valid && !dma_req_o.write && dma_gnt_i;
-      dmem_row_q      <= {dma_req_o.hb, dma_req_o.row};
+      dmem_read_q <= dma_req_o.valid && !dma_req_o.write && dma_gnt_i;
+      dmem_row_q <= {dma_req_o.hb, dma_req_o.row};
+      dmem_strb_q <= dma_req_o.strb;
+      partial_q <= {
+        partial_q[0],
+        dma_req_o.valid && dma_req_o.write && dma_gnt_i && partial_beat(dma_req_o.strb)
+      };
+      dma_wr_err_i <= partial_q[0] && ($urandom_range(3) == 0);
       dma_rsp_i.valid <= dmem_read_q;
-      dma_rsp_i.data  <= {ROW_WORDS{{18'd0, 1'b0, dmem_row_q}}};
+      begin
+        automatic logic err = dmem_read_q && ($urandom_range(7) == 0);
+        dma_rsp_i.err <= err;
+        for (int w = 0; w < ROW_WORDS; w++) begin
+          dma_rsp_i.data[32*w+:32] <= {err, dmem_strb_q[4*w+:4], 14'd0, dmem_row_q};
+        end
+      end
       tcm_rsp_i.valid <= tcm_req_o.valid && !tcm_req_o.write && tcm_gnt_i;
       tcm_rsp_i.rdata <= {ROW_WORDS{{18'd0, 1'b1, 2'b00, tcm_req_o.addr[15:5]}}};
     end
@@ -93,8 +122,12 @@ module tb_dma_slave;
       aw_taken = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
       ar_taken = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
       w_taken  = axi_req_i.w_valid && axi_rsp_o.w_ready;
-      if (rst_ni && axi_rsp_o.b_valid && axi_req_i.b_ready && axi_rsp_o.b.resp != AXI_RESP_OKAY)
-        decerr++;
+      if (rst_ni && axi_rsp_o.b_valid && axi_req_i.b_ready) begin
+        if (axi_rsp_o.b.resp == AXI_RESP_DECERR) decerr++;
+        if (axi_rsp_o.b.resp == AXI_RESP_SLVERR) slverr_writes++;
+      end
+      if (rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready && axi_rsp_o.r.resp == AXI_RESP_SLVERR)
+        slverr_reads++;
       if (rst_ni && !axi_rsp_o.aw_ready && u_dut.active_q) full_seen++;
       if (rst_ni && tcm_req_o.valid && tcm_req_o.write && tcm_gnt_i) tcm_writes++;
       if (rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready) beats++;
@@ -135,16 +168,20 @@ module tb_dma_slave;
       dma_gnt_i = dma_req_o.valid && ($urandom_range(2) != 0);
       tcm_gnt_i = tcm_req_o.valid && ($urandom_range(1) != 0);
     end
-    if (decerr == 0 || full_seen == 0 || tcm_writes == 0 || beats == 0)
+    if (decerr == 0 || slverr_writes == 0 || slverr_reads == 0 || full_seen == 0 ||
+        tcm_writes == 0 || beats == 0)
       $error(
-          "stimulus too weak: %0d DECERR, %0d full cycles, %0d TCM writes, %0d R beats",
+          "stimulus too weak: %0d DECERR, %0d SLVERR writes, %0d SLVERR reads, %0d full cycles, %0d TCM writes, %0d R beats",
           decerr,
+          slverr_writes,
+          slverr_reads,
           full_seen,
           tcm_writes,
           beats
       );
-    $display("tb_dma_slave: %0d cycles, %0d R beats, %0d DECERR writes, %0d TCM writes", CYCLES,
-             beats, decerr, tcm_writes);
+    $display(
+        "tb_dma_slave: %0d cycles, %0d R beats (%0d SLVERR), %0d DECERR and %0d SLVERR writes, %0d TCM writes",
+        CYCLES, beats, slverr_reads, decerr, slverr_writes, tcm_writes);
     $finish;
   end
 
