@@ -95,6 +95,16 @@ module smg_store_queue_props
     return same;
   endfunction
 
+  // every word under mask carries the code of its data
+  function automatic logic words_coded(row_data_t data, row_chk_t check, wmask_t mask);
+    logic same;
+    same = 1'b1;
+    for (int j = 0; j < 8; j++) begin
+      if (mask[j] && check[j] != ecc_encode(data[j*XLEN+:XLEN])) same = 1'b0;
+    end
+    return same;
+  endfunction
+
   // pending halves of the model's entries against a probe
   function automatic logic overlaps(store_t [SQ_DEPTH-1:0] stores, logic [SQ_AW:0] used,
                                     row_pair_t probe);
@@ -239,6 +249,23 @@ module smg_store_queue_props
 
   `FV_ASSERT(StateMatches_P, state_matches)
 
+  // Each entry's check bits are compared with the code of its own data, not the model's. With
+  // the model's data the induction step did not finish within several minutes.
+  logic entries_coded;
+  always_comb begin
+    entries_coded = 1'b1;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (entry_q[i].valid && !words_coded(
+              entry_q[i].data,
+              entry_q[i].check,
+              entry_q[i].rows.even_mask | entry_q[i].rows.odd_mask
+          ))
+        entries_coded = 1'b0;
+    end
+  end
+
+  `FV_ASSERT(EntriesCoded_P, entries_coded)
+
   // count and bounds
   `FV_ASSERT(CountMatches_P, count_o == used_q)
   `FV_ASSERT(EmptyMatches_P, empty_o == (used_q == '0))
@@ -254,6 +281,12 @@ module smg_store_queue_props
       OddHalf_P,
       !(head_valid && head.odd_pend) || (req_o.odd_row == head_place.odd_row[10:1] && req_o.odd_mask == head_place.odd_mask && data_matches(
       req_o.data, head, head_place.odd_mask)))
+
+  // check bits of every drained word, the code of its data
+  `FV_ASSERT(EvenCheck_P, !(head_valid && head.even_pend) || words_coded(req_o.data, req_o.check,
+                                                                         head_place.even_mask))
+  `FV_ASSERT(OddCheck_P, !(head_valid && head.odd_pend) || words_coded(req_o.data, req_o.check,
+                                                                       head_place.odd_mask))
 
   // overlap with stores not yet in memory
   for (genvar p = 0; p < 2; p++) begin : g_load_overlap

@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_store_queue.sv smg_store_queue_props.sv smg_store_queue_bind.sv --top smg_store_queue
+read_slang --unroll-limit=200000 -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_store_queue.sv smg_store_queue_props.sv smg_store_queue_bind.sv --top smg_store_queue
 prep -top smg_store_queue
 
 [files]
