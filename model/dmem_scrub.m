@@ -18,15 +18,14 @@ const
   ScrubExpire: 1;
   SweepLimit: 4;
   SweepMax: 4;
-  SweepStartLimit: 2;
-  SweepStartMax: 3;
+  SweepStartLimit: 1;
+  SweepStartMax: 2;
   WatchBank: 0;
   WatchRow: 0;
 
   -- rule switches
   RepairWaitsForDma: true;
   SweepWaitsForLocks: true;
-  PendingLocksDue: false;
 
 type
   HalfBank: 0..HalfBankCount-1;
@@ -94,8 +93,6 @@ type
     data: WordData;
   end;
 
-  SweepState: enum { SweepIdle, SweepPending, SweepRunning };
-
   Winner: enum { Nobody, WinPort, WinQueue, WinDma, WinScrub, WinSweep };
 
 var
@@ -119,10 +116,15 @@ var
   report: array [HalfBank] of ErrorReport;
   locked: array [HalfBank] of LockedWrite;
 
-  sweep: SweepState;
+  -- set only within the cycle of the start pulse
+  startPulse: boolean;
+
+  pending: array [HalfBank] of boolean;
+  running: array [HalfBank] of boolean;
   sweepRow: array [HalfBank] of RowCounter;
   sweepCycles: array [HalfBank] of 0..SweepMax;
-  sweepWait: 0..SweepStartMax;
+  sweepWait: array [HalfBank] of 0..SweepStartMax;
+  initOpen: boolean;
   dmaAfterSweep: array [HalfBank] of array [Row] of boolean;
 
 -- helpers
@@ -151,7 +153,17 @@ end;
 
 function Sweeping(h: HalfBank): boolean;
 begin
-  return sweep = SweepRunning & sweepRow[h] < RowCount;
+  return running[h];
+end;
+
+function AnyPending(): boolean;
+begin
+  return exists h: HalfBank do pending[h] end;
+end;
+
+function SweepBusy(): boolean;
+begin
+  return startPulse | exists h: HalfBank do pending[h] | running[h] end;
 end;
 
 function IsWrite(k: AccessKind): boolean;
@@ -212,9 +224,10 @@ begin
   end;
 end;
 
-procedure DeliverReport(h: HalfBank);
+-- the slot is kept empty from the start pulse until every half-bank has started
+procedure DeliverReport(h: HalfBank; hold: boolean);
 begin
-  if report[h].valid then
+  if report[h].valid & !hold then
     FillSlot(h, report[h].row);
   end;
   ClearReport(report[h]);
@@ -267,6 +280,7 @@ begin
         assert dmaAfterSweep[h][q] | ram[h][q] = Zero()
           "a row is not zero after the sweep and was not written by DMA after its sweep write";
       end;
+      undefine dmaAfterSweep[h];
     end;
   case DmaMerge:
     locked[h].valid := true;
@@ -309,19 +323,18 @@ end;
 
 function DmaReady(h: HalfBank): boolean;
 begin
-  return DmaHere(h) & !QueueOverlaps(h, dma.row)
-       & !(PendingLocksDue & sweep = SweepPending & dma.kind = DmaPartial);
+  return DmaHere(h) & !QueueOverlaps(h, dma.row);
 end;
 
 function PatrolHere(h: HalfBank): boolean;
 begin
-  return patrol.valid & patrol.bank = h & sweep = SweepIdle;
+  return patrol.valid & patrol.bank = h & !SweepBusy();
 end;
 
 -- a patrol read of the same half-bank goes ahead of the repair
 function RepairHere(h: HalfBank): boolean;
 begin
-  return repair.valid & repair.bank = h & sweep = SweepIdle & !PatrolHere(h);
+  return repair.valid & repair.bank = h & !SweepBusy() & !PatrolHere(h);
 end;
 
 function ScrubGrantable(h: HalfBank): boolean;
@@ -440,7 +453,7 @@ begin
     access[h].expect := ghost[h][b.row];
   end;
   if b.kind != DmaRead then
-    if sweep = SweepRunning & b.row < sweepRow[h] then
+    if running[h] & b.row < sweepRow[h] then
       dmaAfterSweep[h][b.row] := true;
     end;
   end;
@@ -454,7 +467,7 @@ begin
     access[h].expect := ghost[h][patrol.row];
     ClearScrub(patrol);
   else
-    assert sweep = SweepIdle "repair granted while a sweep is pending or running";
+    assert !startPulse & !initOpen "repair granted between the start pulse and the end of the last sweep";
     access[h].kind := RepairRead;
     access[h].row := repair.row;
     access[h].expect := ghost[h][repair.row];
@@ -472,6 +485,10 @@ begin
   access[h].data := Zero();
   ghost[h][r] := Zero();
   sweepRow[h] := sweepRow[h] + 1;
+  if sweepRow[h] = RowCount then
+    running[h] := false;
+    undefine sweepCycles[h];
+  end;
 end;
 
 -- one clock edge
@@ -479,31 +496,36 @@ end;
 procedure Cycle();
 var
   winner: array [HalfBank] of Winner;
+  go: array [HalfBank] of boolean;
+  hold: boolean;
   urgentNext: boolean;
   dmaMoved: boolean;
-  anyLock: boolean;
 begin
   -- registered urgency from this cycle's queue and requests
   urgentNext := queueCount = QueueDepth
               | (load.valid & OldestIs(load.bank, load.row))
               | (dma.valid & OldestIs(dma.bank, dma.row));
 
-  -- sweep start, in the first cycle in which no half-bank holds a lock
-  if sweep = SweepPending then
-    anyLock := exists h: HalfBank do Locked(h) end;
-    if !anyLock | !SweepWaitsForLocks then
-      assert !anyLock "a lock is in progress when the sweep starts";
-      sweep := SweepRunning;
-      undefine sweepWait;
-      for h: HalfBank do
-        sweepRow[h] := 0;
-        sweepCycles[h] := 0;
-        for r: Row do
-          dmaAfterSweep[h][r] := false;
-        end;
-      end;
-    elsif sweepWait < SweepStartMax then
-      sweepWait := sweepWait + 1;
+  -- sweep start of each half-bank, in the first cycle after the pulse in
+  -- which it holds no lock
+  hold := startPulse | AnyPending();
+  for h: HalfBank do
+    if SweepWaitsForLocks then
+      go[h] := pending[h] & !startPulse & !Locked(h);
+    else
+      go[h] := pending[h];
+    end;
+  end;
+  for h: HalfBank do
+    if go[h] then
+      assert !Locked(h) "a lock is in progress when the half-bank starts its sweep";
+      pending[h] := false;
+      running[h] := true;
+      sweepRow[h] := 0;
+      sweepCycles[h] := 0;
+      undefine sweepWait[h];
+    elsif pending[h] & !startPulse & sweepWait[h] < SweepStartMax then
+      sweepWait[h] := sweepWait[h] + 1;
     end;
   end;
 
@@ -511,10 +533,19 @@ begin
     winner[h] := Arbitrate(h);
   end;
   for h: HalfBank do
-    DeliverReport(h);
+    DeliverReport(h, hold);
   end;
   for h: HalfBank do
     RamCycle(h);
+  end;
+
+  -- the check of a sweep's last row in RamCycle comes before a restart
+  for h: HalfBank do
+    if go[h] then
+      for r: Row do
+        dmaAfterSweep[h][r] := false;
+      end;
+    end;
   end;
 
   dmaMoved := false;
@@ -545,26 +576,24 @@ begin
   end;
 
   -- scrub expiry
-  if patrol.valid & sweep = SweepIdle & patrol.wait < ScrubExpire then
+  if patrol.valid & !SweepBusy() & patrol.wait < ScrubExpire then
     patrol.wait := patrol.wait + 1;
   end;
-  if repair.valid & sweep = SweepIdle & repair.wait < ScrubExpire then
+  if repair.valid & !SweepBusy() & repair.wait < ScrubExpire then
     repair.wait := repair.wait + 1;
   end;
 
-  -- sweep progress, ended once every half-bank has written its last row
-  if sweep = SweepRunning then
-    for h: HalfBank do
-      if sweepRow[h] < RowCount & sweepCycles[h] < SweepMax then
-        sweepCycles[h] := sweepCycles[h] + 1;
-      end;
+  -- sweep length, counted from the half-bank's own start
+  for h: HalfBank do
+    if running[h] & !pending[h] & sweepCycles[h] < SweepMax then
+      sweepCycles[h] := sweepCycles[h] + 1;
     end;
-    if forall h: HalfBank do sweepRow[h] = RowCount & access[h].kind != SweepWrite end then
-      sweep := SweepIdle;
-      undefine sweepRow;
-      undefine sweepCycles;
-      undefine dmaAfterSweep;
-    end;
+  end;
+
+  -- last sweep ended
+  if initOpen & forall h: HalfBank do !pending[h] & sweepRow[h] = RowCount end then
+    initOpen := false;
+    undefine sweepRow;
   end;
 end;
 
@@ -663,11 +692,11 @@ end;
 
 ruleset h: HalfBank do
   rule "patrol read"
-    !patrol.valid & sweep = SweepIdle
+    !patrol.valid & !SweepBusy()
   ==>
   begin
     Cycle();
-    if !patrol.valid & sweep = SweepIdle then
+    if !patrol.valid & !SweepBusy() then
       patrol.valid := true;
       patrol.bank := h;
       patrol.row := WatchRow;
@@ -682,20 +711,31 @@ ruleset h: HalfBank do
   rule "load error report"
     !repair.valid
   ==>
+  var
+    hold: boolean;
   begin
+    hold := AnyPending();
     Cycle();
-    FillSlot(h, WatchRow);
+    if !hold then
+      FillSlot(h, WatchRow);
+    end;
   end;
 end;
 
--- init_start: the INIT write has committed with the store queue empty
+-- init_start: the INIT write has committed with the store queue empty,
+-- also while a sweep runs
 rule "INIT"
-  sweep = SweepIdle & queueCount = 0
+  queueCount = 0
 ==>
 begin
+  startPulse := true;
+  for h: HalfBank do
+    pending[h] := true;
+    sweepWait[h] := 0;
+  end;
   Cycle();
-  sweep := SweepPending;
-  sweepWait := 0;
+  startPulse := false;
+  initOpen := true;
   ClearScrub(repair);
 end;
 
@@ -729,10 +769,15 @@ begin
     ClearLocked(locked[h]);
   end;
 
-  sweep := SweepIdle;
+  startPulse := false;
+  for h: HalfBank do
+    pending[h] := false;
+    running[h] := false;
+  end;
   undefine sweepRow;
   undefine sweepCycles;
   undefine sweepWait;
+  initOpen := false;
   undefine dmaAfterSweep;
 end;
 
@@ -746,11 +791,11 @@ invariant "memory matches the ghost when no write is in flight"
 invariant "DMA waits within its bound"
   !dma.valid | dmaWait <= DmaWaitLimit;
 
-invariant "a half-bank's sweep ends within its bound"
-  sweep != SweepRunning | forall h: HalfBank do sweepCycles[h] < SweepLimit end;
+invariant "a half-bank sweep ends within its bound"
+  forall h: HalfBank do !running[h] | pending[h] | sweepCycles[h] < SweepLimit end;
 
-invariant "the sweep starts within its bound"
-  sweep != SweepPending | sweepWait <= SweepStartLimit;
+invariant "every half-bank starts its sweep within its bound"
+  forall h: HalfBank do !pending[h] | sweepWait[h] <= SweepStartLimit end;
 
 invariant "one RAM access per cycle"
   forall h: HalfBank do !(locked[h].valid & access[h].kind != NoAccess) end;

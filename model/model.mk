@@ -61,7 +61,7 @@ model-scrub-repair-ignores-dma: model-tools
 
 # the sweep started while the half-bank holds a lock
 model-scrub-sweep-in-lock: model-tools
-	$(call model_run,dmem_scrub,s/SweepWaitsForLocks: true;/SweepWaitsForLocks: false;/,a lock is in progress when the sweep starts)
+	$(call model_run,dmem_scrub,s/SweepWaitsForLocks: true;/SweepWaitsForLocks: false;/,a lock is in progress when the half-bank starts its sweep)
 
 model-sweep: model-tools
 	$(call model_run,dmem_sweep,,)
