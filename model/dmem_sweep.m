@@ -1,5 +1,5 @@
 -- grant timing of two half-banks under DMA, locks, the scrub unit and the
--- INIT sweep, without data, one clock edge per rule
+-- INIT sweep, one clock edge per rule
 
 -- Core ports and the store queue are folded into one input per half-bank,
 -- chosen afresh each cycle: idle, a request above DMA, or an urgent store.
@@ -13,13 +13,13 @@ const
   RepairDmaWait: 1;
   SweepLimit: 12;
   SweepMax: 12;
-  SweepStartLimit: 2;
-  SweepStartMax: 3;
+  SweepStartLimit: 1;
+  SweepStartMax: 5;
 
   -- rule switches
   RepairWaitsForDma: true;
   SweepWaitsForLocks: true;
-  PendingLocksDue: true;
+  PerHalfBankStart: true;
 
 type
   HalfBank: 0..HalfBankCount-1;
@@ -42,8 +42,6 @@ type
     expired: boolean;
   end;
 
-  SweepState: enum { SweepIdle, SweepPending, SweepRunning };
-
   Winner: enum { Nobody, WinCore, WinDma, WinScrub, WinSweep };
 
   ScrubEvent: enum { NoScrubEvent, PatrolRequest, RepairRequest, Expire };
@@ -57,14 +55,19 @@ var
   patrol: ScrubRequest;
   repair: ScrubRequest;
 
-  sweep: SweepState;
+  -- set only within the cycle of the start pulse
+  startPulse: boolean;
+
+  pending: array [HalfBank] of boolean;
+  running: array [HalfBank] of boolean;
   sweepRow: array [HalfBank] of RowCounter;
   sweepCycles: array [HalfBank] of 0..SweepMax;
-  sweepWait: 0..SweepStartMax;
+  sweepWait: array [HalfBank] of 0..SweepStartMax;
+  initOpen: boolean;
 
-function Sweeping(h: HalfBank): boolean;
+function SweepBusy(): boolean;
 begin
-  return sweep = SweepRunning & sweepRow[h] < RowCount;
+  return startPulse | exists h: HalfBank do pending[h] | running[h] end;
 end;
 
 function DmaHere(h: HalfBank): boolean;
@@ -79,18 +82,17 @@ end;
 
 function DmaReady(h: HalfBank): boolean;
 begin
-  return DmaHere(h) & !dma.overlap
-       & !(PendingLocksDue & sweep = SweepPending & dma.kind = PartialWords);
+  return DmaHere(h) & !dma.overlap;
 end;
 
 function PatrolHere(h: HalfBank): boolean;
 begin
-  return patrol.valid & patrol.bank = h & sweep = SweepIdle;
+  return patrol.valid & patrol.bank = h & !SweepBusy();
 end;
 
 function RepairHere(h: HalfBank): boolean;
 begin
-  return repair.valid & repair.bank = h & sweep = SweepIdle & !PatrolHere(h);
+  return repair.valid & repair.bank = h & !SweepBusy() & !PatrolHere(h);
 end;
 
 function ScrubGrantable(h: HalfBank): boolean;
@@ -115,7 +117,7 @@ begin
     return Nobody;
   elsif DmaDue(h) then
     return WinDma;
-  elsif Sweeping(h) then
+  elsif running[h] then
     return WinSweep;
   elsif demand = UrgentDemand then
     return WinCore;
@@ -141,22 +143,31 @@ end;
 procedure Cycle(demand: Demands);
 var
   winner: array [HalfBank] of Winner;
-  anyLock: boolean;
+  go: array [HalfBank] of boolean;
+  free: boolean;
   dmaMoved: boolean;
 begin
-  -- sweep start, in the first cycle in which no half-bank holds a lock
-  if sweep = SweepPending then
-    anyLock := exists h: HalfBank do lock[h] end;
-    if !anyLock | !SweepWaitsForLocks then
-      assert !anyLock "a lock is in progress when the sweep starts";
-      sweep := SweepRunning;
-      undefine sweepWait;
-      for h: HalfBank do
-        sweepRow[h] := 0;
-        sweepCycles[h] := 0;
-      end;
-    elsif sweepWait < SweepStartMax then
-      sweepWait := sweepWait + 1;
+  -- sweep start of each half-bank
+  free := forall h: HalfBank do !lock[h] end;
+  for h: HalfBank do
+    if !SweepWaitsForLocks then
+      go[h] := pending[h];
+    elsif PerHalfBankStart then
+      go[h] := pending[h] & !startPulse & !lock[h];
+    else
+      go[h] := pending[h] & !startPulse & free;
+    end;
+  end;
+  for h: HalfBank do
+    if go[h] then
+      assert !lock[h] "a lock is in progress when the half-bank starts its sweep";
+      pending[h] := false;
+      running[h] := true;
+      sweepRow[h] := 0;
+      sweepCycles[h] := 0;
+      undefine sweepWait[h];
+    elsif pending[h] & !startPulse & sweepWait[h] < SweepStartMax then
+      sweepWait[h] := sweepWait[h] + 1;
     end;
   end;
 
@@ -172,7 +183,7 @@ begin
     case WinDma:
       assert DmaHere(h) "DMA grant with no beat";
       if dma.kind = PartialWords then
-        assert !Sweeping(h) | DmaDue(h) "DMA lock outside its due slot during the sweep";
+        assert !running[h] | DmaDue(h) "DMA lock outside its due slot during the sweep";
         lock[h] := true;
       end;
       dmaMoved := true;
@@ -180,12 +191,16 @@ begin
       if PatrolHere(h) then
         ClearScrub(patrol);
       else
-        assert sweep = SweepIdle "repair granted while a sweep is pending or running";
+        assert !startPulse & !initOpen "repair granted between the start pulse and the end of the last sweep";
         lock[h] := true;
         ClearScrub(repair);
       end;
     case WinSweep:
       sweepRow[h] := sweepRow[h] + 1;
+      if sweepRow[h] = RowCount then
+        running[h] := false;
+        undefine sweepCycles[h];
+      end;
     end;
   end;
 
@@ -198,18 +213,17 @@ begin
     dmaWait := dmaWait + 1;
   end;
 
-  -- sweep progress, ended once every half-bank has written its last row
-  if sweep = SweepRunning then
-    for h: HalfBank do
-      if sweepRow[h] < RowCount & sweepCycles[h] < SweepMax then
-        sweepCycles[h] := sweepCycles[h] + 1;
-      end;
+  -- sweep length, counted from the half-bank's own start
+  for h: HalfBank do
+    if running[h] & !pending[h] & sweepCycles[h] < SweepMax then
+      sweepCycles[h] := sweepCycles[h] + 1;
     end;
-    if forall h: HalfBank do sweepRow[h] = RowCount end then
-      sweep := SweepIdle;
-      undefine sweepRow;
-      undefine sweepCycles;
-    end;
+  end;
+
+  -- last sweep ended
+  if initOpen & forall h: HalfBank do !pending[h] & sweepRow[h] = RowCount end then
+    initOpen := false;
+    undefine sweepRow;
   end;
 end;
 
@@ -247,13 +261,14 @@ ruleset d0: Demand; d1: Demand; e: ScrubEvent; b: HalfBank do
     switch e
     case NoScrubEvent:
     case PatrolRequest:
-      if !patrol.valid & sweep = SweepIdle then
+      if !patrol.valid & !SweepBusy() then
         patrol.valid := true;
         patrol.bank := b;
         patrol.expired := false;
       end;
     case RepairRequest:
-      if !repair.valid then
+      -- a CE found once every half-bank has started
+      if !repair.valid & !exists h: HalfBank do pending[h] end then
         repair.valid := true;
         repair.bank := b;
         repair.expired := false;
@@ -265,18 +280,31 @@ ruleset d0: Demand; d1: Demand; e: ScrubEvent; b: HalfBank do
   end;
 end;
 
-ruleset d0: Demand; d1: Demand do
+-- a start pulse, also while a sweep runs, with a DMA beat that has no overlap
+ruleset d0: Demand; d1: Demand; beat: boolean; k: DmaKind; b: HalfBank do
   rule "cycle with INIT"
-    sweep = SweepIdle
+    beat | (k = WholeWords & b = 0)
   ==>
   var demand: Demands;
   begin
     demand[0] := d0;
     demand[1] := d1;
+    startPulse := true;
+    for h: HalfBank do
+      pending[h] := true;
+      sweepWait[h] := 0;
+    end;
     Cycle(demand);
-    sweep := SweepPending;
-    sweepWait := 0;
+    startPulse := false;
+    initOpen := true;
     ClearScrub(repair);
+    if beat & !dma.valid then
+      dma.valid := true;
+      dma.kind := k;
+      dma.bank := b;
+      dma.overlap := false;
+      dmaWait := 0;
+    end;
   end;
 end;
 
@@ -284,13 +312,16 @@ startstate
 begin
   for h: HalfBank do
     lock[h] := false;
+    pending[h] := false;
+    running[h] := false;
   end;
   undefine dma;
   dma.valid := false;
   undefine dmaWait;
   ClearScrub(patrol);
   ClearScrub(repair);
-  sweep := SweepIdle;
+  startPulse := false;
+  initOpen := false;
   undefine sweepRow;
   undefine sweepCycles;
   undefine sweepWait;
@@ -301,8 +332,8 @@ end;
 invariant "DMA waits within its bound"
   !dma.valid | dmaWait <= DmaWaitLimit;
 
-invariant "the sweep starts within its bound"
-  sweep != SweepPending | sweepWait <= SweepStartLimit;
+invariant "every half-bank starts its sweep within its bound"
+  forall h: HalfBank do !pending[h] | sweepWait[h] <= SweepStartLimit end;
 
-invariant "a half-bank's sweep ends within its bound"
-  sweep != SweepRunning | forall h: HalfBank do sweepCycles[h] < SweepLimit end;
+invariant "a half-bank sweep ends within its bound"
+  forall h: HalfBank do !running[h] | pending[h] | sweepCycles[h] < SweepLimit end;

@@ -68,19 +68,19 @@ model-sweep: model-tools
 
 # whole-word DMA only, against a bound of rows + rows / 3
 model-sweep-whole-words: model-tools
-	$(call model_run,dmem_sweep,s/SweepLimit: 12;/SweepLimit: 8;/;s/    beat | (k = WholeWords & b = 0 & !overlap)/    k = WholeWords \& (beat | b = 0 \& !overlap)/,)
+	$(call model_run,dmem_sweep,s/SweepLimit: 12;/SweepLimit: 8;/;s/    beat | (k = WholeWords & b = 0 & !overlap)/    k = WholeWords \& (beat | b = 0 \& !overlap)/;s/    beat | (k = WholeWords & b = 0)$$/    k = WholeWords \& (beat | b = 0)/,)
 
 model-sweep-repair-ignores-dma: model-tools
 	$(call model_run,dmem_sweep,s/RepairWaitsForDma: true;/RepairWaitsForDma: false;/,DMA waits within its bound)
 
-# the sweep started in a lock, with the start check left out to show the cost
+# the sweep started at the pulse whatever the locks, with the start check left out to show the cost
 model-sweep-start-in-lock: model-tools
-	$(call model_run,dmem_sweep,s/SweepWaitsForLocks: true;/SweepWaitsForLocks: false;/;s/assert !anyLock/-- assert !anyLock/,a half-bank.s sweep ends within its bound)
+	$(call model_run,dmem_sweep,s/SweepWaitsForLocks: true;/SweepWaitsForLocks: false;/;s/assert !lock\[h\]/-- assert !lock[h]/,a half-bank sweep ends within its bound)
 
-# partial DMA writes granted at their usual rank from INIT to the sweep start
+# every half-bank waiting for a cycle in which no half-bank holds a lock
 model-sweep-pending-locks: model-tools
-	$(call model_run,dmem_sweep,s/PendingLocksDue: true;/PendingLocksDue: false;/,the sweep starts within its bound)
+	$(call model_run,dmem_sweep,s/PerHalfBankStart: true;/PerHalfBankStart: false;/;s/SweepStartLimit: 1;/SweepStartLimit: 4;/,every half-bank starts its sweep within its bound)
 
 # a sweep bound of 5/3 x rows when every DMA beat is partial
 model-sweep-slow-figure: model-tools
-	$(call model_run,dmem_sweep,s/SweepLimit: 12;/SweepLimit: 10;/,a half-bank.s sweep ends within its bound)
+	$(call model_run,dmem_sweep,s/SweepLimit: 12;/SweepLimit: 10;/,a half-bank sweep ends within its bound)
