@@ -316,10 +316,13 @@ Data model
        in any cycle. A request expires one cycle after it is raised. A
        repair writes its word only when its locked read finds a CE.
    * - Sweep
-     - INIT is accepted when the store queue is empty. It empties the
-       repair slot, and the sweep starts in the first cycle in which no
-       half-bank holds a lock. Patrol reads and repairs are not requested
-       from INIT until the sweep ends.
+     - The start pulse is accepted when the store queue is empty, also
+       while a sweep runs. Each half-bank starts its sweep, from row 0, in
+       the first cycle after the pulse in which it holds no lock. The
+       repair slot is emptied by the pulse and takes no row until every
+       half-bank has started. Patrol reads and repairs are not requested
+       from the pulse until the last half-bank's sweep has been granted
+       its last row.
    * - Ghost memory
      - Updated at each write grant, in grant order. A sweep grant writes
        zero. A partial write whose word turns out to be UE is taken back
@@ -347,9 +350,10 @@ Timing model
        with or without an overlap that holds it until it is due.
    * - Scrub unit
      - A patrol read and a repair, each to either half-bank, which expire
-       in any later cycle.
+       in any later cycle. A repair is raised only once every half-bank
+       has started its sweep.
    * - Sweep
-     - As in the data model, all half-banks starting together.
+     - As in the data model, with a start pulse accepted in any cycle.
 
 Properties
 ~~~~~~~~~~
@@ -379,37 +383,51 @@ Properties
        except a row written by DMA after its own sweep write
      - yes
      -
-   * - No half-bank holds a lock when the sweep starts, no repair is
-       granted from INIT until the sweep ends, and a DMA lock in a sweeping
-       half-bank is granted only in its due slot
+   * - Every half-bank starts its sweep in the first or second cycle after
+       the start pulse
      - yes
      - yes
-   * - The sweep starts within 2 cycles of INIT
+   * - No half-bank holds a lock in the cycle in which its own sweep starts
      - yes
      - yes
-   * - A half-bank's sweep ends within 2 x rows cycles of its start
+   * - No repair is granted from the start pulse until the last half-bank's
+       sweep has been granted its last row
+     - yes
+     - yes
+   * - A DMA lock in a sweeping half-bank is granted only in DMA's due slot
+     - yes
+     - yes
+   * - A half-bank's sweep ends within 2 x rows cycles of its own start
      - yes
      - yes
 
+A sweep's length is counted from the half-bank's own start, the start
+cycle being the first, up to the grant of its last row. A restarted
+half-bank counts again from its new start.
+
 Whether a DMA write granted during the sweep survives follows from the
 ghost memory. It survives when its row was swept before its grant and is
-zeroed otherwise, and the sweep-end check above then holds.
+zeroed otherwise, and the sweep-end check above then holds. The timing
+model has no data, so this outcome is checked in the data model only.
 
 Left out
 ~~~~~~~~
 
 The data model has one half-bank in ``make model``, because two make it run
-past five minutes. It was run once with two half-banks (constant
-``HalfBankCount`` set to 2) and rule 12, and found no error in 15,006,648
-states and 306,921,531 rules fired, in 21 minutes. The timing model covers
-what needs two half-banks (the lock check at the sweep start and DMA beats
-that alternate between them) in every ``make model`` run, without data.
-Neither model has the DAB, port 1, the store queue's age rule (so store
-waits are not bounded here), EN clear, the patrol order and its interval
-timer, or core reset. Patrol reads may be raised in any cycle instead of
-once a slot, which includes every real timing. INIT is accepted only while
-no sweep is pending or running. Only the watched word takes errors and
-partial writes.
+past five minutes. With one half-bank the per-half-bank start and a start
+that waits for all half-banks are the same rule. The data model was run
+once with two half-banks (constant ``HalfBankCount`` set to 2) under the
+earlier start rule, in which all half-banks started together and DMA
+partial-word writes were granted only in DMA's due slot until then. It
+found no error in 15,006,648 states and 306,921,531 rules fired, in 21
+minutes. That run has not been repeated with rule 12 below. The timing
+model covers what needs two half-banks (the lock check at each half-bank's
+start and DMA beats that alternate between them) in every ``make model``
+run, without data. Neither model has the DAB, port 1, the store queue's age
+rule (so store waits are not bounded here), EN clear, the patrol order and
+its interval timer, or core reset. Patrol reads may be raised in any cycle
+instead of once a slot, which includes every real timing. Only the watched
+word takes errors and partial writes.
 
 Results
 ~~~~~~~
@@ -421,45 +439,55 @@ Results
      - States
      - Rules fired
      - Time
+     - Target
    * - ``dmem_scrub.m``
-     - 694,771
-     - 8,458,220
-     - 20 s
+     - 615,827
+     - 7,634,357
+     - 21 s
+     - ``model-scrub``
    * - ``dmem_sweep.m``
-     - 44,945
-     - 5,678,640
-     - 8 s
+     - 90,327
+     - 15,445,917
+     - 32 s
+     - ``model-sweep``
    * - ``dmem_sweep.m``, whole-word DMA only
-     - 7,324
-     - 665,181
-     - 1 s
+     - 9,648
+     - 1,128,816
+     - 2 s
+     - ``model-sweep-whole-words``
 
-They were measured with ``make model`` (targets ``model-scrub``,
-``model-sweep`` and ``model-sweep-whole-words``, 2 verifier threads) on the
-same machine as the models above. The whole target, with all the variants
-that must fail, took 5 minutes. The rules of the specification failed
-two properties of the timing model, the sweep's start bound and its length
-bound for partial DMA writes. The models run with rules 12 and 13 below and
-find no error. The data model runs with the specification's rules as they
-stand, because with one half-bank the time between INIT and the sweep start
-is always a locked cycle, so rule 12 changes nothing there.
+They were measured with ``make model`` (2 verifier threads) on the same
+machine as the models above. The whole target, with all the variants that
+must fail, took 5 minutes. A start that waits for a cycle in which no
+half-bank holds a lock fails the timing model's start bound, and a sweep
+length of 5/3 x HB_ROWS fails its length bound. The models run with rules
+12 to 14 below and find no error.
 
 Rules settled by the scrub and sweep models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-12. From INIT until the sweep starts, a DMA partial-word write is granted
-    only when DMA has waited three cycles, as during the sweep. The sweep
-    then starts within 2 cycles of INIT.
+12. Each half-bank starts its own sweep in the first cycle after the start
+    pulse in which that half-bank holds no lock. Because a lock lasts one
+    cycle, every half-bank starts in the first or second cycle after the
+    pulse. Until every half-bank has started, no repair is granted, the
+    repair slot is emptied and patrol pauses. A DMA partial-word write
+    keeps its usual rank in a half-bank until that half-bank's sweep
+    starts, and is granted only in DMA's due slot while it sweeps. A start
+    pulse while a sweep runs starts every half-bank again from row 0 by the
+    same rule.
 13. A half-bank's sweep ends within HB_ROWS + ceil(HB_ROWS / 3) cycles
-    of the sweep start when DMA writes whole words (checked at 6 rows by
-    ``model-sweep-whole-words``), and within 2 x HB_ROWS cycles when every
-    DMA beat is partial. The beat that
-    follows a partial write is presented in the locked cycle and counts
-    it as waiting, so a due slot and its lock take 2 of every 4 cycles.
+    of that half-bank's own start when DMA writes whole words (checked at
+    6 rows by ``model-sweep-whole-words``), and within 2 x HB_ROWS cycles
+    when every DMA beat is partial. Both bounds hold from each half-bank's
+    own start, so the last sweep ends within 2 cycles more of the start
+    pulse. The beat that follows a partial write is presented in the
+    locked cycle and counts it as waiting, so a due slot and its lock take
+    2 of every 4 cycles.
 14. A CE found during the sweep, by a DMA read in its due slot or by a
-    load in a half-bank whose sweep has ended, fills the repair slot as
-    usual. The repair is requested once the sweep ends, and if its row was
-    zeroed meanwhile it finds no CE and writes nothing.
+    load in a half-bank whose sweep has ended, fills the repair slot once
+    every half-bank has started. The repair is requested once the last
+    sweep ends, and if its row was zeroed meanwhile it finds no CE and
+    writes nothing.
 
 Scrub and sweep counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,26 +509,30 @@ Repair granted whatever DMA has waited
    memory, and the row is repaired.
 
 Sweep started during a lock
-   Target ``model-scrub-sweep-in-lock``. A DMA partial write is granted in
-   the cycle in which INIT is accepted, and the sweep starts in the locked
-   cycle that follows. The start check fails.
+   Target ``model-scrub-sweep-in-lock``, in which a half-bank starts its
+   sweep in the cycle of the start pulse whatever its locks. A DMA partial
+   write granted in the cycle before the pulse locks the pulse cycle, in
+   which the sweep starts. The start check fails.
 
-   Target ``model-sweep-start-in-lock`` leaves out the start check and
-   shows the cost. A repair granted with DMA at wait 1 locks cycle 0, in
-   which the sweep starts. DMA is due in cycle 1 with a partial write,
-   which locks cycle 2, and partial writes then take every fourth cycle
-   and the one after. A half-bank's sweep of 6 rows takes 13 cycles, one
-   more than rule 13 allows.
+   Target ``model-sweep-start-in-lock`` makes the same start, leaves out
+   the start check and shows the cost. A repair granted with DMA at wait 1
+   in the cycle before the pulse locks the pulse cycle (cycle 0), in which
+   the sweep starts. DMA is due in cycle 1 with a partial write, which
+   locks cycle 2, and partial writes then take every fourth cycle and the
+   one after. A half-bank's sweep of 6 rows takes 13 cycles, one more than
+   rule 13 allows. Under rule 12 the sweep starts in cycle 1, and the same
+   traffic takes 12 cycles, within the bound.
 
    Test: write INIT with an MTS while a partial-word DMA write stream runs
    into one half-bank. Expected: INIT_BUSY clears within
    2 + 2 x HB_ROWS cycles of the MTS commit.
 
-Partial DMA writes hold off the sweep start
-   Target ``model-sweep-pending-locks``, found with the specification's
-   rules, in which a DMA partial write is granted at its usual rank until
-   the sweep starts. A burst whose beats alternate between the two
-   half-banks of a bank keeps a lock in one of them in every cycle.
+Partial DMA writes hold off a common sweep start
+   Target ``model-sweep-pending-locks``, in which every half-bank waits for
+   a cycle in which no half-bank holds a lock, and a DMA partial write
+   keeps its usual rank until then. A burst whose beats alternate between
+   the two half-banks of a bank keeps a lock in one of them in every
+   cycle. The variant allows a wait of 4 cycles and still fails.
 
    .. list-table::
       :header-rows: 1
@@ -509,20 +541,22 @@ Partial DMA writes hold off the sweep start
         - Half-bank 0 (even)
         - Half-bank 1 (odd)
       * - 0
-        - INIT accepted
-        - partial write of row r granted
+        - start pulse, partial write of row r granted
+        - start pulse
       * - 1
-        - partial write of row r + 1 granted
         - locked, sweep waiting
+        - partial write of row r granted
       * - 2
+        - partial write of row r + 1 granted
+        - locked, sweep waiting
+      * - 3
         - locked, sweep waiting
         - partial write of row r + 1 granted
-      * - 3
-        - partial write of row r + 2 granted
-        - locked, sweep waiting
 
    The pattern repeats for as long as the beats arrive, so the sweep does
-   not start and INIT_BUSY stays set. Rule 12 fixes it.
+   not start and INIT_BUSY stays set. Under rule 12, half-bank 1 starts in
+   cycle 1 and half-bank 0 in cycle 2, and each takes DMA's beats only in
+   their due slots from then on.
 
    Test: a DMA write burst of 256 beats, every beat with strobes
    0x3333_3333 (the low half of each word), into bank 1 with the beats
