@@ -494,8 +494,10 @@ the sweep. INIT_BUSY reads 1 from that commit, or from the debugger's write.
 Each half-bank starts its sweep in the first cycle after the start in which
 it holds no lock, so a repair or a DMA partial-word write in progress ends
 before the sweep's first write to that half-bank. From the INIT write until
-every half-bank has started no repair is granted, the repair slot is emptied
-and patrol pauses. A start that waited for all eight half-banks to be free
+every half-bank has started the repair slot is emptied, and from the INIT
+write until the last half-bank's sweep has ended no repair is granted and
+patrol pauses. A write of INIT while a sweep runs starts every half-bank's
+sweep again from row 0. A start that waited for all eight half-banks to be free
 at once could wait without end behind a DMA stream of partial-word writes
 into the two halves of a bank in turn, which keeps one of them locked in
 every cycle.
