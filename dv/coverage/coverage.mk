@@ -62,10 +62,13 @@ COV_POINTS := $(COV_DIR)/smg_cover_points.sv
 COV_TB_VL = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(TB_SV) $(COV_POINTS) $(abspath $(TB_C)) \
   -CFLAGS -I$(abspath dv/model)
 COV_TB_ARGS := +max_cycles=$(TB_MAX_CYCLES)
+# The scrub cases run tens of thousands of cycles with patrol on and take about a quarter of an
+# hour each in this build, so the scrub unit's lines are counted from its unit test instead.
+COV_TB_CASES = $(filter-out $(SCRUB_CASES),$(TB_CASES))
 ifeq ($(COV_TOP),1)
 $(eval $(call cov_build,tb-full,$(call COV_TB_VL,full),tb_top,fir_fp32@1 fir_q15@1 \
   fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 \
-  $(addsuffix @1,$(addprefix case_,$(TB_CASES) $(HFP_CASES) fir_fp16 fir_bf16)),$(COV_TB_ARGS)))
+  $(addsuffix @1,$(addprefix case_,$(COV_TB_CASES) $(HFP_CASES) fir_fp16 fir_bf16)),$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-noicache,$(call COV_TB_VL,noicache),tb_top,random@1 random_irq@2 \
   reset_core@3 reset_dbg@4,$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-nofpu,$(call COV_TB_VL,nofpu),tb_top,random@1 random_irq@2 \
@@ -102,6 +105,10 @@ $(eval $(call cov_build,mem-sq,$(MEM_SQ_SOURCES),tb_mem_sq,$(SEED)))
 $(eval $(call cov_build,mem-lsu,$(MEM_LSU_SOURCES),tb_mem_lsu,$(SEED)))
 $(eval $(call cov_build,mem-dma,$(MEM_DMA_SOURCES),tb_mem_dma,$(SEED)))
 $(eval $(call cov_build,mem-macros,$(MEM_MACRO_SOURCES),tb_mem_dma,$(SEED)))
+$(eval $(call cov_build,mem-scrub,$(MEM_SCRUB_SOURCES),tb_mem_scrub,$(SEED)))
+$(eval $(call cov_build,mem-arb-lock,$(ARB_LOCK_SOURCES),tb_mem_arb_lock,$(SEED)))
+$(eval $(call cov_build,mem-dma-ecc,$(DMA_ECC_SOURCES),tb_dma_ecc,$(SEED)))
+$(eval $(call cov_build,ecc-codec,$(ECC_CODEC_SOURCES),tb_ecc_codec,$(SEED)))
 
 # front end and program memory
 $(eval $(call cov_build,fetch-align,$(FETCH_ALIGN_SOURCES),tb_fetch_align,$(SEED)))
