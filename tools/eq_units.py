@@ -72,6 +72,7 @@ def box_parameters(boxes_file):
     return result
 
 
+ASSIGN_RE = re.compile(r"^\s*assign\s+([^=;]+?)\s*=\s*(~?)\s*([^=;~]+?)\s*;", re.M)
 STATEMENT_RE = re.compile(r"^\s*(input|output|wire)\s*(?:\[(\d+):(\d+)\])?\s*(\\\S+\s|[A-Za-z_][\w$]*)\s*;", re.M)
 PIN_RE = re.compile(r"\.(\w+)\s*\(")
 ITEM_RE = re.compile(r"^(\\\S+|[A-Za-z_][\w$]*)\s*(?:\[(\d+)(?::(\d+))?\])?$")
@@ -323,6 +324,17 @@ class Prover:
                                 kept_loads.setdefault(bit, []).append((kind, pin, position))
                     else:
                         loads.update(b for b in bits if b)
+            # a port taken back from a kept instance above is a wire assigned from the bit it
+            # copies, and a pin below may copy it in turn, so the assignment counts as a buffer
+            for m in ASSIGN_RE.finditer(module.text):
+                target, invert, source = m.group(1), m.group(2), m.group(3)
+                try:
+                    target_bits, source_bits = module.bits(target), module.bits(source)
+                except RuntimeError:
+                    continue
+                if len(target_bits) == 1 and len(source_bits) == 1 and target_bits[0] is not None \
+                        and source_bits[0] is not None and target_bits[0] not in drivers:
+                    drivers[target_bits[0]] = ("INV" if invert else "BUF", {"A": (source, 0, 0)})
             self.cache[name] = (module, loads, drivers, kept_loads)
         return self.cache[name]
 
