@@ -59,12 +59,15 @@ endef
 COV_POINTS := $(COV_DIR)/smg_cover_points.sv
 
 # top-level testbench, one build each of the four
-COV_TB_VL = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(TB_SV) $(COV_POINTS) $(abspath $(TB_C)) \
+COV_TB_VL = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(filter-out $(SCRUB_COVER),$(TB_SV)) \
+  $(COV_POINTS) $(abspath $(TB_C)) \
   -CFLAGS -I$(abspath dv/model)
 COV_TB_ARGS := +max_cycles=$(TB_MAX_CYCLES)
 # The scrub cases run tens of thousands of cycles with patrol on and take about a quarter of an
 # hour each in this build, so the scrub unit's lines are counted from its unit test instead.
+# Their cover points go with them, and each case checks its own condition in make test.
 COV_TB_CASES = $(filter-out $(SCRUB_CASES),$(TB_CASES))
+SCRUB_COVER := dv/coverage/smg_cover_points_scrub.sv
 ifeq ($(COV_TOP),1)
 $(eval $(call cov_build,tb-full,$(call COV_TB_VL,full),tb_top,fir_fp32@1 fir_q15@1 \
   fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 \

@@ -813,6 +813,8 @@ module smg_tb_cases_scrub
     tb_top.resume_core();
   endtask
 
+  // Each case checks the condition of its cover point too, because the coverage runs leave the
+  // scrub cases out for their length.
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "";
@@ -820,16 +822,31 @@ module smg_tb_cases_scrub
     case (name)
       "case_ecc_patrol_fir": begin
         run_patrol_fir();
+        check(patrol_repaired, "patrol found and repaired the flipped word");
         results_at_end();
       end
       "case_ecc_repair_race": begin
         run_repair_race();
+        check(race_store_met && race_dma_met && race_debug_met,
+              "the repair met a store, a DMA write and a debug write");
         results_at_end();
       end
-      "case_ecc_init_dma": run_init_dma();
-      "case_ecc_init_repair": run_init_repair();
-      "case_ecc_reset_repair": run_reset(1'b1);
-      "case_ecc_reset_sweep": run_reset(1'b0);
+      "case_ecc_init_dma": begin
+        run_init_dma();
+        check(init_under_dma, "DMA beats were granted during the sweep");
+      end
+      "case_ecc_init_repair": begin
+        run_init_repair();
+        check(init_over_repair, "the sweep started over a pending repair");
+      end
+      "case_ecc_reset_repair": begin
+        run_reset(1'b1);
+        check(reset_in_repair, "the reset fell while a repair was seen");
+      end
+      "case_ecc_reset_sweep": begin
+        run_reset(1'b0);
+        check(reset_in_sweep, "the reset fell during the sweep");
+      end
       default: ;
     endcase
   end
