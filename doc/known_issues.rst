@@ -230,3 +230,9 @@ Weaknesses
    * - scrub unit test
      - test-mem-scrub runs at 128 rows on the behavioural RAMs only,
        because it flips bits through their arrays.
+   * - scrub cases in coverage
+     - The six scrub cases run for about a quarter of an hour each in the
+       coverage build, so ``make coverage`` leaves them and their cover
+       points out. The scrub unit's lines are counted from its unit tests,
+       and each scrub case checks the condition of its cover point in
+       ``make test``, where the simulator counts no cover points.
