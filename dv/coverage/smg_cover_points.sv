@@ -121,7 +121,8 @@ module smg_cover_points
   assign debug_write_done = apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready &&
       apb_req_i.pwrite && apb_req_i.paddr == DBG_MEMDATA && !apb_rsp_i.pslverr;
 
-  // ECCCTL written by a committed line while DMA requests the memory and a load is in E4
+  // ECCCTL written by a committed line while DMA requests the memory, a few cycles after a load
+  // left E4; the MTS line itself holds no load, because an MTS refetches every younger line
   logic ecc_ctl_write;
   always_comb begin
     ecc_ctl_write = 1'b0;
@@ -154,7 +155,7 @@ module smg_cover_points
                   debug_write_done ##[1:$] (e4_ld_i[0].valid || e4_ld_i[1].valid));
   EccEnToggleUnderTraffic_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  ecc_ctl_write && dma_req_i.valid && (e4_ld_i[0].valid || e4_ld_i[1].valid));
+                  (e4_ld_i[0].valid || e4_ld_i[1].valid) ##[1:8] (ecc_ctl_write && dma_req_i.valid));
   EccFlagOutputs_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_flags_i[0] && ecc_flags_i[1]);
 
