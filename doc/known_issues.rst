@@ -15,15 +15,26 @@ Sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Met at reduced memory depths by the release revision's routed layout
-       of the whole core (``make pnr``): setup +68.7 ps at WC and +685.2 ps
-       at BC, hold +52.1 ps at WC and +17.6 ps at BC. The full-size core is
-       synthesized only (``make synth``): the synthesis tool's estimate of
-       the layout meets 2.78 ns with 5 ps to spare, and with ideal clocks
-       and wires by fan-out, before repair, the worst setup slack is
-       -342.7 ps and the total -76.6 ns, in the shifter, the FP lanes' E2
-       product, the fetch unit's loop registers behind the cache lookup and
-       the address units. The full-size memories have not been laid out.
+     - Met at reduced memory depths by this revision's routed layout of the
+       whole core with the check macros (``make pnr``): setup +209.7 ps at
+       WC and +791.3 ps at BC, hold +54.0 ps at WC and +19.2 ps at BC. The
+       full-size core is synthesized only (``make synth``): the synthesis
+       tool's estimate of the layout meets 2.78 ns with 29 ps to spare, and
+       with ideal clocks and wires by fan-out, before repair, the worst setup
+       slack is -1,747.6 ps, on the write enables of the check macros
+       behind a write-mask net of 58 loads that synthesis leaves
+       unbuffered. The full-size memories have not been laid out.
+   * - equivalence of the whole core
+     - Missed after two layouts. In the layout kept, 37 of 38 module proofs
+       pass, and the core's own proof, which holds the error-correction
+       registers, ends at once with no answer: the equivalence tool's rule
+       against pulses on controls finds no partner of its own in the RTL for
+       the register of ECCCTL.EN. The same proof with that rule off, run by
+       hand, finds the core equal to its RTL. A second layout with the
+       error-correction registers kept as a module passed all 39 proofs but
+       missed setup by 211.7 ps at WC, from the data memory macros through
+       the decoders into that module, so ``make pnr`` fails as a whole on
+       either layout.
    * - netlist simulation
      - ``make gate`` passes on the synthesized full-size netlist. The routed
        netlist has not been simulated, because it is built at reduced

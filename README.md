@@ -8,14 +8,18 @@ on one clock, with a 360 MHz target in ASAP7.
 
 This revision is release 1.0 with single-error-correct, double-error-detect
 protection of the data memory and its patrol scrub added. It holds every
-feature of the first release and packed FP16 and BF16. Its whole-core layout (`make pnr`), at 256 rows
-per data memory half-bank, 256 rows of program TCM and 128 cache sets with
-all logic at full size, routes with no DRC violation, meets setup and hold
-at 2,780 ps at both corners, and every one of its 38 kept modules is proved
-equal to its RTL. The full-size core is synthesized (`make synth`) and its
-netlist runs the booted FIR from X (`make gate`), but it has not been laid
-out. The figures are in the table below and in `syn/README.rst`, and what
-is missing or weak is in `doc/known_issues.rst`.
+feature of the first release and packed FP16 and BF16. Its whole-core
+layout (`make pnr`), at 256 rows per data memory half-bank, 256 rows of
+program TCM and 128 cache sets with all logic at full size and the check
+bits in their own macros, routes with no DRC violation and meets setup and
+hold at 2,780 ps at both corners. 37 of its 38 kept modules are proved equal
+to their RTL; the core's own proof, which holds the error-correction
+registers, gives no answer under the equivalence tool's rule against pulses
+on controls, though it passes with that rule off (`doc/known_issues.rst`).
+The full-size core is synthesized (`make synth`) and its netlist runs the
+booted FIR from X (`make gate`), but it has not been laid out. The figures
+are in the table below and in `syn/README.rst`, and what is missing or weak
+is in `doc/known_issues.rst`.
 
 ```
                  +--------------------------------------------------+
@@ -150,7 +154,7 @@ they ran on.
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,780 ps | arrives at 1,805 ps, +914 ps (+1,716 ps without the code) | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.4% of lines, 97.2% of branches, 9 of 9 cover points, 5 exclusions with reasons | coverage |
+| RTL line and branch coverage | 90% | 98.3% of lines, 97.0% of branches, 5 exclusions with reasons; 19 of 20 cover points in the CI rehearsal, the 20th rewritten and hit in a coverage run of its case | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,780 ps | met with 29 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,747.6 ps, on the write enable of the check macros behind a write-mask net of 58 loads that synthesis leaves unbuffered (worst FP lane path -218.3 ps, no half-datapath path among the 50 worst, E3 load path +914.1 ps); 542,768 cells, 52,178 registers | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +68.7 ps at WC and +685.2 ps at BC, hold +52.1 ps at WC and +17.6 ps at BC, worst binary32 FP lane path +123.3 ps and half-datapath path +146.7 ps at WC; 38 of 38 modules proved equal to their RTL | pnr |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +209.7 ps at WC and +791.3 ps at BC, hold +54.0 ps at WC and +19.2 ps at BC, worst path into either compute block +210.6 ps at WC; 37 of 38 modules proved equal to their RTL, the core's own proof without an answer under the control rule (missed, see known issues) | pnr |
