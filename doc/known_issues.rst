@@ -58,7 +58,7 @@ Weaknesses
        from the structure of the routed netlist. The layout removes the
        logic behind such bits in steps after the floorplan although the
        nets are marked don't-touch before it, so the proof script keeps
-       that handling, at 712 lines. The proof of the debug unit runs with
+       that handling, at 724 lines. The proof of the debug unit runs with
        the equivalence tool's control rule off, because the rule finds no
        partner in the RTL for the flip-flops of a reset synchronizer that
        drive clears; a structural check that every clear comes from a port
