@@ -56,8 +56,10 @@ module smg_ram_2p #(
       logic rd_en;
       logic wr_en;
 
+      // The macro masks every bit, so its enable leaves out the mask. An OR over the mask would
+      // put a wide reduction of a late net in front of every enable.
       assign rd_en = rd_en_i && (rd_sel_d == SEL_W'(r));
-      assign wr_en = wr_en_i && (wr_sel == SEL_W'(r)) && (|wr_mask[c*MACRO_W+:MACRO_W]);
+      assign wr_en = wr_en_i && (wr_sel == SEL_W'(r));
 
       if (MACRO_DEPTH == 64) begin : g_d64
         fakeregfile_64x64 u_macro (
