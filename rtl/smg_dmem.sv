@@ -404,12 +404,14 @@ module smg_dmem
   end
 
   // read data steering; DMA read data are corrected
+  ecc_evt_t [1:0] ecc_evt_d, ecc_evt_q;
+
   always_comb begin
     port_rdata_o  = '0;
     port_rchk_o   = '0;
     port_rvalid_o = '0;
     dma_rsp_o     = '0;
-    ecc_evt_o     = '0;
+    ecc_evt_d     = '0;
     dma_wr_err_o  = 1'b0;
     for (int h = 0; h < HALF_BANKS; h++) begin
       for (int p = 0; p < 2; p++) begin
@@ -424,11 +426,22 @@ module smg_dmem
         dma_rsp_o.err   = dma_rd_err[h];
         dma_rsp_o.data  = dec_data[h];
       end
-      if (data_dma_q[h] || merge_now[h]) ecc_evt_o[0] = dma_evt[h];
-      if (data_patrol_q[h]) ecc_evt_o[1] = patrol_evt[h];
+      if (data_dma_q[h] || merge_now[h]) ecc_evt_d[0] = dma_evt[h];
+      if (data_patrol_q[h]) ecc_evt_d[1] = patrol_evt[h];
       dma_wr_err_o |= merge_err[h];
     end
   end
+
+  // error events leave registered, to keep the decoders off the paths into the error registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_evt_q <= '0;
+    end else begin
+      ecc_evt_q <= ecc_evt_d;
+    end
+  end
+
+  assign ecc_evt_o = ecc_evt_q;
 
   // one row per half for each port, one half-bank for DMA
 `ifndef SYNTHESIS

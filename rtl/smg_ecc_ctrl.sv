@@ -72,7 +72,7 @@ module smg_ecc_ctrl
   assign clear_ue = stat_wr && wr_data_i[2];
   assign init_wr  = ctl_wr && wr_data_i[2];
 
-  // events of this cycle
+  // events of the previous cycle, registered by their sources
 
   evt_cnt_t ce_events, ue_events;
   logic any_event, log_open;
@@ -93,10 +93,31 @@ module smg_ecc_ctrl
   end
 
   assign any_event = ce_events != '0 || ue_events != '0;
+  assign log_open  = !ce_q && !ue_q;
 
-  // The clear of a write takes effect ahead of this cycle's events, so an event that arrives with
-  // a clear of both flags is logged as the first error after the clear.
-  assign log_open  = !(ce_q && !clear_ce) && !(ue_q && !clear_ue);
+  // The registered events were found a cycle before this cycle's write, so they are counted and
+  // logged first and a write-1-to-clear then clears them. Reads see the registers with the
+  // events counted, which is what they held before the events were registered.
+  logic ce_after, ue_after, addr_ue_after;
+  ce_cnt_t ce_cnt_after;
+  ue_cnt_t ue_cnt_after;
+  ecc_t addr_syn_after;
+  logic [15:0] addr_word_after;
+
+  always_comb begin
+    ce_after        = ce_q || ce_events != '0;
+    ue_after        = ue_q || ue_events != '0;
+    ce_cnt_after    = add_ce(ce_cnt_q, ce_events);
+    ue_cnt_after    = add_ue(ue_cnt_q, ue_events);
+    addr_ue_after   = addr_ue_q;
+    addr_syn_after  = addr_syn_q;
+    addr_word_after = addr_word_q;
+    if (any_event && log_open) begin
+      addr_ue_after   = first_evt.ue;
+      addr_syn_after  = first_evt.syn;
+      addr_word_after = first_evt.waddr;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,27 +139,15 @@ module smg_ecc_ctrl
       end
 
       // flags and counts
-      if (clear_ce) begin
-        ce_q     <= ce_events != '0;
-        ce_cnt_q <= add_ce('0, ce_events);
-      end else begin
-        ce_q     <= ce_q || ce_events != '0;
-        ce_cnt_q <= add_ce(ce_cnt_q, ce_events);
-      end
-      if (clear_ue) begin
-        ue_q     <= ue_events != '0;
-        ue_cnt_q <= add_ue('0, ue_events);
-      end else begin
-        ue_q     <= ue_q || ue_events != '0;
-        ue_cnt_q <= add_ue(ue_cnt_q, ue_events);
-      end
+      ce_q        <= ce_after && !clear_ce;
+      ue_q        <= ue_after && !clear_ue;
+      ce_cnt_q    <= clear_ce ? '0 : ce_cnt_after;
+      ue_cnt_q    <= clear_ue ? '0 : ue_cnt_after;
 
       // first error address
-      if (any_event && log_open) begin
-        addr_ue_q   <= first_evt.ue;
-        addr_syn_q  <= first_evt.syn;
-        addr_word_q <= first_evt.waddr;
-      end
+      addr_ue_q   <= addr_ue_after;
+      addr_syn_q  <= addr_syn_after;
+      addr_word_q <= addr_word_after;
     end
   end
 
@@ -163,9 +172,11 @@ module smg_ecc_ctrl
 
   word_t ctl_value, stat_value, addr_value;
 
-  assign ctl_value  = {19'd0, ilog_q, 6'd0, scrub_q, en_q};
-  assign stat_value = {ce_cnt_q, ue_cnt_q, 5'd0, ue_q, ce_q, init_pend_q || init_run_q};
-  assign addr_value = {addr_ue_q, 6'd0, addr_syn_q, addr_word_q, 2'd0};
+  assign ctl_value = {19'd0, ilog_q, 6'd0, scrub_q, en_q};
+  assign stat_value = {
+    ce_cnt_after, ue_cnt_after, 5'd0, ue_after, ce_after, init_pend_q || init_run_q
+  };
+  assign addr_value = {addr_ue_after, 6'd0, addr_syn_after, addr_word_after, 2'd0};
 
   always_comb begin
     unique case (rd_idx_i)
@@ -190,6 +201,8 @@ module smg_ecc_ctrl
   `SMG_ASSERT(StartNeedsEmptyQueue_A, init_start_o |-> sq_empty_i && init_pend_q)
   `SMG_ASSERT(StartOnce_A, init_start_o && !init_wr |=> !init_pend_q)
   `SMG_ASSERT(BusyAfterStart_A, init_start_o |=> init_busy_i)
+  `SMG_ASSERT(ClearWins_A, clear_ce |=> !ce_q)
+  `SMG_ASSERT(EventSetsFlag_A, ce_events != '0 && !clear_ce |=> ce_q)
   `SMG_ASSERT_KNOWN(EventsKnown_A, {ce_events, ue_events})
   `SMG_ASSERT_KNOWN(OutputsKnown_A, {ecc_ctrl_o, init_start_o, ecc_ce_o, ecc_ue_o})
 

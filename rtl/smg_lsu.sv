@@ -812,17 +812,19 @@ module smg_lsu
 
   assign report = ctrl_i.commit || e4_exc_i;
 
+  ecc_evt_t [2:0] ecc_evt_d, ecc_evt_q;
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      ecc_evt_o[p] = '0;
+      ecc_evt_d[p] = '0;
       if (report && e4_valid_q[p]) begin
-        ecc_evt_o[p].ce    = e4_ecc_q[p].ce;
-        ecc_evt_o[p].ue    = e4_ecc_q[p].ue;
-        ecc_evt_o[p].waddr = e4_waddr[p];
-        ecc_evt_o[p].syn   = e4_ecc_q[p].syn;
+        ecc_evt_d[p].ce    = e4_ecc_q[p].ce;
+        ecc_evt_d[p].ue    = e4_ecc_q[p].ue;
+        ecc_evt_d[p].waddr = e4_waddr[p];
+        ecc_evt_d[p].syn   = e4_ecc_q[p].syn;
       end
     end
-    ecc_evt_o[2] = dbg_evt_q;
+    ecc_evt_d[2] = dbg_evt_q;
 
     load_rep = '0;
     if (report && e4_valid_q[1] && e4_ecc_q[1].ce) begin
@@ -833,6 +835,17 @@ module smg_lsu
     end
     ecc_rep_o = load_rep.valid ? load_rep : dbg_rep_q;
   end
+
+  // error events leave registered, as every source's do
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_evt_q <= '0;
+    end else begin
+      ecc_evt_q <= ecc_evt_d;
+    end
+  end
+
+  assign ecc_evt_o = ecc_evt_q;
 
   // fields this unit does not use
   logic unused_inputs;
@@ -897,7 +910,7 @@ module smg_lsu
                 e4_fault_o[p].valid && e4_fault_o[p].cause == EXC_MEMERR |->
                     e4_acc_q[p].load && !e4_acc_q[p].fault.valid)
     `SMG_ASSERT(LoadEventAtBoundary_A,
-                ecc_evt_o[p].ce || ecc_evt_o[p].ue |-> ctrl_i.commit || e4_exc_i)
+                ecc_evt_d[p].ce || ecc_evt_d[p].ue |-> ctrl_i.commit || e4_exc_i)
     `SMG_ASSERT(NothingFoundWithoutEn_A,
                 e3_first_q && !ecc_ctrl_i.en |-> !e3_ecc_now[p].ce && !e3_ecc_now[p].ue)
   end
@@ -907,7 +920,7 @@ module smg_lsu
   `SMG_ASSERT(DbgReportAlone_A, dbg_evt_q.ce || dbg_evt_q.ue |-> !report || !(|e4_valid_q))
   `SMG_ASSERT(DbgUeAnswersError_A, dbg_evt_q.ue |-> dbg_rsp_o.valid && dbg_rsp_o.err)
   `SMG_ASSERT(RepairFromCe_A,
-              ecc_rep_o.valid |-> ecc_evt_o[0].ce || ecc_evt_o[1].ce || ecc_evt_o[2].ce)
+              ecc_rep_o.valid |-> ecc_evt_d[0].ce || ecc_evt_d[1].ce || ecc_evt_d[2].ce)
   `SMG_ASSERT_KNOWN(RepairKnown_A, ecc_rep_o.valid)
   `SMG_ASSERT_KNOWN(FreezeKnown_A, freeze_o)
   `SMG_ASSERT_KNOWN(WaitKnown_A, e2_wait_o)
