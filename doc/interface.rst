@@ -100,12 +100,14 @@ Ports
      - out
      - logic
      - ECCSTAT.CE is set: a correctable data-memory error has been found
-       since software last cleared it
+       since software last cleared it; it rises two cycles after the error
+       is reported (:doc:`memory`)
    * - ecc_ue_o
      - out
      - logic
      - ECCSTAT.UE is set: an uncorrectable data-memory error has been found
-       since software last cleared it
+       since software last cleared it; it rises two cycles after the error
+       is reported (:doc:`memory`)
 
 The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 ``axi_rsp_t``, ``apb_req_t`` and ``apb_rsp_t`` of ``smg_pkg``, whose fields
@@ -265,7 +267,9 @@ types are those of ``smg_mem_pkg``.
    * - ecc_evt_o
      - out
      - ecc_evt_t [1:0]
-     - events of [0] a DMA read beat or merge and [1] a patrol read
+     - events of [0] a DMA read beat or merge and [1] a patrol read,
+       registered: each in the cycle after the one in which :doc:`memory`
+       reports it
    * - dma_wr_err_o
      - out
      - logic
@@ -301,7 +305,9 @@ sweep rows on ``hb_write_o`` as well.
    * - ecc_evt_o
      - out
      - ecc_evt_t [2:0]
-     - events of [0] a port 0 load, [1] a port 1 load and [2] a debug read
+     - events of [0] a port 0 load, [1] a port 1 load and [2] a debug read,
+       registered: each in the cycle after the one in which :doc:`memory`
+       reports it
    * - ecc_rep_o
      - out
      - ecc_rep_t
@@ -336,12 +342,13 @@ MEMERR reaches commit on ``e4_fault_o`` with the other data faults.
    * - rd_data_o
      - out
      - word_t
-     - the register read for indices 0x31 to 0x33, 0 for any other
+     - the register read for indices 0x31 to 0x33, with the events on
+       ``ecc_evt_i`` counted and logged; 0 for any other
    * - ecc_evt_i
      - in
      - ecc_evt_t [ECC_SRCS-1:0]
-     - events in source order (``ecc_src_e``): port 0, port 1, debug, DMA,
-       patrol
+     - registered events in source order (``ecc_src_e``): port 0, port 1,
+       debug, DMA, patrol; counted and logged at the end of the cycle
    * - sq_empty_i
      - in
      - logic
@@ -361,7 +368,7 @@ MEMERR reaches commit on ``e4_fault_o`` with the other data faults.
    * - ecc_ce_o, ecc_ue_o
      - out
      - logic
-     - the CE and UE flags, driven to the core ports
+     - the stored CE and UE flags, driven to the core ports
 
 .. list-table:: Other units
    :header-rows: 1

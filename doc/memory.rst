@@ -377,6 +377,22 @@ the event of the highest-ranked source, and within that access the
 lowest-addressed UE word if there is one, else the lowest-addressed CE
 word, with its syndrome. The register fields are given in :doc:`sysregs`.
 
+Each source registers its event at the end of the cycle given above, and
+the error registers count and log it at the end of the next cycle, so no
+path runs from a decoder into them. A read of ECCSTAT or ECCADDR, by MFS or
+by the debugger, includes the events registered but not yet counted, so a
+read sees every event reported in an earlier cycle. An MFS of ECCSTAT in the
+line after a load that corrected a word therefore sees that CE. A
+write-1-to-clear takes effect after every event reported before its cycle
+and ahead of the events reported in its cycle, as above.
+
+The core outputs ``ecc_ce_o`` and ``ecc_ue_o`` follow the stored flags. An
+event reported in cycle R raises the output of its class in cycle R + 2
+(for a load, R is the cycle in which its line commits). A write that clears
+a flag in cycle W lowers its output in cycle W + 1, and an event of that
+class reported in cycle W or later raises it again two cycles after its
+report.
+
 Repair
 ~~~~~~
 
