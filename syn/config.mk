@@ -50,10 +50,14 @@ ifeq ($(DESIGN_NAME),smg_core)
   # the units keep their hierarchy from synthesis to the routed netlist, which is proved
   # equal to the RTL one module at a time
   # the fetch unit is proved by its parts, whose unreset arrays kept its proof from an answer
+  # The error-correction registers are kept too: flattened into the core, the register of ECCCTL.EN
+  # reached the kept units behind gates that the equivalence tool's rule against pulses on unit
+  # pins would not accept, though the core was equal to its RTL with that rule off.
   export SYNTH_KEEP_MODULES = smg_fetch smg_btb smg_ras smg_loop_ctrl smg_fetch_align \
     smg_imem smg_decode smg_dispatch smg_sequencer \
     smg_cblock smg_alu smg_shifter smg_mac_unit smg_fma_lane smg_imac smg_addr_unit smg_lsu \
-    smg_dmem smg_dma_slave smg_axi_master smg_commit smg_intc smg_perf_counters smg_debug
+    smg_dmem smg_dma_slave smg_axi_master smg_commit smg_intc smg_perf_counters smg_debug \
+    smg_ecc_ctrl
   export SYNTH_OPT_HIER = 0
   export OPENROAD_HIERARCHICAL = 1
 endif
