@@ -75,6 +75,14 @@ module tb_smg_ecc_ctrl;
   end
 
   // reference model of the three registers
+  typedef struct {
+    bit ce, ue, addr_ue;
+    int cecnt, uecnt;
+    ecc_t syn;
+    logic [15:0] waddr;
+    int logged;  // source logged, -1 if none
+  } stat_t;
+
   bit m_en, m_scrub, m_ce, m_ue, m_addr_ue;
   int m_ilog, m_cecnt, m_uecnt;
   ecc_t m_syn;
@@ -83,6 +91,7 @@ module tb_smg_ecc_ctrl;
   int ce_saturated = 0;
   int ue_saturated = 0;
   int clear_with_event = 0;
+  int event_after_clear = 0;
   int logged_rank[ECC_SRCS];
 
   task automatic model_reset();
@@ -100,54 +109,99 @@ module tb_smg_ecc_ctrl;
     m_run = 1'b0;
   endtask
 
+  function automatic int count_ce(ecc_evt_t [ECC_SRCS-1:0] e);
+    int n = 0;
+    for (int s = 0; s < ECC_SRCS; s++) n += int'(e[s].ce);
+    return n;
+  endfunction
+
+  function automatic int count_ue(ecc_evt_t [ECC_SRCS-1:0] e);
+    int n = 0;
+    for (int s = 0; s < ECC_SRCS; s++) n += int'(e[s].ue);
+    return n;
+  endfunction
+
+  // the stored registers with the events on the input counted and logged; ECCADDR takes the
+  // highest-ranked event while the stored flags are both clear
+  function automatic stat_t counted(ecc_evt_t [ECC_SRCS-1:0] e);
+    stat_t r;
+    int n_ce, n_ue;
+    n_ce = count_ce(e);
+    n_ue = count_ue(e);
+    r.ce = m_ce || n_ce > 0;
+    r.ue = m_ue || n_ue > 0;
+    r.cecnt = m_cecnt + n_ce > CE_MAX ? CE_MAX : m_cecnt + n_ce;
+    r.uecnt = m_uecnt + n_ue > UE_MAX ? UE_MAX : m_uecnt + n_ue;
+    r.addr_ue = m_addr_ue;
+    r.syn = m_syn;
+    r.waddr = m_waddr;
+    r.logged = -1;
+    if (!m_ce && !m_ue) begin
+      for (int s = 0; s < ECC_SRCS; s++) begin
+        if (e[s].ce || e[s].ue) begin
+          r.addr_ue = e[s].ue;
+          r.syn = e[s].syn;
+          r.waddr = e[s].waddr;
+          r.logged = s;
+          break;
+        end
+      end
+    end
+    return r;
+  endfunction
+
   function automatic word_t m_read(sysreg_idx_t idx);
+    stat_t r;
+    r = counted(evt);
     case (idx)
       SR_ECCCTL: return {19'd0, 5'(m_ilog), 6'd0, m_scrub, m_en};
-      SR_ECCSTAT: return {16'(m_cecnt), 8'(m_uecnt), 5'd0, m_ue, m_ce, m_pend || m_run};
-      SR_ECCADDR: return {m_addr_ue, 6'd0, m_syn, m_waddr, 2'd0};
+      SR_ECCSTAT: return {16'(r.cecnt), 8'(r.uecnt), 5'd0, r.ue, r.ce, m_pend || m_run};
+      SR_ECCADDR: return {r.addr_ue, 6'd0, r.syn, r.waddr, 2'd0};
       default: return '0;
     endcase
   endfunction
 
+  bit clear_before = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      int n_ce, n_ue, first;
+      stat_t r;
+      int n_ce, n_ue;
       bit clear_ce, clear_ue;
 
       // the start pulse, seen before this edge changes anything
       check(init_start == (m_pend && sq_empty), $sformatf(
             "init_start %0b, model pending %0b, sq_empty %0b", init_start, m_pend, sq_empty));
 
-      n_ce  = 0;
-      n_ue  = 0;
-      first = -1;
-      for (int s = 0; s < ECC_SRCS; s++) begin
-        n_ce += int'(evt[s].ce);
-        n_ue += int'(evt[s].ue);
-        if (first < 0 && (evt[s].ce || evt[s].ue)) first = s;
-      end
+      n_ce = count_ce(evt);
+      n_ue = count_ue(evt);
       clear_ce = wr && wr_idx == SR_ECCSTAT && wr_data[1];
       clear_ue = wr && wr_idx == SR_ECCSTAT && wr_data[2];
-
-      // ECCADDR: first error while both flags read clear, the clear of this cycle counted
-      if (first >= 0 && !(m_ce && !clear_ce) && !(m_ue && !clear_ue)) begin
-        m_addr_ue = evt[first].ue;
-        m_syn = evt[first].syn;
-        m_waddr = evt[first].waddr;
-        logged_rank[first]++;
-      end
       if ((clear_ce && n_ce > 0) || (clear_ue && n_ue > 0)) clear_with_event++;
+      if (clear_before && n_ce + n_ue > 0) event_after_clear++;
+      clear_before = clear_ce || clear_ue;
 
-      if (clear_ce) m_cecnt = 0;
-      if (clear_ue) m_uecnt = 0;
-      if (clear_ce) m_ce = 1'b0;
-      if (clear_ue) m_ue = 1'b0;
-      if (n_ce > 0) m_ce = 1'b1;
-      if (n_ue > 0) m_ue = 1'b1;
-      m_cecnt = m_cecnt + n_ce > CE_MAX ? CE_MAX : m_cecnt + n_ce;
-      m_uecnt = m_uecnt + n_ue > UE_MAX ? UE_MAX : m_uecnt + n_ue;
+      // the input events were found a cycle earlier, so they are counted ahead of this write
+      r = counted(evt);
+      m_ce = r.ce;
+      m_ue = r.ue;
+      m_cecnt = r.cecnt;
+      m_uecnt = r.uecnt;
+      m_addr_ue = r.addr_ue;
+      m_syn = r.syn;
+      m_waddr = r.waddr;
+      if (r.logged >= 0) logged_rank[r.logged]++;
       if (m_cecnt == CE_MAX && n_ce > 0) ce_saturated++;
       if (m_uecnt == UE_MAX && n_ue > 0) ue_saturated++;
+
+      if (clear_ce) begin
+        m_ce = 1'b0;
+        m_cecnt = 0;
+      end
+      if (clear_ue) begin
+        m_ue = 1'b0;
+        m_uecnt = 0;
+      end
 
       if (wr && wr_idx == SR_ECCCTL) begin
         m_en = wr_data[0];
@@ -161,10 +215,45 @@ module tb_smg_ecc_ctrl;
       else if (!init_busy) m_run = 1'b0;
       if (m_pend && sq_empty) m_pend = 1'b0;
       if (wr && wr_idx == SR_ECCCTL && wr_data[2]) m_pend = 1'b1;
+    end else begin
+      clear_before = 1'b0;
     end
   end
 
-  // every cycle at the falling edge: all three registers and the outputs against the model
+  // The outputs follow the stored flags, so an event on the input raises its output in the next
+  // cycle and never in its own. A clear in the cycle of the event lowers the output all the same.
+  bit ce_event_before = 1'b0, ue_event_before = 1'b0;
+  bit ce_clear_before = 1'b0, ue_clear_before = 1'b0;
+  bit ce_before = 1'b0, ue_before = 1'b0;
+  int ce_rises = 0, ue_rises = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit ce_expected, ue_expected;
+      ce_expected = (ce_before || ce_event_before) && !ce_clear_before;
+      ue_expected = (ue_before || ue_event_before) && !ue_clear_before;
+      check(ecc_ce == ce_expected, $sformatf("ecc_ce_o %0b, expected %0b", ecc_ce, ce_expected));
+      check(ecc_ue == ue_expected, $sformatf("ecc_ue_o %0b, expected %0b", ecc_ue, ue_expected));
+      if (ecc_ce && !ce_before) ce_rises++;
+      if (ecc_ue && !ue_before) ue_rises++;
+      ce_event_before = count_ce(evt) > 0;
+      ue_event_before = count_ue(evt) > 0;
+      ce_clear_before = wr && wr_idx == SR_ECCSTAT && wr_data[1];
+      ue_clear_before = wr && wr_idx == SR_ECCSTAT && wr_data[2];
+      ce_before = ecc_ce;
+      ue_before = ecc_ue;
+    end else begin
+      ce_event_before = 1'b0;
+      ue_event_before = 1'b0;
+      ce_clear_before = 1'b0;
+      ue_clear_before = 1'b0;
+      ce_before = 1'b0;
+      ue_before = 1'b0;
+    end
+  end
+
+  // Every cycle, after the falling edge has driven the inputs, all three registers and the outputs
+  // are compared with the model, so each read includes the events then on the input.
   task automatic compare(input string phase);
     sysreg_idx_t saved;
     saved = rd_idx;
@@ -200,17 +289,17 @@ module tb_smg_ecc_ctrl;
 
   task automatic step(input string phase);
     @(negedge clk);
-    compare(phase);
     idle_inputs();
+    compare(phase);
   endtask
 
   task automatic write(input string phase, input sysreg_idx_t idx, input word_t data);
     @(negedge clk);
-    compare(phase);
     idle_inputs();
     wr = 1'b1;
     wr_idx = idx;
     wr_data = data;
+    compare(phase);
   endtask
 
   task automatic read_now(input sysreg_idx_t idx, output word_t value);
@@ -255,32 +344,43 @@ module tb_smg_ecc_ctrl;
 
   task automatic events(input string phase, input ecc_evt_t [ECC_SRCS-1:0] e);
     @(negedge clk);
-    compare(phase);
     idle_inputs();
     evt = e;
+    compare(phase);
   endtask
 
   task automatic events_with_write(input string phase, input ecc_evt_t [ECC_SRCS-1:0] e,
                                    input sysreg_idx_t idx, input word_t data);
     @(negedge clk);
-    compare(phase);
     idle_inputs();
     evt = e;
     wr = 1'b1;
     wr_idx = idx;
     wr_data = data;
+    compare(phase);
   endtask
 
   task automatic test_flags_and_log();
-    ecc_evt_t [ECC_SRCS-1:0] e;
-    word_t value, logged;
+    ecc_evt_t [ECC_SRCS-1:0] e, later;
+    word_t value, logged, previous;
 
     // rank: DMA and patrol together, DMA logged
     e = '0;
     e[ECC_SRC_PATROL] = make_evt(1'b1, 1'b0);
     e[ECC_SRC_DMA] = make_evt(1'b0, 1'b1);
     events("rank", e);
+
+    // the read in the cycle of the input events already has them, the outputs rise a cycle later
+    read_now(SR_ECCSTAT, value);
+    check(value == {16'd1, 8'd1, 5'd0, 1'b1, 1'b1, 1'b0}, $sformatf(
+          "ECCSTAT %h read with the events on the input", value));
+    read_now(SR_ECCADDR, value);
+    check(value == {1'b1, 6'd0, e[ECC_SRC_DMA].syn, e[ECC_SRC_DMA].waddr, 2'd0}, $sformatf(
+          "ECCADDR %h read with the events on the input", value));
+    check(!ecc_ce && !ecc_ue, "outputs low in the cycle of the input events");
     step("rank");
+    check(ecc_ce && ecc_ue, "outputs high in the cycle after the input events");
+
     read_now(SR_ECCADDR, value);
     check(value == {1'b1, 6'd0, e[ECC_SRC_DMA].syn, e[ECC_SRC_DMA].waddr, 2'd0}, $sformatf(
           "DMA logged over patrol, ECCADDR %h", value));
@@ -299,26 +399,50 @@ module tb_smg_ecc_ctrl;
     check(value[31:16] == 16'd2 && value[15:8] == 8'd2, $sformatf(
           "an access with a CE and a UE counts both, ECCSTAT %h", value));
 
-    // clearing CE alone keeps the log closed
+    // clearing CE alone keeps the log closed, and an event found in the cycle of the clear
+    // raises CE again
     write("clear ce", SR_ECCSTAT, 32'h2);
     e = '0;
     e[ECC_SRC_PORT1] = make_evt(1'b1, 1'b0);
     events("clear ce", e);
+    check(!ecc_ce && ecc_ue, "CE output low in the cycle after its clear");
     step("clear ce");
     check(ecc_ce && ecc_ue, "CE set again, UE kept");
+    read_now(SR_ECCADDR, value);
+    check(value == logged, $sformatf("log kept closed by UE, ECCADDR %h", value));
 
-    // clearing both with an event in the same cycle: the event wins and is logged
+    // Clearing both while events are on the input: they were found before the clear, so they are
+    // counted, not logged because the flags are set, and then cleared with the rest.
+    read_now(SR_ECCSTAT, previous);
     e = '0;
-    e[ECC_SRC_DEBUG] = make_evt(1'b1, 1'b0);
-    e[ECC_SRC_PATROL] = make_evt(1'b1, 1'b0);
+    e[ECC_SRC_PORT0] = make_evt(1'b1, 1'b0);
+    e[ECC_SRC_DMA] = make_evt(1'b0, 1'b1);
     events_with_write("clear both", e, SR_ECCSTAT, 32'h6);
+    read_now(SR_ECCSTAT, value);
+    check(
+        value[31:16] == previous[31:16] + 16'd1 && value[15:8] == previous[15:8] + 8'd1 &&
+          value[2:1] == 2'b11,
+        $sformatf("ECCSTAT %h with the clear, %h before it", value, previous));
+    read_now(SR_ECCADDR, value);
+    check(value == logged, $sformatf("events ahead of the clear not logged, ECCADDR %h", value));
+
+    // events found in the cycle of the clear win: counted from zero and logged
+    later = '0;
+    later[ECC_SRC_DEBUG] = make_evt(1'b1, 1'b0);
+    later[ECC_SRC_PATROL] = make_evt(1'b1, 1'b0);
+    events("clear both", later);
+    check(!ecc_ce && !ecc_ue, "outputs low in the cycle after clearing both");
+    read_now(SR_ECCSTAT, value);
+    check(value == {16'd2, 8'd0, 5'd0, 1'b0, 1'b1, 1'b0}, $sformatf(
+          "ECCSTAT %h read with the events after the clear on the input", value));
     step("clear both");
+    check(ecc_ce && !ecc_ue, "CE output raised by the events after the clear");
     read_now(SR_ECCSTAT, value);
     check(value == {16'd2, 8'd0, 5'd0, 1'b0, 1'b1, 1'b0}, $sformatf(
           "count restarts from the event, ECCSTAT %h", value));
     read_now(SR_ECCADDR, value);
-    check(value == {1'b0, 6'd0, e[ECC_SRC_DEBUG].syn, e[ECC_SRC_DEBUG].waddr, 2'd0}, $sformatf(
-          "debug event logged after the clear, ECCADDR %h", value));
+    check(value == {1'b0, 6'd0, later[ECC_SRC_DEBUG].syn, later[ECC_SRC_DEBUG].waddr, 2'd0},
+          $sformatf("debug event logged after the clear, ECCADDR %h", value));
 
     // a clear without an event
     write("clear", SR_ECCSTAT, 32'hFFFF_FFFF);
@@ -395,7 +519,6 @@ module tb_smg_ecc_ctrl;
   task automatic test_random(int cycles);
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
-      compare("random");
       idle_inputs();
       if ($urandom_range(0, 2) == 0) begin
         for (int s = 0; s < ECC_SRCS; s++) begin
@@ -410,6 +533,7 @@ module tb_smg_ecc_ctrl;
       end
       if ($urandom_range(0, 15) == 0) sq_empty = !sq_empty;
       if ($urandom_range(0, 31) == 0) sweep_cycles = $urandom_range(1, 30);
+      compare("random");
     end
   endtask
 
@@ -441,11 +565,14 @@ module tb_smg_ecc_ctrl;
     test_random(2000);
     step("end");
 
-    $display("CE saturated %0d times, UE %0d, clears with an event %0d, sweeps %0d", ce_saturated,
-             ue_saturated, clear_with_event, starts_seen);
+    $display("CE saturated %0d times, UE %0d, clears with an event %0d, events after a clear %0d",
+             ce_saturated, ue_saturated, clear_with_event, event_after_clear);
+    $display("sweeps %0d, outputs raised: CE %0d, UE %0d", starts_seen, ce_rises, ue_rises);
     $display("logged by rank: %p", logged_rank);
-    check(ce_saturated > 0 && ue_saturated > 0 && clear_with_event > 10 && starts_seen > 10,
-          "saturation, clears with an event and sweeps all seen");
+    check(
+        ce_saturated > 0 && ue_saturated > 0 && clear_with_event > 10 && event_after_clear > 10 &&
+          starts_seen > 10 && ce_rises > 10 && ue_rises > 10,
+        "saturation, clears with an event, output rises and sweeps all seen");
     for (int s = 0; s < ECC_SRCS; s++) check(logged_rank[s] > 0, $sformatf("source %0d logged", s));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_smg_ecc_ctrl failed");
