@@ -524,19 +524,26 @@ module tb_mem_lsu;
     end
   endtask
 
-  // load errors reported as the line leaves E4; a DAB load may still use a row kept from before
-  // the flip, which reads clean
+  // Load errors are reported as the line leaves E4 and the repair is queued in that cycle, but the
+  // event reaches ecc_evt_o a cycle later. The line, the code setting and the repair of the report
+  // cycle are kept and checked against the event in the next one. A DAB load may still use a row
+  // kept from before the flip, which reads clean.
   int unsigned cov_ce = 0, cov_ue = 0;
+  bit ecc_due = 1'b0;
+  line_t ecc_line;
+  word_t ecc_line_flip;
+  bit ecc_line_en;
+  ecc_rep_t ecc_line_rep;
 
-  task automatic check_ecc(line_t l);
+  task automatic check_ecc(line_t l, word_t flip, bit en, ecc_rep_t rep);
     bit any_ce = 1'b0;
     bit found, double, fields;
-    double = $countones(ecc_flip) > 1;
+    double = $countones(flip) > 1;
     for (int p = 0; p < 2; p++) begin
-      found = ecc_flip != '0 && ecc_ctrl.en;
+      found = flip != '0 && en;
       found &= l.cause[p] == EXC_MEMERR || reads_dmem(l, p);
       fields = ecc_evt[p].ce == !double && ecc_evt[p].ue == double;
-      fields &= ecc_evt[p].syn == ecc_encode(ecc_flip);
+      fields &= ecc_evt[p].syn == ecc_encode(flip);
       fields &= l.mem[p].dab || ecc_evt[p].waddr == l.addr[p][17:2];
       if (!found) begin
         check(!ecc_evt[p].ce && !ecc_evt[p].ue, $sformatf("no error event port %0d", p));
@@ -549,17 +556,25 @@ module tb_mem_lsu;
       end
       any_ce |= ecc_evt[p].ce;
     end
-    check(ecc_rep.valid == any_ce, "repair queued with a corrected load");
+    check(rep.valid == any_ce, "repair queued a cycle ahead of a corrected load's event");
     if (ecc_evt[0].ce && !l.mem[0].dab) begin
-      check(ecc_rep.hb == {l.addr[0][17:16], l.addr[0][5]} && ecc_rep.row == l.addr[0][15:6],
-            "repair row");
+      check(rep.hb == {l.addr[0][17:16], l.addr[0][5]} && rep.row == l.addr[0][15:6], "repair row");
     end
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && (frozen || !stage[3].valid)) begin
-      check(!ecc_evt[0].ce && !ecc_evt[0].ue && !ecc_evt[1].ce && !ecc_evt[1].ue,
-            "load error events only as a line leaves E4");
+    if (rst_n) begin
+      if (ecc_due) begin
+        check_ecc(ecc_line, ecc_line_flip, ecc_line_en, ecc_line_rep);
+      end else begin
+        check(!ecc_evt[0].ce && !ecc_evt[0].ue && !ecc_evt[1].ce && !ecc_evt[1].ue,
+              "load error events only in the cycle after a line leaves E4");
+      end
+      ecc_due       <= !frozen && stage[3].valid;
+      ecc_line      <= stage[3];
+      ecc_line_flip <= ecc_flip;
+      ecc_line_en   <= ecc_ctrl.en;
+      ecc_line_rep  <= ecc_rep;
     end
   end
 
@@ -567,7 +582,6 @@ module tb_mem_lsu;
     if (rst_n && !frozen) begin
       if (stage[3].valid) begin
         check_faults(stage[3]);
-        check_ecc(stage[3]);
         check(e4_wp_halt == stage[3].wp_halt, "watchpoint halt");
         if (stage[3].wp_halt != '0) cov_wp_halt++;
         if (stage[3].cause[0] == EXC_WATCH || stage[3].cause[1] == EXC_WATCH) cov_wp_fault++;
@@ -611,6 +625,7 @@ module tb_mem_lsu;
     automatic int unsigned guard = 0;
     bit exp_err, ecc_read;
     word_t exp_rdata;
+    ecc_rep_t rep;
     dbg_busy = 1'b1;
     dbg_addr = addr;
     dbg_write = write;
@@ -660,15 +675,18 @@ module tb_mem_lsu;
       check(!$isunknown(exp_rdata) && dbg_rsp.rdata == exp_rdata, $sformatf(
             "debug read at %h got %h expected %h", addr, dbg_rsp.rdata, exp_rdata));
     end
+    // the repair is queued with the answer and the event follows a cycle later
+    rep = ecc_rep;
+    @(negedge clk);
     if (ecc_read) begin
       automatic bit double = $countones(ecc_flip) > 1;
       automatic bit fields = ecc_evt[2].ce == !double && ecc_evt[2].ue == double;
       fields &= ecc_evt[2].waddr == addr[17:2] && ecc_evt[2].syn == ecc_encode(ecc_flip);
-      fields &= ecc_rep.valid == !double;
-      fields &= double || (ecc_rep.hb == {addr[17:16], addr[5]} && ecc_rep.row == addr[15:6]);
+      fields &= rep.valid == !double;
+      fields &= double || (rep.hb == {addr[17:16], addr[5]} && rep.row == addr[15:6]);
       check(fields, $sformatf("debug read error event at %h got %p", addr, ecc_evt[2]));
     end else begin
-      check(!ecc_evt[2].ce && !ecc_evt[2].ue && !ecc_rep.valid, "no debug read error event");
+      check(!ecc_evt[2].ce && !ecc_evt[2].ue && !rep.valid, "no debug read error event");
     end
     dbg_busy = 1'b0;
     dbg_done++;
