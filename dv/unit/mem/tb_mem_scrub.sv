@@ -616,6 +616,12 @@ module tb_mem_scrub;
 
     foreach (patrol_evts[i]) begin
       ecc_evt_t e = patrol_evts[i].evt;
+      bit timed = 1'b0;
+      foreach (patrol_gnts[g]) begin
+        timed |= patrol_gnts[g].cyc + 3 == patrol_evts[i].cyc &&
+            waddr_of(patrol_gnts[g].hb, patrol_gnts[g].row, int'(e.waddr[2:0])) == e.waddr;
+      end
+      check(timed, $sformatf("patrol event at %h three cycles after its grant", e.waddr));
       if (e.waddr == waddr_of(3, 5, 2) && e.ce && !e.ue && e.syn == ECC_COL[17]) ce_a++;
       else if (e.waddr == waddr_of(6, 9, 7) && e.ce && !e.ue && e.syn == 7'h10) ce_b++;
       else if (e.waddr == waddr_of(1, 12, 0) && e.ce && e.ue && e.syn == (ECC_COL[3] ^ ECC_COL[9]))
@@ -809,6 +815,8 @@ module tb_mem_scrub;
         dma_evts.size() == 1 && dma_evts[0].evt.ue && !dma_evts[0].evt.ce &&
           dma_evts[0].evt.waddr == waddr_of(
         2, 70, 4), "UE read event");
+    check(dma_evts.size() == 1 && dma_rsps.size() == 1 && dma_evts[0].cyc == dma_rsps[0].cyc + 1,
+          "UE read event in the cycle after its data");
     check(repair_gnts.size() == 0, "no repair for a UE");
 
     // a beat of two bytes still checks the word they lie in
@@ -831,8 +839,9 @@ module tb_mem_scrub;
     check(wr_err_cycles.size() == 1, "a merge into a UE word reports a write error");
     check(dma_evts.size() == 1 && dma_evts[0].evt.ue && dma_evts[0].evt.waddr == waddr_of(2, 70, 4),
           "merge event for the UE word");
-    check(wr_err_cycles.size() == 1 && dma_evts.size() == 1 && wr_err_cycles[0] == dma_evts[0].cyc,
-          "write error and event in the write cycle");
+    check(
+        wr_err_cycles.size() == 1 && dma_evts.size() == 1 && dma_evts[0].cyc == wr_err_cycles[0] + 1,
+        "write error in the write cycle, its event in the next");
     check(word_at(2, 70, 4) == (r[4*XLEN+:XLEN] ^ 32'h80004) && chk_at(2, 70, 4) == ecc_encode(
           r[4*XLEN+:XLEN]), "UE word left as it was");
 
