@@ -207,7 +207,7 @@ def classify(text, ops, target):
 
 # blank lines, comments, declarations, loop headers, lint sinks, the reset branch of a flop,
 # generate conditions and assertions are never drawn, nor the logic under a "// checks"
-# label, which only feeds assertions
+# label, which only feeds assertions, nor the code that synthesis leaves out
 def eligible(path):
     with open(path) as f:
         lines = f.read().split("\n")
@@ -215,8 +215,22 @@ def eligible(path):
     in_checks = False
     macro_depth = 0
     statement = None
+    conditions = []
     for number, raw in enumerate(lines, 1):
         text = raw.strip()
+        directive = re.match(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
+        if directive:
+            kind, name = directive.groups()
+            if kind in ("ifdef", "ifndef"):
+                conditions.append([name, kind, False])
+            elif kind == "endif":
+                conditions.pop()
+            else:
+                conditions[-1][2] = True
+            continue
+        if any(name == "SYNTHESIS" and (kind == "ifndef") != in_else
+               for name, kind, in_else in conditions):
+            continue
         code = text.split("//")[0].rstrip()
         target = assigned(code) or statement
         statement = None if code.endswith((";", "begin", "end")) or not code else target
