@@ -19,6 +19,8 @@ CONTROL_NAME = re.compile(
     re.IGNORECASE,
 )
 CONDITION_OPS = {"==/!=", "</>=", ">/<=", "if", "?:"}
+COPY = re.compile(r"^(assign\s+)?[^=;()?]*[^=!<>\s]\s*<?=\s*(?P<value>[^;]+);$")
+LITERAL = re.compile(r"'[01xXzZ{]|[A-Z_][A-Z0-9_]*$|\d|\w+'\(\d[\w']*\)$")
 FLOP_TEMPLATE = re.compile(r"if\s*\(\s*!\s*\w*rst\w*\s*\)|\bbegin\s*:\s*g")
 
 
@@ -181,6 +183,15 @@ def variants(text):
         if close is not None:
             cond = text[start + 1 : close]
             out.append(("if", text[:start] + "(!(" + cond + "))" + text[close + 1 :]))
+
+    # a plain copy of a signal, which no operator above changes, gets its value inverted
+    copy = COPY.match(text.split("//")[0].rstrip())
+    if not out and copy and not LITERAL.match(copy.group("value")):
+        start = copy.start("value")
+        operators = any(code[i] and depth[i] == 0 and text[i] in "^*/%<>"
+                        for i in range(start, copy.end("value")))
+        if not operators and not re.search(r"\b(inside|dist)\b", copy.group("value")):
+            put("insert ~", start, 0, "~")
     return out
 
 
