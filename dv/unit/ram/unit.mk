@@ -15,8 +15,9 @@ RAM_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(RAM_SOURCES) dv/gate/fakeregfile
 
 TESTS += $(addprefix test-ram-2p-,$(RAM_SHAPES)) test-ram-2p-macros
 
+# every shape on both builds, the target of the wrapper's mutants
 .PHONY: test-ram $(addprefix test-ram-2p-,$(RAM_SHAPES)) test-ram-2p-macros
-test-ram: $(addprefix test-ram-2p-,$(RAM_SHAPES))
+test-ram: $(addprefix test-ram-2p-,$(RAM_SHAPES)) test-ram-2p-macros
 
 $(addprefix test-ram-2p-,$(RAM_SHAPES)): test-ram-2p-%:
 	$(call sim_run,$(RAM_SOURCES) $(RAM_SHAPE_$*),tb_ram_2p,$(SEED))
