@@ -1,8 +1,9 @@
 `timescale 1ns / 1ps
 
 // front end and program memory against a line-level model of the sequencer: every line that
-// reaches E1 must be the line the program runs next, the mispredict penalty is exact, and
-// zero-overhead loop bodies run at one line per cycle
+// reaches E1 must be the line the program runs next, the mispredict penalty is exact,
+// zero-overhead loop bodies run at one line per cycle, and a branch that misses in a full BTB set
+// leaves the set alone
 module tb_fetch #(
     parameter bit ICACHE = 1'b1
 );
@@ -1008,6 +1009,42 @@ module tb_fetch #(
     end
     loop_body_lo = -1;
     loop_body_hi = -1;
+
+    // Four taken branches fill one BTB set, and a branch in that set that is never taken misses
+    // on every pass. Only a mispredict may write the set, so once the four are allocated every
+    // pass runs without a redirect. Eight lines follow the miss, so that the set is next read
+    // after the miss's E1 cycle, in which a stray write would land.
+    num_lines = 0;
+    func_first = MAX_LINES;
+    for (int b = 0; b < 4; b++) begin
+      new_line(L_BR, 1);
+      lines[b].target = b + 1;
+      lines[b].bias   = 100;
+    end
+    new_line(L_BR, 4);
+    lines[4].bias = 0;
+    for (int k = 0; k < 8; k++) new_line(L_FILL, 4);
+    new_line(L_JUMP, 2);
+    for (int k = 0; k < num_lines; k++) begin
+      lines[k].pc = (k <= 4) ? PTCM_BASE + 32'h2000 + 16 * smg_fetch_pkg::BTB_SETS * k :
+          lines[k-1].pc + 16;
+    end
+    encode();
+    load_program();
+    restart(lines[0].pc);
+    run(3 * num_lines);
+    begin
+      int redirects_before;
+      int taken_before;
+      redirects_before = mispredicts;
+      taken_before = count_taken_pred;
+      run(10 * num_lines);
+      $display("full BTB set: %0d redirects and %0d taken predictions in 10 passes",
+               mispredicts - redirects_before, count_taken_pred - taken_before);
+      check(mispredicts == redirects_before && count_taken_pred - taken_before >= 45,
+            "full BTB set: a redirect or a branch left unpredicted after allocation");
+    end
+
     check(count_nested_ret_checks > 20, $sformatf(
           "%0d nested return predictions checked", count_nested_ret_checks));
 
