@@ -84,10 +84,14 @@ Weaknesses
        README). The blockage is keyed to the macro's name. The BTB and the
        cache tags stay in ``fakeregfile_64x64``.
    * - mutants on the new lines
-     - The lines of the BTB's update, the tag RAM and the two-port wrapper
-       carry no mutant rows. The front end's share of the table is full,
-       and its files hold no new line of the data class that the draw
-       needs for its half of control faults.
+     - The lines of the BTB, the tag RAM and the two-port wrapper that came
+       with the register-file macros hold four rows (m61 to m64) of a share
+       of their own, because the front end's share was full. Their data
+       lines only copy signals, which no fault of the drawing script's list
+       changed, so the script now gives such a line a fault that inverts
+       the value. All four rows fell on the BTB and the wrapper, none on
+       the tag RAM. m61 and m63 are caught by the BTB's own assertions,
+       whose record of the allocated entries is built in simulation only.
    * - ordering models
      - Cut to finish within five minutes: a store queue of two entries,
        one DMA beat waiting at a time, one watched word, and in the
@@ -200,7 +204,13 @@ Weaknesses
        reset condition but not the reset values below it, so m53 flips a
        reset value. m55 fell in a function that only feeds an elaboration
        check of the code's matrix, so its kill says nothing of the
-       decoder's logic.
+       decoder's logic. m34 lies in the commit record, which only the
+       testbench reads, so its kill says nothing of the commit logic
+       either. The drawing script now leaves out code that synthesis
+       leaves out. The front end's share draws the instruction cache's
+       lines against test-imem, which builds the program memory without
+       the cache, so a live row on the cache would survive there. Its one
+       such row (m37) has lost its line.
    * - sweep against the plan
      - The architecture plan lets no lock start while a sweep runs and
        starts the sweep once no half-bank holds a lock. The design lets a

@@ -179,7 +179,8 @@ fails the build, so that the list is kept to the tests that fail.
        flight, the hot-line loop of the victim choice at 128 and 16 sets,
        the cache at 128 sets on the macro models of ``dv/gate``, and
        the whole front end against a line-level model with mispredict
-       penalty, zero-bubble loops and return prediction
+       penalty, zero-bubble loops, return prediction and a full BTB set
+       that a missing branch leaves alone
    * - test-ctrl
      - the scoreboard against the delay table under random stalls, decode of
        random legal and illegal lines, and short core-level programs for
@@ -382,18 +383,26 @@ fails the build, so that the list is kept to the tests that fail.
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
-concurrent assertions in the simulator. ``make mutants`` runs the 47
+concurrent assertions in the simulator. ``make mutants`` runs the 51
 one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. Seven of them were drawn after the first 30, on the
 half-precision datapath and on the lines that class HFP added to the FP
 lane, the MAC unit and the decode. Ten more were drawn on the lines that the
-data-memory code and the patrol scrub added, and the table's header gives
-the commands of these draws. One row is waived with its reason. Row m57,
-which classifies a word of a DMA read beat only when the beat holds all four
-of its bytes, survived every test when it was drawn, and test-mem-scrub now
-reads half of a word that holds an error over DMA and catches it. ``make
-model`` runs the
-ordering models of :doc:`ordering_model`.
+data-memory code and the patrol scrub added, and four on the lines of the
+BTB, the cache tags and the two-port RAM wrapper that came with the
+register-file macros. The table's header gives the commands of these draws.
+The drawing script never draws code that synthesis leaves out, and a line
+that only copies a signal gets the fault that inverts it. One row is waived
+with its reason. Row m57, which classifies a word of a DMA read beat only
+when the beat holds all four of its bytes, survived every test when it was
+drawn, and test-mem-scrub now reads half of a word that holds an error over
+DMA and catches it. Row m62, which lets a BTB update that misses a full set
+write the counter of the set's victim way, survived test-fetch when it was
+drawn. test-fetch now runs four taken branches in one set beside a branch of
+the same set that is never taken, and requires ten passes after the
+allocations to run without a redirect. The wrapper's rows run against
+test-ram, which runs every shape of the wrapper on both builds. ``make
+model`` runs the ordering models of :doc:`ordering_model`.
 
 Interrupt latency
 -----------------

@@ -92,7 +92,7 @@ runs, in order:
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller and AXI master, and the same properties in the simulator |
-| `make mutants` | the 47 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 51 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
 `.ci/run` installs the packages the checks use (softfloatpy and NumPy in a
@@ -143,7 +143,7 @@ they ran on.
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
 | synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 51 s | gate |
-| one-line RTL faults | each caught or waived | 46 of 47 caught, 1 waived with its reason; of the 10 on the data-memory code, one (m57) survived its draw and is caught since a test was added | mutants |
+| one-line RTL faults | each caught or waived | 50 of 51 caught, 1 waived with its reason; m57 on the data-memory code and m62 on the BTB survived their draws and are caught since tests were added | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
 | DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
