@@ -194,6 +194,11 @@ Weaknesses
        the simulator sees no falling edge of the reset, so flip-flops keep
        their random start values until the first clock edge and some
        assertions fire there.
+   * - front-end test at seed 3
+     - test-fetch passes at seed 1, which CI runs, and at seed 2. At seed 3
+       it fails 17 checks of its first phase, each a mispredict of the end
+       of loop 1 at 0x0040126c, in code fetched through the cache, where
+       the loop count is an immediate. The cause has not been traced.
    * - coverage figure
      - Verilator can leave points inside functions at zero even when the
        code ran, and does not instrument package functions, so the figure
