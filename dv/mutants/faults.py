@@ -19,6 +19,8 @@ CONTROL_NAME = re.compile(
     re.IGNORECASE,
 )
 CONDITION_OPS = {"==/!=", "</>=", ">/<=", "if", "?:"}
+COPY = re.compile(r"^(assign\s+)?[^=;()?]*[^=!<>\s]\s*<?=\s*(?P<value>[^;]+);$")
+LITERAL = re.compile(r"'[01xXzZ{]|[A-Z_][A-Z0-9_]*$|\d|\w+'\(\d[\w']*\)$")
 FLOP_TEMPLATE = re.compile(r"if\s*\(\s*!\s*\w*rst\w*\s*\)|\bbegin\s*:\s*g")
 
 
@@ -181,6 +183,15 @@ def variants(text):
         if close is not None:
             cond = text[start + 1 : close]
             out.append(("if", text[:start] + "(!(" + cond + "))" + text[close + 1 :]))
+
+    # a plain copy of a signal, which no operator above changes, gets its value inverted
+    copy = COPY.match(text.split("//")[0].rstrip())
+    if not out and copy and not LITERAL.match(copy.group("value")):
+        start = copy.start("value")
+        operators = any(code[i] and depth[i] == 0 and text[i] in "^*/%<>"
+                        for i in range(start, copy.end("value")))
+        if not operators and not re.search(r"\b(inside|dist)\b", copy.group("value")):
+            put("insert ~", start, 0, "~")
     return out
 
 
@@ -207,7 +218,7 @@ def classify(text, ops, target):
 
 # blank lines, comments, declarations, loop headers, lint sinks, the reset branch of a flop,
 # generate conditions and assertions are never drawn, nor the logic under a "// checks"
-# label, which only feeds assertions
+# label, which only feeds assertions, nor the code that synthesis leaves out
 def eligible(path):
     with open(path) as f:
         lines = f.read().split("\n")
@@ -215,8 +226,22 @@ def eligible(path):
     in_checks = False
     macro_depth = 0
     statement = None
+    conditions = []
     for number, raw in enumerate(lines, 1):
         text = raw.strip()
+        directive = re.match(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
+        if directive:
+            kind, name = directive.groups()
+            if kind in ("ifdef", "ifndef"):
+                conditions.append([name, kind, False])
+            elif kind == "endif":
+                conditions.pop()
+            else:
+                conditions[-1][2] = True
+            continue
+        if any(name == "SYNTHESIS" and (kind == "ifndef") != in_else
+               for name, kind, in_else in conditions):
+            continue
         code = text.split("//")[0].rstrip()
         target = assigned(code) or statement
         statement = None if code.endswith((";", "begin", "end")) or not code else target
