@@ -370,9 +370,9 @@ words it found in that class. The sources of events, in rank order, are:
 
 In each cycle the CE count adds the number of CE events and the UE count
 the number of UE events, and each count saturates. An event sets the flag
-of its class. ECCADDR records one event in a cycle in which an event arrives
-while the CE and UE flags are both clear, after any write-1-to-clear of that
-cycle:
+of its class. Of the events reported in one cycle, ECCADDR records one
+when the CE and UE flags are both clear, counting every event reported in
+an earlier cycle and any write-1-to-clear of the same cycle:
 the event of the highest-ranked source, and within that access the
 lowest-addressed UE word if there is one, else the lowest-addressed CE
 word, with its syndrome. The register fields are given in :doc:`sysregs`.

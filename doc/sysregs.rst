@@ -194,8 +194,8 @@ ECCSTAT and ECCADDR are written by the errors that reads find. An error
 event sets the CE or UE flag of its class and adds to the count of that
 class, which stays at 0xFF (UECNT) or 0xFFFF (CECNT) once it gets there.
 Writing 1 to CE clears CE and CECNT, and writing 1 to UE clears UE and
-UECNT. An event of a class in the cycle of such a write wins: the flag stays
-set and the count restarts from the events of that cycle. Writes to
+UECNT. An event of a class reported in the cycle of such a write wins: the
+flag reads as set and the count restarts from the events of that cycle. Writes to
 INIT_BUSY and to the counts are ignored. INIT_BUSY reads 1 while a sweep is
 pending or running.
 
