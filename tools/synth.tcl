@@ -116,11 +116,16 @@ if {[llength $ends] > 0} {
   report_checks -from [all_registers] -to [all_registers] -path_count 20 -format end > $out/paths.rpt
 }
 
-# data memory read path, from the macros to the load registers
+# data memory read paths: from the macros to anywhere, and the E3 load path into the load registers
 set macros [get_cells -quiet u_dmem.*u_macro]
 if {[llength $macros] > 0} {
   report_checks -from $macros -path_count 1 > $out/dmem_read.rpt
   report_checks -from $macros -path_count 10 -format end >> $out/dmem_read.rpt
+  set loads [get_cells -quiet u_lsu.e4_data_q*]
+  if {[llength $loads] > 0} {
+    report_checks -from $macros -to $loads -path_count 1 > $out/e3_load.rpt
+    report_checks -from $macros -to $loads -path_count 10 -format end >> $out/e3_load.rpt
+  }
 }
 
 write_netlist $out/$top.v
