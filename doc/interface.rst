@@ -100,13 +100,13 @@ Ports
      - out
      - logic
      - ECCSTAT.CE is set: a correctable data-memory error has been found
-       since software last cleared it; it rises two cycles after the error
+       since software last cleared it; it rises in the cycle after the error
        is reported (:doc:`memory`)
    * - ecc_ue_o
      - out
      - logic
      - ECCSTAT.UE is set: an uncorrectable data-memory error has been found
-       since software last cleared it; it rises two cycles after the error
+       since software last cleared it; it rises in the cycle after the error
        is reported (:doc:`memory`)
 
 The AXI and APB signals are carried in the packed structs ``axi_req_t``,
@@ -268,8 +268,7 @@ types are those of ``smg_mem_pkg``.
      - out
      - ecc_evt_t [1:0]
      - events of [0] a DMA read beat or merge and [1] a patrol read,
-       registered: each in the cycle after the one in which :doc:`memory`
-       reports it
+       registered, each in the cycle in which :doc:`memory` reports it
    * - dma_wr_err_o
      - out
      - logic
@@ -306,8 +305,7 @@ sweep rows on ``hb_write_o`` as well.
      - out
      - ecc_evt_t [2:0]
      - events of [0] a port 0 load, [1] a port 1 load and [2] a debug read,
-       registered: each in the cycle after the one in which :doc:`memory`
-       reports it
+       registered, each in the cycle in which :doc:`memory` reports it
    * - ecc_rep_o
      - out
      - ecc_rep_t

@@ -362,11 +362,13 @@ words it found in that class. The sources of events, in rank order, are:
    * - debug read
      - of its APB answer
    * - DMA read beat
-     - in which its data are read, two cycles after its grant
+     - after the one in which its data are read, three cycles after its
+       grant
    * - DMA merge
-     - of its write, two cycles after its grant
+     - after its write, three cycles after its grant
    * - patrol read
-     - in which its data are read, two cycles after its grant
+     - after the one in which its data are read, three cycles after its
+       grant
 
 In each cycle the CE count adds the number of CE events and the UE count
 the number of UE events, and each count saturates. An event sets the flag
@@ -377,20 +379,23 @@ the event of the highest-ranked source, and within that access the
 lowest-addressed UE word if there is one, else the lowest-addressed CE
 word, with its syndrome. The register fields are given in :doc:`sysregs`.
 
-Each source registers its event at the end of the cycle given above, and
-the error registers count and log it at the end of the next cycle, so no
-path runs from a decoder into them. A read of ECCSTAT or ECCADDR, by MFS or
-by the debugger, includes the events registered but not yet counted, so a
-read sees every event reported in an earlier cycle. An MFS of ECCSTAT in the
-line after a load that corrected a word therefore sees that CE. A
+A load's cycle is the one in which its line's commit record is valid
+(:doc:`interface`). Each source finds its errors a cycle before it reports
+them and registers the event in between, so no path runs from a decoder
+into the error registers. They count and log the events of a cycle at the
+end of that cycle. A read of ECCSTAT or ECCADDR, by MFS or by the debugger,
+sees every event reported before the cycle of the read, so an MFS of
+ECCSTAT in the line after a load that corrected a word sees that CE. A
 write-1-to-clear takes effect after every event reported before its cycle
-and ahead of the events reported in its cycle, as above.
+and ahead of the events reported in its cycle, as above. MFS and MTS act
+in the cycle in which their line commits, and the debugger reads and writes
+a register in the cycle before its APB answer.
 
 The core outputs ``ecc_ce_o`` and ``ecc_ue_o`` follow the stored flags. An
-event reported in cycle R raises the output of its class in cycle R + 2
-(for a load, R is the cycle in which its line commits). A write that clears
-a flag in cycle W lowers its output in cycle W + 1, and an event of that
-class reported in cycle W or later raises it again two cycles after its
+event reported in cycle R raises the output of its class in cycle R + 1,
+the first cycle in which an MFS reads the flag set. A write that clears a
+flag in cycle W lowers its output from cycle W on, and an event of that
+class reported in cycle W or later raises it again in the cycle after its
 report.
 
 Repair

@@ -206,6 +206,7 @@ bit 31 is clear for a CE. The choice of the logged word is given in
 :doc:`memory`.
 
 The core outputs ``ecc_ce_o`` and ``ecc_ue_o`` are high while CE and UE are
-set, from two cycles after the event that sets them (:doc:`memory`). ``rst_ni`` returns the three registers to their reset values, and
+set, from the cycle after the report of the event that sets them
+(:doc:`memory`). ``rst_ni`` returns the three registers to their reset values, and
 ``dbg_rst_ni`` leaves them as they are. The debugger reads and writes them
 as system registers.
