@@ -16,16 +16,16 @@ range of the lane.
      - Unit
    * - 0
      - SEQ
-     - sequencer
+     - sequencer; none for PAIR
    * - 1
      - ALU
-     - ALU of X, Y or both
+     - ALU of the named blocks
    * - 2
      - SHF
-     - shifter of X, Y or both
+     - shifter of the named blocks
    * - 3
      - MAC
-     - MAC/FP unit of X, Y or both
+     - MAC/FP unit of the named blocks
    * - 4
      - AGU
      - address unit J or K
@@ -34,7 +34,7 @@ range of the lane.
      - address unit J (port 0) or K (port 1)
    * - 6
      - HFP
-     - MAC/FP unit of X, Y or both (half-precision FP)
+     - MAC/FP unit of the named blocks (half-precision FP)
    * - 7
      - IMMX
      - none (extends the next instruction)
@@ -62,10 +62,11 @@ Compute format (ALU, SHF, MAC, HFP)
      - rs2
      - sz
 
-``blk`` is 1 for X, 2 for Y, 3 for both blocks (SIMD); 0 is illegal. ``sz``
-is 0 single, 1 pair, 2 quad; 3 is illegal in this format. The group size
-applies to rd, rs1 and rs2 unless the operation says otherwise, and each
-group base must be aligned to its size. Lanes of a group run independently.
+``blk`` is 1 for X, 2 for Y, 3 for both blocks (SIMD); 0 is illegal. In the
+four-block build a pair prefix can send the instruction to Z and W as well
+(see Pair prefix below). ``sz`` is 0 single, 1 pair, 2 quad; 3 is illegal in
+this format. The group size applies to rd, rs1 and rs2 unless the operation
+says otherwise, and each group base must be aligned to its size. Lanes of a group run independently.
 
 Flags written by a compare are EQ, LT, LE and UN of the block's flag
 register. For an integer compare, EQ is set when every compared lane has
@@ -166,6 +167,10 @@ ALU operations
      - MOVXY
      - rd = group rs1 of the other block's register file. As SIMD, X and Y
        exchange in one line (each reads the other's old value)
+   * - 39
+     - MOVP
+     - four-block build only: rd = group rs1 of the block at the same
+       position in the other block pair (see Pair prefix)
 
 Shifter operations
 ~~~~~~~~~~~~~~~~~~
@@ -664,12 +669,19 @@ at ``reg`` is aligned to the number of words it receives or supplies.
    * - 5
      - K[reg..] (reg[5] = 0)
      - from K[reg..]
+   * - 6
+     - quarter, four-block build only: words 0 .. n/4 - 1 to X[reg..], then
+       n/4 words each to Y[reg..], Z[reg..] and W[reg..] in that order
+     - illegal
+   * - 7
+     - illegal
+     - illegal
 
-Split needs n of 2 or more. A store from J must go through port 0 (u = 0)
-and a store from K through port 1 (u = 1); loads may target either unit from
-either port. DAB (dab = 1) is legal for loads routed to X, Y,
-split or broadcast. The ``imm6`` offset is signed and counts halfwords, so the
-byte offset is 2 x sext(imm6); in register modes imm6[4:0] names the modifier
+Split needs n of 2 or more, and quarter n of 4 or 8. A store from J must go
+through port 0 (u = 0) and a store from K through port 1 (u = 1); loads may
+target either unit from either port. DAB (dab = 1) is legal for loads routed
+to X, Y, split, broadcast or quarter. The ``imm6`` offset is signed and
+counts halfwords, so the byte offset is 2 x sext(imm6); in register modes imm6[4:0] names the modifier
 register M of the same unit, which holds a byte offset.
 
 .. list-table:: Address modes
@@ -783,13 +795,18 @@ count words from the PC of the line that holds the instruction.
    * - 13
      - RTE
      - return from the exception handler
-   * - 14-15
+   * - 14
+     - PAIR
+     - pair prefix of the four-block build (see Pair prefix)
+   * - 15
      - reserved
      - illegal
 
 Branch conditions: bits 22:19 select EQ, LT, LE, UN of XF (0-3), of YF
 (4-7), EQ, LT, LE of JF (8-10) and of KF (11-13), or always (14); 15 is
-illegal. Bit 23 inverts the condition.
+illegal. Bit 23 inverts the condition. In the four-block build a BR with
+pair field 1 tests ZF in place of XF (conditions 0-3) and WF in place of YF
+(4-7).
 
 Zero-overhead loops
 ~~~~~~~~~~~~~~~~~~~
@@ -827,6 +844,173 @@ JUMP, CALL, BR, or LOOP with an immediate count). The extended value is
 {IMMX bits 27:0, short immediate} truncated to 32 bits, replacing the sign
 extension of the short field; for MEM the extended value still counts
 halfwords. IMMX counts as an instruction of the line but takes no unit.
+
+Pair prefix
+-----------
+
+The four-block build has four compute blocks in two block pairs: pair 0
+holds X and Y, and pair 1 holds Z and W. (A block pair is not the register
+pair of ``sz`` 1.) The block field of the compute format can name the blocks
+of one pair only, so a line reaches pair 1 through a pair prefix, PAIR,
+placed as its first instruction. PAIR gives each later instruction of its
+line a 2-bit pair field.
+
+.. list-table:: PAIR
+   :header-rows: 1
+
+   * - 31
+     - 30:28
+     - 27:24
+     - 23:6
+     - 5:4
+     - 3:2
+     - 1:0
+   * - L
+     - 0
+     - 14
+     - 0
+     - P3
+     - P2
+     - P1
+
+Pk is the pair field of the instruction at position k of the line, PAIR
+being at position 0. The field is 0 for pair 0, 1 for pair 1 and 2 for
+both pairs; 3 is illegal. Every instruction of a line without PAIR has pair
+field 0, so such a line runs exactly as in the two-block build. PAIR takes
+no functional unit and no memory access. It counts as one of the four
+instructions of its line, in INSTRS and in the commit record as well. A line
+that holds PAIR alone is legal and does what a line of one NOP does.
+
+In an instruction with pair field p, the block names refer to the chosen
+pair or pairs. X means the first block of each chosen pair and Y the second:
+
+.. list-table:: Blocks named by the block field
+   :header-rows: 1
+
+   * - blk
+     - p = 0
+     - p = 1
+     - p = 2
+   * - 1 (X)
+     - X
+     - Z
+     - X and Z
+   * - 2 (Y)
+     - Y
+     - W
+     - Y and W
+   * - 3 (both)
+     - X and Y
+     - Z and W
+     - X, Y, Z and W
+
+Each block works on its own registers, accumulators and flags and takes
+its own unit, as the two blocks of a SIMD instruction do. Which pair fields
+an instruction may take depends on its class and, for MEM, on its route and
+direction.
+
+.. list-table:: Pair fields allowed
+   :header-rows: 1
+   :widths: 44 12 44
+
+   * - Instruction
+     - Fields
+     - Effect
+   * - ALU, SHF, MAC and HFP operations other than MOVXY and MOVP
+     - 0, 1, 2
+     - run in the blocks of the table above
+   * - MOVXY
+     - 0, 1, 2
+     - each named block reads the other block of its own pair: X from Y,
+       Y from X, Z from W, W from Z
+   * - MOVP
+     - 0, 1, 2
+     - each named block reads the block at the same position in the other
+       pair: X from Z, Y from W, Z from X, W from Y
+   * - MEM load, routes 0 to 3
+     - 0, 1, 2
+     - as the table of routes below
+   * - MEM load, route 6 (quarter)
+     - 2
+     - words to X, Y, Z and W as the route table gives
+   * - MEM store, routes 0 to 2
+     - 0, 1
+     - as the table of routes below
+   * - MEM load or store, routes 4 and 5
+     - 0
+     -
+   * - BR with condition bits 22:19 from 0 to 7 (either value of bit 23)
+     - 0, 1
+     - tests XF and YF with 0, ZF and WF with 1
+   * - every other SEQ operation, BR with condition bits 22:19 from 8 to
+       15, AGU, IMMX
+     - 0
+     -
+   * - a position past the last instruction of the line
+     - 0
+     -
+
+.. list-table:: Routes 0 to 3 by pair field
+   :header-rows: 1
+
+   * - Route
+     - p = 0
+     - p = 1
+     - p = 2
+   * - 0, load
+     - X
+     - Z
+     - X and Z
+   * - 1, load
+     - Y
+     - W
+     - Y and W
+   * - 2, load (split)
+     - low half X, high half Y
+     - low half Z, high half W
+     - low half X and Z, high half Y and W
+   * - 3, load (broadcast)
+     - X and Y
+     - Z and W
+     - X, Y, Z and W
+   * - 0, store
+     - from X
+     - from Z
+     - illegal
+   * - 1, store
+     - from Y
+     - from W
+     - illegal
+   * - 2, store (split)
+     - low half from X, high half from Y
+     - low half from Z, high half from W
+     - illegal
+
+With pair field 2 a load gives both pairs the same words at the same
+register index. MOVP (ALU op 39) copies a group of ``sz`` between the
+pairs. In each block that it names, rd = group rs1 of the block at the same
+position in the other pair, so with blk 3 and pair field 2 the pairs
+exchange in one line, each block reading the other's old value. MOVP takes
+the ALU of each block that it writes and has the result delay of an ALU
+operation. A quarter load writes its n/4 words at the same register index
+in each of the four blocks.
+
+The slot rules of a line count per block (:doc:`programming_model`). Each
+of the following makes a line illegal. It then faults at commit with
+cause ILLEGAL, detail 0 and EADDR 0, and commits nothing, like every
+illegal line:
+
+* in the two-block build, a PAIR, a MOVP or a MEM instruction with route 6
+  anywhere in the line, whatever its fields;
+* in the four-block build, a PAIR at position 1, 2 or 3 of its line, which
+  covers a second PAIR;
+* in the four-block build, a PAIR with any of bits 23:6 set;
+* in the four-block build, a pair field of 3, or a pair field that the
+  table of allowed fields does not give for its instruction. This covers a
+  field other than 0 past the end of the line, a store with pair field 2,
+  a BR with pair field 2, a BR on JF, KF or always with pair field 1, and
+  a quarter load with pair field 0 or 1, which includes every quarter load
+  in a line without PAIR.
 
 System registers
 ----------------
