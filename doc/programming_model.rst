@@ -26,6 +26,9 @@ Registers
    * - Y0..Y63
      - 64 x 32
      - Compute block Y register file
+   * - Z0..Z63, W0..W63
+     - 64 x 32 each
+     - Compute blocks Z and W register files (four-block build)
    * - J0..J31
      - 32 x 32
      - Address unit J register file (pointers, modifiers, integers); J31 is
@@ -42,14 +45,23 @@ Registers
    * - XA0..XA7, YA0..YA7
      - 8 x 40 each
      - MAC accumulators of blocks X and Y
-   * - XF, YF, JF, KF
+   * - ZA0..ZA7, WA0..WA7
+     - 8 x 40 each
+     - MAC accumulators of blocks Z and W (four-block build)
+   * - XF, YF, JF, KF, and ZF, WF
      - 4 bits each
-     - Condition flags EQ, LT, LE and UN of each block and address unit
+     - Condition flags EQ, LT, LE and UN of each block and address unit; ZF
+       and WF in the four-block build only
    * - System registers
      - 32 bits each
      - Status, FP control and status, exception state, interrupt return
        registers, loop registers, interrupt controller, error correction of
        the data memory, counters (see :doc:`sysregs`)
+
+The default build has two compute blocks, X and Y. The four-block build
+(``BLOCKS = 4``, :doc:`interface`) adds blocks Z and W, each with the
+register file, accumulators and flags of X, and reaches them through the
+pair prefix of :doc:`isa`.
 
 Compute registers are addressed as a single register, a pair, a quad or an
 octet (1, 2, 4 or 8 consecutive registers). The first register of a group
@@ -72,21 +84,30 @@ Lines and slots
 ---------------
 
 The functional units are the ALU, shifter and MAC/FP unit of each block
-(six units), the address units J and K, and the sequencer. A compute
-instruction names its blocks: X, Y, or both (SIMD), in which case it takes the
-unit in both blocks and each block works on its own registers. An access to
+(six units, twelve in the four-block build), the address units J and K, and
+the sequencer. A compute instruction names its blocks: X, Y, or both (SIMD),
+in which case it takes the unit in both blocks and each block works on its
+own registers. In the four-block build the pair prefix chooses the block pair
+or pairs in which the names apply, and an instruction takes the unit of
+every block that it runs in. A line can therefore run one ALU operation on
+X and Y and another on Z and W, but not two in one block. An access to
 memory takes the address unit that forms its address. A line is illegal when
 any of the following holds, and it then faults at commit with the illegal-line
 exception:
 
 * it has more than four instructions (no last bit within four);
-* two of its instructions need the same unit;
+* two of its instructions need the same unit (the ALUs of X and Z are two
+  units);
 * two of its instructions write the same register, accumulator or flag
-  register (a post-modified pointer counts as a write);
+  register (a post-modified pointer counts as a write); a register is named
+  with its block, so X3 and Z3 are two registers;
 * it holds an undefined or reserved encoding, a misaligned register group, or
   an FP instruction in a build without FP;
 * an immediate extension is not followed, in the same line, by an instruction
-  with an immediate field.
+  with an immediate field;
+* it breaks a rule of the pair prefix (:doc:`isa`, Pair prefix).
+
+The limit of four instructions counts a pair prefix, which takes no unit.
 
 At most two memory accesses fit a line, one through J (port 0) and one through
 K (port 1).
@@ -105,8 +126,8 @@ they change timing only. Software can use them to schedule code.
      - Delay
    * - J and K arithmetic, post-modified pointers, call link
      - 1
-   * - ALU and shifter results, ALU compare flags, register transfers into X
-       and Y
+   * - ALU and shifter results, ALU compare flags, register transfers into a
+       compute block
      - 2
    * - Loads from data memory
      - 3
@@ -114,12 +135,25 @@ they change timing only. Software can use them to schedule code.
        register reads
      - 4
 
+The delays are the same for every block and every flag register, ZF and
+WF included, and the same in both builds.
+
 A MAC instruction that accumulates takes its accumulators in the third
 execute stage, from the line ahead of it when that line writes them, so
 accumulation into the same accumulators runs every line without a wait.
 
 Sequential semantics hold in every other respect: a line reads what the
 previous line wrote, whatever the delay.
+
+Programs for both builds
+------------------------
+
+A program that is legal in both builds, which means that it holds no PAIR,
+no MOVP and no load on the quarter route, runs in the four-block build with
+the same results, commit records and cycle counts as in the two-block build.
+Only a read of CORE_ID tells the builds apart. The new encodings fault in
+the two-block build and not in the four-block build, so a test that expects
+one of them to fault runs on the two-block build only.
 
 Booting
 -------
