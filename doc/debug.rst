@@ -61,6 +61,10 @@ and PERF, and a DCTRL write with HALT, RESUME or STEP set. The debug port
 sees the core's reset two clock edges after ``rst_ni`` falls and its end two
 edges after it rises.
 
+REGSEL holds and reads back any file number written. A REGDATA access while REGSEL selects file 12
+to 15, or file 8 to 11 (blocks Z and W and their accumulators) in the
+two-block build, ends with PSLVERR and changes nothing.
+
 HALT written while halted is ignored, and so are RESUME and STEP written while
 running. RESUME and STEP written together step. MEMADDR bits 1:0 read as 0.
 The DSTATUS reason reads 0 while the core runs.
@@ -117,10 +121,10 @@ The DSTATUS reason reads 0 while the core runs.
    * - 0x050
      - REGSEL
      - RW
-     - bits 2:0 file (0 X, 1 Y, 2 J, 3 K, 4 base and length registers with
+     - bits 3:0 file (0 X, 1 Y, 2 J, 3 K, 4 base and length registers with
        index 0-7 JB, 8-15 JL, 16-23 KB and 24-31 KL, 5 XA, 6 YA, 7 system
-       register), bits 15:8 index; for accumulators index 0-7 reads bits
-       31:0 and 8-15 bits 39:32
+       register, 8 Z, 9 W, 10 ZA, 11 WA), bits 15:8 index; for accumulators
+       index 0-7 reads bits 31:0 and 8-15 bits 39:32
    * - 0x054
      - REGDATA
      - RW

@@ -75,8 +75,9 @@ their read values from the commit record.
    * - 0x16
      - FLAGS
      - 0
-     - XF in bits 3:0, YF in 7:4, JF in 11:8, KF in 15:12, each as EQ, LT,
-       LE, UN from bit 0 up (read only)
+     - XF in bits 3:0, YF in 7:4, JF in 11:8, KF in 15:12, ZF in 19:16, WF
+       in 23:20, each as EQ, LT, LE, UN from bit 0 up; ZF and WF read as 0
+       in the two-block build (read only)
    * - 0x20, 0x21
      - IEN0, IEN1
      - 0
@@ -155,26 +156,29 @@ their read values from the commit record.
      - 0
      - committed lanes of FP multiplies and multiply-adds (FMUL, FMA, FMS,
        FNMA, FNMS and their B forms), with one per word of the widening FMAW
-       and FMSW (volatile)
+       and FMSW, over every block (volatile)
    * - 0x4A
      - MAC_OPS
      - 0
-     - committed 16-bit MAC lane operations, complex counted as four
-       (volatile)
+     - committed 16-bit MAC lane operations, complex counted as four, over
+       every block (volatile)
    * - 0x4B
      - HFMA_OPS
      - 0
      - committed half lanes of packed FP16 and BF16 multiplies and
        multiply-adds (FMUL, FMA, FMS, FNMA, FNMS and their B forms), two per
-       word (volatile)
+       word, over every block (volatile)
    * - 0x7F
      - CORE_ID
      - build
      - bit 0 FPU present (binary32 and the half-precision class HFP), bit 1
-       instruction cache present
+       instruction cache present, bit 2 four compute blocks (``BLOCKS =
+       4``)
 
 Counters count while the core is not halted and wrap at 2^32 (the cycle
-counter at 2^64). Writing a counter sets it, and the event of that cycle is not counted. A
+counter at 2^64). In one cycle FMA_OPS can rise by at most 8, MAC_OPS by 16
+and HFMA_OPS by 16 in the two-block build, and by 16, 32 and 32 in the
+four-block build. Writing a counter sets it, and the event of that cycle is not counted. A
 write to CYCLE_HI is held and becomes the high half at the next carry out of
 CYCLE_LO. A carry out of CYCLE_LO in the cycle of a write still reaches
 CYCLE_HI.

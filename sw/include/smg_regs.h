@@ -50,6 +50,24 @@
 #define SMG_SR_HFMA_OPS 0x4Bu
 #define SMG_SR_CORE_ID 0x7Fu
 
+/* CORE_ID fields */
+#define SMG_CORE_ID_FPU (1u << 0)
+#define SMG_CORE_ID_ICACHE (1u << 1)
+#define SMG_CORE_ID_BLOCKS4 (1u << 2)
+
+/* FLAGS nibbles (ZF and WF read 0 in the two-block build) */
+#define SMG_FLAGS_XF_SHIFT 0
+#define SMG_FLAGS_YF_SHIFT 4
+#define SMG_FLAGS_JF_SHIFT 8
+#define SMG_FLAGS_KF_SHIFT 12
+#define SMG_FLAGS_ZF_SHIFT 16
+#define SMG_FLAGS_WF_SHIFT 20
+#define SMG_FLAG_EQ (1u << 0)
+#define SMG_FLAG_LT (1u << 1)
+#define SMG_FLAG_LE (1u << 2)
+#define SMG_FLAG_UN (1u << 3)
+#define SMG_FLAGS_GET(v, shift) (((v) >> (shift)) & 0xFu)
+
 /* ICCTL fields */
 #define SMG_ICCTL_INV (1u << 0)
 
@@ -149,7 +167,7 @@
 #define SMG_DSTATUS_CORE_RESET (1u << 8)
 #define SMG_DSTATUS_IDLE (1u << 9)
 
-#define SMG_REGSEL(file, index) (((index) & 0xFFu) << 8 | ((file) & 0x7u))
+#define SMG_REGSEL(file, index) (((index) & 0xFFu) << 8 | ((file) & 0xFu))
 #define SMG_REGSEL_X 0u
 #define SMG_REGSEL_Y 1u
 #define SMG_REGSEL_J 2u
@@ -158,5 +176,11 @@
 #define SMG_REGSEL_XA 5u
 #define SMG_REGSEL_YA 6u
 #define SMG_REGSEL_SYS 7u
+
+/* four-block build only; REGDATA on these ends with PSLVERR in the two-block build */
+#define SMG_REGSEL_Z 8u
+#define SMG_REGSEL_W 9u
+#define SMG_REGSEL_ZA 10u
+#define SMG_REGSEL_WA 11u
 
 #endif
