@@ -22,6 +22,14 @@ Parameters
      - 1
      - 0 removes the instruction cache; fetch outside the program TCM then
        faults
+   * - BLOCKS
+     - 2
+     - compute blocks: 2 (X and Y) or 4 (X, Y, Z and W, reached through the
+       pair prefix of :doc:`isa`); any other value stops elaboration.
+       Independent of FPU_EN and ICACHE_EN. The shipped RTL builds only the
+       two-block core: BLOCKS is not yet a parameter of ``smg_core``, and
+       what this manual states for BLOCKS = 4 and for blocks Z and W is
+       specified but not yet built (:doc:`known_issues`)
    * - DMEM_BASE
      - 0x0000_0000
      - data memory base (256 KB, aligned to its size)
@@ -212,11 +220,14 @@ logic. The record is valid for one cycle for each of these events:
      - the core halted for debug. ``pc`` is DPC.
 
 Each entry of ``wr`` writes ``count`` consecutive registers of one file
-from ``index``: X and Y (index 0-63), J and K (0-31), the base and length
-registers (RF_JB, RF_JL, index 0-7, ``kbank`` selecting K's), the flag
-registers (RF_FLAGS, index 0 XF, 1 YF, 2 JF, 3 KF, in bits 3:0 of word 0)
+from ``index``: X and Y (index 0-63), Z and W (RF_Z = 8 and RF_W = 9, index
+0-63, four-block build), J and K (0-31), the base and length registers
+(RF_JB, RF_JL, index 0-7, ``kbank`` selecting K's), the flag registers
+(RF_FLAGS, index 0 XF, 1 YF, 2 JF, 3 KF, 4 ZF, 5 WF, in bits 3:0 of word 0)
 and system registers (RF_SYS, index as in :doc:`sysregs`, word 0). The order
-of the entries means nothing. A line lists every register it changes,
+of the entries means nothing. ``acc`` holds one entry per block of the
+build, in the order X, Y, Z, W, each with the mask of the accumulators
+written and their values. A line lists every register it changes,
 including FPSR when it holds an FP instruction, the loop registers it sets
 or counts, and the link register. Exception and interrupt entries change
 only the registers stated in :doc:`exceptions`, which the record does not
