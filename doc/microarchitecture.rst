@@ -175,7 +175,8 @@ Scoreboard
 ----------
 
 For each register of X, Y, J, K, the base and length registers and the four
-flag registers, the scoreboard knows the stage of the youngest uncommitted
+flag registers, and in the four-block build of Z, W and the flag registers
+ZF and WF as well, the scoreboard knows the stage of the youngest uncommitted
 line that writes it and the class of that write. A line may enter E1 when,
 for each register it reads, the youngest writer will hold its value in a
 stage register when the line arrives: an address-unit result from E2 on, an
@@ -184,6 +185,12 @@ FP, accumulator read, external load, system register read) only after
 commit. Because the rule depends only on position, it holds under every
 pattern of stalls. A load whose address turns out to be external is
 reclassed as long from E2 on.
+
+The accumulators are not in the scoreboard in either build. A MAC takes
+them in E3 from E4 or from the register, as described above, so
+accumulating MACs run back to back on every block. ZF and WF are ready at
+the delays of XF and YF, so a branch on ZF waits for a compare on Z exactly
+as a branch on XF waits for one on X.
 
 Decode expands the registers that each slot reads into the source mask of
 the line without waiting for the slot rules. A faulting line therefore
@@ -433,6 +440,68 @@ worst slack of the run, -1,748 ps, before buffering. The synthesis tool's
 estimate of the layout, which sizes and buffers such nets, meets the clock
 with 29 ps to spare over the whole core. The routed figure at the layout's
 depths is in the synthesis README.
+
+Four-block build
+----------------
+
+With ``BLOCKS = 4`` the core holds four compute blocks, X, Y, Z and W, each
+the compute block of the two-block build with its register file, ALU,
+shifter and MAC/FP unit. X and Y form block pair 0, and Z and W block pair
+1. The peak rates double to 16 FP32 FMAs, 32 16-bit MACs, 8 complex 16-bit
+MACs or 32 half-lane FMAs a cycle. The front end, the address units, the
+load-store unit with its two 256-bit ports, the data memory and the DMA port
+are those of the two-block build. The same 16 words a cycle therefore feed
+twice the multipliers, and four-block kernels keep more of their operands
+in registers.
+
+No stage is added. DE decodes a pair prefix with the rest of its line, and
+the pair fields become one-hot unit selects per block, registered in IS as
+the block field is. The result delays, the mispredict penalty, the interrupt
+latency and every cycle count of the two-block build hold in the four-block
+build.
+
+Each port's load result in E3 can go to X, Y, Z, W, J or K. The load result
+register is kept once per block pair, and each copy is placed beside its
+pair, so that the load bypass into a block, the worst path of the two-block
+build, does not gain the fan-out and wires of the other pair. Both ports of
+one line may write one block, as in the two-block build. Commit ORs the FP
+flags of every lane of every block into the flags of the line, and adds the
+operation counts of all four MAC/FP units into FMA_OPS, MAC_OPS and
+HFMA_OPS.
+
+The four-block build must meet 2,780 ps like the default build, in ``make
+synth`` of the full-size four-block core and in ``make pnr`` of the
+four-block core at the layout's reduced memory depths with every module
+proved equal to its RTL. The default build's layout is then run again, so
+that both builds meet every sign-off criterion on the same RTL.
+
+The requirements give no rate for this build. The goals below are the
+specification's, measured with the core's counters at the top level on the
+four-block build, in lockstep with the model. The FP32 FIR has no goal,
+because two ports of eight words cannot bring both samples and
+coefficients to 16 lanes a cycle, so that kernel must hold its coefficients
+in registers.
+
+.. list-table:: Four-block goals
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Figure
+     - Goal
+     - Test (not yet built)
+   * - 16-bit 50-tap FIR, 1,024 samples, written for four blocks
+     - at least 80% of 32 MACs a cycle
+     - tb-fir-q15-b4
+   * - FP32 product of two 64 x 64 matrices
+     - at least 85% of 16 FMAs a cycle
+     - tb-matmul-fp32-b4
+   * - FP32 50-tap FIR, 1,024 samples, written for four blocks
+     - rate reported, no goal
+     - tb-fir-fp32-b4
+   * - slowdown of the four-block 16-bit FIR with DMA at 32 bytes a cycle
+       into another bank
+     - at most 3%
+     - tb-fir-dma-b4
 
 Fixed figures
 -------------
