@@ -395,6 +395,65 @@ reads half of a word that holds an error over DMA and catches it. ``make
 model`` runs the
 ordering models of :doc:`ordering_model`.
 
+Four-block build
+----------------
+
+The tests of the four-block build are specified here and not yet built
+(:doc:`known_issues`). The reference model and the random line generator
+take BLOCKS. The generator emits PAIR with every pair field, MOVP, the
+quarter route and every illegal case of the pair prefix (:doc:`isa`), and
+in the two-block build it emits the new encodings only as illegal lines.
+Lint and elab run the four-block build, with FPU_EN and ICACHE_EN at 1,
+beside the four two-block builds. Every kernel and directed test of the
+two-block build whose program is legal in both builds also runs on the
+four-block build and must give the same results and cycle counts. A test
+that expects a new encoding to fault runs on the two-block build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - tb-random-b4
+     - random lines in lockstep on the four-block build, with the traffic
+       of tb-random-full and every pair field, MOVP, the quarter route and
+       every illegal case of the pair prefix; FMA_OPS, MAC_OPS and HFMA_OPS
+       read over APB at the end against the model
+   * - tb-case-pair_blocks
+     - every class with each allowed pair field and block field; MOVXY and
+       MOVP with each field, the exchanges in one line included; loads on
+       routes 0 to 3 and 6 and stores on routes 0 to 2 with each allowed
+       field, DAB loads among them; a BR on each flag of ZF and WF, with
+       and without inversion; FLAGS and CORE_ID read by MFS; lines that
+       raise FMA_OPS by 16, MAC_OPS by 32 and HFMA_OPS by 32 in one cycle
+   * - tb-case-pair_illegal
+     - each illegal case of the pair prefix in the four-block build,
+       every disallowed field of the table included, each in a line that
+       also stores: ILLEGAL with detail 0 and EADDR 0, nothing committed
+   * - tb-case-pair_two_block
+     - on the two-block build: PAIR, MOVP and a load on route 6, each
+       faulting with ILLEGAL; REGDATA with REGSEL files 8 to 15 ending
+       with PSLVERR and changing nothing
+   * - tb-case-pair_scoreboard
+     - accumulating MAC lines on all four blocks back to back at one line
+       a cycle; a compare on Z or W followed by a BR on ZF or WF, and an
+       ALU, load or MAC result on Z or W followed by its consumer, at
+       distances 1 to 5, each timed with the core's cycle counter against
+       the same program on X and Y
+   * - tb-case-pair_compat
+     - one program legal in both builds, run on each: commit records and
+       cycle counts equal, CORE_ID aside
+   * - tb-case-pair_debug
+     - REGDATA reads and writes of Z, W, ZA and WA while halted, against
+       the model, and PSLVERR for files 12 to 15
+   * - tb-fir-q15-b4, tb-matmul-fp32-b4, tb-fir-fp32-b4, tb-fir-dma-b4
+     - the four-block kernels in lockstep with the goals of
+       :doc:`microarchitecture`, outputs exact against the model and
+       against NumPy within the bounds of Kernel checks; the FP32 FIR bound
+       takes one more than the longest chain of roundings of the
+       four-block kernel in place of 16
+
 Interrupt latency
 -----------------
 
@@ -505,6 +564,11 @@ against a double-precision NumPy reference within these bounds.
    * - 16-bit FIR
      - within 0.5 LSB of sum(h x) / 2^15; the 40-bit accumulation is exact
        and only the final rounded extract adds error
+   * - FP32 matrix product, 64 x 64 (four-block build)
+     - abs(c_ij - c_ref) <= (r + 1) x 2^-24 x sum over k of abs(a_ik b_kj),
+       with r the roundings in the longest chain of an output as the
+       kernel is written (64 when each output takes all 64 products in one
+       chain of FMAs)
    * - FP32 FFT, 256 points
      - norm(y - y_ref) <= 41 x 2^-24 x norm(y_ref), the 2-norm over all 256
        complex bins, y_ref the double-precision DFT of the FP32 input. Each
