@@ -433,6 +433,80 @@ redirect. Every allocation then comes from a mispredict, which flushes every
 younger lookup, and one branch never holds two entries (:doc:`memory`).
 tb-case-btb_seq_target and tb-case-btb_self_block cover that rule.
 
+Four-block build
+----------------
+
+The plan's four-block build was reviewed in the same way before any of its
+design work, by a reviewer who had the requirements, the whole plan, and the
+instruction set, programming model and microarchitecture chapters with the
+synthesis figures. The reviewer reported the three faults below. The tests
+named for them are specified in :doc:`verification` and are not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - B1
+     - The plan's scoreboard tracked the accumulators. Two lines of MACL.SS
+       into XA0 to XA7 and YA0 to YA7 back to back then waited three cycles
+       each, so the inner loop of the 16-bit FIR ran one MAC line in four.
+       The plan also left out ZF and WF, and a BR on ZF in the line after a
+       compare on Z read a stale flag.
+     - major
+     - The scoreboard covers X, Y, Z, W, J, K, the base and length
+       registers and the six flag registers, with ZF and WF at the delays
+       of XF and YF. The accumulators stay outside it and are forwarded in
+       E3 as in the two-block build.
+     - tb-case-pair_scoreboard; tb-fir-q15-b4 (not yet built)
+   * - B2
+     - The table of pair fields contradicted itself and left lines
+       undecided. A BR on pair 1's flags was legal by one row and illegal
+       by the rule that sequencer instructions take pair 0, and a load with
+       a pair field was legal by its route and illegal by the rule that
+       address-unit instructions take pair 0. Routes 4 and 5 with pair 1,
+       and the fields of positions past the end of the line, fell under no
+       row. The model and the RTL could then fault on different lines, and
+       the lockstep run would fail with no rule to decide between them.
+     - major
+     - The table is keyed on class and route. BR with conditions 0 to 7
+       takes pair 0 or 1. Routes 4 and 5, every other SEQ operation, AGU
+       and IMMX take pair 0 only. Fields past the end of the line must be
+       0. The field encodes 0, 1 and 2, and 3 is illegal (:doc:`isa`, Pair
+       prefix).
+     - tb-case-pair_illegal; tb-case-pair_blocks; tb-random-b4 (not yet
+       built)
+   * - B3
+     - The prefix was first named BSEL, which is a shifter operation, so
+       the rule that makes the prefix illegal in the two-block build
+       outlawed a legal instruction, and the encoder library, the project's
+       only assembler, cannot give one name to two instructions. The claim
+       that two-block programs run unchanged also covered tests that expect
+       an encoding to fault which the four-block build makes legal (the
+       prefix, MOVP and the quarter route).
+     - minor
+     - The prefix is named PAIR. The claim covers programs legal in both
+       builds, and a test that expects a new encoding to fault runs on the
+       two-block build only (:doc:`programming_model`).
+     - tb-case-pair_two_block; tb-case-pair_compat (not yet built)
+
+The reviewer worked the plan's budgets and found them reachable. The
+four-block 16-bit FIR runs one MACL or MACH on all four blocks each line,
+fed by a DAB split load on each port. That is 51 lines for 32 outputs,
+about 98% before the prologue, with 41 registers a block, and about 89% if
+MACL and MACH must take an aligned rs2 and part of the coefficients is
+reloaded. The FP32 matrix product, in tiles of 4 rows by 32 columns, runs
+one FMA.B on all four blocks each line with 12 of 32 port slots used and 48
+registers a block, about 98%. The copies of the load result register per
+pair keep the load bypass into a block, the worst path of the two-block
+build, as it is. Two timing risks were left open without a failing case:
+the E3 path into pair 1's copy of the load result register, and the decode
+path through the pair prefix in front of the scoreboard lookup.
+
 Gaps closed after the reviews
 -----------------------------
 

@@ -5,6 +5,27 @@ Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
 in ``dv/known_failures.txt`` without failing the build.
 
+Not yet built
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - four-block build
+     - Specified in this manual (BLOCKS, blocks Z and W, the pair prefix,
+       MOVP, the quarter route, ZF and WF) and reviewed (:doc:`design_review`,
+       rows B1 to B3), but its RTL, reference model and tests are not yet
+       built, so BLOCKS is not yet a parameter of ``smg_core`` and the
+       shipped core has two blocks only. The tests and kernels named for it
+       in :doc:`verification` do not exist, its goals are not measured, and
+       rows B1 to B3 have no test that runs. The part of it that applies to
+       the two-block build is not in the RTL either: REGSEL keeps three
+       file bits, so a REGDATA access with file 8 to 15 reaches the file of
+       its low three bits rather than ending with PSLVERR.
+
 Sign-off
 --------
 
