@@ -61,9 +61,10 @@ and PERF, and a DCTRL write with HALT, RESUME or STEP set. The debug port
 sees the core's reset two clock edges after ``rst_ni`` falls and its end two
 edges after it rises.
 
-REGSEL holds and reads back any file number written. A REGDATA access while REGSEL selects file 12
-to 15, or file 8 to 11 (blocks Z and W and their accumulators) in the
-two-block build, ends with PSLVERR and changes nothing.
+REGSEL holds and reads back any file number written. A REGDATA access while
+REGSEL selects file 12 to 15, or file 8 to 11 (blocks Z and W and their
+accumulators) in the two-block build, ends with PSLVERR and changes
+nothing.
 
 HALT written while halted is ignored, and so are RESUME and STEP written while
 running. RESUME and STEP written together step. MEMADDR bits 1:0 read as 0.

@@ -175,8 +175,7 @@ Scoreboard
 ----------
 
 For each register of X, Y, J, K, the base and length registers and the four
-flag registers, and in the four-block build of Z, W and the flag registers
-ZF and WF as well, the scoreboard knows the stage of the youngest uncommitted
+flag registers, the scoreboard knows the stage of the youngest uncommitted
 line that writes it and the class of that write. A line may enter E1 when,
 for each register it reads, the youngest writer will hold its value in a
 stage register when the line arrives: an address-unit result from E2 on, an
@@ -186,11 +185,13 @@ commit. Because the rule depends only on position, it holds under every
 pattern of stalls. A load whose address turns out to be external is
 reclassed as long from E2 on.
 
-The accumulators are not in the scoreboard in either build. A MAC takes
-them in E3 from E4 or from the register, as described above, so
-accumulating MACs run back to back on every block. ZF and WF are ready at
-the delays of XF and YF, so a branch on ZF waits for a compare on Z exactly
-as a branch on XF waits for one on X.
+In the four-block build the scoreboard covers the registers of Z and W and
+the flag registers ZF and WF as well, six flag registers in all. ZF and WF
+are ready at the delays of XF and YF, so a branch on ZF waits for a compare
+on Z exactly as a branch on XF waits for one on X. The accumulators are not
+in the scoreboard in either build. A MAC takes them in E3 from E4 or from
+the register, as described above, so accumulating MACs run back to back on
+every block.
 
 Decode expands the registers that each slot reads into the source mask of
 the line without waiting for the slot rules. A faulting line therefore
@@ -469,8 +470,8 @@ flags of every lane of every block into the flags of the line, and adds the
 operation counts of all four MAC/FP units into FMA_OPS, MAC_OPS and
 HFMA_OPS.
 
-The four-block build must meet 2,780 ps like the default build, in ``make
-synth`` of the full-size four-block core and in ``make pnr`` of the
+The four-block build must meet 2,780 ps like the default build, in
+``make synth`` of the full-size four-block core and in ``make pnr`` of the
 four-block core at the layout's reduced memory depths with every module
 proved equal to its RTL. The default build's layout is then run again, so
 that both builds meet every sign-off criterion on the same RTL.

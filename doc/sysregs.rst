@@ -172,8 +172,8 @@ their read values from the commit record.
      - CORE_ID
      - build
      - bit 0 FPU present (binary32 and the half-precision class HFP), bit 1
-       instruction cache present, bit 2 four compute blocks (``BLOCKS =
-       4``)
+       instruction cache present, bit 2 four compute blocks
+       (``BLOCKS = 4``)
 
 Counters count while the core is not halted and wrap at 2^32 (the cycle
 counter at 2^64). In one cycle FMA_OPS can rise by at most 8, MAC_OPS by 16
