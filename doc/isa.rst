@@ -66,7 +66,8 @@ Compute format (ALU, SHF, MAC, HFP)
 four-block build a pair prefix can send the instruction to Z and W as well
 (see Pair prefix below). ``sz`` is 0 single, 1 pair, 2 quad; 3 is illegal in
 this format. The group size applies to rd, rs1 and rs2 unless the operation
-says otherwise, and each group base must be aligned to its size. Lanes of a group run independently.
+says otherwise, and each group base must be aligned to its size. Lanes of a
+group run independently.
 
 Flags written by a compare are EQ, LT, LE and UN of the block's flag
 register. For an integer compare, EQ is set when every compared lane has
@@ -681,8 +682,9 @@ Split needs n of 2 or more, and quarter n of 4 or 8. A store from J must go
 through port 0 (u = 0) and a store from K through port 1 (u = 1); loads may
 target either unit from either port. DAB (dab = 1) is legal for loads routed
 to X, Y, split, broadcast or quarter. The ``imm6`` offset is signed and
-counts halfwords, so the byte offset is 2 x sext(imm6); in register modes imm6[4:0] names the modifier
-register M of the same unit, which holds a byte offset.
+counts halfwords, so the byte offset is 2 x sext(imm6); in register modes
+imm6[4:0] names the modifier register M of the same unit, which holds a byte
+offset.
 
 .. list-table:: Address modes
    :header-rows: 1

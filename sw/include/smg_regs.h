@@ -177,7 +177,7 @@
 #define SMG_REGSEL_YA 6u
 #define SMG_REGSEL_SYS 7u
 
-/* four-block build only; REGDATA on these ends with PSLVERR in the two-block build */
+/* four-block build; REGDATA on these ends with PSLVERR with two blocks */
 #define SMG_REGSEL_Z 8u
 #define SMG_REGSEL_W 9u
 #define SMG_REGSEL_ZA 10u
