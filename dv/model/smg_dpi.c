@@ -71,10 +71,10 @@ static struct {
 
 /* registers written since the core reset; the others hold whatever the flip-flops or RAMs held */
 static struct {
-  uint8_t cb[2][64];
+  uint8_t cb[SMG_BLOCKS_MAX][64];
   uint8_t ag[2][32];
   uint8_t bl[2][2][8];
-  uint8_t acc[2][2][8];
+  uint8_t acc[SMG_BLOCKS_MAX][2][8];
 } K;
 
 static void known_from(const smg_rec_t *r) {
@@ -83,26 +83,52 @@ static void known_from(const smg_rec_t *r) {
     for (int i = 0; i < w->count; i++) {
       int idx = w->index + i;
       if (w->file <= SMG_RF_Y) K.cb[w->file][idx & 63] = 1;
+      if (w->file == SMG_RF_Z || w->file == SMG_RF_W) K.cb[2 + w->file - SMG_RF_Z][idx & 63] = 1;
       if (w->file == SMG_RF_J || w->file == SMG_RF_K) K.ag[w->file - SMG_RF_J][idx & 31] = 1;
       if (w->file == SMG_RF_JB || w->file == SMG_RF_JL) K.bl[w->kbank & 1][w->file - SMG_RF_JB][idx & 7] = 1;
     }
   }
-  for (int b = 0; b < 2; b++)
+  for (int b = 0; b < SMG_BLOCKS_MAX; b++)
     for (int i = 0; i < 8; i++)
       if ((r->acc[b].mask >> i) & 1) K.acc[b][0][i] = K.acc[b][1][i] = 1;
 }
 
-static uint8_t *known_flag(uint32_t sel) {
-  int file = (int)(sel & 7u), index = (int)((sel >> 8) & 0xFFu);
-  static uint8_t always = 1;
+/* REGSEL files */
+enum { F_X, F_Y, F_J, F_K, F_BL, F_XA, F_YA, F_SYS, F_Z, F_W, F_ZA, F_WA };
+
+static int sel_file(uint32_t sel) { return (int)(sel & 15u); }
+
+/* the block of a register file or accumulator file of REGSEL, or -1 */
+static int sel_block(int file) {
   switch (file) {
-    case 0:
-    case 1: return &K.cb[file][index & 63];
-    case 2:
-    case 3: return &K.ag[file - 2][index & 31];
-    case 4: return &K.bl[(index >> 4) & 1][(index >> 3) & 1][index & 7];
-    case 5:
-    case 6: return &K.acc[file - 5][(index >> 3) & 1][index & 7];
+    case F_X:
+    case F_XA: return 0;
+    case F_Y:
+    case F_YA: return 1;
+    case F_Z:
+    case F_ZA: return 2;
+    case F_W:
+    case F_WA: return 3;
+    default: return -1;
+  }
+}
+
+static int sel_acc(int file) { return file == F_XA || file == F_YA || file == F_ZA || file == F_WA; }
+
+/* files 12 to 15, and Z, W, ZA and WA in the two-block build, end a REGDATA access with PSLVERR */
+static int sel_refused(uint32_t sel, int blocks) {
+  return sel_file(sel) >= 12 || (blocks != 4 && sel_file(sel) >= F_Z);
+}
+
+static uint8_t *known_flag(uint32_t sel) {
+  int file = sel_file(sel), index = (int)((sel >> 8) & 0xFFu), b = sel_block(file);
+  static uint8_t always = 1;
+  if (b >= 0 && sel_acc(file)) return &K.acc[b][(index >> 3) & 1][index & 7];
+  if (b >= 0) return &K.cb[b][index & 63];
+  switch (file) {
+    case F_J:
+    case F_K: return &K.ag[file - F_J][index & 31];
+    case F_BL: return &K.bl[(index >> 4) & 1][(index >> 3) & 1][index & 7];
     default: always = 1; return &always;
   }
 }
@@ -164,6 +190,11 @@ void smg_dpi_depths(int hb_rows, int ptcm_rows) {
   depth_ptcm_rows = ptcm_rows > 0 ? (uint32_t)ptcm_rows : 0u;
 }
 
+/* BLOCKS of the core under test */
+static int build_blocks = 2;
+
+void smg_dpi_blocks(int blocks) { build_blocks = blocks; }
+
 int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
   smg_gen_stats_t gs;
   int rc = -1;
@@ -175,6 +206,11 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
   }
   D.img->hb_rows = depth_hb_rows;
   D.img->ptcm_rows = depth_ptcm_rows;
+  if (build_blocks != 2 && build_blocks != 4) {
+    fprintf(stderr, "smg_dpi_init: BLOCKS %d is neither 2 nor 4\n", build_blocks);
+    return -1;
+  }
+  smg_set_blocks(D.img, build_blocks);
   snprintf(D.test, sizeof(D.test), "%s", test);
   D.seed = seed;
   D.done = 0;
@@ -260,7 +296,7 @@ void smg_dpi_rec_begin(long long cycle, int kind, unsigned int pc, unsigned int 
 void smg_dpi_rec_wr(int file, int kbank, int index, int count, const svBitVecVal *data) {
   if (D.seen.nwr >= SMG_REC_WR_MAX) return;
   smg_wr_t *w = &D.seen.wr[D.seen.nwr++];
-  w->file = (uint8_t)(file & 7);
+  w->file = (uint8_t)(file & 15);
   w->kbank = (uint8_t)(kbank & 1);
   w->index = (uint8_t)index;
   w->count = (uint8_t)(count > 8 ? 8 : count < 0 ? 0 : count);
@@ -268,7 +304,7 @@ void smg_dpi_rec_wr(int file, int kbank, int index, int count, const svBitVecVal
 }
 
 void smg_dpi_rec_acc(int block, int mask, const svBitVecVal *data) {
-  smg_accw_t *a = &D.seen.acc[block & 1];
+  smg_accw_t *a = &D.seen.acc[block & 3];
   a->mask = (uint8_t)mask;
   for (int i = 0; i < 8; i++)
     a->data[i] = (uint64_t)bits_at(data, 40 * i, 32) | ((uint64_t)bits_at(data, 40 * i + 32, 8) << 32);
@@ -576,32 +612,34 @@ static int dma_owned(uint32_t a) {
 
 /* register selected by REGSEL; 0 when the model cannot know its value */
 static int reg_ref(smg_state_t *s, uint32_t sel, uint32_t **word, uint64_t **acc, int *high) {
-  int file = (int)(sel & 7u), index = (int)((sel >> 8) & 0xFFu);
+  int file = sel_file(sel), index = (int)((sel >> 8) & 0xFFu), b = sel_block(file);
   *word = NULL;
   *acc = NULL;
   *high = 0;
+  if (sel_refused(sel, smg_blocks(s))) return 0;
+  if (b >= 0 && sel_acc(file)) {
+    if (index >= 16) return 0;
+    *acc = &s->acc[b][index & 7];
+    *high = index >= 8;
+    return 1;
+  }
+  if (b >= 0) {
+    if (index >= 64) return 0;
+    *word = &s->cb[b][index];
+    return 1;
+  }
   switch (file) {
-    case 0:
-    case 1:
-      if (index >= 64) return 0;
-      *word = &s->cb[file][index];
-      return 1;
-    case 2:
-    case 3:
+    case F_J:
+    case F_K:
       if (index >= 32) return 0;
-      *word = &s->ag[file - 2][index];
+      *word = &s->ag[file - F_J][index];
       return 1;
-    case 4:
+    case F_BL:
       if (index >= 32) return 0;
       *word = index & 8 ? &s->len[index >> 4][index & 7] : &s->base[index >> 4][index & 7];
       return 1;
-    case 5:
-    case 6:
-      if (index >= 16) return 0;
-      *acc = &s->acc[file - 5][index & 7];
-      *high = index >= 8;
-      return 1;
-    default: return !smg_sr_volatile(index);
+    case F_SYS: return !smg_sr_volatile(index);
+    default: return 0;
   }
 }
 
@@ -660,6 +698,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
     want_err = G.halted ? 0 : 1;
   else if (addr != A_REGDATA && addr != A_MEMDATA && addr != A_DPC)
     want_err = 0;
+  if (addr == A_REGDATA && G.regsel_known && sel_refused(G.regsel, s ? smg_blocks(s) : build_blocks)) want_err = 1;
   if (want_err == 0 && addr == A_MEMDATA && G.memaddr_known) {
     uint32_t a = G.memaddr & ~3u;
     int internal = a - SMG_DMEM_BASE < SMG_DMEM_SIZE || a - SMG_PTCM_BASE < SMG_PTCM_SIZE;
@@ -727,7 +766,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
       s->pc = wdata;
     } else if (s && G.halted && addr == A_REGDATA && G.regsel_known) {
       *known_flag(G.regsel) = 1;
-      if ((G.regsel & 7u) == 7u)
+      if (sel_file(G.regsel) == F_SYS)
         smg_sr_write(s, (int)((G.regsel >> 8) & 0xFFu), wdata);
       else if (reg_ref(s, G.regsel, &word, &acc, &high) && word)
         *word = wdata;
@@ -765,8 +804,8 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
       if ((rdata & 0xFFu) != G.watch.ctrl) bad |= dbg_mismatch("WPCTRL", addr, rdata, G.watch.ctrl);
       break;
     case A_REGSEL:
-      if (G.regsel_known && (rdata & 0xFF07u) != (G.regsel & 0xFF07u))
-        bad |= dbg_mismatch("REGSEL", addr, rdata, G.regsel & 0xFF07u);
+      if (G.regsel_known && (rdata & 0xFF0Fu) != (G.regsel & 0xFF0Fu))
+        bad |= dbg_mismatch("REGSEL", addr, rdata, G.regsel & 0xFF0Fu);
       break;
     case A_MEMADDR:
       if (G.memaddr_known && rdata != G.memaddr) bad |= dbg_mismatch("MEMADDR", addr, rdata, G.memaddr);
@@ -776,16 +815,16 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
         uint32_t *word;
         uint64_t *acc;
         int high;
-        if ((G.regsel & 7u) == 7u && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCSTAT) {
+        if (sel_file(G.regsel) == F_SYS && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCSTAT) {
           if (smg_ecc_stat_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, rdata);
           break;
         }
-        if ((G.regsel & 7u) == 7u && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCADDR) {
+        if (sel_file(G.regsel) == F_SYS && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCADDR) {
           if (smg_ecc_addr_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, s->ecc.addr);
           break;
         }
         if (!reg_ref(s, G.regsel, &word, &acc, &high) || !*known_flag(G.regsel)) break;
-        if ((G.regsel & 7u) == 7u) {
+        if (sel_file(G.regsel) == F_SYS) {
           uint32_t want = smg_sr_read(s, (int)((G.regsel >> 8) & 0xFFu));
 
           if (rdata != want) bad |= dbg_mismatch("system register", addr, rdata, want);

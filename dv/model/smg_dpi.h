@@ -56,6 +56,11 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en);
    out is refused as Memory, Memory depths states (ACCESS, FETCH, PSLVERR). */
 void smg_dpi_depths(int hb_rows, int ptcm_rows);
 
+/* void smg_dpi_blocks(int blocks); the core's BLOCKS, 2 or 4; applies from the next smg_dpi_init,
+   which refuses any other value. Random programs of a four-block build use blocks Z and W, the
+   pair prefix, MOVP and the quarter route. */
+void smg_dpi_blocks(int blocks);
+
 /* int unsigned smg_dpi_boot(); */
 unsigned int smg_dpi_boot(void);
 
@@ -79,7 +84,8 @@ void smg_dpi_rec_begin(long long cycle, int kind, unsigned int pc, unsigned int 
 /* void smg_dpi_rec_wr(int file, int kbank, int index, int count, bit [255:0] data); */
 void smg_dpi_rec_wr(int file, int kbank, int index, int count, const svBitVecVal *data);
 
-/* void smg_dpi_rec_acc(int block, int mask, bit [319:0] data); accumulator i in bits 40i+39:40i */
+/* void smg_dpi_rec_acc(int block, int mask, bit [319:0] data); block 0 to 3 for X, Y, Z, W,
+   accumulator i in bits 40i+39:40i */
 void smg_dpi_rec_acc(int block, int mask, const svBitVecVal *data);
 
 /* void smg_dpi_rec_st(int port, int unsigned addr, int count, bit [255:0] data, int uncached); */

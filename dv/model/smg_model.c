@@ -6,10 +6,16 @@
 
 enum { CLS_SEQ, CLS_ALU, CLS_SHF, CLS_MAC, CLS_AGU, CLS_MEM, CLS_HFP, CLS_IMMX };
 
-/* units of the slot rules */
-enum { U_ALU_X, U_ALU_Y, U_SHF_X, U_SHF_Y, U_MAC_X, U_MAC_Y, U_AG_J, U_AG_K, U_SEQ, U_NUM };
+/* units of the slot rules, the compute units one per block */
+enum { U_ALU = 0, U_SHF = 4, U_MAC = 8, U_AG_J = 12, U_AG_K, U_SEQ, U_NUM };
 
 #define BITS(w, hi, lo) (((w) >> (lo)) & ((1u << ((hi) - (lo) + 1)) - 1u))
+
+#define SEQ_PAIR 14
+
+/* record file and flag register of block b (X, Y, Z, W) */
+static int blk_file(int b) { return b < 2 ? SMG_RF_X + b : SMG_RF_Z + b - 2; }
+static int blk_flags(int b) { return b < 2 ? b : 4 + b - 2; }
 
 static int ext_volatile;
 
@@ -124,8 +130,20 @@ static void ext_keep_old(smg_state_t *s, uint32_t addr) {
 
 void smg_icache_invalidate(smg_state_t *s) { ext_clear(&s->fetch_old); }
 
+int smg_blocks(const smg_state_t *s) { return s->blocks == 4 ? 4 : 2; }
+
+static uint32_t core_id(const smg_state_t *s) {
+  return (s->fpu_en ? 1u : 0u) | (s->icache_en ? 2u : 0u) | (smg_blocks(s) == 4 ? 4u : 0u);
+}
+
+void smg_set_blocks(smg_state_t *s, int blocks) {
+  s->blocks = blocks == 4 ? 4 : 2;
+  s->sr[SMG_SR_CORE_ID] = core_id(s);
+}
+
 void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
   uint32_t hb_rows = s->hb_rows, ptcm_rows = s->ptcm_rows;
+  int blocks = s->blocks;
   ext_clear(&s->ext);
   ext_clear(&s->fetch_old);
   free(s->ecc.flips);
@@ -136,10 +154,11 @@ void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
   s->ptcm_rows = ptcm_rows;
   s->sr[SMG_SR_EVEC] = 0x00080040u;
   s->sr[SMG_SR_IVBASE] = 0x00080100u;
-  s->sr[SMG_SR_CORE_ID] = (fpu_en ? 1u : 0u) | (icache_en ? 2u : 0u);
   s->pc = boot_pc;
   s->fpu_en = fpu_en;
   s->icache_en = icache_en;
+  s->blocks = blocks;
+  s->sr[SMG_SR_CORE_ID] = core_id(s);
 }
 
 void smg_copy(smg_state_t *dst, const smg_state_t *src) {
@@ -193,9 +212,11 @@ static uint32_t sr_mask(int i) {
 }
 
 static uint32_t sr_read(const smg_state_t *s, int i) {
-  if (i == SMG_SR_FLAGS)
-    return (uint32_t)s->flags[0] | ((uint32_t)s->flags[1] << 4) | ((uint32_t)s->flags[2] << 8) |
-           ((uint32_t)s->flags[3] << 12);
+  if (i == SMG_SR_FLAGS) {
+    uint32_t v = 0;
+    for (int k = 0; k < 6; k++) v |= (uint32_t)(s->flags[k] & 0xFu) << (4 * k);
+    return v;
+  }
   if (i == SMG_SR_CORE_ID) return s->sr[SMG_SR_CORE_ID];
   return s->sr[i] & sr_mask(i);
 }
@@ -437,16 +458,16 @@ static void flags_wr(line_t *l, int file_idx, int eq, int lt, int le, int un) {
   w->data[0] = (uint32_t)(eq | (lt << 1) | (le << 2) | (un << 3));
 }
 
-static void exec_alu(line_t *l, uint32_t w, int blk, uint32_t immx, int has_immx) {
+static void exec_alu(line_t *l, uint32_t w, int b, uint32_t immx, int has_immx) {
   const smg_state_t *s = l->s;
   int op = (int)BITS(w, 25, 20), rd = (int)BITS(w, 19, 14), rs1 = (int)BITS(w, 13, 8);
   int rs2 = (int)BITS(w, 7, 2), sz = (int)BITS(w, 1, 0);
   int n = 1 << sz;
-  if (sz == 3 || op > 0x38) {
+  if (sz == 3 || op > (smg_blocks(s) == 4 ? 0x39 : 0x38)) {
     l->illegal = 1;
     return;
   }
-  const uint32_t *a = s->cb[blk];
+  const uint32_t *a = s->cb[b];
   if (op < 0x27) {
     int k = op / 3, lw = 32 >> (op % 3);
     static const int kinds[] = {AK_ADD, AK_ADDS, AK_ADDU, AK_SUB, AK_SUBS, AK_SUBU, AK_ABS,
@@ -456,7 +477,7 @@ static void exec_alu(line_t *l, uint32_t w, int blk, uint32_t immx, int has_immx
       l->illegal = 1;
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
     for (int i = 0; i < n; i++) wr->data[i] = lanes2(kinds[k], a[rs1 + i], unary ? 0 : a[rs2 + i], lw);
     return;
   }
@@ -468,7 +489,7 @@ static void exec_alu(line_t *l, uint32_t w, int blk, uint32_t immx, int has_immx
     }
     int eq = 1, lt = 1, le = 1;
     for (int i = 0; i < n; i++) cmp_acc(&eq, &lt, &le, a[rs1 + i], a[rs2 + i], lw, uns);
-    flags_wr(l, blk, eq, lt, le, 0);
+    flags_wr(l, blk_flags(b), eq, lt, le, 0);
     return;
   }
   if (op == 0x2D || op == 0x2E) {
@@ -476,7 +497,7 @@ static void exec_alu(line_t *l, uint32_t w, int blk, uint32_t immx, int has_immx
       l->illegal = 1;
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, 2 * n, 1);
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, 2 * n, 1);
     for (int i = 0; i < n; i++) {
       if (op == 0x2D) {
         wr->data[i] = a[rs1 + i] + a[rs2 + i];
@@ -495,7 +516,7 @@ static void exec_alu(line_t *l, uint32_t w, int blk, uint32_t immx, int has_immx
     }
     uint32_t imm12 = BITS(w, 13, 2);
     uint32_t v = has_immx ? (immx << 12) | imm12 : (uint32_t)sx(imm12, 12);
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
     for (int i = 0; i < n; i++) wr->data[i] = v;
     return;
   }
@@ -504,17 +525,19 @@ static void exec_alu(line_t *l, uint32_t w, int blk, uint32_t immx, int has_immx
       l->illegal = 1;
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, 1, 1);
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, 1, 1);
     wr->data[0] = s->ag[op - 0x36][rs1 & 31];
     return;
   }
-  if (op == 0x38) {
+  // MOVXY reads the other block of the pair, MOVP the same block of the other pair
+  if (op == 0x38 || op == 0x39) {
     if (!grp_ok(rd, n) || !grp_ok(rs1, n)) {
       l->illegal = 1;
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
-    for (int i = 0; i < n; i++) wr->data[i] = s->cb[blk ^ 1][rs1 + i];
+    int from = op == 0x38 ? b ^ 1 : b ^ 2;
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
+    for (int i = 0; i < n; i++) wr->data[i] = s->cb[from][rs1 + i];
     return;
   }
 
@@ -524,7 +547,7 @@ static void exec_alu(line_t *l, uint32_t w, int blk, uint32_t immx, int has_immx
     l->illegal = 1;
     return;
   }
-  smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+  smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
   for (int i = 0; i < n; i++) {
     uint32_t x = a[rs1 + i], y = unary ? 0 : a[rs2 + i], v;
     switch (op) {
@@ -555,12 +578,12 @@ static uint32_t field_dep(uint32_t a, uint32_t b, uint32_t c) {
   return (uint32_t)(((uint64_t)c & ~m) | (((uint64_t)a << pos) & m));
 }
 
-static void exec_shf(line_t *l, uint32_t w, int blk) {
+static void exec_shf(line_t *l, uint32_t w, int b) {
   const smg_state_t *s = l->s;
   int op = (int)BITS(w, 25, 20), rd = (int)BITS(w, 19, 14), rs1 = (int)BITS(w, 13, 8);
   int rs2 = (int)BITS(w, 7, 2), sz = (int)BITS(w, 1, 0);
   int n = 1 << sz;
-  const uint32_t *a = s->cb[blk];
+  const uint32_t *a = s->cb[b];
   if (sz == 3 || op > 0x29) {
     l->illegal = 1;
     return;
@@ -571,7 +594,7 @@ static void exec_shf(line_t *l, uint32_t w, int blk) {
       l->illegal = 1;
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, 2 * n, 1);
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, 2 * n, 1);
     for (int i = 0; i < n; i++) {
       uint32_t x = a[rs1 + i];
       wr->data[2 * i] = op == 0x26 ? (uint32_t)sx(x & 0xFFFF, 16) : (x & 0xFFFF);
@@ -583,7 +606,7 @@ static void exec_shf(line_t *l, uint32_t w, int blk) {
     l->illegal = 1;
     return;
   }
-  smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+  smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
   for (int i = 0; i < n; i++) {
     uint32_t x = a[rs1 + i], y = uses_b ? a[rs2 + i] : 0, c = a[rd + i], v = 0;
     if (op < 0x18) {
@@ -625,13 +648,13 @@ static int64_t acc_s(uint64_t a) {
   return (a >> 39) ? (int64_t)(a | 0xFFFFFF0000000000ull) : (int64_t)a;
 }
 
-static void exec_mac(line_t *l, uint32_t w, int blk) {
+static void exec_mac(line_t *l, uint32_t w, int b) {
   smg_state_t *s = l->s;
   int op = (int)BITS(w, 25, 20), rd = (int)BITS(w, 19, 14), rs1 = (int)BITS(w, 13, 8);
   int rs2 = (int)BITS(w, 7, 2), sz = (int)BITS(w, 1, 0);
   int n = 1 << sz;
-  const uint32_t *a = s->cb[blk];
-  smg_accw_t *aw = &l->r->acc[blk];
+  const uint32_t *a = s->cb[b];
+  smg_accw_t *aw = &l->r->acc[b];
   if (sz == 3 || op > 0x3B) {
     l->illegal = 1;
     return;
@@ -660,11 +683,11 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
         if (c != SMG_FCMP_LT && c != SMG_FCMP_EQ) le = 0;
         if (c == SMG_FCMP_UN) un = 1;
       }
-      flags_wr(l, blk, eq, lt, le, un);
+      flags_wr(l, blk_flags(b), eq, lt, le, un);
       l->fpfl |= fl;
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
     int base_op = bcast ? op - 5 : op;
     for (int i = 0; i < n; i++) {
       uint32_t x = a[rs1 + i], y = bcast ? a[rs2] : (unary ? 0 : a[rs2 + i]), c = a[rd + i], v;
@@ -708,7 +731,7 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
       int64_t p[2] = {re, im};
       for (int h = 0; h < 2; h++) {
         int idx = base + 2 * k + h;
-        int64_t old = acc_s(s->acc[blk][idx]);
+        int64_t old = acc_s(s->acc[b][idx]);
         int64_t v = act == 0 ? p[h] : act == 1 ? old + p[h] : old - p[h];
         aw->mask |= (uint8_t)(1u << idx);
         aw->data[idx] = acc40(v);
@@ -733,21 +756,21 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
       }
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
     for (int k = 0; k < n; k++) {
       uint32_t v;
       if (op <= 0x1C) {
         uint32_t h[2];
         for (int j = 0; j < 2; j++) {
-          int64_t A = acc_s(s->acc[blk][base + 2 * k + j]);
+          int64_t A = acc_s(s->acc[b][base + 2 * k + j]);
           if (op == 0x1B) A += 1 << 15;
           h[j] = ssat(A >> 16, 16);
         }
         v = h[0] | (h[1] << 16);
       } else if (op == 0x1D) {
-        v = ssat(acc_s(s->acc[blk][base + k]), 32);
+        v = ssat(acc_s(s->acc[b][base + k]), 32);
       } else {
-        v = (uint32_t)sx((uint32_t)(s->acc[blk][base + k] >> 32) & 0xFF, 8);
+        v = (uint32_t)sx((uint32_t)(s->acc[b][base + k] >> 32) & 0xFF, 8);
       }
       wr->data[k] = v;
     }
@@ -759,8 +782,8 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
       l->illegal = 1;
       return;
     }
-    smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
-    for (int k = 0; k < n; k++) wr->data[k] = (uint32_t)s->acc[blk][base + k];
+    smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
+    for (int k = 0; k < n; k++) wr->data[k] = (uint32_t)s->acc[b][base + k];
     return;
   }
 
@@ -780,7 +803,7 @@ static void exec_mac(line_t *l, uint32_t w, int blk) {
     else
       p = sx(ah, 16) * sx(bh, 16) * (kind == 2 ? 2 : 1);
     int idx = base + j;
-    int64_t old = acc_s(s->acc[blk][idx]);
+    int64_t old = acc_s(s->acc[b][idx]);
     int64_t v = act == 0 ? p : act == 1 ? old + p : old - p;
     aw->mask |= (uint8_t)(1u << idx);
     aw->data[idx] = acc40(v);
@@ -808,12 +831,12 @@ static uint16_t hfp_lane(int k, int fmt, uint16_t x, uint16_t y, uint16_t c, int
   }
 }
 
-static void exec_hfp(line_t *l, uint32_t w, int blk) {
+static void exec_hfp(line_t *l, uint32_t w, int b) {
   const smg_state_t *s = l->s;
   int op = (int)BITS(w, 25, 20), rd = (int)BITS(w, 19, 14), rs1 = (int)BITS(w, 13, 8);
   int rs2 = (int)BITS(w, 7, 2), sz = (int)BITS(w, 1, 0);
   int n = 1 << sz;
-  const uint32_t *a = s->cb[blk];
+  const uint32_t *a = s->cb[b];
   if (!s->fpu_en || sz == 3 || op >= 0x38) {
     l->illegal = 1;
     return;
@@ -842,12 +865,12 @@ static void exec_hfp(line_t *l, uint32_t w, int blk) {
       if (c != SMG_FCMP_LT && c != SMG_FCMP_EQ) le = 0;
       if (c == SMG_FCMP_UN) un = 1;
     }
-    flags_wr(l, blk, eq, lt, le, un);
+    flags_wr(l, blk_flags(b), eq, lt, le, un);
     l->fpfl |= fl;
     return;
   }
 
-  smg_wr_t *wr = wr_add(l, blk, 0, rd, n, 1);
+  smg_wr_t *wr = wr_add(l, blk_file(b), 0, rd, n, 1);
   for (int i = 0; i < n; i++) {
     uint32_t x = a[rs1 + i], y = a_only ? 0 : bcast ? a[rs2] : a[rs2 + i], c = a[rd + i], v = 0;
     if (packed) {
@@ -990,22 +1013,34 @@ static uint32_t circ(uint32_t q, uint32_t b, uint32_t len) {
   return q;
 }
 
-static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
+/* writes words first .. first + count - 1 of a load to a register group */
+static void load_wr(line_t *l, int file, int reg, const uint32_t *data, const uint32_t *alt, int first, int count) {
+  smg_wr_t *wr = wr_add(l, file, 0, reg, count, 1);
+  memcpy(wr->data, data + first, sizeof(uint32_t) * (size_t)count);
+  for (int i = 0; i < count; i++) take_alt(l, wr, i, alt[first + i]);
+}
+
+static void exec_mem(line_t *l, uint32_t w, int pf, uint32_t immx, int has_immx) {
   smg_state_t *s = l->s;
   int u = (int)BITS(w, 27, 27), st = (int)BITS(w, 26, 26), n = 1 << BITS(w, 25, 24);
   int route = (int)BITS(w, 23, 21), dab = (int)BITS(w, 20, 20), reg = (int)BITS(w, 19, 14);
   int ptr = (int)BITS(w, 13, 9), mode = (int)BITS(w, 8, 6);
   uint32_t imm6 = BITS(w, 5, 0);
+  int quarter = route == 6, agr = route == 4 || route == 5;
 
   // encoding rules
-  int bad = route > 5 || mode == 7 || (st && route == 3) || (route == 2 && n < 2) ||
-            (dab && (st || route > 3)) || ((mode == 2 || mode == 3) && ptr >= 8);
-  int half = route == 2 ? n / 2 : n;
-  if (route >= 4 && (reg & 0x20)) bad = 1;
-  if (st && route >= 4 && route - 4 != u) bad = 1;
+  int bad = route == 7 || mode == 7 || (st && route == 3) || (route == 2 && n < 2) ||
+            (dab && (st || agr)) || ((mode == 2 || mode == 3) && ptr >= 8);
+  if (quarter && (smg_blocks(s) != 4 || st || n < 4)) bad = 1;
+  int half = route == 2 ? n / 2 : quarter ? n / 4 : n;
+  if (agr && (reg & 0x20)) bad = 1;
+  if (st && agr && route - 4 != u) bad = 1;
   /* a post-modified pointer that is also a load target is written twice */
-  if (!st && mode <= 4 && route - 4 == u && ptr >= (reg & 31) && ptr < (reg & 31) + n) bad = 1;
+  if (!st && mode <= 4 && agr && route - 4 == u && ptr >= (reg & 31) && ptr < (reg & 31) + n) bad = 1;
   if (!bad && !grp_ok(reg, half)) bad = 1;
+
+  // pair fields allowed by route and direction
+  if (pf == 3 || (agr && pf) || (quarter && pf != 2) || (st && pf == 2)) bad = 1;
   if (bad) {
     l->illegal = 1;
     return;
@@ -1075,16 +1110,17 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
   if (faulted && st) return;
 
   uint32_t data[8];
+  int pair = pf == 1 ? 2 : 0;
   if (st) {
     switch (route) {
       case 0:
       case 1:
-        for (int i = 0; i < n; i++) data[i] = s->cb[route][reg + i];
+        for (int i = 0; i < n; i++) data[i] = s->cb[pair + route][reg + i];
         break;
       case 2:
         for (int i = 0; i < n / 2; i++) {
-          data[i] = s->cb[0][reg + i];
-          data[n / 2 + i] = s->cb[1][reg + i];
+          data[i] = s->cb[pair][reg + i];
+          data[n / 2 + i] = s->cb[pair + 1][reg + i];
         }
         break;
       default:
@@ -1108,40 +1144,29 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
     data[i] = faulted ? 0u : ext ? smg_rd32(s, a) : ecc_load32(l, u, a, &alt[i]);
     if (faulted || ext) alt[i] = data[i];
   }
-  smg_wr_t *wr;
-  switch (route) {
-    case 0:
-    case 1:
-      wr = wr_add(l, route, 0, reg, n, 1);
-      memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
-      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
-      break;
-    case 2:
-      wr = wr_add(l, SMG_RF_X, 0, reg, n / 2, 1);
-      memcpy(wr->data, data, sizeof(uint32_t) * (size_t)(n / 2));
-      for (int i = 0; i < n / 2; i++) take_alt(l, wr, i, alt[i]);
-      wr = wr_add(l, SMG_RF_Y, 0, reg, n / 2, 1);
-      memcpy(wr->data, data + n / 2, sizeof(uint32_t) * (size_t)(n / 2));
-      for (int i = 0; i < n / 2; i++) take_alt(l, wr, i, alt[n / 2 + i]);
-      break;
-    case 3:
-      wr = wr_add(l, SMG_RF_X, 0, reg, n, 1);
-      memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
-      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
-      wr = wr_add(l, SMG_RF_Y, 0, reg, n, 1);
-      memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
-      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
-      break;
-    default:
-      wr = wr_add(l, SMG_RF_J + route - 4, 0, reg, n, 1);
-      memcpy(wr->data, data, sizeof(uint32_t) * (size_t)n);
-      for (int i = 0; i < n; i++) take_alt(l, wr, i, alt[i]);
-      break;
+  // pair field 0 names pair 0, 1 pair 1 and 2 both
+  int first = l->r->nwr;
+  for (int q = 0; q < 2 && !agr && !quarter; q++) {
+    if (pf != 2 && 2 * q != pair) continue;
+    switch (route) {
+      case 0:
+      case 1: load_wr(l, blk_file(2 * q + route), reg, data, alt, 0, n); break;
+      case 2:
+        load_wr(l, blk_file(2 * q), reg, data, alt, 0, n / 2);
+        load_wr(l, blk_file(2 * q + 1), reg, data, alt, n / 2, n / 2);
+        break;
+      default:
+        load_wr(l, blk_file(2 * q), reg, data, alt, 0, n);
+        load_wr(l, blk_file(2 * q + 1), reg, data, alt, 0, n);
+        break;
+    }
   }
+  if (quarter)
+    for (int b = 0; b < 4; b++) load_wr(l, blk_file(b), reg, data, alt, b * n / 4, n / 4);
+  if (agr) load_wr(l, SMG_RF_J + route - 4, reg, data, alt, 0, n);
 
   // external loads may be taken from the record
   if (ext && !faulted && ext_volatile && l->seen) {
-    int first = l->r->nwr - (route == 2 || route == 3 ? 2 : 1);
     for (int e = first; e < l->r->nwr; e++) {
       smg_wr_t *x = &l->r->wr[e];
       for (int i = 0; i < x->count; i++) {
@@ -1154,12 +1179,13 @@ static void exec_mem(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
 
 /* sequencer */
 
-static int cond_true(const smg_state_t *s, int c) {
+/* pair 1 tests ZF and WF in place of XF and YF */
+static int cond_true(const smg_state_t *s, int c, int pair1) {
   int f;
   if (c < 4)
-    f = (s->flags[0] >> c) & 1;
+    f = (s->flags[pair1 ? 4 : 0] >> c) & 1;
   else if (c < 8)
-    f = (s->flags[1] >> (c - 4)) & 1;
+    f = (s->flags[pair1 ? 5 : 1] >> (c - 4)) & 1;
   else if (c < 11)
     f = (s->flags[2] >> (c - 8)) & 1;
   else if (c < 14)
@@ -1169,11 +1195,17 @@ static int cond_true(const smg_state_t *s, int c) {
   return f;
 }
 
-static void exec_seq(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
+static void exec_seq(line_t *l, uint32_t w, int pf, uint32_t immx, int has_immx) {
   smg_state_t *s = l->s;
   int op = (int)BITS(w, 27, 24);
   uint32_t pay = BITS(w, 23, 0);
   uint32_t next = l->pc + 4u * (uint32_t)l->count;
+
+  // only a BR on XF or YF takes a pair field, and then only 1
+  if (pf && (op != 6 || pf != 1 || BITS(w, 22, 19) >= 8)) {
+    l->illegal = 1;
+    return;
+  }
   switch (op) {
     case 0:
       if (pay) l->illegal = 1;
@@ -1204,7 +1236,7 @@ static void exec_seq(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
         l->illegal = 1;
         break;
       }
-      if (cond_true(s, c) ^ inv) {
+      if (cond_true(s, c, pf == 1) ^ inv) {
         uint32_t off = has_immx ? (immx << 19) | off19 : (uint32_t)sx(off19, 19);
         l->transfer = 1;
         l->target = l->pc + 4u * off;
@@ -1295,6 +1327,8 @@ static void exec_seq(line_t *l, uint32_t w, uint32_t immx, int has_immx) {
 
 /* line */
 
+static int is_pair(uint32_t w) { return BITS(w, 30, 28) == CLS_SEQ && BITS(w, 27, 24) == SEQ_PAIR; }
+
 static int has_imm_field(uint32_t w) {
   int cls = (int)BITS(w, 30, 28);
   switch (cls) {
@@ -1341,18 +1375,22 @@ static void apply(smg_state_t *s, const smg_rec_t *r) {
       switch (w->file) {
         case SMG_RF_X:
         case SMG_RF_Y: s->cb[w->file][idx & 63] = v; break;
+        case SMG_RF_Z:
+        case SMG_RF_W: s->cb[2 + w->file - SMG_RF_Z][idx & 63] = v; break;
         case SMG_RF_J:
         case SMG_RF_K: s->ag[w->file - SMG_RF_J][idx & 31] = v; break;
         case SMG_RF_JB: s->base[w->kbank][idx & 7] = v; break;
         case SMG_RF_JL: s->len[w->kbank][idx & 7] = v; break;
-        case SMG_RF_FLAGS: s->flags[idx & 3] = (uint8_t)(v & 0xF); break;
+        case SMG_RF_FLAGS:
+          if (idx < 6) s->flags[idx] = (uint8_t)(v & 0xF);
+          break;
         default:
           if (!smg_sr_volatile(idx)) s->sr[idx & 0xFF] = v & sr_mask(idx);
           break;
       }
     }
   }
-  for (int b = 0; b < 2; b++)
+  for (int b = 0; b < SMG_BLOCKS_MAX; b++)
     for (int i = 0; i < 8; i++)
       if ((r->acc[b].mask >> i) & 1) s->acc[b][i] = r->acc[b].data[i] & 0xFFFFFFFFFFull;
 
@@ -1467,6 +1505,14 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   } else {
     if (too_long) l.illegal = 1;
 
+    // pair fields of the line, from a pair prefix at its start
+    int pf[4] = {0, 0, 0, 0};
+    if (smg_blocks(s) == 4 && count && is_pair(words[0]))
+      for (int k = 1; k < 4; k++) {
+        pf[k] = (int)BITS(words[0], 2 * k - 1, 2 * k - 2);
+        if (k >= count && pf[k]) l.illegal = 1;
+      }
+
     // slot rules and execution
     int used[U_NUM] = {0};
     for (int i = 0; i < count; i++) {
@@ -1479,19 +1525,24 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
         has_immx = 1;
         if (!has_imm_field(w)) l.illegal = 1;
       }
+      if (is_pair(w)) {
+        if (smg_blocks(s) != 4 || i || BITS(w, 23, 6)) l.illegal = 1;
+        continue;
+      }
       if (cls == CLS_IMMX) {
-        if (i == count - 1) l.illegal = 1;
+        if (i == count - 1 || pf[i]) l.illegal = 1;
         continue;
       }
       if ((cls >= CLS_ALU && cls <= CLS_MAC) || cls == CLS_HFP) {
         int blk = (int)BITS(w, 27, 26);
-        if (blk == 0) {
+        if (blk == 0 || pf[i] == 3) {
           l.illegal = 1;
           continue;
         }
-        for (int b = 0; b < 2; b++) {
-          if (!((blk >> b) & 1)) continue;
-          int unit = cls == CLS_HFP ? U_MAC_X + b : (cls - CLS_ALU) * 2 + b;
+        int named = pf[i] == 0 ? blk : pf[i] == 1 ? blk << 2 : blk | (blk << 2);
+        for (int b = 0; b < 4; b++) {
+          if (!((named >> b) & 1)) continue;
+          int unit = (cls == CLS_HFP ? U_MAC : U_ALU + 4 * (cls - CLS_ALU)) + b;
           if (used[unit]++) l.illegal = 1;
           if (cls == CLS_ALU) exec_alu(&l, w, b, immx, has_immx);
           if (cls == CLS_SHF) exec_shf(&l, w, b);
@@ -1503,14 +1554,16 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
       if (cls == CLS_AGU || cls == CLS_MEM) {
         int u = (int)BITS(w, 27, 27);
         if (used[U_AG_J + u]++) l.illegal = 1;
-        if (cls == CLS_AGU)
+        if (cls == CLS_AGU) {
+          if (pf[i]) l.illegal = 1;
           exec_agu(&l, w, immx, has_immx);
-        else
-          exec_mem(&l, w, immx, has_immx);
+        } else {
+          exec_mem(&l, w, pf[i], immx, has_immx);
+        }
         continue;
       }
       if (used[U_SEQ]++) l.illegal = 1;
-      exec_seq(&l, w, immx, has_immx);
+      exec_seq(&l, w, pf[i], immx, has_immx);
     }
 
     if (l.illegal) fault(&l, SMG_EXC_ILLEGAL, 0, 0);
@@ -1686,8 +1739,8 @@ static int flatten(const smg_rec_t *r, kv_t *kv) {
 }
 
 static const char *file_name(int f) {
-  static const char *names[] = {"X", "Y", "J", "K", "B", "L", "F", "SR"};
-  return names[f & 7];
+  static const char *names[] = {"X", "Y", "J", "K", "B", "L", "F", "SR", "Z", "W"};
+  return f >= 0 && f <= SMG_RF_W ? names[f] : "?";
 }
 
 #define APPEND(...)                                                     \
@@ -1709,10 +1762,10 @@ void smg_rec_print(const smg_rec_t *r, char *buf, size_t len) {
            file_name(w->file), w->index);
     for (int i = 0; i < w->count && i < 8; i++) APPEND(" %08x", w->data[i]);
   }
-  for (int b = 0; b < 2; b++)
+  for (int b = 0; b < SMG_BLOCKS_MAX; b++)
     for (int i = 0; i < 8; i++)
       if ((r->acc[b].mask >> i) & 1)
-        APPEND("\n    %cA%d %010llx", b ? 'Y' : 'X', i, (unsigned long long)(r->acc[b].data[i] & 0xFFFFFFFFFFull));
+        APPEND("\n    %cA%d %010llx", "XYZW"[b], i, (unsigned long long)(r->acc[b].data[i] & 0xFFFFFFFFFFull));
   for (int p = 0; p < 2; p++) {
     const smg_st_t *st = &r->st[p];
     if (!st->valid) continue;
@@ -1782,7 +1835,7 @@ int smg_compare(const smg_rec_t *x, const smg_rec_t *y, char *buf, size_t len) {
       j++;
     }
   }
-  for (int k = 0; k < 2; k++) {
+  for (int k = 0; k < SMG_BLOCKS_MAX; k++) {
     if (x->acc[k].mask != y->acc[k].mask) {
       APPEND("acc%d mask %02x vs %02x; ", k, x->acc[k].mask, y->acc[k].mask);
       bad = 1;

@@ -17,8 +17,11 @@ extern "C" {
 
 #define SMG_REC_WR_MAX 32
 
-/* register files of the commit record (rf_file_e) */
-enum { SMG_RF_X, SMG_RF_Y, SMG_RF_J, SMG_RF_K, SMG_RF_JB, SMG_RF_JL, SMG_RF_FLAGS, SMG_RF_SYS };
+/* register files of the commit record (rf_file_e); Z and W in the four-block build */
+enum { SMG_RF_X, SMG_RF_Y, SMG_RF_J, SMG_RF_K, SMG_RF_JB, SMG_RF_JL, SMG_RF_FLAGS, SMG_RF_SYS, SMG_RF_Z, SMG_RF_W };
+
+/* compute blocks X, Y, Z and W */
+#define SMG_BLOCKS_MAX 4
 
 /* record kinds (rec_kind_e) */
 enum { SMG_REC_COMMIT, SMG_REC_EXCEPTION, SMG_REC_INTERRUPT, SMG_REC_HALT };
@@ -147,7 +150,7 @@ typedef struct {
   long long cycle;
   int nwr;
   smg_wr_t wr[SMG_REC_WR_MAX];
-  smg_accw_t acc[2];
+  smg_accw_t acc[SMG_BLOCKS_MAX];
   smg_st_t st[2];
 } smg_rec_t;
 
@@ -184,18 +187,21 @@ typedef struct {
 } smg_watch_t;
 
 typedef struct {
-  uint32_t cb[2][64];
+  uint32_t cb[SMG_BLOCKS_MAX][64];
   uint32_t ag[2][32];
   uint32_t base[2][8];
   uint32_t len[2][8];
-  uint64_t acc[2][8];
-  uint8_t flags[4];
+  uint64_t acc[SMG_BLOCKS_MAX][8];
+  /* XF, YF, JF, KF, ZF and WF, in the index order of RF_FLAGS */
+  uint8_t flags[6];
   uint32_t sr[256];
   uint32_t pc;
   int idle;
   int halted;
   int fpu_en;
   int icache_en;
+  /* BLOCKS of the build, set by smg_set_blocks and kept by smg_reset (0 reads as 2) */
+  int blocks;
   /* rows built at a reduced memory depth (HB_ROWS, PTCM_ROWS), kept by smg_reset; 0 is the full depth */
   uint32_t hb_rows;
   uint32_t ptcm_rows;
@@ -238,6 +244,8 @@ typedef struct {
 
 /* model */
 void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en);
+void smg_set_blocks(smg_state_t *s, int blocks);
+int smg_blocks(const smg_state_t *s);
 void smg_copy(smg_state_t *dst, const smg_state_t *src);
 void smg_free(smg_state_t *s);
 int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *exp, smg_info_t *info);
