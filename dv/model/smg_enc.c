@@ -81,6 +81,10 @@ uint32_t smg_e_rti(void) { return smg_e_seq(SMG_S_RTI, 0); }
 uint32_t smg_e_rte(void) { return smg_e_seq(SMG_S_RTE, 0); }
 uint32_t smg_e_immx(uint32_t hi) { return f(7, 28, 3) | (hi & 0x0FFFFFFFu); }
 
+uint32_t smg_e_pair(int p1, int p2, int p3) {
+  return smg_e_seq(SMG_S_PAIR, f((uint32_t)p3, 4, 2) | f((uint32_t)p2, 2, 2) | f((uint32_t)p1, 0, 2));
+}
+
 /* builder */
 
 void smg_prog_init(smg_prog_t *p, uint32_t base) {
@@ -141,6 +145,14 @@ void smg_line4(smg_prog_t *p, uint32_t a, uint32_t b, uint32_t c, uint32_t d) {
   smg_emit(p, c);
   smg_emit(p, d);
   smg_endl(p);
+}
+
+/* a line of a pair prefix and n words, word i with pair field fields[i] */
+void smg_line_pair(smg_prog_t *p, int n, const uint32_t *w, const int *fields) {
+  int pf[3] = {0, 0, 0};
+  for (int i = 0; i < n && i < 3; i++) pf[i] = fields[i];
+  smg_emit(p, smg_e_pair(pf[0], pf[1], pf[2]));
+  smg_line(p, n, w);
 }
 
 void smg_align16(smg_prog_t *p) {

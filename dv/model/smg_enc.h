@@ -12,8 +12,14 @@ enum { SMG_BLK_X = 1, SMG_BLK_Y = 2, SMG_BLK_XY = 3 };
 enum { SMG_SZ_1, SMG_SZ_2, SMG_SZ_4, SMG_SZ_8 };
 enum { SMG_J = 0, SMG_K = 1 };
 
+/* Z and W are the block field's X and Y under pair field 1 (four-block build) */
+enum { SMG_BLK_Z = SMG_BLK_X, SMG_BLK_W = SMG_BLK_Y, SMG_BLK_ZW = SMG_BLK_XY };
+
+/* pair fields of the pair prefix: pair 0 (X, Y), pair 1 (Z, W), both pairs */
+enum { SMG_PF_XY, SMG_PF_ZW, SMG_PF_BOTH };
+
 /* routes and address modes */
-enum { SMG_RT_X, SMG_RT_Y, SMG_RT_SPLIT, SMG_RT_BCAST, SMG_RT_J, SMG_RT_K };
+enum { SMG_RT_X, SMG_RT_Y, SMG_RT_SPLIT, SMG_RT_BCAST, SMG_RT_J, SMG_RT_K, SMG_RT_QUARTER };
 enum { SMG_AM_POST, SMG_AM_POSTR, SMG_AM_CIRC, SMG_AM_CIRCR, SMG_AM_BREV, SMG_AM_OFF, SMG_AM_OFFR };
 
 /* branch conditions */
@@ -35,6 +41,18 @@ enum {
   SMG_C_ALWAYS
 };
 
+/* ZF and WF take the XF and YF conditions under pair field 1 */
+enum {
+  SMG_C_ZEQ = SMG_C_XEQ,
+  SMG_C_ZLT = SMG_C_XLT,
+  SMG_C_ZLE = SMG_C_XLE,
+  SMG_C_ZUN = SMG_C_XUN,
+  SMG_C_WEQ = SMG_C_YEQ,
+  SMG_C_WLT = SMG_C_YLT,
+  SMG_C_WLE = SMG_C_YLE,
+  SMG_C_WUN = SMG_C_YUN
+};
+
 /* alu opcodes */
 enum {
   SMG_ADD_W = 0x00, SMG_ADDS_W = 0x03, SMG_ADDU_W = 0x06, SMG_SUB_W = 0x09, SMG_SUBS_W = 0x0C,
@@ -42,7 +60,7 @@ enum {
   SMG_MINU_W = 0x1E, SMG_MAXU_W = 0x21, SMG_AVG_W = 0x24, SMG_CMP_W = 0x27, SMG_CMPU_W = 0x2A,
   SMG_ADDSUB_W = 0x2D, SMG_ADDSUBS_H = 0x2E, SMG_AND = 0x2F, SMG_OR = 0x30, SMG_XOR = 0x31,
   SMG_ANDN = 0x32, SMG_NOT = 0x33, SMG_MOV = 0x34, SMG_MOVI = 0x35, SMG_MOVJ = 0x36, SMG_MOVK = 0x37,
-  SMG_MOVXY = 0x38
+  SMG_MOVXY = 0x38, SMG_MOVP = 0x39
 };
 
 /* shifter opcodes */
@@ -97,7 +115,7 @@ enum {
 /* sequencer opcodes */
 enum {
   SMG_S_NOP, SMG_S_JUMP, SMG_S_CALL, SMG_S_JUMPR, SMG_S_CALLR, SMG_S_RET, SMG_S_BR, SMG_S_LOOP,
-  SMG_S_MTS, SMG_S_MFS, SMG_S_IDLE, SMG_S_TRAP, SMG_S_RTI, SMG_S_RTE
+  SMG_S_MTS, SMG_S_MFS, SMG_S_IDLE, SMG_S_TRAP, SMG_S_RTI, SMG_S_RTE, SMG_S_PAIR
 };
 
 /* instruction words (last bit clear; the builder sets it) */
@@ -129,6 +147,7 @@ uint32_t smg_e_trap(int code);
 uint32_t smg_e_rti(void);
 uint32_t smg_e_rte(void);
 uint32_t smg_e_immx(uint32_t hi);
+uint32_t smg_e_pair(int p1, int p2, int p3);
 
 /* program builder */
 #define SMG_LABEL_MAX 4096
@@ -165,6 +184,7 @@ void smg_line1(smg_prog_t *p, uint32_t a);
 void smg_line2(smg_prog_t *p, uint32_t a, uint32_t b);
 void smg_line3(smg_prog_t *p, uint32_t a, uint32_t b, uint32_t c);
 void smg_line4(smg_prog_t *p, uint32_t a, uint32_t b, uint32_t c, uint32_t d);
+void smg_line_pair(smg_prog_t *p, int n, const uint32_t *w, const int *fields);
 void smg_align16(smg_prog_t *p);
 void smg_pad_to(smg_prog_t *p, uint32_t addr);
 int smg_new_label(smg_prog_t *p);
