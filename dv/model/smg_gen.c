@@ -15,7 +15,8 @@
 #define R_EXC 30
 #define TABLE_ADDR SMG_WIN_LO
 
-enum { U_ALU, U_SHF = 2, U_MAC = 4, U_J = 6, U_K = 7, U_SEQ = 8 };
+/* units: X and Y of each compute unit, J, K and the sequencer, then Z and W of each compute unit */
+enum { U_ALU, U_SHF = 2, U_MAC = 4, U_J = 6, U_K = 7, U_SEQ = 8, U_ZW = 9, U_NUM = 15 };
 
 typedef struct {
   int n;
@@ -32,16 +33,21 @@ typedef struct {
   int fpu;
   int icache;
   int irq;
+  int blocks;
   uint8_t safe[SMG_PTCM_SIZE / 16];
   hist_t hist[6];
   int hpos;
   hist_t cur;
-  uint64_t wcb[2];
+  uint64_t wcb[SMG_BLOCKS_MAX];
   uint32_t wag[2];
   int wflags;
-  int used[9];
+  int used[U_NUM];
   uint32_t lb[8];
   int nlb;
+  /* the line starts with a pair prefix, and the pair field of each word */
+  int pair;
+  uint8_t pf[8];
+  int pf_next;
   int subs[8];
   int nsubs;
   uint32_t xsubs[4];
@@ -79,7 +85,11 @@ static const char *cov_names[SMG_COV_NUM] = {
     "route_x", "route_y", "route_split", "route_bcast", "route_j", "route_k", "mode_post", "mode_postr", "mode_circ",
     "mode_circr", "mode_brev", "mode_off", "mode_offr", "n1", "n2", "n4", "n8", "loop", "loop_nested", "branch",
     "call", "ext_call", "back_loop", "ext_load", "ext_store", "sysreg", "idle", "f_trap", "f_illegal", "f_misalign",
-    "f_access", "f_fp", "f_fp_half", "f_illegal_hfp", "f_axi", "retry"};
+    "f_access", "f_fp", "f_fp_half", "f_illegal_hfp", "f_axi", "retry", "pair", "pair_alone", "pair_p1_0",
+    "pair_p1_1", "pair_p1_2", "pair_p1_3", "pair_p2_0", "pair_p2_1", "pair_p2_2", "pair_p2_3", "pair_p3_0",
+    "pair_p3_1", "pair_p3_2", "pair_p3_3", "movp", "quarter", "load_zw", "store_zw", "br_zw", "f_pair_pos",
+    "f_pair_second", "f_pair_bits", "f_pair_field3", "f_pair_past_end", "f_pair_store2", "f_pair_br2",
+    "f_pair_br_jk", "f_pair_quarter", "f_pair_other"};
 
 const char *smg_gen_cov_name(int i) { return i >= 0 && i < SMG_COV_NUM ? cov_names[i] : "?"; }
 
@@ -87,16 +97,48 @@ const char *smg_gen_cov_name(int i) { return i >= 0 && i < SMG_COV_NUM ? cov_nam
 
 static void line_begin(gen_t *g) {
   g->nlb = 0;
-  g->wcb[0] = g->wcb[1] = 0;
+  memset(g->wcb, 0, sizeof(g->wcb));
   g->wag[0] = g->wag[1] = 0;
   g->wflags = 0;
   memset(g->used, 0, sizeof(g->used));
   g->cur.n = 0;
+  g->pair = 0;
+  memset(g->pf, 0, sizeof(g->pf));
+  g->pf_next = 0;
 }
 
-static void put(gen_t *g, uint32_t w) { g->lb[g->nlb++] = w; }
+static void put(gen_t *g, uint32_t w) {
+  g->pf[g->nlb] = 0;
+  g->lb[g->nlb++] = w;
+}
+
+/* a word with the pair field chosen with its blocks */
+static void put_pf(gen_t *g, uint32_t w) {
+  g->pf[g->nlb] = (uint8_t)g->pf_next;
+  g->lb[g->nlb++] = w;
+  g->pf_next = 0;
+}
+
+static void pair_cov(gen_t *g, uint32_t pair) {
+  cov(g, SMG_COV_PAIR);
+  for (int k = 0; k < 3; k++) cov(g, SMG_COV_PF1_0 + 4 * k + (int)((pair >> (2 * k)) & 3));
+}
+
+/* the pair prefix takes position 0, and its fields are filled in when the line is complete */
+static void pair_begin(gen_t *g) {
+  g->pair = 1;
+  put(g, 0);
+}
+
+static uint32_t pair_word(gen_t *g) {
+  uint32_t w = smg_e_pair(g->pf[1], g->pf[2], g->pf[3]);
+  pair_cov(g, w);
+  return w;
+}
 
 static void line_end(gen_t *g, smg_prog_t *p) {
+  if (g->pair) g->lb[0] = pair_word(g);
+  if (g->pair && g->nlb == 1) cov(g, SMG_COV_PAIR_ALONE);
   smg_line(p, g->nlb, g->lb);
   g->hpos = (g->hpos + 1) % 6;
   g->hist[g->hpos] = g->cur;
@@ -113,14 +155,15 @@ static void hist_add(gen_t *g, int file, int idx, int cnt) {
 
 static uint64_t gmask(int base, int cnt) { return (cnt >= 64 ? ~0ull : ((1ull << cnt) - 1)) << base; }
 
+/* blk arguments below are masks of blocks X, Y, Z, W from bit 0 */
 static int cb_free(gen_t *g, int blk, int base, int cnt) {
-  for (int b = 0; b < 2; b++)
+  for (int b = 0; b < SMG_BLOCKS_MAX; b++)
     if (((blk >> b) & 1) && (g->wcb[b] & gmask(base, cnt))) return 0;
   return 1;
 }
 
 static void cb_mark(gen_t *g, int blk, int base, int cnt) {
-  for (int b = 0; b < 2; b++)
+  for (int b = 0; b < SMG_BLOCKS_MAX; b++)
     if ((blk >> b) & 1) {
       g->wcb[b] |= gmask(base, cnt);
       hist_add(g, b, base, cnt);
@@ -141,7 +184,7 @@ static int pick_dst(gen_t *g, int blk, int cnt, int al) {
 
 /* a source group aligned to n, often a recent destination */
 static int pick_src(gen_t *g, int blk, int n) {
-  int b = blk == 2 ? 1 : 0;
+  int b = __builtin_ctz((unsigned)blk);
   if (chance(g, 55)) {
     int d = rnd(g, 6);
     const hist_t *h = d == 0 ? &g->cur : &g->hist[(g->hpos - (d - 1) + 6) % 6];
@@ -156,6 +199,11 @@ static int pick_src(gen_t *g, int blk, int n) {
   return rnd(g, 64 / n) * n;
 }
 
+static int unit_of(int unit, int b) { return b < 2 ? unit + b : U_ZW + unit + b - 2; }
+
+/* the blocks that a block field names under a pair field */
+static int named(int blk, int pf) { return pf == 0 ? blk : pf == 1 ? blk << 2 : blk | (blk << 2); }
+
 static int pick_blk(gen_t *g, int unit) {
   int x = !g->used[unit], y = !g->used[unit + 1];
   int r = rnd(g, 10);
@@ -165,78 +213,114 @@ static int pick_blk(gen_t *g, int unit) {
   return 0;
 }
 
-static void take_blk(gen_t *g, int unit, int blk) {
-  if (blk & 1) g->used[unit] = 1;
-  if (blk & 2) g->used[unit + 1] = 1;
+/* block field and pair field in a line with a pair prefix */
+static int pick_pair_blk(gen_t *g, int unit, int *pf) {
+  int p = rnd(g, 3);
+  for (int t = 0; t < 3; t++, p = (p + 1) % 3) {
+    int x = 1, y = 1;
+    for (int b = 0; b < SMG_BLOCKS_MAX; b++) {
+      if ((p == 0 && b >= 2) || (p == 1 && b < 2) || !g->used[unit_of(unit, b)]) continue;
+      if (b & 1)
+        y = 0;
+      else
+        x = 0;
+    }
+    if (!x && !y) continue;
+    int r = rnd(g, 10);
+    *pf = p;
+    if (x && y && r < 4) return 3;
+    if (x && (r < 7 || !y)) return 1;
+    return 2;
+  }
+  return 0;
+}
+
+/* block field of a compute instruction, and in names the blocks it runs in */
+static int choose_blk(gen_t *g, int unit, int *names) {
+  int pf = 0;
+  int blk = g->pair ? pick_pair_blk(g, unit, &pf) : pick_blk(g, unit);
+  g->pf_next = pf;
+  *names = named(blk, pf);
+  return blk;
+}
+
+static void take_blk(gen_t *g, int unit, int blk, int names) {
+  for (int b = 0; b < SMG_BLOCKS_MAX; b++)
+    if ((names >> b) & 1) g->used[unit_of(unit, b)] = 1;
   if (blk == 3) cov(g, SMG_COV_SIMD);
 }
 
-static int flags_free(gen_t *g, int blk) { return !(g->wflags & blk); }
+/* flag bits: XF 1, YF 2, JF 4, KF 8, ZF 16, WF 32 */
+static int flag_bits(int names) { return (names & 3) | ((names & 12) << 2); }
+
+static int flags_free(gen_t *g, int names) { return !(g->wflags & flag_bits(names)); }
 
 /* instruction choice */
 
 static int gen_alu(gen_t *g, int room) {
-  int blk = pick_blk(g, U_ALU);
+  int names, blk = choose_blk(g, U_ALU, &names);
   if (!blk) return 0;
-  int op = rnd(g, 0x39), sz = rnd(g, 3), n = 1 << sz, rd = 0, rs1, rs2;
+  int op = rnd(g, g->blocks == 4 ? 0x3A : 0x39), sz = rnd(g, 3), n = 1 << sz, rd = 0, rs1, rs2;
   if (op == 0x2D || op == 0x2E) sz = rnd(g, 2), n = 1 << sz;
   if (op == 0x36 || op == 0x37) sz = 0, n = 1;
   if (op >= 0x27 && op <= 0x2C) {
-    if (!flags_free(g, blk)) return 0;
-    g->wflags |= blk;
+    if (!flags_free(g, names)) return 0;
+    g->wflags |= flag_bits(names);
   } else if (op == 0x2D || op == 0x2E) {
-    if ((rd = pick_dst(g, blk, 2 * n, 2 * n)) < 0) return 0;
+    if ((rd = pick_dst(g, names, 2 * n, 2 * n)) < 0) return 0;
   } else {
-    if ((rd = pick_dst(g, blk, n, n)) < 0) return 0;
+    if ((rd = pick_dst(g, names, n, n)) < 0) return 0;
   }
-  rs1 = pick_src(g, op == 0x38 ? (blk == 2 ? 1 : 2) : blk, n);
-  rs2 = pick_src(g, blk, n);
+  // MOVXY reads the other block of its pair and MOVP the same block of the other pair
+  int from = op == 0x38 ? 1 : op == 0x39 ? 2 : 0;
+  rs1 = pick_src(g, from ? 1 << (__builtin_ctz((unsigned)names) ^ from) : names, n);
+  rs2 = pick_src(g, names, n);
   if (op == 0x36 || op == 0x37) rs1 = rnd(g, 24);
-  take_blk(g, U_ALU, blk);
-  cov(g, SMG_COV_ALU);
+  take_blk(g, U_ALU, blk, names);
+  cov(g, op == 0x39 ? SMG_COV_MOVP : SMG_COV_ALU);
   if (op == 0x35) {
     int imm = (int)(rnd32(g) & 0xFFF);
     if (room >= 2 && chance(g, 30)) {
       put(g, smg_e_immx(rnd32(g)));
       cov(g, SMG_COV_IMMX);
     }
-    put(g, smg_e_movi(blk, rd, imm, sz));
+    put_pf(g, smg_e_movi(blk, rd, imm, sz));
     return 1;
   }
-  put(g, smg_e_alu(blk, op, rd, rs1, rs2, sz));
+  put_pf(g, smg_e_alu(blk, op, rd, rs1, rs2, sz));
   return 1;
 }
 
 static int gen_shf(gen_t *g) {
-  int blk = pick_blk(g, U_SHF);
+  int names, blk = choose_blk(g, U_SHF, &names);
   if (!blk) return 0;
   int op = rnd(g, 0x2A), sz = rnd(g, 3), n = 1 << sz, rd;
   if (op == 0x26 || op == 0x27) {
     sz = rnd(g, 2);
     n = 1 << sz;
-    if ((rd = pick_dst(g, blk, 2 * n, 2 * n)) < 0) return 0;
-  } else if ((rd = pick_dst(g, blk, n, n)) < 0) {
+    if ((rd = pick_dst(g, names, 2 * n, 2 * n)) < 0) return 0;
+  } else if ((rd = pick_dst(g, names, n, n)) < 0) {
     return 0;
   }
-  int rs1 = pick_src(g, blk, n);
+  int rs1 = pick_src(g, names, n);
   int imm_form = op < 0x0C || op == 0x18 || op == 0x19;
-  int rs2 = imm_form ? rnd(g, 64) : pick_src(g, blk, n);
-  take_blk(g, U_SHF, blk);
+  int rs2 = imm_form ? rnd(g, 64) : pick_src(g, names, n);
+  take_blk(g, U_SHF, blk, names);
   cov(g, SMG_COV_SHF);
-  put(g, smg_e_shf(blk, op, rd, rs1, rs2, sz));
+  put_pf(g, smg_e_shf(blk, op, rd, rs1, rs2, sz));
   return 1;
 }
 
 static int gen_mac(gen_t *g) {
-  int blk = pick_blk(g, U_MAC);
+  int names, blk = choose_blk(g, U_MAC, &names);
   if (!blk) return 0;
   int op = g->fpu && chance(g, 45) ? rnd(g, 0x15) : 0x15 + rnd(g, 0x3C - 0x15);
-  int sz = rnd(g, 3), n = 1 << sz, rd = 0, rs1 = pick_src(g, blk, n), rs2 = pick_src(g, blk, n);
+  int sz = rnd(g, 3), n = 1 << sz, rd = 0, rs1 = pick_src(g, names, n), rs2 = pick_src(g, names, n);
   if (op <= 0x14) {
     if (op == 0x10) {
-      if (!flags_free(g, blk)) return 0;
-      g->wflags |= blk;
-    } else if ((rd = pick_dst(g, blk, n, n)) < 0) {
+      if (!flags_free(g, names)) return 0;
+      g->wflags |= flag_bits(names);
+    } else if ((rd = pick_dst(g, names, n, n)) < 0) {
       return 0;
     }
     if (op >= 0x07 && op <= 0x0B) rs2 = rnd(g, 64);
@@ -244,27 +328,27 @@ static int gen_mac(gen_t *g) {
   } else if (op <= 0x1A) {
     sz = rnd(g, 2);
     n = 1 << sz;
-    rs1 = pick_src(g, blk, n);
-    rs2 = pick_src(g, blk, n);
+    rs1 = pick_src(g, names, n);
+    rs2 = pick_src(g, names, n);
     rd = rnd(g, 8 / (2 * n)) * 2 * n;
   } else if (op <= 0x1E || op == 0x3B) {
     int lanes = op <= 0x1C ? 2 * n : n;
     rs1 = rnd(g, 8 / lanes) * lanes;
-    if ((rd = pick_dst(g, blk, n, n)) < 0) return 0;
+    if ((rd = pick_dst(g, names, n, n)) < 0) return 0;
   } else if (op == 0x1F) {
     rd = rnd(g, 8 / n) * n;
   } else {
     rd = rnd(g, 8 / (2 * n)) * 2 * n;
     if (op >= 0x29) rs2 = rnd(g, 64);
   }
-  take_blk(g, U_MAC, blk);
+  take_blk(g, U_MAC, blk, names);
   cov(g, SMG_COV_MAC);
-  put(g, smg_e_mac(blk, op, rd, rs1, rs2, sz));
+  put_pf(g, smg_e_mac(blk, op, rd, rs1, rs2, sz));
   return 1;
 }
 
 static int gen_hfp(gen_t *g) {
-  int blk = pick_blk(g, U_MAC);
+  int names, blk = choose_blk(g, U_MAC, &names);
   if (!blk) return 0;
   int r = rnd(g, 100), op;
   if (r < 55)
@@ -275,26 +359,26 @@ static int gen_hfp(gen_t *g) {
     op = SMG_FCMP_HF + rnd(g, 2);
   else
     op = SMG_FCVT_HF_S + rnd(g, 6);
-  int sz = rnd(g, 3), n = 1 << sz, rd = 0, rs1 = pick_src(g, blk, n), rs2 = pick_src(g, blk, n);
+  int sz = rnd(g, 3), n = 1 << sz, rd = 0, rs1 = pick_src(g, names, n), rs2 = pick_src(g, names, n);
   int k = op & 0xF;
   int bcast = (op < 0x20 && k >= 0x7 && k <= 0xB) || (op >= 0x20 && op < 0x30 && ((op >> 2) & 1));
   int a_only = (op < 0x20 && k >= 0xE) || op >= SMG_FCVT_S_HF_H0;
   if (op == SMG_FCMP_HF || op == SMG_FCMP_BF) {
-    if (!flags_free(g, blk)) return 0;
-    g->wflags |= blk;
+    if (!flags_free(g, names)) return 0;
+    g->wflags |= flag_bits(names);
     rd = rnd(g, 64);
-  } else if ((rd = pick_dst(g, blk, n, n)) < 0) {
+  } else if ((rd = pick_dst(g, names, n, n)) < 0) {
     return 0;
   }
   if (bcast || a_only) rs2 = rnd(g, 64);
-  take_blk(g, U_MAC, blk);
+  take_blk(g, U_MAC, blk, names);
   if (op < 0x20)
     cov(g, op < 0x10 ? SMG_COV_HFP_HF : SMG_COV_HFP_BF);
   else if (op < 0x30)
     cov(g, SMG_COV_HFP_WIDE);
   else
     cov(g, op <= SMG_FCMP_BF ? SMG_COV_HFP_CMP : SMG_COV_HFP_CVT);
-  put(g, smg_e_hfp(blk, op, rd, rs1, rs2, sz));
+  put_pf(g, smg_e_hfp(blk, op, rd, rs1, rs2, sz));
   return 1;
 }
 
@@ -333,11 +417,21 @@ static int gen_agu(gen_t *g, int u, int room) {
 static int gen_mem(gen_t *g, int u, int room) {
   if (g->used[U_J + u]) return 0;
   int st = chance(g, 35), wc = rnd(g, 4), n = 1 << wc;
-  int route = rnd(g, 6), dab = 0, reg = 0;
+  int route = rnd(g, 6), dab = 0, reg = 0, pf = 0;
   if (st && route == 3) route = rnd(g, 3);
   if (st && route >= 4) route = 4 + u;
   if (route == 2 && n < 2) n = 2, wc = 1;
-  if (!st && route < 4 && chance(g, 25)) dab = 1;
+
+  // quarter loads and the pair fields of routes 0 to 3 after a pair prefix
+  if (g->pair && !st && route < 4 && chance(g, 20)) {
+    route = SMG_RT_QUARTER;
+    wc = 2 + rnd(g, 2);
+    n = 1 << wc;
+  }
+  if (g->pair && route < 4) pf = rnd(g, st ? 2 : 3);
+  if (route == SMG_RT_QUARTER) pf = SMG_PF_BOTH;
+  int quarter = route == SMG_RT_QUARTER;
+  if (!st && (route < 4 || quarter) && chance(g, 25)) dab = 1;
   int ptr = rnd(g, 8);
   int mode = rnd(g, 7);
   if (dab) mode = chance(g, 70) ? 5 : 6;
@@ -350,7 +444,9 @@ static int gen_mem(gen_t *g, int u, int room) {
   else
     imm6 = dab ? rnd(g, 64) : (rnd(g, 32) * 2) & 63;
   if (!st) {
-    if (route >= 4) {
+    if (quarter) {
+      if ((reg = pick_dst(g, 15, n / 4, n / 4)) < 0) return 0;
+    } else if (route >= 4) {
       int rf = route - 4;
       if (n > 4) n = 4, wc = 2;
       reg = R_SCR;
@@ -360,25 +456,27 @@ static int gen_mem(gen_t *g, int u, int room) {
     } else {
       int half = route == 2 ? n / 2 : n;
       int blk = route == 0 ? 1 : route == 1 ? 2 : 3;
-      if ((reg = pick_dst(g, blk, half, half)) < 0) return 0;
+      if ((reg = pick_dst(g, named(blk, pf), half, half)) < 0) return 0;
     }
     cov(g, SMG_COV_LOAD);
     if (dab) cov(g, SMG_COV_DAB);
   } else {
     int half = route == 2 ? n / 2 : n;
-    reg = route >= 4 ? rnd(g, 24 / n) * n : pick_src(g, route == 1 ? 2 : 1, half);
+    reg = route >= 4 ? rnd(g, 24 / n) * n : pick_src(g, named(route == 1 ? 2 : 1, pf), half);
     if (route >= 4 && reg + n > 24) reg = 0;
     cov(g, SMG_COV_STORE);
   }
   g->used[U_J + u] = 1;
-  cov(g, SMG_COV_ROUTE0 + route);
+  cov(g, quarter ? SMG_COV_QUARTER : SMG_COV_ROUTE0 + route);
+  if (pf == SMG_PF_ZW) cov(g, st ? SMG_COV_STORE_ZW : SMG_COV_LOAD_ZW);
   cov(g, SMG_COV_MODE0 + mode);
   cov(g, SMG_COV_N1 + wc);
   if ((mode == 0 || mode == 2 || mode == 5) && room >= 2 && chance(g, 10)) {
     put(g, smg_e_immx((imm6 & 0x20) ? 0x0FFFFFFFu : 0));
     cov(g, SMG_COV_IMMX);
   }
-  put(g, smg_e_mem(u, st, n, route, dab, reg, ptr, mode, imm6));
+  g->pf_next = pf;
+  put_pf(g, smg_e_mem(u, st, n, route, dab, reg, ptr, mode, imm6));
   return 1;
 }
 
@@ -426,7 +524,9 @@ static int line_size(gen_t *g) {
 
 static void gen_line(gen_t *g, smg_prog_t *p) {
   line_begin(g);
-  gen_line_words(g, line_size(g));
+  int size = line_size(g);
+  if (g->blocks == 4 && chance(g, 35)) pair_begin(g);
+  gen_line_words(g, size);
   if (g->nlb == 0) put(g, smg_e_nop());
   line_end(g, p);
 }
@@ -593,14 +693,27 @@ static void seg_branch(gen_t *g) {
   gen_line(g, g->p);
   line_begin(g);
   g->used[U_SEQ] = 1;
-  gen_line_words(g, rnd(g, 3));
+  if (g->blocks == 4 && chance(g, 50)) pair_begin(g);
+  gen_line_words(g, rnd(g, 3) + g->pair);
   int kind = rnd(g, 4);
+
+  // after a pair prefix a branch on XF or YF may test ZF or WF instead
+  int c = -1, invert = 0;
+  if (g->pair) {
+    if (kind) {
+      c = rnd(g, 15);
+      invert = chance(g, 50);
+      g->pf[g->nlb] = (uint8_t)(c < 8 ? rnd(g, 2) : 0);
+      if (g->pf[g->nlb]) cov(g, SMG_COV_BR_ZW);
+    }
+    g->lb[0] = pair_word(g);
+  }
   for (int i = 0; i < g->nlb; i++) smg_emit(g->p, g->lb[i]);
   if (kind == 0) {
     smg_emit_jump(g->p, skip);
   } else {
-    int c = rnd(g, 15);
-    smg_emit_br(g->p, c, chance(g, 50), skip);
+    if (c < 0) c = rnd(g, 15), invert = chance(g, 50);
+    smg_emit_br(g->p, c, invert, skip);
   }
   smg_endl(g->p);
   int n = 1 + rnd(g, 3);
@@ -683,8 +796,104 @@ static void fault_slot(gen_t *g) {
 
 static void fault_close(gen_t *g, uint32_t start) { smg_pad_to(g->p, start + 16u); }
 
+/* a pair prefix with random legal fields */
+static uint32_t any_pair(gen_t *g) {
+  int f[3];
+  for (int k = 0; k < 3; k++) f[k] = rnd(g, 3);
+  return smg_e_pair(f[0], f[1], f[2]);
+}
+
+/* A line that breaks a rule of the pair prefix, in the four-block build. Its other words are legal,
+   on units of their own, and one of them stores, so that a line that committed would show. */
+static void pair_fault(gen_t *g) {
+  int v = SMG_COV_F_PAIR_POS + rnd(g, SMG_COV_F_PAIR_OTHER - SMG_COV_F_PAIR_POS + 1);
+  int blk = 1 + rnd(g, 3), m = 1 + rnd(g, 3);
+  int at = 1 + rnd(g, m), lead = 1;
+  uint32_t filler[3], line[4], extra = 0;
+  int own[4] = {0, 0, 0, 0}, pf[4] = {0, 0, 0, 0};
+  filler[0] = smg_e_alu(blk, SMG_ADD_W, 40 + 2 * rnd(g, 4), 0, 2, 0);
+  filler[1] = smg_e_st(SMG_J, 1 << rnd(g, 4), SMG_RT_Y, 0, rnd(g, 8), SMG_AM_OFF, 0);
+  filler[2] = smg_e_shf(blk, SMG_SHLI_W, 48 + rnd(g, 8), 1, 3, 0);
+  cov(g, v);
+
+  // the word that breaks the rule goes to position at, of m after the prefix
+  switch (v) {
+    case SMG_COV_F_PAIR_POS:
+      lead = 0;
+      line[at] = any_pair(g);
+      break;
+    case SMG_COV_F_PAIR_SECOND: line[at] = any_pair(g); break;
+    case SMG_COV_F_PAIR_BITS:
+      extra = 1u << (6 + rnd(g, 18));
+      at = 0;
+      break;
+    case SMG_COV_F_PAIR_FIELD3:
+      pf[at] = 3;
+      at = 0;
+      break;
+    case SMG_COV_F_PAIR_PAST_END:
+      m = rnd(g, 3);
+      at = m + 1 + rnd(g, 3 - m);
+      pf[at] = 1 + rnd(g, 3);
+      at = 0;
+      break;
+    case SMG_COV_F_PAIR_STORE2: {
+      int route = rnd(g, 3), words = 2 << rnd(g, 3);
+      line[at] = smg_e_st(SMG_K, words, route, route == 2 ? 0 : 8, rnd(g, 8), SMG_AM_OFF, 0);
+      pf[at] = SMG_PF_BOTH;
+      break;
+    }
+    case SMG_COV_F_PAIR_BR2:
+    case SMG_COV_F_PAIR_BR_JK: {
+      int jk = v == SMG_COV_F_PAIR_BR_JK;
+      int c = jk ? SMG_C_JEQ + rnd(g, 7) : rnd(g, 15);
+      line[at] = smg_e_br(c, rnd(g, 2), 4);
+      pf[at] = jk ? SMG_PF_ZW : SMG_PF_BOTH;
+      break;
+    }
+    case SMG_COV_F_PAIR_QUARTER:
+      line[at] = smg_e_ld(SMG_K, 4 << rnd(g, 2), SMG_RT_QUARTER, 8, rnd(g, 8), SMG_AM_OFF, 0);
+      pf[at] = rnd(g, 2);
+      if (chance(g, 30)) lead = 0, pf[at] = 0;
+      break;
+    default: {
+      // a field other than 0 on a word that takes none
+      int k = rnd(g, 5), ptr = rnd(g, 8);
+      uint32_t imm = (uint32_t)rnd(g, 2048);
+      uint32_t none[5] = {smg_e_ld(SMG_K, 2, SMG_RT_K, R_SCR, ptr, SMG_AM_OFF, 0),
+                          smg_e_st(SMG_K, 2, SMG_RT_K, R_SCR, ptr, SMG_AM_OFF, 0),
+                          smg_e_agui(SMG_K, SMG_A_ADD, R_SCR, R_SCR, (int)imm), smg_e_nop(), smg_e_immx(imm)};
+      if (k == 4 && at == 3) at = 2;
+      line[at] = none[k];
+      pf[at] = 1 + rnd(g, 2);
+      if (k == 4) {
+        line[at + 1] = smg_e_agui(SMG_K, SMG_A_ADD, R_SCR, R_SCR, (int)imm);
+        own[at + 1] = 1;
+        if (m < at + 1) m = at + 1;
+      }
+      break;
+    }
+  }
+  if (at) own[at] = 1;
+
+  // the other positions take the fillers in order
+  for (int i = 1, f = 0; i <= m; i++)
+    if (!own[i]) line[i] = filler[f++];
+  if (lead) {
+    line[0] = smg_e_pair(pf[1], pf[2], pf[3]) | extra;
+    pair_cov(g, line[0]);
+  } else {
+    line[0] = filler[2];
+  }
+
+  fault_slot(g);
+  uint32_t start = smg_here(g->p);
+  smg_line(g->p, m + 1, line);
+  fault_close(g, start);
+}
+
 static void seg_fault(gen_t *g) {
-  int kind = rnd(g, 7);
+  int kind = rnd(g, g->blocks == 4 ? 8 : 7);
   uint32_t start;
   uint32_t fpcr_old = g->sim->sr[SMG_SR_FPCR];
   switch (kind) {
@@ -750,6 +959,7 @@ static void seg_fault(gen_t *g) {
       fault_close(g, start);
       break;
     }
+    case 7: pair_fault(g); break;
     case 4: {
       if (!g->fpu) return;
       int half = chance(g, 50);
@@ -813,6 +1023,11 @@ static void seg_fault(gen_t *g) {
                             smg_e_mac(2, SMG_CMAC, 0, 0, 0, SMG_SZ_4),
                             smg_e_agui(0, SMG_A_CMP, 3, 0, 0),
                             smg_e_agui(1, SMG_A_MOVX, R_SCR, 0, 0)};
+          // MOVP and a lone pair prefix are legal with four blocks, so other encodings stand in
+          if (g->blocks == 4) {
+            bad[0] = smg_e_alu(1, SMG_MOVP + 1, 0, 0, 0, 0);
+            bad[9] = smg_e_pair(0, 0, 0) | 1u << 6;
+          }
           smg_line1(g->p, bad[rnd(g, (int)(sizeof(bad) / sizeof(bad[0])))]);
           break;
         }
@@ -1049,6 +1264,23 @@ static void prologue(gen_t *g, smg_state_t *img) {
   smg_line3(p, smg_e_alu(SMG_BLK_XY, SMG_CMP_W, 0, 0, 1, 0), smg_e_agui(SMG_J, SMG_A_CMP, 0, R_SCR, 5),
             smg_e_agu(SMG_K, SMG_A_CMPU, 0, R_SCR, R_SCR + 1));
 
+  // Z from table words 32 to 95 and W from words 0 to 63, then ZA, WA, ZF and WF
+  if (g->blocks == 4) {
+    static const int zw[3] = {SMG_PF_ZW, SMG_PF_ZW, SMG_PF_ZW};
+    smg_emit_const(p, SMG_J, R_TMP, TABLE_ADDR + 128u);
+    smg_emit_const(p, SMG_K, R_TMP, TABLE_ADDR);
+    smg_endl(p);
+    for (int i = 0; i < 8; i++) {
+      uint32_t w[2] = {smg_e_ld(SMG_J, 8, SMG_RT_X, 8 * i, R_TMP, SMG_AM_POST, 16),
+                       smg_e_ld(SMG_K, 8, SMG_RT_Y, 8 * i, R_TMP, SMG_AM_POST, 16)};
+      smg_line_pair(p, 2, w, zw);
+    }
+    uint32_t acc[3] = {smg_e_mac(SMG_BLK_ZW, SMG_ACCWR, 0, 0, 4, SMG_SZ_4),
+                       smg_e_mac(SMG_BLK_ZW, SMG_ACCWR, 4, 8, 12, SMG_SZ_4),
+                       smg_e_alu(SMG_BLK_ZW, SMG_CMP_W, 0, 0, 1, 0)};
+    for (int i = 0; i < 3; i++) smg_line_pair(p, 1, &acc[i], zw);
+  }
+
   // fp control and interrupts
   set_tmp(g, SMG_J, (uint32_t)rnd(g, 8));
   smg_line1(p, smg_e_mts(SMG_SR_FPCR, R_TMP));
@@ -1115,6 +1347,7 @@ int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int i
   g.irq = irq;
   g.st = st;
   smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
+  g.blocks = smg_blocks(img);
   for (uint32_t a = 0; a < SMG_DMEM_SIZE; a += 4) smg_wr32(img, a, chance(&g, 30) ? table_value(&g) : rnd32(&g));
   smg_wr32(img, SMG_RESULT_ADDR, 0);
 

@@ -80,6 +80,26 @@ enum {
   SMG_COV_F_ILLEGAL_HFP,
   SMG_COV_F_AXI,
   SMG_COV_RETRY,
+  SMG_COV_PAIR,
+  SMG_COV_B4 = SMG_COV_PAIR,
+  SMG_COV_PAIR_ALONE,
+  SMG_COV_PF1_0,
+  SMG_COV_PF3_3 = SMG_COV_PF1_0 + 11,
+  SMG_COV_MOVP,
+  SMG_COV_QUARTER,
+  SMG_COV_LOAD_ZW,
+  SMG_COV_STORE_ZW,
+  SMG_COV_BR_ZW,
+  SMG_COV_F_PAIR_POS,
+  SMG_COV_F_PAIR_SECOND,
+  SMG_COV_F_PAIR_BITS,
+  SMG_COV_F_PAIR_FIELD3,
+  SMG_COV_F_PAIR_PAST_END,
+  SMG_COV_F_PAIR_STORE2,
+  SMG_COV_F_PAIR_BR2,
+  SMG_COV_F_PAIR_BR_JK,
+  SMG_COV_F_PAIR_QUARTER,
+  SMG_COV_F_PAIR_OTHER,
   SMG_COV_NUM
 };
 
@@ -90,7 +110,9 @@ typedef struct {
   int sim_lines;
 } smg_gen_stats_t;
 
-/* random program into img (program TCM, data memory and external memory); 0 on success */
+/* random program into img (program TCM, data memory and external memory); 0 on success. The
+   build's BLOCKS is img's (smg_set_blocks). The points from SMG_COV_B4 on count only with four
+   blocks, and a two-block program draws nothing for them. */
 int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
                    smg_gen_stats_t *st);
 

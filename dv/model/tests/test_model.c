@@ -1237,8 +1237,11 @@ static void test_generator(void) {
   printf("generator coverage over 40 programs:");
   for (int i = 0; i < SMG_COV_NUM; i++) printf("%s%s=%ld", i % 8 ? " " : "\n  ", smg_gen_cov_name(i), total.cov[i]);
   printf("\n");
-  for (int i = 0; i < SMG_COV_NUM; i++)
+  for (int i = 0; i < SMG_COV_B4; i++)
     if (i != SMG_COV_RETRY) CHECK(smg_gen_cov_name(i), total.cov[i] > 0);
+  long b4 = 0;
+  for (int i = SMG_COV_B4; i < SMG_COV_NUM; i++) b4 += total.cov[i];
+  CHECK("two-block programs hold none of the four-block points", b4 == 0);
   printf("class 6 lines committed: %ld, flags raised %02x\n", hfp_lines, hfp_flags);
   CHECK("committed class 6 lines raise nx, uf, of and nv", hfp_lines > 1000 &&
                                                                hfp_flags == (SMG_FP_NX | SMG_FP_UF | SMG_FP_OF | SMG_FP_NV));
