@@ -28,13 +28,16 @@ static smg_rec_t recs[REC_MAX];
 static uint32_t rec_pc[REC_MAX];
 static int nrec;
 
-static void prog(int fpu) {
+static void prog_build(int blocks, int fpu) {
+  smg_set_blocks(&S, blocks);
   smg_reset(&S, SMG_BOOT_PC, fpu, 1);
   smg_prog_init(&P, SMG_BOOT_PC);
   int main_label = smg_new_label(&P);
   smg_gen_frame(&P, main_label);
   smg_bind(&P, main_label);
 }
+
+static void prog(int fpu) { prog_build(2, fpu); }
 
 /* appends the end sequence, loads the program and runs it; 1 when it reached the end */
 static int run(int max) {
@@ -1079,14 +1082,16 @@ static void test_record_rules(void) {
 }
 
 /* replays a generated program through the DPI layer from the model's own records */
-static int replay(const char *test, int seed, int fpu, int icache, int corrupt, int irq_every) {
+static int replay(const char *test, int seed, int fpu, int icache, int corrupt, int irq_every, int blocks) {
   static smg_state_t ref;
   smg_gen_stats_t gs;
   smg_rec_t r;
   smg_info_t in;
   int bad = 0;
+  smg_dpi_blocks(blocks);
   if (smg_dpi_init(test, seed, fpu, icache)) return -1;
   memset(&ref, 0, sizeof(ref));
+  smg_set_blocks(&ref, blocks);
   smg_reset(&ref, SMG_BOOT_PC, fpu, icache);
   smg_kernel_t k;
   if (!strncmp(test, "random", 6))
@@ -1122,7 +1127,7 @@ static int replay(const char *test, int seed, int fpu, int icache, int corrupt, 
     }
     smg_dpi_rec_begin(n, r.kind, r.pc, r.next_pc, r.count, r.cause, r.detail, r.fault_addr, 0, 0);
     for (int i = 0; i < r.nwr; i++) smg_dpi_rec_wr(r.wr[i].file, r.wr[i].kbank, r.wr[i].index, r.wr[i].count, r.wr[i].data);
-    for (int b = 0; b < 2; b++)
+    for (int b = 0; b < SMG_BLOCKS_MAX; b++)
       if (r.acc[b].mask) {
         svBitVecVal v[10] = {0};
         for (int i = 0; i < 8; i++)
@@ -1140,21 +1145,21 @@ static int replay(const char *test, int seed, int fpu, int icache, int corrupt, 
 }
 
 static void test_dpi(void) {
-  CHECK("replay random seed 1", replay("random", 1, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  CHECK("replay random seed 1", replay("random", 1, 1, 1, 0, 0, 2) == 0 && smg_dpi_done() == 1);
   double ops[3] = {0, 0, 0};
   int counted = smg_dpi_result("fma_ops", &ops[0]) == 0 && smg_dpi_result("hfma_ops", &ops[1]) == 0 &&
                 smg_dpi_result("mac_ops", &ops[2]) == 0;
   CHECK("model counts of the replay", counted && ops[0] > 0 && ops[1] > 0 && ops[2] > 0);
-  CHECK("replay random without fpu", replay("random", 2, 0, 1, 0, 0) == 0 && smg_dpi_done() == 1);
-  CHECK("replay random without fpu and cache", replay("random", 3, 0, 0, 0, 0) == 0 && smg_dpi_done() == 1);
-  CHECK("replay random_irq with interrupts", replay("random_irq", 4, 1, 1, 0, 37) == 0 && smg_dpi_done() == 1);
+  CHECK("replay random without fpu", replay("random", 2, 0, 1, 0, 0, 2) == 0 && smg_dpi_done() == 1);
+  CHECK("replay random without fpu and cache", replay("random", 3, 0, 0, 0, 0, 2) == 0 && smg_dpi_done() == 1);
+  CHECK("replay random_irq with interrupts", replay("random_irq", 4, 1, 1, 0, 37, 2) == 0 && smg_dpi_done() == 1);
   printf("a deliberately corrupted record follows\n");
-  CHECK("a corrupted record is caught", replay("random", 5, 1, 1, 300, 0) > 0);
+  CHECK("a corrupted record is caught", replay("random", 5, 1, 1, 300, 0, 2) > 0);
   double v = 0;
-  CHECK("replay fir_q15", replay("fir_q15", 1, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  CHECK("replay fir_q15", replay("fir_q15", 1, 1, 1, 0, 0, 2) == 0 && smg_dpi_done() == 1);
   CHECK("fir_q15 exact", smg_dpi_result("fir_exact_mismatches", &v) == 0 && v == 0);
   CHECK("fir_q15 within half an lsb", smg_dpi_result("fir_max_err_lsb", &v) == 0 && v <= 0.5);
-  CHECK("replay fir_fp32", replay("fir_fp32", 1, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1);
+  CHECK("replay fir_fp32", replay("fir_fp32", 1, 1, 1, 0, 0, 2) == 0 && smg_dpi_done() == 1);
   double bound = 0;
   CHECK("fir_fp32 within its bound", smg_dpi_result("fir_max_rel_err", &v) == 0 &&
                                          smg_dpi_result("fir_bound", &bound) == 0 && v <= bound);
@@ -1162,7 +1167,7 @@ static void test_dpi(void) {
   int fft_ok = 1;
   for (int seed = 1; seed <= 8; seed++) {
     double exact = 1;
-    fft_ok &= replay("fft256", seed, 1, 1, 0, 0) == 0 && smg_dpi_done() == 1;
+    fft_ok &= replay("fft256", seed, 1, 1, 0, 0, 2) == 0 && smg_dpi_done() == 1;
     fft_ok &= smg_dpi_result("fft_exact_mismatches", &exact) == 0 && exact == 0;
     fft_ok &= smg_dpi_result("fft_rel_err", &v) == 0 && smg_dpi_result("fft_bound", &bound) == 0 && v <= bound;
     if (v > worst) worst = v;
@@ -1535,6 +1540,567 @@ static void test_icctl(void) {
   CHECK("icctl: and returns the code of the last invalidate", J(10) == 2u);
 }
 
+/* four-block build */
+
+#define Z(i) S.cb[2][i]
+#define W(i) S.cb[3][i]
+
+static void prog4(void) { prog_build(4, 1); }
+
+/* a line of a pair prefix and n words; f[i] is the pair field of w[i] */
+static void pline(int n, const uint32_t *w, const int *f) { smg_line_pair(&P, n, w, f); }
+
+static void pline1(uint32_t a, int fa) { pline(1, &a, &fa); }
+
+static void pline2(uint32_t a, int fa, uint32_t b, int fb) {
+  uint32_t w[2] = {a, b};
+  int f[2] = {fa, fb};
+  pline(2, w, f);
+}
+
+/* register reg of block b (0 X, 1 Y, 2 Z, 3 W) */
+static void bset(int b, int reg, uint32_t v) {
+  pline2(smg_e_immx(v >> 12), 0, smg_e_movi(1 + (b & 1), reg, (int)(v & 0xFFFu), 0), b >= 2 ? SMG_PF_ZW : SMG_PF_XY);
+}
+
+/* the record of the line at pc */
+static const smg_rec_t *rec_of(uint32_t pc) {
+  for (int i = 0; i < nrec; i++)
+    if (rec_pc[i] == pc) return &recs[i];
+  return NULL;
+}
+
+/* the files written by a record, one bit each */
+static unsigned rec_files(const smg_rec_t *r) {
+  unsigned m = 0;
+  for (int e = 0; r && e < r->nwr; e++) m |= 1u << r->wr[e].file;
+  return m;
+}
+
+#define FILES_XYZW ((1u << SMG_RF_X) | (1u << SMG_RF_Y) | (1u << SMG_RF_Z) | (1u << SMG_RF_W))
+
+static void test_pair_blocks(void) {
+  prog4();
+  for (int b = 0; b < 4; b++) {
+    bset(b, 1, 10u * (uint32_t)(b + 1));
+    bset(b, 2, (uint32_t)(b + 1));
+  }
+  smg_line1(&P, smg_e_mfs(4, SMG_SR_CORE_ID));
+
+  // one instruction on all four blocks, and X with both pairs
+  uint32_t sub_at = smg_here(&P);
+  pline1(smg_e_alu(SMG_BLK_XY, SMG_SUB_W, 5, 1, 2, 0), SMG_PF_BOTH);
+  uint32_t shl_at = smg_here(&P);
+  pline1(smg_e_shfi(SMG_BLK_X, SMG_SHLI_W, 6, 1, 2, 0), SMG_PF_BOTH);
+  uint32_t mpy_at = smg_here(&P);
+  pline1(smg_e_mac(SMG_BLK_XY, SMG_MPY_SS, 0, 1, 2, SMG_SZ_1), SMG_PF_BOTH);
+
+  // X and Z are two units and two registers; a lone prefix is a NOP
+  uint32_t two_at = smg_here(&P);
+  pline2(smg_e_alu(SMG_BLK_X, SMG_ADD_W, 7, 1, 1, 0), SMG_PF_XY, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 7, 2, 2, 0),
+         SMG_PF_ZW);
+  uint32_t alone_at = smg_here(&P);
+  smg_line1(&P, smg_e_pair(0, 0, 0));
+  uint32_t seq_at = smg_here(&P);
+  pline2(smg_e_mfs(8, SMG_SR_INSTRS), 0, smg_e_agui(SMG_K, SMG_A_MOV, 9, 0, 77), 0);
+  CHECK("pair: blocks program ends", run(400));
+
+  const smg_rec_t *r = rec_of(sub_at);
+  CHECK("pair: SUB on all four blocks", X(5) == 9 && Y(5) == 18 && Z(5) == 27 && W(5) == 36);
+  CHECK("pair: record lists X, Y, Z and W, and counts the prefix", r && r->kind == SMG_REC_COMMIT &&
+                                                                      r->count == 2 && r->nwr == 4 &&
+                                                                      rec_files(r) == FILES_XYZW);
+  r = rec_of(shl_at);
+  CHECK("pair: X with both pairs runs on X and Z", X(6) == 40 && Z(6) == 120 && Y(6) == 0 && W(6) == 0);
+  CHECK("pair: and writes only X and Z", r && r->nwr == 2 && rec_files(r) == ((1u << SMG_RF_X) | (1u << SMG_RF_Z)));
+  r = rec_of(mpy_at);
+  int masks = 1;
+  for (int b = 0; r && b < 4; b++) masks &= r->acc[b].mask == 3;
+  CHECK("pair: MPY.SS into XA, YA, ZA and WA", S.acc[0][0] == 10 && S.acc[1][0] == 40 && S.acc[2][0] == 90 &&
+                                                   S.acc[3][0] == 160 && S.acc[2][1] == 0);
+  CHECK("pair: record lists the accumulators of each block in its own entry", r && masks);
+  CHECK("pair: ALU of X and of Z in one line", X(7) == 20 && Z(7) == 6);
+  r = rec_of(two_at);
+  CHECK("pair: X7 and Z7 are two registers", r && r->kind == SMG_REC_COMMIT && r->nwr == 2);
+  r = rec_of(alone_at);
+  CHECK("pair: a lone prefix commits as a NOP", r && r->kind == SMG_REC_COMMIT && r->count == 1 && r->nwr == 0);
+  r = rec_of(seq_at);
+  CHECK("pair: the prefix takes no unit beside a sequencer and an address unit",
+        r && r->kind == SMG_REC_COMMIT && K(9) == 77);
+  CHECK("pair: CORE_ID shows four blocks", J(4) == 7u);
+  CHECK("pair: no exception", count_exc() == 0);
+
+  // each counter's largest rise in one line
+  prog4();
+  uint32_t fma_at = smg_here(&P);
+  pline1(smg_e_mac(SMG_BLK_XY, SMG_FMA, 8, 16, 24, SMG_SZ_4), SMG_PF_BOTH);
+  pline1(smg_e_mac(SMG_BLK_XY, SMG_MAC_SS, 0, 16, 24, SMG_SZ_4), SMG_PF_BOTH);
+  pline1(smg_e_hfp(SMG_BLK_XY, SMG_FMA_HF, 8, 16, 24, SMG_SZ_4), SMG_PF_BOTH);
+  CHECK("pair: counter program ends", run(400));
+  CHECK("pair: FMA_OPS rises by 16 in one line", S.fma_ops == 16);
+  CHECK("pair: MAC_OPS rises by 32 in one line", S.mac_ops == 32);
+  CHECK("pair: HFMA_OPS rises by 32 in one line", S.hfma_ops == 32);
+  r = rec_of(fma_at);
+  int words = 0;
+  for (int e = 0; r && e < r->nwr; e++)
+    if ((FILES_XYZW >> r->wr[e].file) & 1) words += r->wr[e].count;
+  CHECK("pair: FMA on four blocks writes 16 words", words == 16 && (rec_files(r) & FILES_XYZW) == FILES_XYZW);
+}
+
+static void test_pair_movp(void) {
+  prog4();
+  for (int b = 0; b < 4; b++) bset(b, 1, 0x11u * (uint32_t)(b + 1));
+  for (int b = 0; b < 4; b++) bset(b, 4, 0x100u + (uint32_t)b);
+  uint32_t swap_at = smg_here(&P);
+  pline1(smg_e_alu(SMG_BLK_XY, SMG_MOVP, 1, 1, 0, 0), SMG_PF_BOTH);
+  smg_line1(&P, smg_e_alu(SMG_BLK_X, SMG_MOVP, 2, 1, 0, 0));
+  pline1(smg_e_alu(SMG_BLK_ZW, SMG_MOVXY, 3, 1, 0, 0), SMG_PF_ZW);
+  pline1(smg_e_alu(SMG_BLK_Y, SMG_MOVP, 4, 4, 0, SMG_SZ_2), SMG_PF_ZW);
+  CHECK("movp: program ends", run(300));
+  CHECK("movp: the pairs exchange in one line", X(1) == 0x33 && Y(1) == 0x44 && Z(1) == 0x11 && W(1) == 0x22);
+  const smg_rec_t *r = rec_of(swap_at);
+  CHECK("movp: the exchange writes four files", r && rec_files(r) == FILES_XYZW);
+  CHECK("movp: X reads Z without a prefix", X(2) == 0x11);
+  CHECK("movxy: Z and W exchange under pair field 1", Z(3) == 0x22 && W(3) == 0x11);
+  CHECK("movp: W reads a pair of Y", W(4) == 0x101u && W(5) == 0 && Y(4) == 0x101u);
+}
+
+static void test_pair_mem(void) {
+  prog4();
+  for (uint32_t i = 0; i < 16; i++) smg_wr32(&S, 0x2000u + 4u * i, 0xA000u + i);
+  kconst(SMG_J, 0, 0x2000u);
+  kconst(SMG_K, 0, 0x2010u);
+  kconst(SMG_J, 1, 0x2100u);
+  kconst(SMG_K, 1, 0x2200u);
+  uint32_t q8_at = smg_here(&P);
+  pline1(smg_e_ld(SMG_J, 8, SMG_RT_QUARTER, 10, 0, SMG_AM_OFF, 0), SMG_PF_BOTH);
+  pline1(smg_e_ld(SMG_J, 4, SMG_RT_QUARTER, 13, 0, SMG_AM_OFF, 16), SMG_PF_BOTH);
+  pline1(smg_e_ldd(SMG_J, 4, SMG_RT_QUARTER, 14, 0, SMG_AM_OFF, 1), SMG_PF_BOTH);
+  pline2(smg_e_ld(SMG_J, 2, SMG_RT_X, 20, 0, SMG_AM_OFF, 0), SMG_PF_ZW,
+         smg_e_ld(SMG_K, 4, SMG_RT_SPLIT, 22, 0, SMG_AM_OFF, 0), SMG_PF_BOTH);
+  pline2(smg_e_ld(SMG_J, 1, SMG_RT_BCAST, 30, 0, SMG_AM_OFF, 0), SMG_PF_BOTH,
+         smg_e_ld(SMG_K, 1, SMG_RT_Y, 31, 0, SMG_AM_OFF, 0), SMG_PF_ZW);
+  pline2(smg_e_st(SMG_J, 2, SMG_RT_X, 10, 1, SMG_AM_OFF, 0), SMG_PF_ZW,
+         smg_e_st(SMG_K, 4, SMG_RT_SPLIT, 10, 1, SMG_AM_OFF, 0), SMG_PF_ZW);
+  CHECK("quarter: program ends", run(300));
+  CHECK("quarter: eight words, two to each block",
+        X(10) == 0xA000u && X(11) == 0xA001u && Y(10) == 0xA002u && Y(11) == 0xA003u && Z(10) == 0xA004u &&
+            Z(11) == 0xA005u && W(10) == 0xA006u && W(11) == 0xA007u);
+  const smg_rec_t *r = rec_of(q8_at);
+  CHECK("quarter: record lists four groups", r && r->nwr == 4 && rec_files(r) == FILES_XYZW && r->wr[0].count == 2);
+  CHECK("quarter: four words, one to each block", X(13) == 0xA008u && Y(13) == 0xA009u && Z(13) == 0xA00Au &&
+                                                      W(13) == 0xA00Bu);
+  CHECK("quarter: DAB load at a halfword", X(14) == 0xA0010000u && Y(14) == 0xA0020000u && Z(14) == 0xA0030000u &&
+                                               W(14) == 0xA0040000u);
+  CHECK("pair: route X under pair field 1 loads Z", Z(20) == 0xA000u && Z(21) == 0xA001u && X(20) == 0);
+  CHECK("pair: split under pair field 2 loads both pairs",
+        X(22) == 0xA004u && X(23) == 0xA005u && Z(22) == 0xA004u && Z(23) == 0xA005u && Y(22) == 0xA006u &&
+            W(23) == 0xA007u);
+  CHECK("pair: broadcast under pair field 2 loads four blocks",
+        X(30) == 0xA000u && Y(30) == 0xA000u && Z(30) == 0xA000u && W(30) == 0xA000u);
+  CHECK("pair: route Y under pair field 1 loads W", W(31) == 0xA004u && Y(31) == 0);
+  CHECK("pair: store from Z", smg_rd32(&S, 0x2100u) == 0xA004u && smg_rd32(&S, 0x2104u) == 0xA005u);
+  CHECK("pair: split store from Z and W", smg_rd32(&S, 0x2200u) == 0xA004u && smg_rd32(&S, 0x2204u) == 0xA005u &&
+                                              smg_rd32(&S, 0x2208u) == 0xA006u && smg_rd32(&S, 0x220Cu) == 0xA007u);
+}
+
+static void test_pair_branch(void) {
+  prog4();
+  bset(0, 1, 5);
+  bset(0, 2, 6);
+  bset(2, 1, 5);
+  bset(2, 2, 5);
+  bset(3, 1, 7);
+  bset(3, 2, 3);
+  pline2(smg_e_alu(SMG_BLK_ZW, SMG_CMP_W, 0, 1, 2, 0), SMG_PF_ZW, smg_e_alu(SMG_BLK_XY, SMG_CMP_W, 0, 1, 2, 0),
+         SMG_PF_XY);
+  smg_line1(&P, smg_e_mfs(5, SMG_SR_FLAGS));
+  int skip[4];
+  for (int i = 0; i < 4; i++) skip[i] = smg_new_label(&P);
+
+  // taken on ZF.EQ right after the compare's line
+  smg_emit(&P, smg_e_pair(SMG_PF_ZW, 0, 0));
+  smg_emit_br(&P, SMG_C_ZEQ, 0, skip[0]);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_J, SMG_A_MOV, 6, 0, 1));
+  smg_bind(&P, skip[0]);
+
+  // not taken on WF.EQ, and not taken on XF.EQ without a prefix
+  smg_emit(&P, smg_e_pair(SMG_PF_ZW, 0, 0));
+  smg_emit_br(&P, SMG_C_WEQ, 0, skip[1]);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_J, SMG_A_MOV, 8, 0, 1));
+  smg_bind(&P, skip[1]);
+  smg_emit_br(&P, SMG_C_XEQ, 0, skip[2]);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_J, SMG_A_MOV, 9, 0, 1));
+  smg_bind(&P, skip[2]);
+
+  // inverted WF.LE is taken, where YF.LE would not be
+  smg_emit(&P, smg_e_pair(SMG_PF_ZW, 0, 0));
+  smg_emit_br(&P, SMG_C_WLE, 1, skip[3]);
+  smg_endl(&P);
+  smg_line1(&P, smg_e_agui(SMG_J, SMG_A_MOV, 10, 0, 1));
+  smg_bind(&P, skip[3]);
+  CHECK("pair br: program ends", run(300));
+
+  // Z 5 vs 5 gives EQ and LE, W 7 vs 3 nothing, X 5 vs 6 LT and LE, Y 0 vs 0 EQ and LE
+  CHECK("pair br: ZF and WF from the compare on Z and W", S.flags[4] == 0x5 && S.flags[5] == 0x0);
+  CHECK("pair br: FLAGS holds ZF in 19:16 and WF in 23:20", J(5) == 0x00050056u);
+  CHECK("pair br: taken on ZF.EQ", J(6) == 0);
+  CHECK("pair br: not taken on WF.EQ", J(8) == 1);
+  CHECK("pair br: XF without a prefix", J(9) == 1);
+  CHECK("pair br: inverted WF.LE taken", J(10) == 0);
+}
+
+/* a line in its own fault slot; returns its pc */
+static uint32_t bad_line(int n, const uint32_t *w) {
+  fault_line_begin();
+  uint32_t at = smg_here(&P);
+  smg_line(&P, n, w);
+  fault_line_end(at);
+  return at;
+}
+
+#define ST_MARK smg_e_st(SMG_K, 1, SMG_RT_X, 1, 20, SMG_AM_OFF, 0)
+#define ALU_40 smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 1, 1, 0)
+#define SHF_41 smg_e_shfi(SMG_BLK_X, SMG_SHLI_W, 41, 1, 1, 0)
+#define PAIR0 smg_e_pair(0, 0, 0)
+
+/* every line that breaks a rule of the pair prefix, each also storing */
+static void test_pair_illegal(void) {
+  const struct {
+    uint32_t w[4];
+    int n;
+    const char *name;
+  } lines[] = {
+      {{ALU_40, PAIR0, ST_MARK}, 3, "prefix at position 1"},
+      {{ALU_40, SHF_41, ST_MARK, PAIR0}, 4, "prefix at position 3"},
+      {{PAIR0, PAIR0, ST_MARK}, 3, "second prefix"},
+      {{PAIR0 | 1u << 6, ST_MARK}, 2, "prefix with bit 6 set"},
+      {{PAIR0 | 1u << 23, ST_MARK}, 2, "prefix with bit 23 set"},
+      {{PAIR0 | 3u, ALU_40, ST_MARK}, 3, "pair field 3 on an ALU"},
+      {{PAIR0 | 3u << 2, ALU_40, ST_MARK}, 3, "pair field 3 on a store"},
+      {{PAIR0 | 1u << 4, ALU_40, ST_MARK}, 3, "pair field 1 past the end"},
+      {{PAIR0 | 2u}, 1, "pair field 2 on a lone prefix"},
+      {{PAIR0 | 2u, smg_e_st(SMG_K, 1, SMG_RT_X, 1, 20, SMG_AM_OFF, 0)}, 2, "store from X with pair field 2"},
+      {{PAIR0 | 2u, smg_e_st(SMG_K, 2, SMG_RT_SPLIT, 0, 20, SMG_AM_OFF, 0)}, 2, "split store with pair field 2"},
+      {{PAIR0 | 2u, smg_e_st(SMG_K, 1, SMG_RT_Y, 1, 20, SMG_AM_OFF, 0)}, 2, "store from Y with pair field 2"},
+      {{PAIR0 | 2u << 2, ST_MARK, smg_e_br(SMG_C_XEQ, 0, 4)}, 3, "BR with pair field 2"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_br(SMG_C_JEQ, 0, 4)}, 3, "BR on JF with pair field 1"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_br(SMG_C_KLE, 1, 4)}, 3, "BR on KF with pair field 1"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_br(SMG_C_ALWAYS, 0, 4)}, 3, "BR always with pair field 1"},
+      {{PAIR0, ST_MARK, smg_e_ld(SMG_J, 4, SMG_RT_QUARTER, 12, 0, SMG_AM_OFF, 0)}, 3, "quarter with pair field 0"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_ld(SMG_J, 8, SMG_RT_QUARTER, 12, 0, SMG_AM_OFF, 0)}, 3,
+       "quarter with pair field 1"},
+      {{ST_MARK, smg_e_ld(SMG_J, 4, SMG_RT_QUARTER, 12, 0, SMG_AM_OFF, 0)}, 2, "quarter without a prefix"},
+      {{PAIR0 | 2u << 2, ST_MARK, smg_e_ld(SMG_J, 2, SMG_RT_QUARTER, 12, 0, SMG_AM_OFF, 0)}, 3, "quarter of 2 words"},
+      {{PAIR0 | 2u << 2, ST_MARK, smg_e_st(SMG_J, 4, SMG_RT_QUARTER, 12, 0, SMG_AM_OFF, 0)}, 3, "quarter store"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_ld(SMG_J, 1, SMG_RT_J, 24, 0, SMG_AM_OFF, 0)}, 3,
+       "load to J with pair field 1"},
+      {{PAIR0 | 2u, smg_e_st(SMG_K, 1, SMG_RT_K, 3, 20, SMG_AM_OFF, 0)}, 2, "store from K with pair field 2"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_agui(SMG_J, SMG_A_ADD, 24, 24, 1)}, 3, "AGU with pair field 1"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_immx(0), smg_e_agui(SMG_J, SMG_A_MOV, 24, 0, 1)}, 4, "IMMX with pair field 1"},
+      {{PAIR0 | 1u << 2, ST_MARK, smg_e_nop()}, 3, "NOP with pair field 1"},
+      {{PAIR0 | 2u << 2, ST_MARK, smg_e_mfs(24, SMG_SR_FLAGS)}, 3, "MFS with pair field 2"},
+      {{PAIR0 | 2u | 1u << 2, ALU_40, smg_e_alu(SMG_BLK_X, SMG_SUB_W, 42, 1, 1, 0), ST_MARK}, 4,
+       "two ALU instructions on Z"},
+      {{PAIR0 | 1u | 1u << 2, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 42, 1, 1, 0),
+        smg_e_ld(SMG_J, 1, SMG_RT_X, 42, 0, SMG_AM_OFF, 0), ST_MARK},
+       4, "two writes of Z42"},
+      {{PAIR0 | 1u | 1u << 2, smg_e_alu(SMG_BLK_X, SMG_CMP_W, 0, 1, 1, 0),
+        smg_e_mac(SMG_BLK_X, SMG_FCMP, 0, 1, 1, 0), ST_MARK},
+       4, "two writes of ZF"},
+  };
+  int n = (int)(sizeof(lines) / sizeof(lines[0]));
+  uint32_t at[64];
+  prog4();
+  smg_wr32(&S, 0x3000u, 0x55u);
+  kconst(SMG_J, 0, 0x2000u);
+  kconst(SMG_K, 20, 0x3000u);
+  bset(0, 1, 0x77u);
+  for (int i = 0; i < n; i++) at[i] = bad_line(lines[i].n, lines[i].w);
+  CHECK("pair illegal: program ends", run(600));
+  for (int i = 0; i < n; i++) {
+    const smg_rec_t *e = first_exc(i);
+    char name[128];
+    snprintf(name, sizeof(name), "pair illegal: %s", lines[i].name);
+    CHECK(name, e && e->pc == at[i] && e->cause == SMG_EXC_ILLEGAL && e->detail == 0 && e->fault_addr == 0);
+  }
+  CHECK("pair illegal: no other exception", count_exc() == n);
+  CHECK("pair illegal: no store landed", smg_rd32(&S, 0x3000u) == 0x55u);
+  CHECK("pair illegal: no register written", X(40) == 0 && Z(40) == 0 && X(41) == 0 && Z(42) == 0 && X(12) == 0 &&
+                                                  J(24) == 0 && S.flags[4] == 0);
+}
+
+/* the two-block build refuses the pair prefix, MOVP and the quarter route */
+static void test_pair_two_block(void) {
+  const struct {
+    uint32_t w[4];
+    int n;
+    const char *name;
+  } lines[] = {
+      {{PAIR0}, 1, "lone prefix"},
+      {{PAIR0, ST_MARK}, 2, "prefix before a store"},
+      {{PAIR0 | 1u, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 1, 1, 0)}, 2, "prefix with a field"},
+      {{ST_MARK, smg_e_alu(SMG_BLK_X, SMG_MOVP, 40, 1, 0, 0)}, 2, "MOVP"},
+      {{ST_MARK, smg_e_alu(SMG_BLK_XY, SMG_MOVP, 40, 1, 0, 0)}, 2, "MOVP on both blocks"},
+      {{ST_MARK, smg_e_ld(SMG_J, 4, SMG_RT_QUARTER, 12, 0, SMG_AM_OFF, 0)}, 2, "quarter load"},
+      {{ST_MARK, smg_e_ld(SMG_J, 8, SMG_RT_QUARTER, 12, 0, SMG_AM_OFF, 0)}, 2, "quarter load of 8 words"},
+  };
+  int n = (int)(sizeof(lines) / sizeof(lines[0]));
+  uint32_t at[16];
+  prog(1);
+  smg_wr32(&S, 0x3000u, 0x55u);
+  kconst(SMG_J, 0, 0x2000u);
+  kconst(SMG_K, 20, 0x3000u);
+  xset(1, 1, 0x77u);
+  smg_line1(&P, smg_e_mfs(4, SMG_SR_CORE_ID));
+  for (int i = 0; i < n; i++) at[i] = bad_line(lines[i].n, lines[i].w);
+  smg_line1(&P, smg_e_alu(SMG_BLK_X, SMG_CMP_W, 0, 1, 1, 0));
+  smg_line1(&P, smg_e_mfs(5, SMG_SR_FLAGS));
+  CHECK("two-block: program ends", run(300));
+  for (int i = 0; i < n; i++) {
+    const smg_rec_t *e = first_exc(i);
+    char name[128];
+    snprintf(name, sizeof(name), "two-block: %s is illegal", lines[i].name);
+    CHECK(name, e && e->pc == at[i] && e->cause == SMG_EXC_ILLEGAL && e->detail == 0 && e->fault_addr == 0);
+  }
+  CHECK("two-block: no other exception", count_exc() == n);
+  CHECK("two-block: no store landed", smg_rd32(&S, 0x3000u) == 0x55u);
+  CHECK("two-block: CORE_ID without four blocks", J(4) == 3u);
+  CHECK("two-block: FLAGS reads 0 in 23:16", J(5) == 0x5u);
+}
+
+/* debug access to Z, W, ZA and WA, and the DPI of a four-block build */
+static void test_pair_dpi(void) {
+  smg_dpi_dbg_reset();
+  smg_dpi_blocks(3);
+  CHECK("dpi: BLOCKS 3 refused", smg_dpi_init("smoke", 9, 1, 1) != 0);
+  smg_dpi_blocks(4);
+  CHECK("dpi: replay random on four blocks", replay("random", 1, 1, 1, 0, 0, 4) == 0 && smg_dpi_done() == 1);
+  CHECK("dpi: replay random_irq on four blocks", replay("random_irq", 4, 1, 1, 0, 37, 4) == 0 && smg_dpi_done() == 1);
+  CHECK("dpi: replay random on four blocks without fpu and cache",
+        replay("random", 3, 0, 0, 0, 0, 4) == 0 && smg_dpi_done() == 1);
+
+  CHECK("dpi: four-block smoke builds", smg_dpi_init("smoke", 9, 1, 1) == 0);
+  smg_dpi_dbg_access(1, 0x000, 1, 0, 0, 0, 1);
+  smg_dpi_rec_begin(0, SMG_REC_HALT, SMG_BOOT_PC, 0, 0, 0, 0, 0, 0, 0);
+  CHECK("dpi: halted", smg_dpi_rec_end() == 0);
+  CHECK("dpi: Z5 written", smg_dpi_dbg_access(1, 0x050, 0x0508u, 0, 0, 0, 1) == 0 &&
+                               smg_dpi_dbg_access(1, 0x054, 0xCAFE0005u, 0, 0, 0, 1) == 0);
+  CHECK("dpi: Z5 read back", smg_dpi_dbg_access(0, 0x054, 0, 0xCAFE0005u, 0, 0, 1) == 0);
+  CHECK("dpi: a wrong Z5 refused", smg_dpi_dbg_access(0, 0x054, 0, 0xCAFE0004u, 0, 0, 1) != 0);
+  CHECK("dpi: W63 written and read", smg_dpi_dbg_access(1, 0x050, 0x3F09u, 0, 0, 0, 1) == 0 &&
+                                         smg_dpi_dbg_access(1, 0x054, 0x600Du, 0, 0, 0, 1) == 0 &&
+                                         smg_dpi_dbg_access(0, 0x054, 0, 0x600Du, 0, 0, 1) == 0);
+  CHECK("dpi: ZA1 bits 39:32", smg_dpi_dbg_access(1, 0x050, 0x090Au, 0, 0, 0, 1) == 0 &&
+                                   smg_dpi_dbg_access(1, 0x054, 0xABu, 0, 0, 0, 1) == 0 &&
+                                   smg_dpi_dbg_access(0, 0x054, 0, 0xABu, 0, 0, 1) == 0);
+  CHECK("dpi: WA7 bits 31:0", smg_dpi_dbg_access(1, 0x050, 0x070Bu, 0, 0, 0, 1) == 0 &&
+                                  smg_dpi_dbg_access(1, 0x054, 0x12345678u, 0, 0, 0, 1) == 0 &&
+                                  smg_dpi_dbg_access(0, 0x054, 0, 0x12345678u, 0, 0, 1) == 0);
+  CHECK("dpi: REGSEL reads back file 11", smg_dpi_dbg_access(0, 0x050, 0, 0x070Bu, 0, 0, 1) == 0 &&
+                                              smg_dpi_dbg_access(0, 0x050, 0, 0x0703u, 0, 0, 1) != 0);
+  for (uint32_t file = 12; file < 16; file++) {
+    CHECK("dpi: file 12 to 15 ends with PSLVERR", smg_dpi_dbg_access(1, 0x050, file, 0, 0, 0, 1) == 0 &&
+                                                      smg_dpi_dbg_access(0, 0x054, 0, 0, 1, 0, 1) == 0 &&
+                                                      smg_dpi_dbg_access(1, 0x054, 1, 0, 1, 0, 1) == 0);
+    CHECK("dpi: file 12 to 15 without PSLVERR refused", smg_dpi_dbg_access(0, 0x054, 0, 0, 0, 0, 1) != 0);
+  }
+
+  // the same files in a two-block build
+  smg_dpi_blocks(2);
+  CHECK("dpi: two-block smoke builds", smg_dpi_init("smoke", 9, 1, 1) == 0);
+  smg_dpi_dbg_access(1, 0x000, 1, 0, 0, 0, 1);
+  smg_dpi_rec_begin(0, SMG_REC_HALT, SMG_BOOT_PC, 0, 0, 0, 0, 0, 0, 0);
+  CHECK("dpi: two-block halted", smg_dpi_rec_end() == 0);
+  for (uint32_t file = 8; file < 12; file++) {
+    CHECK("dpi: Z, W, ZA and WA end with PSLVERR in the two-block build",
+          smg_dpi_dbg_access(1, 0x050, file | 0x100u, 0, 0, 0, 1) == 0 &&
+              smg_dpi_dbg_access(1, 0x054, 5, 0, 1, 0, 1) == 0 && smg_dpi_dbg_access(0, 0x054, 0, 0, 1, 0, 1) == 0);
+    CHECK("dpi: and are refused without it", smg_dpi_dbg_access(0, 0x054, 0, 0, 0, 0, 1) != 0);
+  }
+  CHECK("dpi: Y still reached in the two-block build", smg_dpi_dbg_access(1, 0x050, 0x0101u, 0, 0, 0, 1) == 0 &&
+                                                           smg_dpi_dbg_access(1, 0x054, 9, 0, 0, 0, 1) == 0 &&
+                                                           smg_dpi_dbg_access(0, 0x054, 0, 9, 0, 0, 1) == 0);
+}
+
+/* records of blocks Z and W are compared as those of X and Y */
+static void test_pair_records(void) {
+  smg_rec_t exp, seen;
+  char msg[512];
+  memset(&exp, 0, sizeof(exp));
+  exp.kind = SMG_REC_COMMIT;
+  exp.nwr = 1;
+  exp.wr[0].file = SMG_RF_Z;
+  exp.wr[0].index = 3;
+  exp.wr[0].count = 2;
+  exp.wr[0].data[1] = 7;
+  exp.acc[3].mask = 0x80;
+  exp.acc[3].data[7] = 0x12u;
+  seen = exp;
+  CHECK("record: equal Z and WA entries match", smg_compare(&exp, &seen, msg, sizeof(msg)) == 0);
+  seen.wr[0].data[1] = 6;
+  CHECK("record: a Z word compared", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  seen = exp;
+  seen.wr[0].file = SMG_RF_W;
+  CHECK("record: Z and W are two files", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  seen = exp;
+  seen.wr[0].file = SMG_RF_X;
+  CHECK("record: Z and X are two files", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  seen = exp;
+  seen.acc[3].data[7] = 0x13u;
+  CHECK("record: a WA value compared", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  seen = exp;
+  seen.acc[2] = seen.acc[3];
+  seen.acc[3].mask = 0;
+  CHECK("record: WA and ZA are two entries", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+  seen = exp;
+  seen.nwr = 2;
+  seen.wr[1].file = SMG_RF_FLAGS;
+  seen.wr[1].index = 5;
+  seen.wr[1].count = 1;
+  CHECK("record: an extra WF write caught", smg_compare(&exp, &seen, msg, sizeof(msg)) != 0);
+}
+
+static uint64_t fnv(uint64_t h, const uint8_t *p, size_t n) {
+  for (size_t i = 0; i < n; i++) {
+    h ^= p[i];
+    h *= 0x100000001B3ull;
+  }
+  return h;
+}
+
+/* program TCM, data memory and the external code of a generated image */
+static uint64_t image_hash(const smg_state_t *img) {
+  uint64_t h = 0xCBF29CE484222325ull;
+  h = fnv(h, img->ptcm, SMG_PTCM_SIZE);
+  h = fnv(h, img->dmem, SMG_DMEM_SIZE);
+  for (uint32_t a = SMG_EXT_CODE; a < SMG_EXT_CODE + 0x4000u; a++) {
+    uint8_t b = smg_ext_rd8(&img->ext, a);
+    h = fnv(h, &b, 1);
+  }
+  return h;
+}
+
+/* The hashes below were taken from the generator as it was before it took BLOCKS: that revision's
+   model, encoder and generator were compiled alone with image_hash and run over seeds 1 to 3, the
+   four builds and the three program kinds of the random top-level tests (random, random_irq and
+   random_long). A two-block program must not change, or the random tests would run other programs
+   and cycle counts. */
+static void test_generator_streams(void) {
+  static const struct {
+    int seed, lines, fpu, icache, irq;
+    uint64_t hash;
+  } old[] = {
+      {1, 2000, 1, 1, 0, 0xea60c51fc5699dfbull},
+      {1, 2000, 1, 1, 1, 0x694c838dd821afd1ull},
+      {1, 12000, 1, 1, 0, 0x158946801a15a2e0ull},
+      {1, 2000, 0, 1, 0, 0xde1439c56f1be519ull},
+      {1, 2000, 0, 1, 1, 0xea0c1ffb1b095722ull},
+      {1, 12000, 0, 1, 0, 0x7c939a977cc4436bull},
+      {1, 2000, 1, 0, 0, 0xada794bedb4e680dull},
+      {1, 2000, 1, 0, 1, 0x927449ccd56c9c44ull},
+      {1, 12000, 1, 0, 0, 0xd2be056feee0f9bdull},
+      {1, 2000, 0, 0, 0, 0xb5f2dbbc0fd7f54full},
+      {1, 2000, 0, 0, 1, 0xfde151c6f78b4e6bull},
+      {1, 12000, 0, 0, 0, 0xb372213e6773081bull},
+      {2, 2000, 1, 1, 0, 0x1d06106a14058f24ull},
+      {2, 2000, 1, 1, 1, 0x6e10108407be34a3ull},
+      {2, 12000, 1, 1, 0, 0xeb29a4490bcbec88ull},
+      {2, 2000, 0, 1, 0, 0x80590efe7ab68799ull},
+      {2, 2000, 0, 1, 1, 0xc400b6420d5c2eb5ull},
+      {2, 12000, 0, 1, 0, 0x5185dcabb2b2de4bull},
+      {2, 2000, 1, 0, 0, 0x6bc327e6c8d1c0b5ull},
+      {2, 2000, 1, 0, 1, 0x3fc1a61df2e192e6ull},
+      {2, 12000, 1, 0, 0, 0x691a28c4f3157dd3ull},
+      {2, 2000, 0, 0, 0, 0xa461b893848727dfull},
+      {2, 2000, 0, 0, 1, 0xde05af5c49c0711eull},
+      {2, 12000, 0, 0, 0, 0x68294d2334352264ull},
+      {3, 2000, 1, 1, 0, 0x427425ab3570d428ull},
+      {3, 2000, 1, 1, 1, 0x8c49b5cd254fa6e2ull},
+      {3, 12000, 1, 1, 0, 0x00333d4a373d824eull},
+      {3, 2000, 0, 1, 0, 0x3ecfb84524dfada5ull},
+      {3, 2000, 0, 1, 1, 0x8d390f3d515f028cull},
+      {3, 12000, 0, 1, 0, 0x2dfdafc10695df1full},
+      {3, 2000, 1, 0, 0, 0xd478400ea0c508e9ull},
+      {3, 2000, 1, 0, 1, 0xb49f06ad05f90102ull},
+      {3, 12000, 1, 0, 0, 0x2189ee91c2fccb5dull},
+      {3, 2000, 0, 0, 0, 0x60af10a0586e9d33ull},
+      {3, 2000, 0, 0, 1, 0xd6b8de4f0fbb58d8ull},
+      {3, 12000, 0, 0, 0, 0x19d91ecf3466e5faull},
+  };
+  static smg_state_t img;
+  smg_gen_stats_t st;
+  int same = 0, n = (int)(sizeof(old) / sizeof(old[0]));
+  for (int i = 0; i < n; i++) {
+    smg_set_blocks(&img, 2);
+    int rc = smg_gen_random(&img, (uint32_t)old[i].seed, old[i].lines, old[i].fpu, old[i].icache, old[i].irq, &st);
+    uint64_t h = image_hash(&img);
+    if (rc == 0 && h == old[i].hash)
+      same++;
+    else
+      printf("two-block program seed %d lines %d fpu %d icache %d irq %d: hash %016llx, was %016llx\n", old[i].seed,
+             old[i].lines, old[i].fpu, old[i].icache, old[i].irq, (unsigned long long)h,
+             (unsigned long long)old[i].hash);
+  }
+  CHECK("two-block generator programs unchanged", same == n);
+  smg_free(&img);
+}
+
+static int is_pair_word(uint32_t w) { return ((w >> 24) & 0x7Fu) == SMG_S_PAIR; }
+
+static void test_generator_b4(void) {
+  static smg_state_t a, s;
+  smg_gen_stats_t st, total;
+  long pair = 0, movp = 0, quarter = 0, br_zw = 0, zw = 0, illegal = 0;
+  memset(&total, 0, sizeof(total));
+  for (int seed = 1; seed <= 20; seed++) {
+    int fpu = seed % 3 != 0, ic = seed % 4 != 0, irq = seed % 5 == 0;
+    smg_set_blocks(&a, 4);
+    int rc = smg_gen_random(&a, (uint32_t)seed, 2000, fpu, ic, irq, &st);
+    smg_copy(&s, &a);
+    int ended = 0;
+    for (int n = 0; n < 200000 && !ended && !s.halted; n++) {
+      smg_rec_t r;
+      smg_info_t in;
+      uint32_t pc = s.pc;
+      smg_step(&s, NULL, &r, &in);
+      ended = r.kind == SMG_REC_COMMIT && r.next_pc == pc && in.count == 1 &&
+              (in.words[0] & 0x7FFFFFFFu) == 0x01000000u;
+      int prefix = in.count && is_pair_word(in.words[0]);
+      if (r.kind == SMG_REC_EXCEPTION && r.cause == SMG_EXC_ILLEGAL && prefix) illegal++;
+      if (r.kind != SMG_REC_COMMIT) continue;
+      pair += prefix;
+      for (int i = 0; i < in.count; i++) {
+        uint32_t w = in.words[i], cls = (w >> 28) & 7u;
+        int pf = prefix && i ? (int)((in.words[0] >> (2 * i - 2)) & 3u) : 0;
+        movp += cls == 1 && ((w >> 20) & 0x3Fu) == SMG_MOVP;
+        quarter += cls == 5 && ((w >> 21) & 7u) == SMG_RT_QUARTER;
+        br_zw += cls == 0 && ((w >> 24) & 0xFu) == SMG_S_BR && pf == SMG_PF_ZW;
+      }
+      for (int e = 0; e < r.nwr; e++) zw += r.wr[e].file == SMG_RF_Z || r.wr[e].file == SMG_RF_W;
+    }
+    char name[80];
+    snprintf(name, sizeof(name), "four-block random program seed %d ends with the pass word", seed);
+    CHECK(name, rc == 0 && ended && smg_rd32(&s, SMG_RESULT_ADDR) == SMG_PASS_WORD);
+    for (int i = 0; i < SMG_COV_NUM; i++) total.cov[i] += st.cov[i];
+  }
+  printf("four-block generator coverage over 20 programs:");
+  for (int i = SMG_COV_B4; i < SMG_COV_NUM; i++)
+    printf("%s%s=%ld", (i - SMG_COV_B4) % 8 ? " " : "\n  ", smg_gen_cov_name(i), total.cov[i]);
+  printf("\ncommitted: %ld with a prefix, %ld MOVP, %ld quarter, %ld BR on ZF or WF, %ld Z or W writes; "
+         "%ld illegal lines with a prefix\n",
+         pair, movp, quarter, br_zw, zw, illegal);
+  for (int i = SMG_COV_B4; i < SMG_COV_NUM; i++) CHECK(smg_gen_cov_name(i), total.cov[i] > 0);
+  CHECK("four-block programs commit lines with a prefix, MOVP, quarter loads and BR on ZF or WF",
+        pair > 1000 && movp > 20 && quarter > 20 && br_zw > 5 && zw > 1000);
+  CHECK("four-block programs fault on lines that break the prefix rules", illegal > 50);
+  smg_free(&a);
+  smg_free(&s);
+}
+
 int main(int argc, char **argv) {
   const char *vectors = argc > 1 ? argv[1] : NULL;
   const char *dump = argc > 2 ? argv[2] : NULL;
@@ -1554,12 +2120,23 @@ int main(int argc, char **argv) {
   test_irq();
   test_immx_and_loops();
   test_builds();
+  test_pair_blocks();
+  test_pair_movp();
+  test_pair_mem();
+  test_pair_branch();
+  test_pair_illegal();
+  test_pair_two_block();
+  test_pair_records();
   test_record_rules();
   test_icctl();
   test_ecc_code();
   test_ecc_loads();
   test_generator();
+  test_generator_streams();
+  test_generator_b4();
   test_dpi();
+  test_pair_dpi();
+  smg_dpi_blocks(2);
   if (vectors)
     test_fp_vectors(vectors);
   else
