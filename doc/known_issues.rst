@@ -17,14 +17,20 @@ Not yet built
    * - four-block build
      - Specified in this manual (BLOCKS, blocks Z and W, the pair prefix,
        MOVP, the quarter route, ZF and WF) and reviewed (:doc:`design_review`,
-       rows B1 to B3), but its RTL, reference model and tests are not yet
-       built, so BLOCKS is not yet a parameter of ``smg_core`` and the
-       shipped core has two blocks only. The tests and kernels named for it
-       in :doc:`verification` do not exist, its goals are not measured, and
-       rows B1 to B3 have no test that runs. The part of it that applies to
-       the two-block build is not in the RTL either: REGSEL keeps three
-       file bits, so a REGDATA access with file 8 to 15 reaches the file of
-       its low three bits rather than ending with PSLVERR.
+       rows B1 to B3). The reference model, the encoder library and the
+       random line generator take BLOCKS, and ``make test-model`` runs
+       directed four-block programs, every illegal case of the pair prefix,
+       four-block random programs and their replay through the DPI layer
+       against the model alone. The RTL and the top-level tests are not yet
+       built, so BLOCKS is not yet a parameter of ``smg_core``, the shipped
+       core has two blocks only and the testbench never selects four blocks
+       in the model. The tests and kernels named for the build in
+       :doc:`verification` do not exist, its goals are not measured, and
+       rows B1 to B3 have no test that runs on a core. The part of it that
+       applies to the two-block build is not in the RTL either: REGSEL keeps
+       three file bits, so a REGDATA access with file 8 to 15 reaches the
+       file of its low three bits rather than ending with PSLVERR as the
+       model expects. No top-level test makes such an access yet.
 
 Sign-off
 --------
