@@ -247,3 +247,9 @@ Weaknesses
        points out. The scrub unit's lines are counted from its unit tests,
        and each scrub case checks the condition of its cover point in
        ``make test``, where the simulator counts no cover points.
+   * - error outputs of DMA and patrol
+     - The testbench sees no grant, so the cycles in which DMA read beats,
+       merges and patrol reads report are unknown to it. The outputs are
+       held to the cycle after loads, debug reads, clears and reads of
+       ECCSTAT only, and a DMA or patrol report is checked through ECCSTAT
+       against the model's bounds.

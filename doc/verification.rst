@@ -263,7 +263,7 @@ fails the build, so that the list is kept to the tests that fail.
        beat), DMA partial writes over CE and UE words (word kept, B SLVERR),
        and EN changed while loads and DMA run; ECCSTAT and ECCADDR read by
        MFS and the debugger against the model's bounds, and ``ecc_ce_o`` and
-       ``ecc_ue_o`` against the flags
+       ``ecc_ue_o`` to the cycle (see Error outputs)
    * - tb-case-ecc_patrol_fir, tb-case-ecc_repair_race,
        tb-case-ecc_init_dma, tb-case-ecc_init_repair,
        tb-case-ecc_reset_repair, tb-case-ecc_reset_sweep
@@ -394,6 +394,37 @@ of its bytes, survived every test when it was drawn, and test-mem-scrub now
 reads half of a word that holds an error over DMA and catches it. ``make
 model`` runs the
 ordering models of :doc:`ordering_model`.
+
+Error outputs
+-------------
+
+The testbench holds ``ecc_ce_o`` and ``ecc_ue_o`` to the cycle wherever it
+knows the cycle of a report or a clear. It samples them at the clock edge
+that closes each cycle. For every committed line and every debug access the
+model tells it which classes the line or access certainly reported, which of
+those were surely clear before, and which its write of ECCSTAT cleared. The
+checks below follow from the rules of :doc:`memory`. Reports of DMA beats,
+merges and patrol reads come at cycles that the testbench does not see, so
+they are left to the model's bounds, and a class that one of them may have
+set is not taken as clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Known event
+     - Check
+   * - CE or UE of a load, reported in the cycle of its record (R), or of a
+       debug read, reported in the cycle of its APB answer (R)
+     - the output low in R + 1 when its class was surely clear, and high in
+       R + 2 unless a clear of the class falls in R + 1
+   * - a clear by MTS, in the cycle of its record (W), or by the debugger,
+       in the cycle of its APB answer (W)
+     - the output of each class cleared low in W + 1
+   * - ECCSTAT read by MFS or by the debugger in cycle M
+     - both outputs in M + 1 equal to the flags read, less any flag that
+       the same line clears; an output whose flag reads clear is already
+       low in M
 
 Interrupt latency
 -----------------

@@ -313,6 +313,7 @@ int smg_dpi_rec_end(void) {
   uint32_t words[4];
   int nwords = 0;
   if (!s) return 1;
+  smg_ecc_note_clear(s);
   for (int i = 0; i < 4; i++) {
     words[i] = smg_rd32(s, s->pc + 4u * (uint32_t)i);
     nwords++;
@@ -640,6 +641,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
   smg_state_t *s = D.st;
   int listed, read_only, needs_core, want_err = -1, bad = 0;
   addr &= 0xFFF;
+  if (s) smg_ecc_note_clear(s);
   listed = addr == A_CTRL || addr == A_STATUS || addr == A_DPC || addr == A_DLEVEL ||
            (addr >= A_BPADDR0 && addr <= A_BPCTRL && !(addr & 3)) || (addr >= A_WP0LO && addr <= A_WPCTRL && !(addr & 3)) ||
            addr == A_REGSEL || addr == A_REGDATA || addr == A_MEMADDR || addr == A_MEMDATA ||
@@ -778,6 +780,8 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
         int high;
         if ((G.regsel & 7u) == 7u && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCSTAT) {
           if (smg_ecc_stat_check(s, rdata)) bad |= dbg_mismatch(s->ecc.why, addr, rdata, rdata);
+          s->ecc.stat_read = 1;
+          s->ecc.stat_value = rdata;
           break;
         }
         if ((G.regsel & 7u) == 7u && ((G.regsel >> 8) & 0xFFu) == SMG_SR_ECCADDR) {
@@ -829,6 +833,13 @@ void smg_dpi_ecc_flip(unsigned int addr, int bit, int sure) {
   if (!sure) smg_ecc_row_found(D.st, addr);
 }
 
+int smg_dpi_ecc_note(int *quiet, int *cleared) {
+  if (!D.st) return 0;
+  *quiet = D.st->ecc.note_quiet;
+  *cleared = D.st->ecc.note_clr;
+  return D.st->ecc.note_rep;
+}
+
 int smg_dpi_ecc_stat_read(unsigned int *value) {
   if (!D.st || !D.st->ecc.stat_read) return 0;
   *value = D.st->ecc.stat_value;
@@ -871,7 +882,13 @@ void smg_dpi_ecc_dma_done(int epoch, int pend_ce, int pend_ue, int ce, int ce_ce
   e->pend_ue -= (uint32_t)pend_ue > e->pend_ue ? e->pend_ue : (uint32_t)pend_ue;
   int same = epoch == e->epoch;
   int was_set = e->ce_lo > 0 || e->ue_lo > 0;
+  int rep = e->note_rep, quiet = e->note_quiet, seen = e->note_seen;
+
+  // a DMA beat is reported at no cycle the testbench knows, so it leaves the notes of lines alone
   smg_ecc_event(D.st, ce, ce_certain && same, ue, same, 0, 0);
+  e->note_rep = rep;
+  e->note_quiet = quiet;
+  e->note_seen = seen;
   if ((ce || ue) && !was_set) e->addr_known = 0;
   if (ce) smg_ecc_row_found(D.st, row);
 }

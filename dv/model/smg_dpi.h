@@ -127,8 +127,14 @@ unsigned int smg_dpi_ecc_encode(unsigned int data);
    0 to 6; sure 0 when an access may meet the word as it changes, so its next CE may go unseen */
 void smg_dpi_ecc_flip(unsigned int addr, int bit, int sure);
 
-/* int smg_dpi_ecc_stat_read(output int unsigned value); 1 when the last line read ECCSTAT by MFS */
+/* int smg_dpi_ecc_stat_read(output int unsigned value); 1 when the last line read ECCSTAT by MFS, or
+   the last debug access read it */
 int smg_dpi_ecc_stat_read(unsigned int *value);
+
+/* int smg_dpi_ecc_note(output int quiet, output int cleared); of the last line or debug access, bit 0
+   CE and bit 1 UE: the classes it certainly reported (returned), those whose flag was surely clear
+   before its events, and those its write of ECCSTAT cleared */
+int smg_dpi_ecc_note(int *quiet, int *cleared);
 
 /* longint unsigned smg_dpi_ecc_mask(int unsigned addr); flipped bits as smg_dpi_ecc_flip numbers
    them, bit 63 set when a repair may have cleared a single flip */

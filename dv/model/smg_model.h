@@ -173,6 +173,13 @@ typedef struct {
   int inits;
   int stat_read;
   uint32_t stat_value;
+  /* what the last line or debug access did to each class (bit 0 CE, bit 1 UE), for the check of
+     ecc_ce_o and ecc_ue_o: events certainly reported, classes surely clear before them, classes
+     cleared by a write, and classes with any event */
+  int note_rep;
+  int note_quiet;
+  int note_clr;
+  int note_seen;
   char why[200];
 } smg_ecc_t;
 
@@ -274,6 +281,7 @@ void smg_ecc_ctl_write(smg_state_t *s, uint32_t old, uint32_t value);
 void smg_ecc_stat_write(smg_state_t *s, uint32_t value);
 int smg_ecc_stat_check(smg_state_t *s, uint32_t value);
 int smg_ecc_addr_check(smg_state_t *s, uint32_t value);
+void smg_ecc_note_clear(smg_state_t *s);
 
 /* fp32 */
 uint32_t smg_fp_fma(uint32_t a, uint32_t b, uint32_t c, int rm, unsigned *fl);

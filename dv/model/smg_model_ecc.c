@@ -98,17 +98,38 @@ void smg_ecc_row_found(smg_state_t *s, uint32_t addr) {
 
 static uint32_t sat_add(uint32_t a, uint32_t b, uint32_t max) { return a + b > max ? max : a + b; }
 
-static int flags_surely_clear(const smg_state_t *s) {
-  const smg_ecc_t *e = &s->ecc;
-  return !e->patrol_ce && !e->patrol_ue && e->ce_hi + e->pend_ce == 0 && e->ue_hi + e->pend_ue == 0;
-}
+static int ce_surely_clear(const smg_state_t *s) { return !s->ecc.patrol_ce && s->ecc.ce_hi + s->ecc.pend_ce == 0; }
+
+static int ue_surely_clear(const smg_state_t *s) { return !s->ecc.patrol_ue && s->ecc.ue_hi + s->ecc.pend_ue == 0; }
+
+static int flags_surely_clear(const smg_state_t *s) { return ce_surely_clear(s) && ue_surely_clear(s); }
 
 static int flags_surely_set(const smg_state_t *s) { return s->ecc.ce_lo > 0 || s->ecc.ue_lo > 0; }
+
+void smg_ecc_note_clear(smg_state_t *s) {
+  s->ecc.note_rep = 0;
+  s->ecc.note_quiet = 0;
+  s->ecc.note_clr = 0;
+  s->ecc.note_seen = 0;
+  s->ecc.stat_read = 0;
+}
+
+/* a class is quiet when its flag was surely clear before the first event of the line or access */
+static void note_event(smg_state_t *s, int ce, int ce_certain, int ue, int ue_certain) {
+  smg_ecc_t *e = &s->ecc;
+  int fresh = ((ce ? 1 : 0) | (ue ? 2 : 0)) & ~e->note_seen;
+  if ((fresh & 1) && ce_surely_clear(s)) e->note_quiet |= 1;
+  if ((fresh & 2) && ue_surely_clear(s)) e->note_quiet |= 2;
+  e->note_seen |= (ce ? 1 : 0) | (ue ? 2 : 0);
+  if (ce && ce_certain) e->note_rep |= 1;
+  if (ue && ue_certain) e->note_rep |= 2;
+}
 
 /* One access with a CE, a UE or both (certain or possible). addr and syn name the word it logs. */
 void smg_ecc_event(smg_state_t *s, int ce, int ce_certain, int ue, int ue_certain, uint32_t addr, uint8_t syn) {
   smg_ecc_t *e = &s->ecc;
   if (!ce && !ue) return;
+  note_event(s, ce, ce_certain, ue, ue_certain);
   if (flags_surely_clear(s) && (ue ? ue_certain : ce_certain)) {
     e->addr_known = 1;
     e->addr = (addr & 0x3FFFCu) | ((uint32_t)(syn & 0x7Fu) << 18) | (ue ? 0x80000000u : 0u);
@@ -162,6 +183,7 @@ void smg_ecc_stat_write(smg_state_t *s, uint32_t value) {
     e->patrol_ue = patrol_on(s);
   }
   if (value & 6u) e->epoch++;
+  e->note_clr |= (int)((value >> 1) & 3u);
 }
 
 /* an ECCSTAT value read by MFS or the debugger against the bounds; 0 when within them */

@@ -41,6 +41,7 @@ module smg_tb_apb
                 ));
     end
     model_checked++;
+    if (live) ecc_outputs_follow("the debugger");
     if (smg_dpi_ecc_ctl() != ecc_ctl_last) begin
       ecc_ctl_last   = smg_dpi_ecc_ctl();
       ecc_en_changed = cycle;

@@ -52,10 +52,8 @@ module smg_tb_monitor
     passed++;
   endfunction
 
-  // a sweep zeroes the data memory; ECCSTAT read by MFS shows the flags that drive ecc_ce_o and
-  // ecc_ue_o in the same cycle
+  // a sweep zeroes the data memory
   function automatic void ecc_after_record();
-    int unsigned stat;
     if (smg_dpi_ecc_inits() != ecc_inits_seen) begin
       ecc_inits_seen = smg_dpi_ecc_inits();
       shadow.delete();
@@ -65,10 +63,7 @@ module smg_tb_monitor
       ecc_ctl_last   = smg_dpi_ecc_ctl();
       ecc_en_changed = cycle;
     end
-    if (smg_dpi_ecc_stat_read(stat) != 0) begin
-      check(ecc_outputs === {stat[2], stat[1]}, $sformatf(
-            "ecc_ue_o, ecc_ce_o %b while ECCSTAT reads %08h", ecc_outputs, stat));
-    end
+    ecc_outputs_follow("the line at the record");
   endfunction
 
   function automatic void take(commit_rec_t rec);
@@ -157,7 +152,9 @@ module smg_tb_monitor
   endfunction
 
   always @(posedge clk_i) begin
+    if (!rst_ni) ecc_expects.delete();
     if (rst_ni && lockstep_on && !stop_request) begin
+      ecc_expects_check();
       if ($isunknown(rec_i.valid)) begin
         note_fail("commit record valid is unknown out of reset");
         stop_request = 1'b1;

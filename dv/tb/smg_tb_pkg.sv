@@ -98,6 +98,10 @@ package smg_tb_pkg;
   );
   import "DPI-C" function int smg_dpi_ecc_stat_check(input int unsigned value);
   import "DPI-C" function int smg_dpi_ecc_stat_read(output int unsigned value);
+  import "DPI-C" function int smg_dpi_ecc_note(
+    output int quiet,
+    output int cleared
+  );
 
   // directed programs write their marks and results here
   localparam word_t MARK_ADDR = 32'h0000_0080;
@@ -172,6 +176,7 @@ package smg_tb_pkg;
 
   // ecc_ue_o and ecc_ce_o of the core
   logic [1:0] ecc_outputs = '0;
+  bit ecc_outputs_on = 1'b0;
   int ecc_inits_seen = 0;
   bit dmem_swept = 1'b0;
   longint ecc_en_changed = -1000;
@@ -193,6 +198,98 @@ package smg_tb_pkg;
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else note_fail(what);
+  endfunction
+
+  // Levels of ecc_ce_o (bit 0) and ecc_ue_o (bit 1) due in later cycles. A rise is skipped for a
+  // class cleared in the cycle before it, because that clear acts after the event.
+  typedef struct {
+    longint at;
+    bit [1:0] mask;
+    bit [1:0] level;
+    bit unless_cleared;
+    string what;
+  } ecc_expect_t;
+
+  ecc_expect_t ecc_expects[$];
+  bit [1:0] ecc_clears[longint];
+  longint ecc_rises_checked = 0;
+  longint ecc_lows_checked = 0;
+
+  function automatic void ecc_expect(longint at, bit [1:0] mask, bit [1:0] level,
+                                     bit unless_cleared, string what);
+    ecc_expects.push_back('{at, mask, level, unless_cleared, what});
+  endfunction
+
+  // the levels of this cycle, sampled at its closing edge
+  function automatic void ecc_expects_check();
+    ecc_expect_t keep[$];
+    longint stale[$];
+    foreach (ecc_expects[i]) begin
+      ecc_expect_t x;
+      x = ecc_expects[i];
+      if (x.at > cycle) begin
+        keep.push_back(x);
+        continue;
+      end
+      if (x.at < cycle) continue;
+      for (int b = 0; b < 2; b++) begin
+        if (!x.mask[b]) continue;
+        if (x.unless_cleared && ecc_clears.exists(x.at - 1) && ecc_clears[x.at-1][b]) continue;
+        if (x.level[b]) ecc_rises_checked++;
+        else ecc_lows_checked++;
+        check(ecc_outputs[b] === x.level[b], $sformatf(
+              "%s is %b, expected %b: %s",
+              b ? "ecc_ue_o" : "ecc_ce_o",
+              ecc_outputs[b],
+              x.level[b],
+              x.what
+              ));
+      end
+    end
+    ecc_expects = keep;
+    foreach (ecc_clears[at]) if (at < cycle - 4) stale.push_back(at);
+    foreach (stale[i]) ecc_clears.delete(stale[i]);
+  endfunction
+
+  // What the model saw of the line or debug access that ended in this cycle (cycle R). An event
+  // raises its output in R + 2 and is not yet seen in R + 1 when its class was surely clear; a
+  // clear lowers it in R + 1. A read of ECCSTAT includes every event reported before R, which the
+  // outputs show in R + 1, and a clear flag in the read means the output is already low in R.
+  function automatic void ecc_outputs_follow(string source);
+    int quiet;
+    int cleared;
+    int reported;
+    int unsigned stat;
+    if (!ecc_outputs_on) return;
+    reported = smg_dpi_ecc_note(quiet, cleared);
+    if (cleared != 0) begin
+      ecc_clears[cycle] = ecc_clears.exists(cycle) ? ecc_clears[cycle] | 2'(cleared) : 2'(cleared);
+      ecc_expect(cycle + 1, 2'(cleared), 2'b00, 1'b0, $sformatf(
+                 "in the cycle after a clear by %s in cycle %0d", source, cycle));
+    end
+    if ((reported & quiet) != 0) begin
+      ecc_expect(cycle + 1, 2'(reported & quiet), 2'b00, 1'b0, $sformatf(
+                 "in the cycle after an event reported by %s in cycle %0d", source, cycle));
+    end
+    if (reported != 0) begin
+      ecc_expect(cycle + 2, 2'(reported), 2'b11, 1'b1, $sformatf(
+                 "two cycles after an event reported by %s in cycle %0d", source, cycle));
+    end
+    if (smg_dpi_ecc_stat_read(stat) != 0) begin
+      ecc_expect(cycle + 1, 2'b11 & ~2'(cleared), stat[2:1], 1'b0, $sformatf(
+                 "in the cycle after %s read ECCSTAT %08h in cycle %0d", source, stat, cycle));
+      for (int b = 0; b < 2; b++) begin
+        if (stat[1+b]) continue;
+        ecc_lows_checked++;
+        check(ecc_outputs[b] === 1'b0, $sformatf(
+              "%s is %b while %s reads ECCSTAT %08h",
+              b ? "ecc_ue_o" : "ecc_ce_o",
+              ecc_outputs[b],
+              source,
+              stat
+              ));
+      end
+    end
   endfunction
 
   function automatic byte unsigned dmem_expected(int unsigned addr);

@@ -67,6 +67,7 @@ module tb_top
   );
 
   always_comb ecc_outputs = {ecc_ue, ecc_ce};
+  initial ecc_outputs_on = 1'b1;
 
   bind smg_commit smg_tb_monitor u_mon (
       .clk_i (clk_i),
