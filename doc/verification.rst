@@ -264,6 +264,16 @@ fails the build, so that the list is kept to the tests that fail.
        and EN changed while loads and DMA run; ECCSTAT and ECCADDR read by
        MFS and the debugger against the model's bounds, and ``ecc_ce_o`` and
        ``ecc_ue_o`` to the cycle (see Error outputs)
+   * - tb-case-ecc_mfs_after_load
+     - the line right after a load that corrected a word: an MFS of ECCSTAT
+       that sees the CE, an MFS of ECCADDR that sees its word, and an MTS
+       that clears CE ahead of an MFS that reads it clear, each load in a
+       row of its own and each of these lines committed in the cycle after
+       its load; a CE and a UE debug read and a clear by the debugger while
+       halted; a second CE load while CE is set, cleared in the next line,
+       after which ECCADDR keeps the first load's word. The case fails
+       unless at least five rises and ten low levels of the outputs were
+       checked to the cycle
    * - tb-case-ecc_patrol_fir, tb-case-ecc_repair_race,
        tb-case-ecc_init_dma, tb-case-ecc_init_repair,
        tb-case-ecc_reset_repair, tb-case-ecc_reset_sweep

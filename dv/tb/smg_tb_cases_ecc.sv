@@ -16,6 +16,7 @@ module smg_tb_cases_ecc
   localparam word_t DebugRow = 32'h0000_9000;
   localparam word_t ToggleRow = 32'h0000_A000;
   localparam word_t DmaRow = 32'h0003_0100;
+  localparam word_t NextRow = 32'h0000_B000;
 
   // flip numbering of ecc_flip: check bit j is 32 + j
   localparam int Check = 32;
@@ -235,6 +236,81 @@ module smg_tb_cases_ecc
     check(tb_top.u_dma.beats_checked > 0, "DMA ran while EN changed");
   endtask
 
+  // The line after each load that corrects a word reads or clears the flags, and the debugger
+  // reads and clears them while halted. The outputs are held to the cycle by the checks of the
+  // monitor and the APB driver; this case makes sure those checks ran, and that each line after
+  // such a load committed in the cycle after it.
+
+  longint load_reports [$];
+  longint record_cycles[$];
+
+  task automatic watch_reports();
+    forever begin
+      int quiet;
+      int cleared;
+      @(rec_event);
+      record_cycles.push_back(last_rec.cycle);
+      if (smg_dpi_ecc_note(quiet, cleared) & 1) load_reports.push_back(last_rec.cycle);
+    end
+  endtask
+
+  function automatic bit recorded(longint at);
+    foreach (record_cycles[i]) if (record_cycles[i] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic run_mfs_after_load();
+    bit ok;
+    bit err;
+    word_t value;
+    longint rises;
+    longint lows;
+    wait_mark(1, 4000, ok);
+    if (!ok) return;
+    tb_top.ecc_flip(NextRow + 32'h004, 5);
+    tb_top.ecc_flip(NextRow + 32'h048, Check + 3);
+    tb_top.ecc_flip(NextRow + 32'h08C, 20);
+    tb_top.ecc_flip(NextRow + 32'h100, 11);
+    tb_top.ecc_flip(NextRow + 32'h144, 25);
+    rises = ecc_rises_checked;
+    lows  = ecc_lows_checked;
+    fork
+      watch_reports();
+    join_none
+
+    wait_mark(2, 4000, ok);
+    if (!ok) return;
+    halt();
+    tb_top.ecc_flip(NextRow + 32'h0D0, 7);
+    flip2(NextRow + 32'h0F4, 2, 3);
+    tb_top.u_apb.mem_read_checked(NextRow + 32'h0D0, value, err);
+    check(!err && value == dmem_expected_word(NextRow + 32'h0D0), $sformatf(
+          "debug read of a CE word gives %08h, PSLVERR %0b", value, err));
+    tb_top.u_apb.mem_read_checked(NextRow + 32'h0F4, value, err);
+    check(err, "debug read of a UE word answers PSLVERR");
+    tb_top.u_apb.reg_read(DREG_SYS, SR_ECCSTAT, value);
+    check(value[2:1] == 2'b11, $sformatf("ECCSTAT %08h after a CE and a UE debug read", value));
+    tb_top.u_apb.reg_write(DREG_SYS, SR_ECCSTAT, 32'h6);
+    tb_top.u_apb.reg_read(DREG_SYS, SR_ECCSTAT, value);
+    check(value[2:1] == 2'b00, $sformatf("ECCSTAT %08h after the debugger cleared it", value));
+    resume();
+
+    wait_mark(3, 4000, ok);
+    if (!ok) return;
+    check(load_reports.size() == 5, $sformatf(
+          "%0d lines reported a CE, expected the five loads", load_reports.size()));
+    foreach (load_reports[i]) begin
+      check(recorded(load_reports[i] + 1), $sformatf(
+            "the line after the load of cycle %0d commits in the next cycle", load_reports[i]));
+    end
+    rises = ecc_rises_checked - rises;
+    lows  = ecc_lows_checked - lows;
+    $display("%s: %0d rises and %0d low levels of ecc_ce_o and ecc_ue_o checked to the cycle",
+             test_name, rises, lows);
+    check(rises >= 5 && lows >= 10, $sformatf(
+          "%0d rises and %0d low levels checked, expected at least 5 and 10", rises, lows));
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "";
@@ -248,6 +324,7 @@ module smg_tb_cases_ecc
       "case_ecc_dma_read": run_dma_read();
       "case_ecc_dma_partial": run_dma_partial();
       "case_ecc_en_toggle": run_en_toggle();
+      "case_ecc_mfs_after_load": run_mfs_after_load();
       default: ;
     endcase
   end

@@ -776,6 +776,7 @@ static const case_entry_t cases[] = {
   {"case_ecc_dma_read", case_ecc_dma},
   {"case_ecc_dma_partial", case_ecc_dma},
   {"case_ecc_en_toggle", case_ecc_en_toggle},
+  {"case_ecc_mfs_after_load", case_ecc_mfs_after_load},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */

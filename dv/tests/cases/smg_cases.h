@@ -69,6 +69,7 @@ void case_ecc_debug_read(case_t *c);
 void case_ecc_debug_write(case_t *c);
 void case_ecc_dma(case_t *c);
 void case_ecc_en_toggle(case_t *c);
+void case_ecc_mfs_after_load(case_t *c);
 
 /* half-precision cases of smg_cases_hfp.c */
 void case_hfp_fp_exc(case_t *c);

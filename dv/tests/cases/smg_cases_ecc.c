@@ -13,6 +13,7 @@
 #define STORE_ROW 0x8000u
 #define DEBUG_ROW 0x9000u
 #define TOGGLE_ROW 0xA000u
+#define NEXT_ROW 0xB000u
 
 #define CTL_ON 0x801u
 #define CTL_OFF 0x800u
@@ -212,4 +213,51 @@ void case_ecc_en_toggle(case_t *c) {
   smg_bind_last(p, end);
   read_stat(p, 5, 6);
   mark(p, 2);
+}
+
+/* The line right after a load that corrected a word reads ECCSTAT, reads ECCADDR, or clears CE; each
+   load uses a row of its own, so that no repair of an earlier row meets its word. The testbench then
+   reads and clears the flags through the debugger, and the last pair of loads has CE set by the
+   first when the second reports, with the clear in the line after the second. */
+void case_ecc_mfs_after_load(case_t *c) {
+  smg_prog_t *p = c->p;
+  line_const(p, SMG_J, 1, NEXT_ROW + 0x004u);
+  line_const(p, SMG_J, 2, NEXT_ROW + 0x048u);
+  line_const(p, SMG_J, 3, NEXT_ROW + 0x08Cu);
+  line_const(p, SMG_J, 4, NEXT_ROW + 0x100u);
+  line_const(p, SMG_J, 7, NEXT_ROW + 0x144u);
+  line_const(p, SMG_J, 9, 2u);
+  line_const(p, SMG_J, 10, 6u);
+  set_sysreg(p, SMG_SR_ECCCTL, CTL_ON);
+  mark_pause(p, 1);
+
+  // ECCSTAT in the next line
+  smg_line1(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 0, 1, SMG_AM_OFF, 0));
+  smg_line1(p, smg_e_mfs(5, SMG_SR_ECCSTAT));
+  smg_line1(p, smg_e_mfs(6, SMG_SR_ECCADDR));
+  smg_line1(p, smg_e_mts(SMG_SR_ECCSTAT, 10));
+  nops(p, 4);
+
+  // ECCADDR in the next line
+  smg_line1(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 1, 2, SMG_AM_OFF, 0));
+  smg_line1(p, smg_e_mfs(6, SMG_SR_ECCADDR));
+  smg_line1(p, smg_e_mfs(5, SMG_SR_ECCSTAT));
+  smg_line1(p, smg_e_mts(SMG_SR_ECCSTAT, 10));
+  nops(p, 4);
+
+  // CE cleared in the next line, then both read
+  smg_line1(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 2, 3, SMG_AM_OFF, 0));
+  smg_line1(p, smg_e_mts(SMG_SR_ECCSTAT, 9));
+  read_stat(p, 5, 6);
+  mark(p, 2);
+  pause(p, 400);
+  read_stat(p, 5, 6);
+
+  // ECCADDR keeps the first load's word: the second reports while CE is set
+  smg_line1(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 3, 4, SMG_AM_OFF, 0));
+  nops(p, 4);
+  smg_line1(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 4, 7, SMG_AM_OFF, 0));
+  smg_line1(p, smg_e_mts(SMG_SR_ECCSTAT, 9));
+  read_stat(p, 5, 6);
+  mark(p, 3);
 }
