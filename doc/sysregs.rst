@@ -194,8 +194,8 @@ ECCSTAT and ECCADDR are written by the errors that reads find. An error
 event sets the CE or UE flag of its class and adds to the count of that
 class, which stays at 0xFF (UECNT) or 0xFFFF (CECNT) once it gets there.
 Writing 1 to CE clears CE and CECNT, and writing 1 to UE clears UE and
-UECNT. An event of a class in the cycle of such a write wins: the flag stays
-set and the count restarts from the events of that cycle. Writes to
+UECNT. An event of a class reported in the cycle of such a write wins: the
+flag reads as set and the count restarts from the events of that cycle. Writes to
 INIT_BUSY and to the counts are ignored. INIT_BUSY reads 1 while a sweep is
 pending or running.
 
@@ -206,6 +206,7 @@ bit 31 is clear for a CE. The choice of the logged word is given in
 :doc:`memory`.
 
 The core outputs ``ecc_ce_o`` and ``ecc_ue_o`` are high while CE and UE are
-set, from two cycles after the event that sets them (:doc:`memory`). ``rst_ni`` returns the three registers to their reset values, and
+set, from the cycle after the report of the event that sets them
+(:doc:`memory`). ``rst_ni`` returns the three registers to their reset values, and
 ``dbg_rst_ni`` leaves them as they are. The debugger reads and writes them
 as system registers.
