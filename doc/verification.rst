@@ -274,7 +274,8 @@ fails the build, so that the list is kept to the tests that fail.
        halted; a second CE load while CE is set, cleared in the next line,
        after which ECCADDR keeps the first load's word. The case fails
        unless at least five rises and ten low levels of the outputs were
-       checked to the cycle
+       checked to the cycle, and the outputs compared with all seven reads
+       of ECCSTAT
    * - tb-case-ecc_patrol_fir, tb-case-ecc_repair_race,
        tb-case-ecc_init_dma, tb-case-ecc_init_repair,
        tb-case-ecc_reset_repair, tb-case-ecc_reset_sweep
@@ -418,14 +419,17 @@ Error outputs
 -------------
 
 The testbench holds ``ecc_ce_o`` and ``ecc_ue_o`` to the cycle wherever it
-knows the cycle of a report or a clear. It samples them at the clock edge
-that closes each cycle. For every committed line and every debug access the
-model tells it which classes the line or access certainly reported, which of
-those were surely clear before, and which its write of ECCSTAT cleared. The
-checks below follow from the rules of :doc:`memory`. Reports of DMA beats,
-merges and patrol reads come at cycles that the testbench does not see, so
-they are left to the model's bounds, and a class that one of them may have
-set is not taken as clear.
+knows the cycle of a report, a clear or a read of ECCSTAT. It samples them
+at the clock edge that closes each cycle and judges each expected level two
+cycles later, once a clear that acts in that cycle is known. For every
+committed line and every debug access the model tells it which classes the
+line or access certainly reported, which of those were surely clear before,
+which its write of ECCSTAT cleared, and the ECCSTAT value that it read. The
+checks below follow from the rules of :doc:`memory`. Cycles are labelled as
+the commit record and the APB port give them. A line reports, reads and
+writes in the cycle of its record. A debug read reports in the cycle of its
+APB answer, and the debugger reads and writes a register in the cycle
+before its answer.
 
 .. list-table::
    :header-rows: 1
@@ -433,17 +437,21 @@ set is not taken as clear.
 
    * - Known event
      - Check
-   * - CE or UE of a load, reported in the cycle of its record (R), or of a
-       debug read, reported in the cycle of its APB answer (R)
-     - the output low in R + 1 when its class was surely clear, and high in
-       R + 2 unless a clear of the class falls in R + 1
-   * - a clear by MTS, in the cycle of its record (W), or by the debugger,
-       in the cycle of its APB answer (W)
-     - the output of each class cleared low in W + 1
-   * - ECCSTAT read by MFS or by the debugger in cycle M
-     - both outputs in M + 1 equal to the flags read, less any flag that
-       the same line clears; an output whose flag reads clear is already
-       low in M
+   * - CE or UE of a load or a debug read, reported in cycle R
+     - the output low in R when its class was surely clear before, and high
+       in R + 1 unless a clear of the class acts in R + 1
+   * - a clear by MTS or by the debugger, acting in cycle W
+     - the output of each class cleared low in W
+   * - ECCSTAT read by MFS or by the debugger, acting in cycle M
+     - both outputs in M equal to the flags read, less any flag that the
+       same line clears
+
+Reports of DMA beats, merges and patrol reads come at cycles that the
+testbench does not see, so they are left to the model's bounds, and a class
+that one of them may have set is not taken as clear. They are seen at the
+ports only through the comparison with each read of ECCSTAT. Levels due in
+the last two cycles of a run are not judged. Each test that checks the
+outputs prints the numbers of high and low levels and of reads compared.
 
 Interrupt latency
 -----------------

@@ -41,7 +41,9 @@ module smg_tb_apb
                 ));
     end
     model_checked++;
-    if (live) ecc_outputs_follow("the debugger");
+
+    // the debugger reads and writes a register in the cycle before its answer
+    if (live) ecc_outputs_follow("the debugger", cycle - 1);
     if (smg_dpi_ecc_ctl() != ecc_ctl_last) begin
       ecc_ctl_last   = smg_dpi_ecc_ctl();
       ecc_en_changed = cycle;

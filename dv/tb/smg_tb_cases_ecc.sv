@@ -238,8 +238,9 @@ module smg_tb_cases_ecc
 
   // The line after each load that corrects a word reads or clears the flags, and the debugger
   // reads and clears them while halted. The outputs are held to the cycle by the checks of the
-  // monitor and the APB driver; this case makes sure those checks ran, and that each line after
-  // such a load committed in the cycle after it.
+  // monitor and the APB driver; this case makes sure those checks ran, that every read of ECCSTAT
+  // was compared with the outputs, and that each line after such a load committed in the cycle
+  // after it.
 
   longint load_reports [$];
   longint record_cycles[$];
@@ -265,6 +266,7 @@ module smg_tb_cases_ecc
     word_t value;
     longint rises;
     longint lows;
+    longint reads;
     wait_mark(1, 4000, ok);
     if (!ok) return;
     tb_top.ecc_flip(NextRow + 32'h004, 5);
@@ -274,6 +276,7 @@ module smg_tb_cases_ecc
     tb_top.ecc_flip(NextRow + 32'h144, 25);
     rises = ecc_rises_checked;
     lows  = ecc_lows_checked;
+    reads = ecc_reads_checked;
     fork
       watch_reports();
     join_none
@@ -297,6 +300,9 @@ module smg_tb_cases_ecc
 
     wait_mark(3, 4000, ok);
     if (!ok) return;
+
+    // the levels are judged two cycles late
+    repeat (4) @(posedge clk_i);
     check(load_reports.size() == 5, $sformatf(
           "%0d lines reported a CE, expected the five loads", load_reports.size()));
     foreach (load_reports[i]) begin
@@ -305,10 +311,14 @@ module smg_tb_cases_ecc
     end
     rises = ecc_rises_checked - rises;
     lows  = ecc_lows_checked - lows;
+    reads = ecc_reads_checked - reads;
     $display("%s: %0d rises and %0d low levels of ecc_ce_o and ecc_ue_o checked to the cycle",
              test_name, rises, lows);
+    $display("%s: %0d reads of ECCSTAT compared with the outputs", test_name, reads);
     check(rises >= 5 && lows >= 10, $sformatf(
           "%0d rises and %0d low levels checked, expected at least 5 and 10", rises, lows));
+    check(reads == 7, $sformatf(
+          "%0d reads of ECCSTAT compared, expected 5 by MFS and 2 by the debugger", reads));
   endtask
 
   initial begin

@@ -63,7 +63,7 @@ module smg_tb_monitor
       ecc_ctl_last   = smg_dpi_ecc_ctl();
       ecc_en_changed = cycle;
     end
-    ecc_outputs_follow("the line at the record");
+    ecc_outputs_follow("the line at the record", cycle);
   endfunction
 
   function automatic void take(commit_rec_t rec);
@@ -152,7 +152,8 @@ module smg_tb_monitor
   endfunction
 
   always @(posedge clk_i) begin
-    if (!rst_ni) ecc_expects.delete();
+    if (!rst_ni) ecc_history_reset();
+    else ecc_sample();
     if (rst_ni && lockstep_on && !stop_request) begin
       ecc_expects_check();
       if ($isunknown(rec_i.valid)) begin

@@ -200,62 +200,83 @@ package smg_tb_pkg;
     else note_fail(what);
   endfunction
 
-  // Levels of ecc_ce_o (bit 0) and ecc_ue_o (bit 1) due in later cycles. A rise is skipped for a
-  // class cleared in the cycle before it, because that clear acts after the event.
+  // Levels of ecc_ce_o (bit 0) and ecc_ue_o (bit 1) expected in given cycles, judged against the
+  // levels sampled in those cycles. Each is judged two cycles late, because a clear that acts in
+  // its cycle may be heard only a cycle later (the debugger's), and such a clear hides a rise.
   typedef struct {
     longint at;
     bit [1:0] mask;
     bit [1:0] level;
     bit unless_cleared;
+    bit read;
     string what;
   } ecc_expect_t;
 
   ecc_expect_t ecc_expects[$];
+  logic [1:0] ecc_levels[longint];
   bit [1:0] ecc_clears[longint];
   longint ecc_rises_checked = 0;
   longint ecc_lows_checked = 0;
+  longint ecc_reads_checked = 0;
 
   function automatic void ecc_expect(longint at, bit [1:0] mask, bit [1:0] level,
-                                     bit unless_cleared, string what);
-    ecc_expects.push_back('{at, mask, level, unless_cleared, what});
+                                     bit unless_cleared, string what, bit read = 1'b0);
+    ecc_expects.push_back('{at, mask, level, unless_cleared, read, what});
   endfunction
 
   // the levels of this cycle, sampled at its closing edge
+  function automatic void ecc_sample();
+    if (ecc_outputs_on) ecc_levels[cycle] = ecc_outputs;
+  endfunction
+
   function automatic void ecc_expects_check();
     ecc_expect_t keep[$];
     longint stale[$];
     foreach (ecc_expects[i]) begin
       ecc_expect_t x;
       x = ecc_expects[i];
-      if (x.at > cycle) begin
+      if (x.at > cycle - 2) begin
         keep.push_back(x);
         continue;
       end
-      if (x.at < cycle) continue;
+
+      // no sample while the core was in reset
+      if (!ecc_levels.exists(x.at)) continue;
+      if (x.read) ecc_reads_checked++;
       for (int b = 0; b < 2; b++) begin
         if (!x.mask[b]) continue;
-        if (x.unless_cleared && ecc_clears.exists(x.at - 1) && ecc_clears[x.at-1][b]) continue;
+        if (x.unless_cleared && ecc_clears.exists(x.at) && ecc_clears[x.at][b]) continue;
         if (x.level[b]) ecc_rises_checked++;
         else ecc_lows_checked++;
-        check(ecc_outputs[b] === x.level[b], $sformatf(
-              "%s is %b, expected %b: %s",
+        check(ecc_levels[x.at][b] === x.level[b], $sformatf(
+              "%s is %b in cycle %0d, expected %b: %s",
               b ? "ecc_ue_o" : "ecc_ce_o",
-              ecc_outputs[b],
+              ecc_levels[x.at][b],
+              x.at,
               x.level[b],
               x.what
               ));
       end
     end
     ecc_expects = keep;
-    foreach (ecc_clears[at]) if (at < cycle - 4) stale.push_back(at);
+
+    // history
+    foreach (ecc_levels[at]) if (at < cycle - 8) stale.push_back(at);
+    foreach (stale[i]) ecc_levels.delete(stale[i]);
+    stale.delete();
+    foreach (ecc_clears[at]) if (at < cycle - 8) stale.push_back(at);
     foreach (stale[i]) ecc_clears.delete(stale[i]);
   endfunction
 
-  // What the model saw of the line or debug access that ended in this cycle (cycle R). An event
-  // raises its output in R + 2 and is not yet seen in R + 1 when its class was surely clear; a
-  // clear lowers it in R + 1. A read of ECCSTAT includes every event reported before R, which the
-  // outputs show in R + 1, and a clear flag in the read means the output is already low in R.
-  function automatic void ecc_outputs_follow(string source);
+  function automatic void ecc_history_reset();
+    ecc_expects.delete();
+    ecc_levels.delete();
+    ecc_clears.delete();
+  endfunction
+
+  // The line or debug access that ended in this cycle reported its events here, and read or wrote
+  // ECCSTAT in cycle acted. A read is not compared with a flag that the same line clears.
+  function automatic void ecc_outputs_follow(string source, longint acted);
     int quiet;
     int cleared;
     int reported;
@@ -263,32 +284,20 @@ package smg_tb_pkg;
     if (!ecc_outputs_on) return;
     reported = smg_dpi_ecc_note(quiet, cleared);
     if (cleared != 0) begin
-      ecc_clears[cycle] = ecc_clears.exists(cycle) ? ecc_clears[cycle] | 2'(cleared) : 2'(cleared);
-      ecc_expect(cycle + 1, 2'(cleared), 2'b00, 1'b0, $sformatf(
-                 "in the cycle after a clear by %s in cycle %0d", source, cycle));
+      ecc_clears[acted] = ecc_clears.exists(acted) ? ecc_clears[acted] | 2'(cleared) : 2'(cleared);
+      ecc_expect(acted, 2'(cleared), 2'b00, 1'b0, {"in the cycle of a clear by ", source});
     end
     if ((reported & quiet) != 0) begin
-      ecc_expect(cycle + 1, 2'(reported & quiet), 2'b00, 1'b0, $sformatf(
-                 "in the cycle after an event reported by %s in cycle %0d", source, cycle));
+      ecc_expect(cycle, 2'(reported & quiet), 2'b00, 1'b0, $sformatf(
+                 "in the cycle of an event reported by %s while its class was clear", source));
     end
     if (reported != 0) begin
-      ecc_expect(cycle + 2, 2'(reported), 2'b11, 1'b1, $sformatf(
-                 "two cycles after an event reported by %s in cycle %0d", source, cycle));
+      ecc_expect(cycle + 1, 2'(reported), 2'b11, 1'b1, $sformatf(
+                 "in the cycle after an event reported by %s in cycle %0d", source, cycle));
     end
-    if (smg_dpi_ecc_stat_read(stat) != 0) begin
-      ecc_expect(cycle + 1, 2'b11 & ~2'(cleared), stat[2:1], 1'b0, $sformatf(
-                 "in the cycle after %s read ECCSTAT %08h in cycle %0d", source, stat, cycle));
-      for (int b = 0; b < 2; b++) begin
-        if (stat[1+b]) continue;
-        ecc_lows_checked++;
-        check(ecc_outputs[b] === 1'b0, $sformatf(
-              "%s is %b while %s reads ECCSTAT %08h",
-              b ? "ecc_ue_o" : "ecc_ce_o",
-              ecc_outputs[b],
-              source,
-              stat
-              ));
-      end
+    if (smg_dpi_ecc_stat_read(stat) != 0 && (2'b11 & ~2'(cleared)) != 0) begin
+      ecc_expect(acted, 2'b11 & ~2'(cleared), stat[2:1], 1'b0, $sformatf(
+                 "in the cycle in which %s read ECCSTAT %08h", source, stat), 1'b1);
     end
   endfunction
 

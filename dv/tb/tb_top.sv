@@ -286,6 +286,11 @@ module tb_top
         "%s: DMA %0d reads, %0d writes, %0d beats checked, %0d error responses; AXI master %0d reads, %0d writes, %0d error responses",
         test_name, u_dma.reads_done, u_dma.writes_done, u_dma.beats_checked, u_dma.errors_seen,
         u_axi_mem.reads_done, u_axi_mem.writes_done, u_axi_mem.errors_sent);
+    if (ecc_rises_checked + ecc_lows_checked > 0) begin
+      $display(
+          "%s: ecc_ce_o and ecc_ue_o checked to the cycle, %0d high, %0d low, %0d reads of ECCSTAT",
+          test_name, ecc_rises_checked, ecc_lows_checked, ecc_reads_checked);
+    end
     if (failed == 0) $display("%s PASS", test_name);
     else $display("%s FAIL", test_name);
     $display("%0d passed, %0d failed", passed, failed);
