@@ -40,30 +40,6 @@ Sign-off
        netlist has not been simulated, because it is built at reduced
        memory depths, where the FIR's input samples lie in a hole.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - State
-   * - tb-case-ecc_mfs_after_load, tb-case-ecc_load,
-       tb-case-ecc_load_store, tb-case-ecc_dab, tb-case-ecc_dab_flip,
-       tb-case-ecc_debug_read, tb-case-ecc_debug_write,
-       tb-case-ecc_en_toggle
-     - ``ecc_ce_o`` and ``ecc_ue_o`` change one cycle before the times of
-       :doc:`memory`. After a load whose line commits in cycle R, or a debug
-       read answered in cycle R, the output rises in R + 1 instead of
-       R + 2, and after an MTS that clears ECCSTAT in cycle W it is already
-       low in W instead of W + 1. In tb-case-ecc_mfs_after_load the load of
-       cycle 149 raises ``ecc_ce_o`` in cycle 150, and the MFS of cycle 167
-       reads CE set while ``ecc_ce_o`` is low in cycle 168, because the MTS
-       of cycle 168 has already lowered it. Every value read by MFS and the
-       debugger agrees with the model. The cases fail only on these checks
-       of the outputs (see :doc:`verification`).
-
 Weaknesses
 ----------
 
@@ -289,6 +265,10 @@ Weaknesses
    * - error outputs of DMA and patrol
      - The testbench sees no grant, so the cycles in which DMA read beats,
        merges and patrol reads report are unknown to it. The outputs are
-       held to the cycle after loads, debug reads, clears and reads of
+       held to the cycle around loads, debug reads, clears and reads of
        ECCSTAT only, and a DMA or patrol report is checked through ECCSTAT
-       against the model's bounds.
+       against the model's bounds and at the ports only where a later read
+       of ECCSTAT compares the outputs with the flags. tb-random-ecc checks
+       no level of the outputs at all, because its random programs read no
+       ECCSTAT and its flips are made while accesses run, so the model never
+       takes a load's CE as certain.

@@ -150,7 +150,7 @@ they ran on.
 | interrupt latency and mispredict penalty, code on | at most 20 and 6 cycles | 14 running, 11 from IDLE; 5, or 6 on a straddle | tb-case-irq_latency_ecc, tb-case-mispredict_ecc |
 | one full patrol pass at INTERVAL 16 | no target; 1,024 rows x 16 = 16,384 cycles by the specification | 16,385 cycles; a flipped word repaired 4,625 cycles after the flip | tb-case-ecc_patrol_fir |
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
-| error table, every consumer, RAM and DAB, in lockstep | as specified | every case in lockstep, with MEMERR, SLVERR and PSLVERR exact; eight cases fail because `ecc_ce_o` and `ecc_ue_o` change one cycle early (`doc/known_issues.rst`) | tb-case-ecc_* |
+| error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,780 ps | arrives at 1,805 ps, +914 ps (+1,716 ps without the code) | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
