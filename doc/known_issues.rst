@@ -289,3 +289,13 @@ Weaknesses
        points out. The scrub unit's lines are counted from its unit tests,
        and each scrub case checks the condition of its cover point in
        ``make test``, where the simulator counts no cover points.
+   * - error outputs of DMA and patrol
+     - The testbench sees no grant, so the cycles in which DMA read beats,
+       merges and patrol reads report are unknown to it. The outputs are
+       held to the cycle around loads, debug reads, clears and reads of
+       ECCSTAT only, and a DMA or patrol report is checked through ECCSTAT
+       against the model's bounds and at the ports only where a later read
+       of ECCSTAT compares the outputs with the flags. tb-random-ecc checks
+       no level of the outputs at all, because its random programs read no
+       ECCSTAT and its flips are made while accesses run, so the model never
+       takes a load's CE as certain.

@@ -264,7 +264,18 @@ fails the build, so that the list is kept to the tests that fail.
        beat), DMA partial writes over CE and UE words (word kept, B SLVERR),
        and EN changed while loads and DMA run; ECCSTAT and ECCADDR read by
        MFS and the debugger against the model's bounds, and ``ecc_ce_o`` and
-       ``ecc_ue_o`` against the flags
+       ``ecc_ue_o`` to the cycle (see Error outputs)
+   * - tb-case-ecc_mfs_after_load
+     - the line right after a load that corrected a word: an MFS of ECCSTAT
+       that sees the CE, an MFS of ECCADDR that sees its word, and an MTS
+       that clears CE ahead of an MFS that reads it clear, each load in a
+       row of its own and each of these lines committed in the cycle after
+       its load; a CE and a UE debug read and a clear by the debugger while
+       halted; a second CE load while CE is set, cleared in the next line,
+       after which ECCADDR keeps the first load's word. The case fails
+       unless at least five rises and ten low levels of the outputs were
+       checked to the cycle, and the outputs compared with all seven reads
+       of ECCSTAT
    * - tb-case-ecc_patrol_fir, tb-case-ecc_repair_race,
        tb-case-ecc_init_dma, tb-case-ecc_init_repair,
        tb-case-ecc_reset_repair, tb-case-ecc_reset_sweep
@@ -403,6 +414,44 @@ the same set that is never taken, and requires ten passes after the
 allocations to run without a redirect. The wrapper's rows run against
 test-ram, which runs every shape of the wrapper on both builds. ``make
 model`` runs the ordering models of :doc:`ordering_model`.
+
+Error outputs
+-------------
+
+The testbench holds ``ecc_ce_o`` and ``ecc_ue_o`` to the cycle wherever it
+knows the cycle of a report, a clear or a read of ECCSTAT. It samples them
+at the clock edge that closes each cycle and judges each expected level two
+cycles later, once a clear that acts in that cycle is known. For every
+committed line and every debug access the model tells it which classes the
+line or access certainly reported, which of those were surely clear before,
+which its write of ECCSTAT cleared, and the ECCSTAT value that it read. The
+checks below follow from the rules of :doc:`memory`. Cycles are labelled as
+the commit record and the APB port give them. A line reports, reads and
+writes in the cycle of its record. A debug read reports in the cycle of its
+APB answer, and the debugger reads and writes a register in the cycle
+before its answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Known event
+     - Check
+   * - CE or UE of a load or a debug read, reported in cycle R
+     - the output low in R when its class was surely clear before, and high
+       in R + 1 unless a clear of the class acts in R + 1
+   * - a clear by MTS or by the debugger, acting in cycle W
+     - the output of each class cleared low in W
+   * - ECCSTAT read by MFS or by the debugger, acting in cycle M
+     - both outputs in M equal to the flags read, less any flag that the
+       same line clears
+
+Reports of DMA beats, merges and patrol reads come at cycles that the
+testbench does not see, so they are left to the model's bounds, and a class
+that one of them may have set is not taken as clear. They are seen at the
+ports only through the comparison with each read of ECCSTAT. Levels due in
+the last two cycles of a run are not judged. Each test that checks the
+outputs prints the numbers of high and low levels and of reads compared.
 
 Four-block build
 ----------------
