@@ -9,10 +9,15 @@ include tools/synth.mk
 include tools/gate.mk
 
 RTL_BUILDS := full nofpu noicache min
-# shell snippet: file list of build $$b
-FLIST = f=rtl/smg_core.f; [ $$b = full ] || f=rtl/smg_core_$$b.f
+core_flist = rtl/smg_core$(if $(filter full,$(1)),,_$(1)).f
 
-.PHONY: all ci lint lint-verilator lint-synthesis lint-slang elab test model format clean
+LINT_VERILATOR := $(addprefix lint-verilator-,$(RTL_BUILDS))
+LINT_SYNTHESIS := $(addprefix lint-synthesis-,$(RTL_BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(RTL_BUILDS))
+ELAB_BUILDS := $(addprefix elab-,$(RTL_BUILDS))
+
+.PHONY: all ci lint lint-verilator lint-synthesis lint-slang elab test model format clean \
+  $(LINT_VERILATOR) $(LINT_SYNTHESIS) $(LINT_SLANG) $(ELAB_BUILDS)
 
 all: lint elab test
 
@@ -23,34 +28,31 @@ ci: lint elab test formal formal-sim mutants coverage
 
 # lint: Verilator -Wall and slang on every shipped build
 lint: lint-verilator lint-synthesis lint-slang
+lint-verilator: $(LINT_VERILATOR)
+lint-synthesis: $(LINT_SYNTHESIS)
+lint-slang: $(LINT_SLANG)
 
-lint-verilator:
-	@set -e; for b in $(RTL_BUILDS); do \
-	  echo "lint (verilator) $$b"; $(FLIST); \
-	  verilator --lint-only -Wall --top-module smg_core lint/verilator.vlt -F $$f; \
-	done
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "lint (verilator) $*"
+	@verilator --lint-only -Wall --top-module smg_core lint/verilator.vlt -F $(call core_flist,$*)
 
 # the synthesis view has no assertions, so a signal kept for the testbench shows up unread
-lint-synthesis:
-	@set -e; for b in $(RTL_BUILDS); do \
-	  echo "lint (verilator, synthesis view) $$b"; $(FLIST); \
-	  verilator --lint-only -Wall -DSYNTHESIS --top-module smg_core lint/verilator.vlt -F $$f; \
-	done
+$(LINT_SYNTHESIS): lint-synthesis-%:
+	@echo "lint (verilator, synthesis view) $*"
+	@verilator --lint-only -Wall -DSYNTHESIS --top-module smg_core lint/verilator.vlt -F $(call core_flist,$*)
 
-lint-slang:
-	@set -e; for b in $(RTL_BUILDS); do \
-	  echo "lint (slang) $$b"; $(FLIST); \
-	  slang --quiet --top smg_core $(SLANG_FLAGS) -F $$f; \
-	done
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint (slang) $*"
+	@slang --quiet --top smg_core $(SLANG_FLAGS) -F $(call core_flist,$*)
 
 SLANG_FLAGS := --error-limit=50
 
 # elab: the whole design read by synthesis, no latch, loop, undriven or multiply driven net
-elab:
-	@set -e; for b in $(RTL_BUILDS); do \
-	  echo "elab $$b"; $(FLIST); \
-	  $(call elab_run,-F $$f,smg_core); \
-	done
+elab: $(ELAB_BUILDS)
+
+$(ELAB_BUILDS): elab-%:
+	@echo "elab $*"
+	@$(call elab_run,-F $(call core_flist,$*),smg_core)
 
 # test: unit and top-level tests, plain summary line at the end
 include dv/suite.mk
