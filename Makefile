@@ -57,8 +57,11 @@ $(ELAB_BUILDS): elab-%:
 # test: unit and top-level tests, plain summary line at the end
 include dv/suite.mk
 
+# a simulation keeps about two cores busy, so half as many targets as cores run at once
+TEST_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+
 test:
-	@bash dv/run_suite.sh $(BUILD_DIR)/logs $(TESTS)
+	@TEST_JOBS=$(TEST_JOBS) bash dv/run_suite.sh $(BUILD_DIR)/logs $(TESTS)
 
 # mutants: one-line faults of the units whose tests pass, each against its test
 include dv/mutants/mutants.mk
