@@ -4,7 +4,8 @@ COV_DIR := dv/coverage
 COV_BUILD := $(BUILD_DIR)/coverage
 COV_DATA := $(COV_BUILD)/data
 COV_TARGET ?= 90
-COV_JOBS ?= 4
+COV_JOBS ?= 6
+COV_BUILD_JOBS ?= 2
 COV_TIMEOUT ?= 900
 COV_TOP ?= 1
 VERILATOR ?= verilator
@@ -14,7 +15,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # core and its compile time; every test still runs as it does in the simulator
 COV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
   --x-assign unique --x-initial unique --coverage-line --coverage-user -fno-inline --unroll-count 4 \
-  --build-jobs $(COV_JOBS)
+  --build-jobs $(COV_BUILD_JOBS)
 
 # The top-level testbench is compiled without optimisation. Its test sequence becomes one C++
 # function of several megabytes that takes ten times longer at -O1, far more than its runs gain.
@@ -29,29 +30,40 @@ COV_ENV := OBJCACHE=$(COV_CCACHE) CCACHE_DIR=$(abspath $(COV_BUILD))/ccache \
 COV_RANDOM_INIT := tb-% exec-% mem-%
 
 # $(call cov_build,NAME,SOURCES,TOP,RUNS,PLUSARGS) with RUNS a list of SEED or TEST@SEED
+# Every run is a target of its own, so the runs of one build spread over the jobs. A build or run
+# that fails writes FAIL into its result file and lets the others go on.
 define cov_build
-COV_RUNS += $(COV_BUILD)/$(1).done
-$(COV_BUILD)/$(1).done: cov-clean
+COV_RUNS += $(COV_BUILD)/$(1)/build.done $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).done)
+COV_RESULTS += $(COV_BUILD)/$(1)/build.result $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).result)
+$(COV_BUILD)/$(1)/build.done: cov-clean
 	@mkdir -p $(COV_BUILD)/$(1) $(COV_DATA)
 	@rm -f $(COV_BUILD)/$(1)/sim
 	@echo "coverage: building $(1)"
-	@if ! env $(COV_ENV) $(VERILATOR) $(COV_VL_FLAGS) $(2) --top-module $(3) \
+	@start=$$$$(date +%s); \
+	if env $(COV_ENV) $(VERILATOR) $(COV_VL_FLAGS) $(2) --top-module $(3) \
 	    -MAKEFLAGS OPT_FAST=$(if $(filter $(COV_OPT_O0),$(1)),-O0,-O1) \
 	    -Mdir $(COV_BUILD)/$(1) -o sim > $(COV_BUILD)/$(1)/build.log 2>&1; then \
-	  tail -n 20 $(COV_BUILD)/$(1)/build.log; echo "FAIL $(1) build" >> $(COV_BUILD)/results.txt; \
+	  : > $(COV_BUILD)/$(1)/build.result; \
+	else \
+	  tail -n 20 $(COV_BUILD)/$(1)/build.log; echo "FAIL $(1) build" > $(COV_BUILD)/$(1)/build.result; \
+	fi; \
+	echo "coverage: built $(1) in $$$$(($$$$(date +%s) - start))s"
+	@touch $$@
+
+$(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).done): $(COV_BUILD)/$(1)/%.done: $(COV_BUILD)/$(1)/build.done
+	@run=$$*; seed=$$$${run##*@}; test=$$$${run%@*}; [ "$$$$test" != "$$$$run" ] || test=; \
+	data=$(COV_DATA)/$(1)@$$$$run.dat; result=$(COV_BUILD)/$(1)/$$$$run.result; \
+	: > $$$$result; \
+	[ -x $(COV_BUILD)/$(1)/sim ] || exit 0; \
+	start=$$$$(date +%s); \
+	if timeout $(COV_TIMEOUT) $(COV_BUILD)/$(1)/sim +verilator+seed+$$$$seed +verilator+rand+reset+$(if $(filter $(COV_RANDOM_INIT),$(1)),2,0) \
+	    +seed=$$$$seed $$$${test:++test=$$$$test} $(5) +verilator+coverage+file+$$$$data \
+	    > $(COV_BUILD)/$(1)/$$$$run.log 2>&1; then \
+	  echo "PASS $(1) $$$$run $$$$(($$$$(date +%s) - start))s" > $$$$result; \
+	else \
+	  echo "FAIL $(1) $$$$run $$$$(($$$$(date +%s) - start))s" > $$$$result; rm -f $$$$data; \
+	  tail -n 5 $(COV_BUILD)/$(1)/$$$$run.log >&2; \
 	fi
-	@for run in $(4); do \
-	  seed=$$$${run##*@}; test=$$$${run%@*}; [ "$$$$test" != "$$$$run" ] || test=; \
-	  data=$(COV_DATA)/$(1)@$$$$run.dat; \
-	  [ -x $(COV_BUILD)/$(1)/sim ] || continue; \
-	  if timeout $(COV_TIMEOUT) $(COV_BUILD)/$(1)/sim +verilator+seed+$$$$seed +verilator+rand+reset+$(if $(filter $(COV_RANDOM_INIT),$(1)),2,0) \
-	      +seed=$$$$seed $$$${test:++test=$$$$test} $(5) +verilator+coverage+file+$$$$data \
-	      > $(COV_BUILD)/$(1)/$$$$run.log 2>&1; then \
-	    echo "PASS $(1) $$$$run"; \
-	  else \
-	    echo "FAIL $(1) $$$$run"; rm -f $$$$data; tail -n 5 $(COV_BUILD)/$(1)/$$$$run.log >&2; \
-	  fi >> $(COV_BUILD)/results.txt; \
-	done
 	@touch $$@
 endef
 
@@ -77,6 +89,10 @@ $(eval $(call cov_build,tb-noicache,$(call COV_TB_VL,noicache),tb_top,random@1 r
 $(eval $(call cov_build,tb-nofpu,$(call COV_TB_VL,nofpu),tb_top,random@1 random_irq@2 \
   case_hfp_illegal@1,$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-min,$(call COV_TB_VL,min),tb_top,random@1 random_irq@2,$(COV_TB_ARGS)))
+
+# at most two of these builds at once, because each takes up to 5 GB while it compiles
+$(COV_BUILD)/tb-nofpu/build.done: | $(COV_BUILD)/tb-full/build.done
+$(COV_BUILD)/tb-min/build.done: | $(COV_BUILD)/tb-noicache/build.done
 endif
 
 # dispatch and commit, the whole core first because those builds take longest
@@ -92,7 +108,7 @@ $(eval $(call cov_build,ctrl-decode-nofpu,$(CTRL_DEC_SOURCES) -GFPU_EN=0,tb_deco
 $(eval $(call cov_build,mac,$(MAC_SOURCES),tb_mac_unit,$(SEED),+FP_VECTORS=$(COV_BUILD)/fp_vectors.hex))
 $(eval $(call cov_build,mac-nofpu,$(MAC_SOURCES) -GFPU_EN=0,tb_mac_unit,$(SEED)))
 $(eval $(call cov_build,mac-half,$(HALF_UNIT_VL_SOURCES),tb_fma_half,$(SEED),+vectors=50000))
-$(COV_BUILD)/mac.done: $(COV_BUILD)/fp_vectors.hex
+$(COV_BUILD)/mac/build.done: $(COV_BUILD)/fp_vectors.hex
 $(COV_BUILD)/fp_vectors.hex: $(MAC_UNIT_DIR)/gen_fp_vectors.py dv/model/tests/half_ref.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $(SEED) --out $@
@@ -127,6 +143,9 @@ $(foreach t,$(SYS_UNIT_TESTS),$(eval $(call cov_build,sys-$(t),-F $(SYS_UNIT_DIR
 .PHONY: coverage cov-clean cov-runs
 coverage:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_JOBS) cov-runs
+	@for result in $(COV_RESULTS); do \
+	  if [ -f $$result ]; then cat $$result; else echo "FAIL $$result missing"; fi; \
+	done > $(COV_BUILD)/results.txt
 	@echo "coverage runs: $$(grep -c '^PASS' $(COV_BUILD)/results.txt) passed, $$(grep -c '^FAIL' $(COV_BUILD)/results.txt) failed"
 	@grep '^FAIL' $(COV_BUILD)/results.txt || true
 	@$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
@@ -141,6 +160,5 @@ coverage:
 cov-runs: $(COV_RUNS)
 
 cov-clean:
-	@rm -rf $(COV_DATA) $(COV_BUILD)/*.done $(COV_BUILD)/results.txt
+	@rm -rf $(COV_DATA) $(COV_BUILD)/*/*.done $(COV_BUILD)/*/*.result $(COV_BUILD)/results.txt
 	@mkdir -p $(COV_DATA)
-	@touch $(COV_BUILD)/results.txt
