@@ -6,20 +6,35 @@ FORMAL_BUILD := $(abspath $(BUILD_DIR))/formal
 FORMAL_BLOCKS := bank_arb store_queue dma_slave intc axi_master imem
 SBY ?= sby
 
-.PHONY: formal formal-sim
+FORMAL_JOBS ?= $(shell nproc)
+
+.PHONY: formal formal-sim formal-force
+formal-force:
+
+# each job writes its line of the table into a result file, and the table is printed in order
+FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_BLOCKS)))
+FSIM_RESULTS := $(addprefix $(FORMAL_BUILD)/sim/,$(addsuffix .result,$(FORMAL_BLOCKS)))
+
+# the lines of a list of result files and the count; a missing file is a failure
+formal_summary = passed=0; failed=0; \
+  for result in $(1); do \
+    if [ -f $$result ]; then cat $$result; else echo "$$result missing"; fi; \
+    if [ "$$(awk '{ print $$2 }' $$result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+  done; \
+  echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 formal:
-	@mkdir -p $(FORMAL_BUILD); passed=0; failed=0; \
-	for job in $(FORMAL_BLOCKS); do \
-	  start=$$(date +%s); \
-	  if (cd formal && $(SBY) -f --prefix $(FORMAL_BUILD)/$$job $$job.sby) > $(FORMAL_BUILD)/$$job.log 2>&1; \
-	  then status=PASS; passed=$$((passed + 1)); \
-	  else status=FAIL; failed=$$((failed + 1)); fi; \
-	  printf '%-14s %-5s %4ss  %s\n' "$$job" "$$status" "$$(($$(date +%s) - start))" \
-	    "$$(grep -o 'summary: .*\(successful proof\|engine_0 .* returned [a-zA-Z]*\|failed assertion .*\)' \
-	        $(FORMAL_BUILD)/$$job.log | tail -n 1 | sed 's/^summary: //')"; \
-	done; \
-	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	@mkdir -p $(FORMAL_BUILD); rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@$(call formal_summary,$(FORMAL_RESULTS))
+
+$(FORMAL_RESULTS): $(FORMAL_BUILD)/%.result: formal-force
+	@start=$$(date +%s); \
+	if (cd formal && $(SBY) -f --prefix $(FORMAL_BUILD)/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1; \
+	then status=PASS; else status=FAIL; fi; \
+	printf '%-14s %-5s %4ss  %s\n' "$*" "$$status" "$$(($$(date +%s) - start))" \
+	  "$$(grep -o 'summary: .*\(successful proof\|engine_0 .* returned [a-zA-Z]*\|failed assertion .*\)' \
+	      $(FORMAL_BUILD)/$*.log | tail -n 1 | sed 's/^summary: //')" > $@
 
 # simulation sources of each block, after the packages
 FSIM_PKGS := -Irtl -Iformal rtl/smg_pkg.sv
@@ -33,11 +48,11 @@ fsim_sources = $(FSIM_PKGS) $(FSIM_$(1)) formal/smg_$(1)_props.sv formal/smg_$(1
   formal/tb_$(1).sv
 
 formal-sim:
-	@mkdir -p $(FORMAL_BUILD)/sim; passed=0; failed=0; \
-	$(foreach b,$(FORMAL_BLOCKS),\
-	  if $(call sim_run,$(call fsim_sources,$(b)),tb_$(b),$(SEED)) \
-	    > $(FORMAL_BUILD)/sim/$(b).log 2>&1; \
-	  then status=PASS; passed=$$((passed + 1)); \
-	  else status=FAIL; failed=$$((failed + 1)); fi; \
-	  printf '%-14s %-5s %s\n' "$(b)" "$$status" "$$(tail -n 1 $(FORMAL_BUILD)/sim/$(b).log)";) \
-	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	@mkdir -p $(FORMAL_BUILD)/sim; rm -f $(FSIM_RESULTS)
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(FSIM_RESULTS)
+	@$(call formal_summary,$(FSIM_RESULTS))
+
+$(FSIM_RESULTS): $(FORMAL_BUILD)/sim/%.result: formal-force
+	@if $(call sim_run,$(call fsim_sources,$*),tb_$*,$(SEED)) > $(FORMAL_BUILD)/sim/$*.log 2>&1; \
+	then status=PASS; else status=FAIL; fi; \
+	printf '%-14s %-5s %s\n' "$*" "$$status" "$$(tail -n 1 $(FORMAL_BUILD)/sim/$*.log)" > $@
