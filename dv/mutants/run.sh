@@ -16,9 +16,13 @@ units=("$@")
 [ ${#units[@]} -gt 0 ] || mapfile -t units < <(grep -v '^#' dv/mutants/enabled.txt | grep .)
 build=$(realpath -m "${BUILD_DIR:-build}")/mutants
 # test-ctrl, the slowest target, runs twelve simulations in about 22 s on a loaded machine and
-# went past 30 s beside a second run, and a time-out is no verdict
-limit=${MUTANT_TIMEOUT:-60}
+# went past 30 s beside a second run. A time-out is no verdict, and the copies run beside each
+# other and beside the rest of CI, so the limit leaves room for a machine under full load.
+limit=${MUTANT_TIMEOUT:-150}
 seed=${SEED:-1}
+# each copy runs one simulation at a time, which takes up to two cores
+jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
+[ "$jobs" -ge 1 ] || jobs=1
 
 # the files git holds or would add, so a copy is what a commit of this tree would carry
 rm -rf "$build"
@@ -29,11 +33,18 @@ git ls-files -z -co --exclude-standard |
 # lint of the mutated file alone, errors only, with the unit's packages ahead of it and the
 # modules it instantiates found in rtl/
 lint() {
-  local unit=$1 dir=$2 file=$3 packages
+  local unit=$1 dir=$2 file=$3 log=$4 packages
   packages=$(awk -F'\t' -v u="$unit" '$1 == u { print $4 }' "$root/$units_file" | tr ' ' '\n' |
     grep '_pkg\.sv$' | awk '!seen[$0]++')
   (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -y rtl $packages \
-    "$file" --top-module "$(basename "$file" .sv)") >"$dir/lint.log" 2>&1
+    "$file" --top-module "$(basename "$file" .sv)") >"$log" 2>&1
+}
+
+# at most $jobs background jobs
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
 }
 
 # the line that holds the old text: the recorded one, else the only match in the file, else the
@@ -72,10 +83,12 @@ first_fault() {
 }
 
 # every target first passes on the unchanged tree, and every drawn file lints, or its mutants
-# cannot be judged
+# cannot be judged; the checks run side by side and their verdicts are read back in order
 declare -A baseline
 declare -A clean
 rows=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1')
+targets=()
+files=()
 for unit in "${units[@]}"; do
   if ! awk -F'\t' -v u="$unit" '$1 == u { found = 1 } END { exit !found }' "$units_file"; then
     echo "unit $unit is not in $units_file"
@@ -83,36 +96,56 @@ for unit in "${units[@]}"; do
   fi
   live=$(awk -F'\t' -v u="$unit" '$2 == u && $9 !~ /^(no-build|line-gone)/' <<<"$rows")
   for target in $(cut -f8 <<<"$live" | grep . | sort -u); do
-    dir=$build/baseline-$target
-    cp -a "$build/tree" "$dir"
-    if test_run "$target" "$dir"; then
-      baseline[$target]=pass
-    else
-      baseline[$target]=fail
-      echo "baseline $target fails: $(first_fault "$dir/test.log")"
-    fi
+    [[ " ${targets[*]} " == *" $target "* ]] || targets+=("$target")
   done
   for file in $(cut -f3 <<<"$live" | grep . | sort -u); do
-    if lint "$unit" "$build/tree" "$file"; then
-      clean[$unit:$file]=pass
-    else
-      clean[$unit:$file]=fail
-      echo "baseline lint of $file fails: $(grep -m1 -i error "$build/tree/lint.log" | cut -c1-90)"
-    fi
+    files+=("$unit:$file")
   done
 done
 
-passed=0
-failed=0
-left=0
-results=$build/results.tsv
-: >"$results"
-printf '%-4s %-9s %-28s %-8s %-10s %s\n' id unit line class outcome note
-while IFS=$'\t' read -r id unit file line old new class target status; do
-  [[ " ${units[*]} " == *" $unit "* ]] || continue
-  dir=$build/$id
-  note=""
-  at=$line
+mkdir -p "$build/lint"
+for target in "${targets[@]}"; do
+  throttle
+  (
+    dir=$build/baseline-$target
+    cp -a "$build/tree" "$dir"
+    test_run "$target" "$dir"
+    echo $? >"$dir/rc"
+  ) &
+done
+for entry in "${files[@]}"; do
+  throttle
+  (
+    log=$build/lint/${entry//[:\/]/_}.log
+    lint "${entry%%:*}" "$build/tree" "${entry#*:}" "$log"
+    echo $? >"$log.rc"
+  ) &
+done
+wait
+
+for target in "${targets[@]}"; do
+  dir=$build/baseline-$target
+  if [ "$(cat "$dir/rc" 2>/dev/null)" = 0 ]; then
+    baseline[$target]=pass
+  else
+    baseline[$target]=fail
+    echo "baseline $target fails: $(first_fault "$dir/test.log")"
+  fi
+done
+for entry in "${files[@]}"; do
+  log=$build/lint/${entry//[:\/]/_}.log
+  if [ "$(cat "$log.rc" 2>/dev/null)" = 0 ]; then
+    clean[$entry]=pass
+  else
+    clean[$entry]=fail
+    echo "baseline lint of ${entry#*:} fails: $(grep -m1 -i error "$log" | cut -c1-90)"
+  fi
+done
+
+# one mutant in its own copy; the verdict goes to $dir/verdict as outcome, line and note
+judge() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 status=$7 target=$8
+  local dir=$build/$id note="" at=$line outcome rc
   if [[ $status == no-build* ]]; then
     outcome=no-build
     note="kept from an earlier run"
@@ -137,7 +170,7 @@ while IFS=$'\t' read -r id unit file line old new class target status; do
         match($0, /^[ \t]*/)
         $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
       } 1' "$dir/$file" >"$dir/mutant.sv" && mv "$dir/mutant.sv" "$dir/$file"
-      if ! lint "$unit" "$dir" "$file"; then
+      if ! lint "$unit" "$dir" "$file" "$dir/lint.log"; then
         outcome=no-build
         note=$(grep -m1 -i error "$dir/lint.log" | cut -c1-90)
       else
@@ -159,6 +192,36 @@ while IFS=$'\t' read -r id unit file line old new class target status; do
         fi
       fi
     fi
+  fi
+  mkdir -p "$dir"
+  printf '%s\t%s\t%s\n' "$outcome" "$at" "${note//$'\t'/ }" >"$dir/verdict.tmp"
+  mv "$dir/verdict.tmp" "$dir/verdict"
+}
+
+selected=()
+while IFS=$'\t' read -r id unit file line old new class target status; do
+  [[ " ${units[*]} " == *" $unit "* ]] || continue
+  selected+=("$id")
+  rm -rf "${build:?}/$id"
+  throttle
+  judge "$id" "$unit" "$file" "$line" "$old" "$new" "$status" "$target" &
+done <<<"$rows"
+wait
+
+passed=0
+failed=0
+left=0
+results=$build/results.tsv
+: >"$results"
+printf '%-4s %-9s %-28s %-8s %-10s %s\n' id unit line class outcome note
+while IFS=$'\t' read -r id unit file line old new class target status; do
+  [[ " ${selected[*]} " == *" $id "* ]] || continue
+  if [ -f "$build/$id/verdict" ]; then
+    IFS=$'\t' read -r outcome at note <"$build/$id/verdict"
+  else
+    outcome=not-run
+    at=$line
+    note="no verdict recorded"
   fi
   case $outcome in
     killed | waived) passed=$((passed + 1)) ;;
