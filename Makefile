@@ -21,10 +21,26 @@ ELAB_BUILDS := $(addprefix elab-,$(RTL_BUILDS))
 
 all: lint elab test
 
-# everything continuous integration runs; the test summary closes the output
-ci: lint elab test formal formal-sim mutants coverage
-	@echo "make test:"
-	@cat $(BUILD_DIR)/logs/summary.txt
+# Everything continuous integration runs. The stages run side by side, each into its own log, and
+# the logs are printed in this order as the stages end. A failed stage fails the run without
+# stopping the others, and the test summary closes the output.
+CI_STAGES := lint elab test formal formal-sim mutants coverage
+CI_LOGS := $(BUILD_DIR)/ci
+# lint and elab are many single-threaded runs
+CI_FLAGS_lint := -k -j 4 --output-sync=target
+CI_FLAGS_elab := -k -j 4 --output-sync=target
+
+ci:
+	@rm -rf $(CI_LOGS) $(BUILD_DIR)/logs/summary.txt
+	@mkdir -p $(CI_LOGS)
+	@status=0; \
+	$(foreach s,$(CI_STAGES),$(MAKE) --no-print-directory $(CI_FLAGS_$(s)) $(s) > $(CI_LOGS)/$(s).log 2>&1 & \
+	  pid_$(subst -,_,$(s))=$$!; ) \
+	$(foreach s,$(CI_STAGES),wait $$pid_$(subst -,_,$(s)); rc=$$?; cat $(CI_LOGS)/$(s).log; \
+	  [ $$rc -eq 0 ] || { echo "make $(s) failed"; status=1; }; ) \
+	echo "make test:"; \
+	cat $(BUILD_DIR)/logs/summary.txt || status=1; \
+	exit $$status
 
 # lint: Verilator -Wall and slang on every shipped build
 lint: lint-verilator lint-synthesis lint-slang
