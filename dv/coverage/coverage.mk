@@ -33,7 +33,8 @@ COV_RANDOM_INIT := tb-% exec-% mem-%
 # Every run is a target of its own, so the runs of one build spread over the jobs. A build or run
 # that fails writes FAIL into its result file and lets the others go on.
 define cov_build
-COV_RUNS += $(COV_BUILD)/$(1)/build.done $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).done)
+COV_BUILDS += $(COV_BUILD)/$(1)/build.done
+COV_RUNS += $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).done)
 COV_RESULTS += $(COV_BUILD)/$(1)/build.result $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).result)
 $(COV_BUILD)/$(1)/build.done: cov-clean
 	@mkdir -p $(COV_BUILD)/$(1) $(COV_DATA)
@@ -157,7 +158,9 @@ coverage:
 	! grep -q '^FAIL' $(COV_BUILD)/results.txt || { echo "coverage runs failed"; status=1; }; \
 	exit $$status
 
-cov-runs: $(COV_RUNS)
+# every build ahead of the runs, the whole-core builds first, so that the long builds are not held
+# back behind the runs
+cov-runs: $(COV_BUILDS) $(COV_RUNS)
 
 cov-clean:
 	@rm -rf $(COV_DATA) $(COV_BUILD)/*/*.done $(COV_BUILD)/*/*.result $(COV_BUILD)/results.txt
