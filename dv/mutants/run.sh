@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [-u] [UNIT...]
 # runs the mutants of the given units, by default those in dv/mutants/enabled.txt, each in its
-# own copy of the tree under $BUILD_DIR/mutants; -u writes the outcomes into the status column
+# own copy of the tree under $BUILD_DIR/mutants, MUTANT_JOBS copies at once; -u writes the
+# outcomes into the status column
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
