@@ -84,7 +84,10 @@ The specification is in `doc/` (reStructuredText, starting at
 make ci
 ```
 
-runs, in order:
+runs the stages below side by side, each into its own log in `build/ci`,
+and prints the logs in this order as the stages end. A stage that fails
+fails the run without stopping the others, and the output ends with the
+summary line of `make test`.
 
 | Target | What it does |
 |---|---|
@@ -95,8 +98,28 @@ runs, in order:
 | `make mutants` | the 47 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
-`.ci/run` installs the packages the checks use (softfloatpy and NumPy in a
-virtual environment) and runs `make ci`. Outside CI:
+Each stage runs its own jobs in parallel, with these limits:
+
+| Variable | Jobs at once | Default |
+|---|---|---|
+| `TEST_JOBS` | targets of `make test` | half the cores |
+| `FORMAL_JOBS` | proof jobs, and testbenches of `make formal-sim` | one per core |
+| `MUTANT_JOBS` | mutants, each in its own copy of the tree | half the cores |
+| `COV_JOBS` | coverage builds and runs | 6 |
+| `COV_BUILD_JOBS` | C++ compile jobs of each coverage build | 2 |
+
+`.ci/run` installs the packages the checks use (the compiler cache, and
+softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
+clean clone with an empty home folder it took 19 min 45 s on an eight-core
+machine with 24 GB, which a layout run on four threads shared at the time
+(load average 20 over the run). Its processes together peaked at 12.2 GB of
+resident memory.
+That run passed lint and elab on all four builds, 115 of 115 tests, all six
+proofs and their six testbenches, and all 47 mutants (46 caught, 1 waived),
+and its 113 coverage runs reached 98.3% of lines and 97.0% of branches with
+all 20 cover points hit.
+
+Outside CI:
 
 | Target | What it does |
 |---|---|
