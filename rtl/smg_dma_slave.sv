@@ -89,9 +89,7 @@ module smg_dma_slave
     return TGT_NONE;
   endfunction
 
-  // A burst's target is found as it leaves its queue. Found at the port, the address sum made
-  // the queue's target bits the latest inputs of the port, and their hold fix had no setup
-  // slack to spend.
+  // a queued burst carries its target, found as it enters the queue
   typedef struct packed {
     axi_ax_t ax;
     target_e target;
@@ -145,7 +143,7 @@ module smg_dma_slave
   logic aw_room, ar_room, last_slot, give_read;
   logic read_turn_q, aw_wait_q, ar_wait_q;
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
-  axi_ax_t aw_head, ar_head;
+  ax_entry_t aw_head, ar_head;
   logic aw_empty, ar_empty;
   burst_t wb_q, rb_q;
   logic wb_load, rb_load;
@@ -165,13 +163,13 @@ module smg_dma_slave
   assign ar_hs = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
   smg_mem_fifo #(
-      .T    (axi_ax_t),
+      .T    (ax_entry_t),
       .DEPTH(DMA_OUTSTANDING)
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (aw_hs),
-      .data_i (axi_req_i.aw),
+      .data_i (ax_entry(axi_req_i.aw)),
       .pop_i  (wb_load),
       .data_o (aw_head),
       .empty_o(aw_empty),
@@ -191,7 +189,7 @@ module smg_dma_slave
     if (!rst_ni) begin
       wb_q.valid <= 1'b0;
     end else if (wb_load) begin
-      wb_q <= burst_start(ax_entry(aw_head));
+      wb_q <= burst_start(aw_head);
     end else if (w_hs) begin
       wb_q.valid <= wb_q.left != '0;
       wb_q.addr  <= next_addr(wb_q.addr, wb_q.size, wb_q.burst, wb_q.len);
@@ -245,13 +243,13 @@ module smg_dma_slave
   beat_t r_beat;
 
   smg_mem_fifo #(
-      .T    (axi_ax_t),
+      .T    (ax_entry_t),
       .DEPTH(DMA_OUTSTANDING)
   ) u_ar_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (ar_hs),
-      .data_i (axi_req_i.ar),
+      .data_i (ax_entry(axi_req_i.ar)),
       .pop_i  (rb_load),
       .data_o (ar_head),
       .empty_o(ar_empty),
@@ -325,7 +323,7 @@ module smg_dma_slave
       end
 
       if (rb_load) begin
-        rb_q <= burst_start(ax_entry(ar_head));
+        rb_q <= burst_start(ar_head);
       end else if (take_read) begin
         rb_q.valid <= rb_q.left != '0;
         rb_q.addr  <= next_addr(rb_q.addr, rb_q.size, rb_q.burst, rb_q.len);
