@@ -42,26 +42,33 @@ Sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Met at reduced memory depths by this revision's routed layout of the
-       whole core with the check macros (``make pnr``): setup +209.7 ps at
-       WC and +791.3 ps at BC, hold +54.0 ps at WC and +19.2 ps at BC. The
-       full-size core is synthesized only (``make synth``): the synthesis
-       tool's estimate of the layout meets 2.78 ns with 29 ps to spare, and
-       with ideal clocks and wires by fan-out, before repair, the worst setup
-       slack is -1,747.6 ps, on the write enables of the check macros
-       behind a write-mask net of 58 loads that synthesis leaves
-       unbuffered. The full-size memories have not been laid out.
-   * - equivalence of the whole core
-     - Missed after two layouts. In the layout kept, 37 of 38 module proofs
-       pass, and the core's own proof, which holds the error-correction
-       registers, ends at once with no answer: the equivalence tool's rule
-       against pulses on controls finds no partner of its own in the RTL for
-       the register of ECCCTL.EN. The same proof with that rule off, run by
-       hand, finds the core equal to its RTL. A second layout with the
-       error-correction registers kept as a module passed all 39 proofs but
-       missed setup by 211.7 ps at WC, from the data memory macros through
-       the decoders into that module, so ``make pnr`` fails as a whole on
-       either layout.
+     - Setup met at reduced memory depths by this revision's routed layout
+       of the whole core with the check macros (``make pnr``): +63.7 ps at
+       WC and +634.1 ps at BC. The full-size core is synthesized only
+       (``make synth``): the synthesis tool's estimate of the layout meets
+       2.78 ns with 25 ps to spare, and with ideal clocks and wires by
+       fan-out, before repair, the worst setup slack is -1,715.7 ps, on the
+       write enables of the data macros behind the word enable of a repair
+       or merge write, a net of 57 loads that synthesis leaves unbuffered.
+       The full-size memories have not been laid out.
+   * - hold in the whole-core layout
+     - Missed after two layouts, so ``make pnr`` fails and this revision is
+       not a release. The layout kept routes every net with no DRC
+       violation, meets setup at both corners, and proves all 39 kept
+       modules equal to their RTL, the core's own included, with the
+       error-correction registers kept as a module and the equivalence
+       tool's control rule on for every module but the debug unit. Hold is
+       missed by 121.8 ps at WC and 15.1 ps at BC, on the target bits of
+       the DMA slave's AR and AW queues, which are found from the slave
+       port's address, length and size as a burst enters its queue. The
+       same endpoints have only 63.7 ps of setup slack from the port,
+       whose input delay is 834 ps, so the hold repair had no setup slack
+       to spend on them. The second layout found the target as a burst
+       leaves its queue, which takes the sum off the port's path, but it
+       stopped in global routing with 22% of the die over the routing
+       capacity (up to 163% near x 182 um, y 595 um), where the first
+       layout routed. That change is not in this revision. Other remedies,
+       such as a register between the port and the sum, are not yet tried.
    * - netlist simulation
      - ``make gate`` passes on the synthesized full-size netlist. The routed
        netlist has not been simulated, because it is built at reduced

@@ -8,18 +8,19 @@ on one clock, with a 360 MHz target in ASAP7.
 
 This revision is release 1.0 with single-error-correct, double-error-detect
 protection of the data memory and its patrol scrub added. It holds every
-feature of the first release and packed FP16 and BF16. Its whole-core
-layout (`make pnr`), at 256 rows per data memory half-bank, 256 rows of
-program TCM and 128 cache sets with all logic at full size and the check
-bits in their own macros, routes with no DRC violation and meets setup and
-hold at 2,780 ps at both corners. 37 of its 38 kept modules are proved equal
-to their RTL; the core's own proof, which holds the error-correction
-registers, gives no answer under the equivalence tool's rule against pulses
-on controls, though it passes with that rule off (`doc/known_issues.rst`).
-The full-size core is synthesized (`make synth`) and its netlist runs the
-booted FIR from X (`make gate`), but it has not been laid out. The figures
-are in the table below and in `syn/README.rst`, and what is missing or weak
-is in `doc/known_issues.rst`.
+feature of the first release and packed FP16 and BF16, and it is not yet a
+release of its own, because its whole-core layout misses hold. That layout
+(`make pnr`), at 256 rows per data memory half-bank, 256 rows of program TCM
+and 128 cache sets with all logic at full size and the check bits in their
+own macros, routes every net with no DRC violation, meets setup at both
+corners and proves all 39 kept modules equal to their RTL, the core's own
+included. Hold is missed by 121.8 ps at WC and 15.1 ps at BC on the DMA
+slave's address queues (`doc/known_issues.rst`). The full-size core is
+synthesized (`make synth`) and its netlist runs the booted FIR from X
+(`make gate`), but it has not been laid out. A four-block build is
+specified and the reference model takes it, but its RTL is not built. The
+figures are in the table below and in `syn/README.rst`, and
+what is missing or weak is in `doc/known_issues.rst`.
 
 ```
                  +--------------------------------------------------+
@@ -110,14 +111,14 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone with an empty home folder it took 19 min 45 s on an eight-core
-machine with 24 GB, which a layout run on four threads shared at the time
-(load average 20 over the run). Its processes together peaked at 12.2 GB of
-resident memory.
-That run passed lint and elab on all four builds, 115 of 115 tests, all six
-proofs and their six testbenches, and all 47 mutants (46 caught, 1 waived),
-and its 113 coverage runs reached 98.3% of lines and 97.0% of branches with
-all 20 cover points hit.
+clean clone of this revision with an empty home folder it took 15 min 14 s
+on an eight-core machine with 24 GB that ran nothing else. That run passed
+lint and elab on all four builds, 116 of 116 tests, all six proofs and
+their six testbenches, and all 51 mutants (50 caught, 1 waived), and its
+114 coverage runs reached 98.3% of lines and 97.0% of branches with all 20
+cover points hit. An earlier run of the same scripts, beside a layout on
+four threads (load average 20), took 19 min 45 s, and its processes
+together peaked at 12.2 GB of resident memory.
 
 Outside CI:
 
@@ -165,7 +166,7 @@ they ran on.
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 31 s | gate |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 62 s | gate |
 | one-line RTL faults | each caught or waived | 50 of 51 caught, 1 waived with its reason; m57 on the data-memory code and m62 on the BTB survived their draws and are caught since tests were added | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
@@ -175,9 +176,9 @@ they ran on.
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
 | error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
-| E3 load path with the decoders, full size, ideal clock | 2,780 ps | arrives at 1,828 ps, +891 ps (+1,716 ps without the code) | synth |
+| E3 load path with the decoders, full size, ideal clock | 2,780 ps | arrives at 1,826 ps, +894 ps (+1,716 ps without the code) | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.3% of lines, 97.0% of branches, 5 exclusions with reasons; 19 of 20 cover points in the CI rehearsal, the 20th rewritten and hit in a coverage run of its case | coverage |
+| RTL line and branch coverage | 90% | 98.3% of lines, 97.0% of branches, 5 exclusions with reasons; 20 of 20 cover points | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,780 ps | met with 3 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,724.2 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; no check macro pin among the 50 worst endpoints (worst MAC path -273.7 ps, no half-datapath path among the 50 worst, E3 load path +890.8 ps); 551,114 cells, 52,477 registers | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +209.7 ps at WC and +791.3 ps at BC, hold +54.0 ps at WC and +19.2 ps at BC, worst path into either compute block +210.6 ps at WC; 37 of 38 modules proved equal to their RTL, the core's own proof without an answer under the control rule (missed, see known issues) | pnr |
+| clock, slow corner, full-size synthesis | 2,780 ps | met with 25 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,715.7 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; no check macro pin among the 50 worst endpoints (worst MAC path -333.0 ps, no half-datapath path among the 50 worst, E3 load path +893.8 ps); 539,535 cells, 52,281 registers | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +63.7 ps at WC and +634.1 ps at BC, hold -121.8 ps at WC and -15.1 ps at BC (missed, see known issues), worst path into either compute block +227.4 ps at WC; 39 of 39 modules proved equal to their RTL, the core's own with the error-correction registers kept as a module | pnr |
