@@ -35,3 +35,24 @@ if {[llength $macros] > 0} {
     report_worst dmem_read [lindex $paths 0]
   }
 }
+
+# every input port bit whose worst setup path has less than 250 ps of slack, since such a bit
+# leaves the hold repair little to spend
+set close_ports 0
+foreach port [all_inputs -no_clocks] {
+  set paths [find_timing_paths -from $port -path_delay max -corner $corner]
+  if {[llength $paths] > 0 && [get_property [lindex $paths 0] slack] < 250} {
+    report_worst input [lindex $paths 0]
+    incr close_ports
+  }
+}
+puts "input ports under 250 ps $close_ports"
+
+# the worst hold endpoints at each corner
+foreach hold_corner $::env(CORNERS) {
+  set paths [find_timing_paths -path_delay min -corner $hold_corner -group_path_count 10 \
+    -endpoint_path_count 1 -sort_by_slack]
+  foreach path $paths {
+    report_worst "hold_$hold_corner" $path
+  }
+}
