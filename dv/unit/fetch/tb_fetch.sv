@@ -44,13 +44,15 @@ module tb_fetch #(
   } line_t;
 
   // architectural state seen by E1 and by commit; a function that calls another saves J31 on
-  // entry and restores it before its return, which the model keeps as a stack of saved links
+  // entry and restores it before its return, which the model keeps as a stack of saved links.
+  // first_pass marks a loop set up late whose end has not been reached yet.
   typedef struct packed {
     word_t                       pc;
     word_t                       j31;
     word_t [CALL_DEPTH-1:0]      saved;
     logic [$clog2(CALL_DEPTH):0] depth;
     loop_regs_t                  loop;
+    logic [1:0]                  first_pass;
   } arch_t;
 
   logic clk = 1'b0;
@@ -299,6 +301,23 @@ module tb_fetch #(
     end
   endfunction
 
+  // Fetch sets up a LOOP from its own block unless it fetched another LOOP in that block or the
+  // word ahead of it, a possible prefix, lies in the block before. Such a LOOP is set up from the
+  // alignment buffer, and the first end of its loop may be corrected in E1. Fetch entered the
+  // block at entry, and every word from there to the block's end counts.
+  function automatic bit late_setup(int k, word_t entry);
+    word_t loop_word;
+    loop_word  = last_word(k);
+    late_setup = loop_word[3:2] == 2'd0 && lines[k].len > 1;
+    for (int j = 0; j < num_lines; j++) begin
+      word_t other;
+      other = last_word(j);
+      if (j != k && lines[j].kind == L_LOOP && other[31:4] == loop_word[31:4] && other >= entry) begin
+        late_setup = 1'b1;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // device under test
 
@@ -415,6 +434,8 @@ module tb_fetch #(
   int count_hit_under_refill;
   int count_taken_straddles;
   bit prev_taken;
+  word_t block_entry;
+  bit fell_through;
 
   if (ICACHE) begin : g_cache_events
     always @(posedge clk) begin
@@ -425,6 +446,7 @@ module tb_fetch #(
     end
   end
   int count_loop_mispredicts;
+  int count_late_mispredicts;
   int count_ret_checks;
   int count_nested_ret_checks;
   int count_ret_btb_misses;
@@ -463,6 +485,7 @@ module tb_fetch #(
       redirected = 1'b0;
       for (int n = 1; n >= 0; n--) begin
         if (!redirected && after.loop.lc[n] != 0 && after.loop.le[n] == end_addr) begin
+          after.first_pass[n] = 1'b0;
           if (after.loop.lc[n] > 1) begin
             fx.dec[n] = 1'b1;
             after.loop.lc[n] = after.loop.lc[n] - 1;
@@ -598,6 +621,7 @@ module tb_fetch #(
       for (int s = 0; s < 3; s++) late_q[s] = '0;
       drive_idle();
       line_ready = 1'b0;
+      fell_through = 1'b0;
       cycle = 0;
     end else begin
       bit e4_flush;
@@ -666,6 +690,7 @@ module tb_fetch #(
 
       // calls that committed stay on the stack across the flush
       if (e4_flush) begin
+        fell_through = 1'b0;
         ras_epoch++;
         for (int d = 1; d <= int'(st.depth) && d <= CALL_DEPTH; d++) begin
           if (call_epoch[d] == ras_epoch - 1) call_epoch[d] = ras_epoch;
@@ -708,11 +733,15 @@ module tb_fetch #(
               post: '0
           };
           st.pc = e1_q.pred_npc;
+          fell_through = 1'b0;
         end else begin
           k = line_at[widx(e1_q.pc)];
           check(k >= 0, $sformatf("E1 line at %h is not a line start", e1_q.pc));
           if (k >= 0) begin
             bit ok;
+            logic [1:0] loop_miss;
+            logic [1:0] first_pass;
+            word_t end_word;
             ok = !e1_q.fetch_err && (int'(e1_q.count) == lines[k].len);
             for (int i = 0; i < lines[k].len; i++) begin
               ok &= (e1_q.instr[i] == prog[widx(e1_q.pc)+i]);
@@ -766,6 +795,13 @@ module tb_fetch #(
               end
               default: ;
             endcase
+            first_pass = st.first_pass;
+
+            // where fetch entered the block that holds the line's last word
+            end_word   = last_word(k);
+            if (!fell_through || lines[k].pc[3:2] == 2'd0) block_entry = lines[k].pc;
+            if (lines[k].pc[31:4] != end_word[31:4]) block_entry = {end_word[31:4], 4'h0};
+
             if (lines[k].kind inside {L_JUMP, L_CALL, L_RET, L_BR, L_EXT}) begin
               btb_upd = '{
                   valid: 1'b1,
@@ -779,6 +815,9 @@ module tb_fetch #(
               };
             end
             e1_fx = loop_step(after, k, transfer, next_pc, after);
+            if (lines[k].kind == L_LOOP) begin
+              after.first_pass[lines[k].loop_idx] = late_setup(k, block_entry);
+            end
             e1_leave = 1'b1;
             after.pc = next_pc;
             st = after;
@@ -796,12 +835,14 @@ module tb_fetch #(
               last_body_line = -1;
             end
 
+            // only a register count or the first pass after a late setup may mispredict a loop end
             if (lines[k].kind == L_LOOP) reg_count_loop[lines[k].loop_idx] = lines[k].count_reg;
-            if (next_pc != e1_q.pred_npc &&
-                ((e1_fx.dec | e1_fx.exit | e1_q.pred_loop) != 2'b00)) begin
+            loop_miss = e1_fx.dec | e1_fx.exit | e1_q.pred_loop;
+            if (next_pc != e1_q.pred_npc && loop_miss != 2'b00) begin
               count_loop_mispredicts++;
+              if ((loop_miss & first_pass) != 2'b00) count_late_mispredicts++;
               if (strict_timing) begin
-                check((e1_fx.dec | e1_fx.exit | e1_q.pred_loop) == reg_count_loop, $sformatf(
+                check((loop_miss & ~(first_pass | reg_count_loop)) == 2'b00, $sformatf(
                       "loop end at %h mispredicted (dec %b exit %b predicted %b)",
                       e1_q.pc,
                       e1_fx.dec,
@@ -835,6 +876,7 @@ module tb_fetch #(
                 fx: e1_fx,
                 post: st
             };
+            fell_through = !e1_flush && next_pc == lines[k].pc + 4 * lines[k].len;
           end
         end
         last_e1_cycle = int'(cycle);
@@ -902,11 +944,12 @@ module tb_fetch #(
 
   task automatic report(string phase);
     $display(
-        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d LOOP setups in F2 (%0d blocks cut behind the LOOP, %0d next blocks predicted again), %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts, %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
+        "%s: %0d lines in E1, %0d E1 redirects, %0d penalty checks, %0d loop and %0d taken predictions, %0d LOOP setups in F2 (%0d blocks cut behind the LOOP, %0d next blocks predicted again), %0d F2 corrections, %0d fetch error lines, %0d loop mispredicts (%0d on a first pass after a late setup), %0d refills, %0d hits under a refill, %0d lines across cache lines (%0d of them predicted branch targets), %0d return predictions checked (%0d nested, %0d not in the branch target buffer)",
         phase, e1_lines, mispredicts, count_gap_checks, count_loop_pred, count_taken_pred,
         count_f2_setups, count_loop_cut, count_stale_fix, count_f2_correct, count_err_lines,
-        count_loop_mispredicts, count_refills, count_hit_under_refill, count_cache_straddles,
-        count_taken_straddles, count_ret_checks, count_nested_ret_checks, count_ret_btb_misses);
+        count_loop_mispredicts, count_late_mispredicts, count_refills, count_hit_under_refill,
+        count_cache_straddles, count_taken_straddles, count_ret_checks, count_nested_ret_checks,
+        count_ret_btb_misses);
   endtask
 
   task automatic restart(word_t boot);
@@ -1043,6 +1086,39 @@ module tb_fetch #(
                mispredicts - redirects_before, count_taken_pred - taken_before);
       check(mispredicts == redirects_before && count_taken_pred - taken_before >= 45,
             "full BTB set: a redirect or a branch left unpredicted after allocation");
+    end
+
+    // A chain of calls as deep as the return stack, so that every seed checks nested returns.
+    // The first pass allocates the calls and returns, and every later return must be predicted.
+    num_lines  = 0;
+    func_first = MAX_LINES;
+    new_line(L_CALL, rnd_range(1, 4));
+    lines[0].target = 2;
+    new_line(L_JUMP, rnd_range(1, 4));
+    for (int f = 0; f < smg_fetch_pkg::RAS_DEPTH; f++) begin
+      new_line(L_FILL, rnd_range(1, 4));
+      if (f < smg_fetch_pkg::RAS_DEPTH - 1) begin
+        new_line(L_CALL, rnd_range(1, 4));
+        lines[num_lines-1].target = num_lines + 1;
+      end
+      new_line(L_RET, rnd_range(1, 4));
+    end
+    for (int k = 0; k < num_lines; k++) begin
+      lines[k].pc = (k == 0) ? PTCM_BASE + 32'h4000 + 4 * rnd_range(0, 3) :
+          lines[k-1].pc + 4 * lines[k-1].len;
+    end
+    encode();
+    load_program();
+    restart(lines[0].pc);
+    begin
+      int nested_before;
+      run(num_lines);
+      nested_before = count_nested_ret_checks;
+      run(10 * num_lines);
+      $display("call chain: %0d nested return predictions checked in 10 passes",
+               count_nested_ret_checks - nested_before);
+      check(count_nested_ret_checks - nested_before >= 60,
+            "call chain: a nested return left unchecked");
     end
 
     check(count_nested_ret_checks > 20, $sformatf(

@@ -22,8 +22,17 @@ TESTS += test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-f
   test-fetch-rand
 TESTS += test-icache-16 test-icache-macros
 
+# seeds whose programs set up loops from the alignment buffer in the runs without stalls, where
+# the first pass of such a loop may mispredict its end and every other loop end must not
+FETCH_SEED_TESTS := test-fetch-seed3 test-fetch-seed4 test-fetch-seed5
+FETCH_NOCACHE_SEED_TESTS := test-fetch-nocache-seed2 test-fetch-nocache-seed4 \
+  test-fetch-nocache-seed5 test-fetch-nocache-seed6
+FETCH_RAND_SEED_TESTS := test-fetch-rand-seed3 test-fetch-rand-seed4 test-fetch-rand-seed5
+TESTS += $(FETCH_SEED_TESTS) $(FETCH_NOCACHE_SEED_TESTS) $(FETCH_RAND_SEED_TESTS)
+
 .PHONY: test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-fetch-nocache \
-  test-fetch-rand test-fetch-verilator test-icache-16 test-icache-macros
+  test-fetch-rand test-fetch-verilator test-icache-16 test-icache-macros \
+  $(FETCH_SEED_TESTS) $(FETCH_NOCACHE_SEED_TESTS) $(FETCH_RAND_SEED_TESTS)
 
 test-fetch-align:
 	$(call sim_run,$(FETCH_ALIGN_SOURCES) +seed=$(SEED),tb_fetch_align,$(SEED))
@@ -54,6 +63,15 @@ test-fetch-nocache:
 # unreset state (branch target buffer, buffer entries) starts random
 test-fetch-rand:
 	$(call sim_run_rand,$(FETCH_TOP_SOURCES) +seed=$(SEED),tb_fetch,$(SEED))
+
+$(FETCH_SEED_TESTS): test-fetch-seed%:
+	$(call sim_run,$(FETCH_TOP_SOURCES) +seed=$*,tb_fetch,$*)
+
+$(FETCH_NOCACHE_SEED_TESTS): test-fetch-nocache-seed%:
+	$(call sim_run,$(FETCH_TOP_SOURCES) -GICACHE=0 +seed=$*,tb_fetch,$*)
+
+$(FETCH_RAND_SEED_TESTS): test-fetch-rand-seed%:
+	$(call sim_run_rand,$(FETCH_TOP_SOURCES) +seed=$*,tb_fetch,$*)
 
 # the same testbenches under Verilator, which the coverage run uses
 test-fetch-verilator:
