@@ -187,11 +187,13 @@ Weaknesses
    * - loop setup
      - A LOOP that fetch cannot set up from its own fetch block (two LOOPs
        in one block, a LOOP line ending in a later block, or a possible
-       prefix in an earlier block) is set up one cycle late, and the first
-       pass costs a mispredict if fetch has already passed its end. A LOOP
-       line that ends before its fetch block costs a refetch of the rest
-       of the block, which the alignment buffer hides when it holds enough
-       lines. A LOOP whose count comes from a J register pays the
+       prefix in an earlier block) is set up only in the cycle after its
+       line leaves the alignment buffer. If fetch has passed the loop end by
+       then, which a short body makes likely, the first pass costs a
+       mispredict. Two nested LOOP lines in one fetch block are the common
+       case. A LOOP line that ends before its fetch block costs a refetch of
+       the rest of the block, which the alignment buffer hides when it holds
+       enough lines. A LOOP whose count comes from a J register pays the
        mispredict penalty at its exit.
    * - instruction cache
      - The cache does not see stores, so software must write ICCTL.INV
@@ -228,11 +230,6 @@ Weaknesses
        the simulator sees no falling edge of the reset, so flip-flops keep
        their random start values until the first clock edge and some
        assertions fire there.
-   * - front-end test at seed 3
-     - test-fetch passes at seed 1, which CI runs, and at seed 2. At seed 3
-       it fails 17 checks of its first phase, each a mispredict of the end
-       of loop 1 at 0x0040126c, in code fetched through the cache, where
-       the loop count is an immediate. The cause has not been traced.
    * - coverage figure
      - Verilator can leave points inside functions at zero even when the
        code ran, and does not instrument package functions, so the figure

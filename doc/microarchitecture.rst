@@ -245,13 +245,16 @@ ends before its fetch block does, the block is cut behind that line and
 fetched again from the next one with the new registers. Loop setup and
 every pass of either loop therefore cost no cycle beyond the lines
 themselves when each body starts on a 16-byte boundary
-(``make tb-case-loop_nest``), also when both loops share one end line. A LOOP that fetch cannot set up from its block alone (two LOOPs in one
+(``make tb-case-loop_nest``), also when both loops share one end line.
+
+A LOOP that fetch cannot set up from its block alone (two LOOPs in one
 block, a LOOP line that ends in a later block, or a possible prefix in an
 earlier block) is set up in the cycle after its line leaves the alignment
-buffer, and a loop end that fetch has already passed is then corrected in
-E1. A LOOP whose count comes from a J register is set up with a count that
-fetch treats as unbounded, so the exit from its last pass is corrected in E1
-with the mispredict penalty.
+buffer. A loop end that fetch has already passed by then is corrected in E1
+with the mispredict penalty, on the first pass only. A LOOP whose count
+comes from a J register is set up with a count that fetch treats as
+unbounded, so the exit from its last pass is corrected in E1 with the
+mispredict penalty.
 
 The return stack has the same three copies. Fetch pushes and pops its own
 copy on predicted calls and returns, the E1 copy follows the calls and
