@@ -51,5 +51,6 @@ smg_scoreboard.sv
 smg_scrub.sv
 smg_sequencer.sv
 smg_shifter.sv
+smg_skid_buf.sv
 smg_store_queue.sv
 smg_sync.sv
