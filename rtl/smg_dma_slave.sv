@@ -70,17 +70,11 @@ module smg_dma_slave
     logic               err;
   } rd_tag_t;
 
-  logic active_q;
-
   // fifo levels that only the checks read
-  logic [$clog2(DMA_OUTSTANDING+1)-1:0] aw_level, ar_level, b_level;
+  logic [$clog2(DMA_OUTSTANDING+1)-1:0] aw_level, ar_level;
+  logic [$clog2(DMA_OUTSTANDING)-1:0] b_level;
   logic [R_CW-1:0] tcm_level;
   logic [$clog2(R_DEPTH)-1:0] r_level;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) active_q <= 1'b0;
-    else active_q <= 1'b1;
-  end
 
   function automatic target_e target_of(word_t addr);
     if ((addr & ~(DMEM_SIZE - 1)) == DMEM_ADDR && dmem_row_present(addr, DMEM_ROWS))
@@ -137,30 +131,124 @@ module smg_dma_slave
     endcase
   endfunction
 
-  // write address and data
+  // port slices
 
-  logic [TXN_W-1:0] wr_txn_q, rd_txn_q, txn_open;
-  logic aw_room, ar_room, last_slot, give_read;
-  logic read_turn_q, aw_wait_q, ar_wait_q;
-  logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
-  ax_entry_t aw_head, ar_head;
-  logic aw_empty, ar_empty;
+  // Every AXI input enters a register slice first, so an address reaches the burst logic and
+  // its target check from a flop. The address slices never back up, because the slice and the
+  // queue behind it together hold no more than the open transactions.
+  logic aw_hs, ar_hs, b_hs, r_hs, r_done;
+  logic aw_accept, ar_accept;
+  logic aw_sliced, ar_sliced, w_sliced, w_take;
+  logic [1:0] aw_held, ar_held;
+  // the W slice level is read only by the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] w_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  axi_ax_t aw_slice, ar_slice;
+  // the W last flag is read only by the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  axi_w_t w_slice;
+  /* verilator lint_on UNUSEDSIGNAL */
   burst_t wb_q, rb_q;
   logic wb_load, rb_load;
+  beat_t wq_head, w_beat;
+  logic wq_push, wq_pop, wq_empty;
+  logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
 
-  // Reads and writes share the limit. The last free slot goes to one address channel only,
-  // to the one whose turn it is unless only the other has been waiting, and the turn passes
-  // on each time the last slot is taken.
-  assign txn_open = wr_txn_q + rd_txn_q;
-  assign last_slot = txn_open == TXN_W'(DMA_OUTSTANDING - 1);
-  assign give_read = read_turn_q ? !(aw_wait_q && !ar_wait_q) : (ar_wait_q && !aw_wait_q);
-  assign aw_room = txn_open < TXN_W'(DMA_OUTSTANDING - 1) || (last_slot && !give_read);
-  assign ar_room = txn_open < TXN_W'(DMA_OUTSTANDING - 1) || (last_slot && give_read);
+  smg_skid_buf #(
+      .T(axi_ax_t)
+  ) u_aw_slice (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .accept_i(aw_accept),
+      .valid_i (axi_req_i.aw_valid),
+      .ready_o (axi_rsp_o.aw_ready),
+      .data_i  (axi_req_i.aw),
+      .valid_o (aw_sliced),
+      .ready_i (1'b1),
+      .data_o  (aw_slice),
+      .count_o (aw_held)
+  );
 
-  assign axi_rsp_o.aw_ready = active_q && aw_room;
-  assign axi_rsp_o.ar_ready = active_q && ar_room;
+  smg_skid_buf #(
+      .T(axi_ax_t)
+  ) u_ar_slice (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .accept_i(ar_accept),
+      .valid_i (axi_req_i.ar_valid),
+      .ready_o (axi_rsp_o.ar_ready),
+      .data_i  (axi_req_i.ar),
+      .valid_o (ar_sliced),
+      .ready_i (1'b1),
+      .data_o  (ar_slice),
+      .count_o (ar_held)
+  );
+
+  smg_skid_buf #(
+      .T(axi_w_t)
+  ) u_w_slice (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .accept_i(1'b1),
+      .valid_i (axi_req_i.w_valid),
+      .ready_o (axi_rsp_o.w_ready),
+      .data_i  (axi_req_i.w),
+      .valid_o (w_sliced),
+      .ready_i (w_take),
+      .data_o  (w_slice),
+      .count_o (w_held)
+  );
+
   assign aw_hs = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
   assign ar_hs = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
+
+  // outstanding transactions
+
+  // A transaction counts from its address handshake, in the slice and then in the counters
+  // below, until its B handshake or last R handshake. Reads and writes share the limit. The last
+  // free slot goes to one address channel only, to the one whose turn it is unless only the
+  // other has been waiting, and the turn passes on each time the last slot is taken. The ready
+  // flops take the decision for the next cycle, so it is made on the next cycle's count.
+  logic [TXN_W-1:0] wr_txn_q, rd_txn_q, txn_open, txn_next;
+  logic last_slot, last_slot_q, read_turn, read_turn_next, read_turn_q;
+  logic aw_wait, ar_wait, give_read;
+
+  assign txn_open = wr_txn_q + rd_txn_q + TXN_W'(aw_held) + TXN_W'(ar_held);
+  assign txn_next = txn_open + TXN_W'(aw_hs) + TXN_W'(ar_hs) - TXN_W'(b_hs) - TXN_W'(r_done);
+  assign last_slot = txn_open == TXN_W'(DMA_OUTSTANDING - 1);
+
+  // The turn register sees the address handshakes a cycle late, through the slice outputs, to
+  // keep the port inputs off every flop but the slices.
+  assign read_turn = (last_slot_q && (aw_sliced || ar_sliced)) ? aw_sliced : read_turn_q;
+  assign read_turn_next = (last_slot && (aw_hs || ar_hs)) ? aw_hs : read_turn;
+
+  assign aw_wait = axi_req_i.aw_valid && !axi_rsp_o.aw_ready;
+  assign ar_wait = axi_req_i.ar_valid && !axi_rsp_o.ar_ready;
+  assign give_read = read_turn_next ? !(aw_wait && !ar_wait) : (ar_wait && !aw_wait);
+  assign aw_accept = txn_next < TXN_W'(DMA_OUTSTANDING - 1) ||
+      (txn_next == TXN_W'(DMA_OUTSTANDING - 1) && !give_read);
+  assign ar_accept = txn_next < TXN_W'(DMA_OUTSTANDING - 1) ||
+      (txn_next == TXN_W'(DMA_OUTSTANDING - 1) && give_read);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_txn_q    <= '0;
+      rd_txn_q    <= '0;
+      last_slot_q <= 1'b0;
+      read_turn_q <= 1'b0;
+    end else begin
+      wr_txn_q    <= wr_txn_q + TXN_W'(aw_sliced) - TXN_W'(b_hs);
+      rd_txn_q    <= rd_txn_q + TXN_W'(ar_sliced) - TXN_W'(r_done);
+      last_slot_q <= last_slot;
+      read_turn_q <= read_turn;
+    end
+  end
+
+  // write address and data
+
+  ax_entry_t aw_head, ar_head;
+  logic aw_empty, ar_empty;
 
   smg_mem_fifo #(
       .T    (ax_entry_t),
@@ -168,29 +256,23 @@ module smg_dma_slave
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (aw_hs),
-      .data_i (ax_entry(axi_req_i.aw)),
+      .push_i (aw_sliced),
+      .data_i (ax_entry(aw_slice)),
       .pop_i  (wb_load),
       .data_o (aw_head),
       .empty_o(aw_empty),
       .count_o(aw_level)
   );
 
-  beat_t wq_head, w_beat;
-  logic wq_push, wq_pop, wq_empty;
-  logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-
-  assign axi_rsp_o.w_ready = active_q && wb_q.valid && (wq_count < 2'(WQ_DEPTH));
-  assign w_hs = axi_req_i.w_valid && axi_rsp_o.w_ready;
-
-  assign wb_load = !aw_empty && (!wb_q.valid || (w_hs && wb_q.left == '0));
+  assign w_take  = w_sliced && wb_q.valid && (wq_count < 2'(WQ_DEPTH));
+  assign wb_load = !aw_empty && (!wb_q.valid || (w_take && wb_q.left == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_q.valid <= 1'b0;
     end else if (wb_load) begin
       wb_q <= burst_start(aw_head);
-    end else if (w_hs) begin
+    end else if (w_take) begin
       wb_q.valid <= wb_q.left != '0;
       wb_q.addr  <= next_addr(wb_q.addr, wb_q.size, wb_q.burst, wb_q.len);
       wb_q.left  <= wb_q.left - 8'd1;
@@ -202,7 +284,7 @@ module smg_dma_slave
 
   for (genvar w = 0; w < ROW_WORDS; w++) begin : g_enc
     smg_ecc_enc u_enc (
-        .data_i (axi_req_i.w.data[w*XLEN+:XLEN]),
+        .data_i (w_slice.data[w*XLEN+:XLEN]),
         .check_o(w_check[w])
     );
   end
@@ -215,12 +297,12 @@ module smg_dma_slave
     w_beat.addr   = wb_q.addr;
     w_beat.id     = wb_q.id;
     w_beat.last   = wb_q.left == '0;
-    w_beat.strb   = axi_req_i.w.strb;
-    w_beat.data   = axi_req_i.w.data;
+    w_beat.strb   = w_slice.strb;
+    w_beat.data   = w_slice.data;
     w_beat.check  = w_check;
   end
 
-  assign wq_push = w_hs;
+  assign wq_push = w_take;
 
   smg_mem_fifo #(
       .T    (beat_t),
@@ -248,8 +330,8 @@ module smg_dma_slave
   ) u_ar_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (ar_hs),
-      .data_i (ax_entry(axi_req_i.ar)),
+      .push_i (ar_sliced),
+      .data_i (ax_entry(ar_slice)),
       .pop_i  (rb_load),
       .data_o (ar_head),
       .empty_o(ar_empty),
@@ -449,6 +531,7 @@ module smg_dma_slave
   assign axi_rsp_o.r_valid = r_out_valid_q;
   assign axi_rsp_o.r = r_out_q;
   assign r_hs = axi_rsp_o.r_valid && axi_req_i.r_ready;
+  assign r_done = r_hs && axi_rsp_o.r.last;
 
   // write responses
 
@@ -531,52 +614,56 @@ module smg_dma_slave
     end
   end
 
+  // B leaves from its own register, loaded like R's, so the port shows zero while B_VALID is low
+  logic b_out_valid_q, b_out_load, b_pop, b_fill;
+  axi_b_t b_out_q;
+
+  assign b_out_load = !b_out_valid_q || b_hs;
+  assign b_pop = b_out_load && !b_empty;
+  assign b_fill = b_push && !(b_out_load && b_empty);
+
   smg_mem_fifo #(
       .T    (axi_b_t),
-      .DEPTH(DMA_OUTSTANDING)
+      .DEPTH(DMA_OUTSTANDING - 1)
   ) u_b_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (b_push),
+      .push_i (b_fill),
       .data_i (b_in),
-      .pop_i  (b_hs),
+      .pop_i  (b_pop),
       .data_o (b_head),
       .empty_o(b_empty),
       .count_o(b_level)
   );
 
-  assign axi_rsp_o.b_valid = active_q && !b_empty;
-  assign axi_rsp_o.b = axi_rsp_o.b_valid ? b_head : '0;
-  assign b_hs = axi_rsp_o.b_valid && axi_req_i.b_ready;
-
-  // outstanding transactions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_txn_q    <= '0;
-      rd_txn_q    <= '0;
-      read_turn_q <= 1'b0;
-      aw_wait_q   <= 1'b0;
-      ar_wait_q   <= 1'b0;
-    end else begin
-      wr_txn_q  <= wr_txn_q + TXN_W'(aw_hs) - TXN_W'(b_hs);
-      rd_txn_q  <= rd_txn_q + TXN_W'(ar_hs) - TXN_W'(r_hs && axi_rsp_o.r.last);
-      aw_wait_q <= axi_req_i.aw_valid && !axi_rsp_o.aw_ready;
-      ar_wait_q <= axi_req_i.ar_valid && !axi_rsp_o.ar_ready;
-      if (last_slot && (aw_hs || ar_hs)) read_turn_q <= aw_hs;
+      b_out_valid_q <= 1'b0;
+      b_out_q       <= '0;
+    end else if (b_out_load) begin
+      b_out_valid_q <= !b_empty || b_push;
+      b_out_q       <= b_empty ? b_in : b_head;
     end
   end
 
-  // checks
+  assign axi_rsp_o.b_valid = b_out_valid_q;
+  assign axi_rsp_o.b = b_out_q;
+  assign b_hs = axi_rsp_o.b_valid && axi_req_i.b_ready;
 
-  `SMG_ASSERT(WLastMatches_A, w_hs |-> axi_req_i.w.last == (wb_q.left == '0))
+  // checks
+  `SMG_ASSERT(WLastMatches_A, w_take |-> w_slice.last == (wb_q.left == '0))
   `SMG_ASSERT(TxnBound_A, txn_open <= TXN_W'(DMA_OUTSTANDING))
   `SMG_ASSERT(LastSlotOnce_A, !(aw_hs && ar_hs && last_slot))
+  `SMG_ASSERT(AddrSliceFlows_A, aw_held <= 2'd1 && ar_held <= 2'd1)
+  `SMG_ASSERT(WSliceHeadFirst_A, w_held != '0 |-> w_sliced)
+  `SMG_ASSERT(ReadyIsAccept_A, $past(rst_ni) |-> axi_rsp_o.aw_ready == $past(aw_accept)
+                               && axi_rsp_o.ar_ready == $past(ar_accept))
   `SMG_ASSERT(ReadRoom_A, rd_resv_q <= R_CW'(R_DEPTH))
   `SMG_ASSERT(OneReadSource_A, !(pipe_valid_q[DMEM_READ_LATENCY-1] && tcm_rsp_i.valid))
   `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
   `SMG_ASSERT(
       FifoLevels_A,
-      aw_level <= wr_txn_q && ar_level <= rd_txn_q && b_level <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && R_CW'(r_level) + R_CW'(axi_rsp_o.r_valid) <= rd_resv_q)
+      aw_level <= wr_txn_q && ar_level <= rd_txn_q && TXN_W'(b_level) + TXN_W'(b_out_valid_q) <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && R_CW'(r_level) + R_CW'(axi_rsp_o.r_valid) <= rd_resv_q)
   `SMG_ASSERT(
       DmaRspInPipe_A,
       dma_rsp_i.valid |-> pipe_valid_q[DMEM_READ_LATENCY-1] && !pipe_tag_q[DMEM_READ_LATENCY-1].err)
@@ -584,13 +671,12 @@ module smg_dma_slave
                               (dma_req_o))
   `SMG_ASSERT(TcmReqStable_A, tcm_req_o.valid && !tcm_gnt_i |=> tcm_req_o.valid && $stable
                               (tcm_req_o))
-  `SMG_ASSERT(
-      NoReadyInReset_A,
-      !active_q |-> !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready && !axi_rsp_o.ar_ready && !axi_rsp_o.b_valid && !axi_rsp_o.r_valid)
   `SMG_ASSERT(BValidStable_A,
               axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable(axi_rsp_o.b))
   `SMG_ASSERT(RValidStable_A,
               axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(axi_rsp_o.r))
+  `SMG_ASSERT(BBehindOut_A, !b_empty |-> b_out_valid_q)
+  `SMG_ASSERT(BZeroIdle_A, !axi_rsp_o.b_valid |-> axi_rsp_o.b == '0)
   `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q)
   `SMG_ASSERT(RZeroIdle_A, !axi_rsp_o.r_valid |-> axi_rsp_o.r == '0)
   `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready})
