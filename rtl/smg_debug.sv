@@ -60,7 +60,7 @@ module smg_debug
 
   dbg_state_e state_d, state_q;
   logic [APB_AW-1:0] addr_q;
-  logic write_q, err_q;
+  logic write_q, err_d, err_q, pready_q, pslverr_q;
   word_t wdata_q, prdata_d, prdata_q;
 
   logic setup, complete, commit_write;
@@ -271,6 +271,17 @@ module smg_debug
     end
   end
 
+  always_comb begin
+    err_d = err_q;
+    if (setup) begin
+      err_d = dec_err;
+    end else if (state_q != DBG_ST_IDLE && state_q != DBG_ST_RESP) begin
+      if (!core_live) err_d = 1'b1;
+      if ((state_q == DBG_ST_MEM_RSP || state_q == DBG_ST_MEM) && mem_rsp_i.valid && mem_rsp_i.err)
+        err_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge dbg_early_n) begin
     if (!dbg_early_n) begin
       state_q <= DBG_ST_IDLE;
@@ -279,16 +290,23 @@ module smg_debug
       addr_q  <= '0;
     end else begin
       state_q <= state_d;
+      err_q   <= err_d;
       if (setup) begin
-        err_q   <= dec_err;
         write_q <= apb_req_i.pwrite;
         addr_q  <= apb_req_i.paddr;
-      end else if (state_q != DBG_ST_IDLE && state_q != DBG_ST_RESP) begin
-        if (!core_live) err_q <= 1'b1;
-        if (state_q == DBG_ST_MEM_RSP || state_q == DBG_ST_MEM) begin
-          if (mem_rsp_i.valid && mem_rsp_i.err) err_q <= 1'b1;
-        end
       end
+    end
+  end
+
+  // PREADY and PSLVERR leave from flops that hold the next cycle's response state. They clear
+  // on the port reset itself, and stay low until the cycle after the synchronized release.
+  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
+    if (!dbg_rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q  <= dbg_rst_n && state_d == DBG_ST_RESP;
+      pslverr_q <= dbg_rst_n && state_d == DBG_ST_RESP && err_d;
     end
   end
 
@@ -298,8 +316,8 @@ module smg_debug
   end
 
   always_comb begin
-    apb_rsp_o.pready  = dbg_rst_n && state_q == DBG_ST_RESP;
-    apb_rsp_o.pslverr = dbg_rst_n && state_q == DBG_ST_RESP && err_q;
+    apb_rsp_o.pready  = pready_q;
+    apb_rsp_o.pslverr = pslverr_q;
     apb_rsp_o.prdata  = prdata_q;
   end
 
@@ -441,6 +459,11 @@ module smg_debug
               dbg_rst_n)
   `SMG_ASSERT(ApbErrWithReady_A, apb_rsp_o.pslverr |-> apb_rsp_o.pready, clk_i, dbg_rst_n)
   `SMG_ASSERT_KNOWN(ApbReadyKnown_A, apb_rsp_o.pready, clk_i, dbg_rst_n)
+  `SMG_ASSERT(
+      ApbRspTiming_A,
+      $past(dbg_rst_n)
+      |-> apb_rsp_o.pready == (state_q == DBG_ST_RESP) && apb_rsp_o.pslverr == (state_q == DBG_ST_RESP && err_q),
+      clk_i, dbg_rst_n)
 
   // requests toward the core
   `SMG_ASSERT(RegReqOneCycle_A, reg_req_o.valid |=> !reg_req_o.valid, clk_i,
