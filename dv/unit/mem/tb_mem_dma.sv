@@ -11,9 +11,16 @@ module tb_mem_dma;
   localparam int unsigned STREAM_WINDOW = 320;
   // one page in each quarter of a bank, so that every RAM tile is used
   localparam word_t DMEM_PAGES[4] = '{32'h0000, 32'h5000, 32'hA000, 32'hF000};
+  // rows that random traffic never writes, for the first accesses after a reset
+  localparam word_t QUIET_ROWS = 32'h0003_8000;
+  localparam word_t FIRST_WRITES = 32'h0003_8100;
+  localparam int unsigned SHAPED_BURSTS = 6;
+  localparam int unsigned MAX_POSITION = 8;
 
   logic clk = 1'b0;
   logic rst_n;
+  bit started = 1'b0;
+  int unsigned cycles = 0;
   always #1 clk = ~clk;
 
   int unsigned passed = 0;
@@ -119,6 +126,10 @@ module tb_mem_dma;
     return d;
   endfunction
 
+  function automatic void forget_row(word_t a);
+    for (int b = 0; b < ROW_BYTES; b++) mem.delete({a[31:5], 5'(b)});
+  endfunction
+
   // the program TCM arbiter: grants within three cycles, read data one cycle later
   int unsigned tcm_wait = 0;
   logic tcm_coin;
@@ -161,6 +172,7 @@ module tb_mem_dma;
     bmask_t strb;
     row_data_t data;
     bit last;
+    int beat;
   } wbeat_t;
   typedef struct {
     word_t addr;
@@ -180,7 +192,7 @@ module tb_mem_dma;
   axi_ax_t aw_todo[$], ar_todo[$];
   // top bit of every ID, flipped at each reset
   bit epoch = 1'b0;
-  real write_rate, read_rate;
+  real write_rate, read_rate, long_write_rate, long_read_rate;
 
   int unsigned dma_wait = 0, dma_wait_max = 0, beats = 0, rmw_beats = 0, tcm_beats = 0;
   int unsigned w_beats = 0, r_beats = 0;
@@ -218,6 +230,7 @@ module tb_mem_dma;
       word_t  a = beat_addr(ax, i);
       wb.addr = a;
       wb.last = (i == len);
+      wb.beat = i;
       for (int k = 0; k < 8; k++) wb.data[32*k+:32] = $urandom;
       wb.strb = '0;
       for (int b = a % 32; b < (a % 32) + (1 << size) - (a % (1 << size)); b++) begin
@@ -251,39 +264,197 @@ module tb_mem_dma;
     return full_rate || $urandom_range(0, gap_odds) != 0;
   endfunction
 
+  // Shaped phases place each gap at one beat position. W_VALID is low for w_gap_len cycles ahead
+  // of beat w_gap_at of every write burst, AW and AR wait aw_gap and ar_gap cycles after each
+  // handshake, and R_READY is low for r_drop_len cycles in which beat r_drop_at of a read burst is
+  // presented. B_READY is high only while the next W beat is beat b_drop_at of its burst, so that
+  // every B is taken at that position of the write stream, unless it has waited B_WAIT_MAX cycles.
+  localparam int unsigned B_WAIT_MAX = 24;
+  bit shaped = 1'b0;
+  int w_gap_at = -1, w_gap_len = 0, aw_gap = 0, ar_gap = 0;
+  int r_drop_at = -1, r_drop_len = 0, b_drop_at = -1;
+  int w_gap_count = 0, aw_idle = 0, ar_idle = 0;
+  int r_beat = 0, r_drop_count = 0, b_drop_count = 0;
+  bit b_at_position = 1'b0;
+  int w_beat_shown = -1;
+  int unsigned b_take_seen[MAX_POSITION];
+  int unsigned w_gap_seen[MAX_POSITION], r_drop_seen[MAX_POSITION], b_drop_seen[MAX_POSITION];
+
+  // responses held low, then taken one at a time
+  bit hold_b = 1'b0, hold_r = 1'b0;
+  int take_b = 0, take_r = 0;
+
+  // the queue heads are driven through a reset, so that they meet the first cycle after it
+  bit present_in_reset = 1'b0;
+
+  axi_req_t master_req, probe_req;
+  bit probing = 1'b0;
+  assign axi_req = probing ? probe_req : master_req;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axi_req <= '0;
-    end else begin
-      if (!axi_req.aw_valid || axi_rsp.aw_ready) begin
-        if (axi_req.aw_valid) void'(aw_todo.pop_front());
-        axi_req.aw_valid <= aw_todo.size() != 0 && go(3);
-        if (aw_todo.size() != 0) axi_req.aw <= aw_todo[0];
-      end
-      if (!axi_req.w_valid || axi_rsp.w_ready) begin
-        if (axi_req.w_valid) void'(w_todo.pop_front());
-        axi_req.w_valid <= w_todo.size() != 0 && go(4);
+      master_req <= '0;
+      w_gap_count = 0;
+      aw_idle = 0;
+      ar_idle = 0;
+      r_beat = 0;
+      r_drop_count = 0;
+      b_drop_count = 0;
+      if (present_in_reset) begin
+        if (aw_todo.size() != 0) begin
+          master_req.aw_valid <= 1'b1;
+          master_req.aw <= aw_todo[0];
+        end
         if (w_todo.size() != 0) begin
-          axi_req.w.data <= w_todo[0].data;
-          axi_req.w.strb <= w_todo[0].strb;
-          axi_req.w.last <= w_todo[0].last;
+          master_req.w_valid <= 1'b1;
+          master_req.w.data  <= w_todo[0].data;
+          master_req.w.strb  <= w_todo[0].strb;
+          master_req.w.last  <= w_todo[0].last;
+        end
+        if (ar_todo.size() != 0) begin
+          master_req.ar_valid <= 1'b1;
+          master_req.ar <= ar_todo[0];
+        end
+        master_req.b_ready <= 1'b1;
+        master_req.r_ready <= 1'b1;
+      end
+    end else begin
+      bit b_position;
+
+      // write address
+      if (master_req.aw_valid && axi_rsp.aw_ready) begin
+        void'(aw_todo.pop_front());
+        aw_idle = 0;
+      end
+      if (!master_req.aw_valid || axi_rsp.aw_ready) begin
+        if (aw_todo.size() != 0 && (shaped ? aw_idle >= aw_gap : go(3))) begin
+          master_req.aw_valid <= 1'b1;
+          master_req.aw <= aw_todo[0];
+        end else begin
+          master_req.aw_valid <= 1'b0;
+          aw_idle++;
         end
       end
-      if (!axi_req.ar_valid || axi_rsp.ar_ready) begin
-        if (axi_req.ar_valid) void'(ar_todo.pop_front());
-        axi_req.ar_valid <= ar_todo.size() != 0 && go(3);
-        if (ar_todo.size() != 0) axi_req.ar <= ar_todo[0];
+
+      // write data
+      if (master_req.w_valid && axi_rsp.w_ready) begin
+        void'(w_todo.pop_front());
+        w_gap_count = 0;
       end
-      axi_req.b_ready <= go(3);
-      axi_req.r_ready <= go(3);
+      if (!master_req.w_valid || axi_rsp.w_ready) begin
+        bit gap;
+        gap = shaped ? w_todo.size() != 0 && w_todo[0].beat == w_gap_at && w_gap_count < w_gap_len
+            : !go(4);
+        if (w_todo.size() != 0 && !gap) begin
+          master_req.w_valid <= 1'b1;
+          master_req.w.data  <= w_todo[0].data;
+          master_req.w.strb  <= w_todo[0].strb;
+          master_req.w.last  <= w_todo[0].last;
+        end else begin
+          master_req.w_valid <= 1'b0;
+          if (shaped && gap) begin
+            w_gap_count++;
+            w_gap_seen[w_gap_at]++;
+          end
+        end
+      end
+
+      // read address
+      if (master_req.ar_valid && axi_rsp.ar_ready) begin
+        void'(ar_todo.pop_front());
+        ar_idle = 0;
+      end
+      if (!master_req.ar_valid || axi_rsp.ar_ready) begin
+        if (ar_todo.size() != 0 && (shaped ? ar_idle >= ar_gap : go(3))) begin
+          master_req.ar_valid <= 1'b1;
+          master_req.ar <= ar_todo[0];
+        end else begin
+          master_req.ar_valid <= 1'b0;
+          ar_idle++;
+        end
+      end
+
+      // read data
+      if (axi_rsp.r_valid && master_req.r_ready) begin
+        r_beat = axi_rsp.r.last ? 0 : r_beat + 1;
+        r_drop_count = 0;
+        if (take_r > 0) take_r--;
+      end else if (axi_rsp.r_valid && shaped && r_beat == r_drop_at) begin
+        r_drop_count++;
+        r_drop_seen[r_drop_at]++;
+      end
+      if (hold_r) master_req.r_ready <= take_r > 0;
+      else if (shaped) master_req.r_ready <= !(r_beat == r_drop_at && r_drop_count < r_drop_len);
+      else master_req.r_ready <= go(3);
+
+      // write response
+      if (axi_rsp.b_valid && master_req.b_ready) begin
+        if (shaped && b_at_position) b_take_seen[b_drop_at]++;
+        b_drop_count = 0;
+        if (take_b > 0) take_b--;
+      end else if (axi_rsp.b_valid) begin
+        if (shaped && b_drop_at >= 0 && w_beat_shown >= 0) b_drop_seen[w_beat_shown]++;
+        b_drop_count++;
+      end
+      w_beat_shown = w_todo.size() != 0 ? w_todo[0].beat : -1;
+      b_at_position = b_drop_at >= 0 && w_todo.size() != 0 && w_todo[0].beat == b_drop_at;
+      b_position = w_todo.size() == 0 || b_at_position;
+      if (hold_b) master_req.b_ready <= take_b > 0;
+      else if (shaped && b_drop_at >= 0)
+        master_req.b_ready <= b_position || b_drop_count >= B_WAIT_MAX;
+      else master_req.b_ready <= go(3);
+    end
+  end
+
+  // Every input of the port is inverted for a moment in the middle of each cycle. The outputs
+  // must not move, because port inputs reach only the registers of the slice.
+  bit probe_on = 1'b1;
+  int unsigned probes = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && started && probe_on) begin
+      axi_rsp_t rsp_before;
+      dma_req_t dma_before;
+      tcm_req_t tcm_before;
+      #0.2;
+      rsp_before = axi_rsp;
+      dma_before = dma_req;
+      tcm_before = tcm_req;
+      probe_req = ~master_req;
+      probing = 1'b1;
+      #0.2;
+      if (rst_n) begin
+        probes++;
+        check(
+            {axi_rsp.aw_ready, axi_rsp.w_ready, axi_rsp.ar_ready} ===
+                  {rsp_before.aw_ready, rsp_before.w_ready, rsp_before.ar_ready},
+            $sformatf(
+            "AW/W/AR ready %b%b%b before the inputs change, %b%b%b after",
+            rsp_before.aw_ready,
+            rsp_before.w_ready,
+            rsp_before.ar_ready,
+            axi_rsp.aw_ready,
+            axi_rsp.w_ready,
+            axi_rsp.ar_ready
+            ));
+        check(
+            {axi_rsp.b_valid, axi_rsp.b, axi_rsp.r_valid, axi_rsp.r} ===
+                  {rsp_before.b_valid, rsp_before.b, rsp_before.r_valid, rsp_before.r},
+            "R and B do not follow the same cycle's port inputs");
+        check(dma_req === dma_before && tcm_req === tcm_before,
+              "memory requests do not follow the same cycle's port inputs");
+      end
+      probing = 1'b0;
     end
   end
 
   // memory ports: beats in order, models updated at the grant
+  int unsigned recent_writes[word_t];
+
   task automatic take_beat(bit write, word_t port_addr, bit tcm, bmask_t strb, row_data_t data);
     if (write) begin
       if (w_mem.size() == 0) begin
-        check(1'b0, "write beat not expected");
+        check(1'b0, $sformatf("write beat at %h not expected", port_addr));
         return;
       end
       begin
@@ -292,6 +463,7 @@ module tb_mem_dma;
               "write beat at %h expected %h", port_addr, wb.addr));
         for (int b = 0; b < ROW_BYTES; b++)
         if (wb.strb[b]) mem[{wb.addr[31:5], 5'(b)}] = wb.data[8*b+:8];
+        if (!tcm) recent_writes[{wb.addr[31:5], 5'd0}] = cycles;
         if (!tcm && (wb.strb != '0)) begin
           for (int w = 0; w < 8; w++) begin
             if (wb.strb[4*w+:4] != 4'h0 && wb.strb[4*w+:4] != 4'hf) begin
@@ -303,7 +475,7 @@ module tb_mem_dma;
       end
     end else begin
       if (r_mem.size() == 0) begin
-        check(1'b0, "read beat not expected");
+        check(1'b0, $sformatf("read beat at %h not expected", port_addr));
         return;
       end
       begin
@@ -315,12 +487,18 @@ module tb_mem_dma;
     end
   endtask
 
+  // handshake counts, for the outstanding limit and the latencies
+  int open_txn = 0;
+  int unsigned aw_taken = 0, ar_taken = 0, b_taken = 0, r_taken = 0;
+  int unsigned last_aw = 0, last_ar = 0, last_b_valid = 0, last_r_valid = 0, last_dma_write = 0;
+
   always @(posedge clk) begin
     if (!rst_n) dma_wait <= 0;
     if (rst_n && dma_req.valid) begin
       if (dma_gnt) begin
         beats++;
         dma_wait <= 0;
+        if (dma_req.write) last_dma_write = cycles;
         take_beat(dma_req.write, {14'd0, dma_req.hb[2:1], dma_req.row, dma_req.hb[0], 5'd0}, 1'b0,
                   dma_req.strb, dma_req.data);
       end else begin
@@ -338,7 +516,7 @@ module tb_mem_dma;
     if (rst_n && axi_req.w_valid && axi_rsp.w_ready) w_beats++;
     if (rst_n && axi_rsp.r_valid && axi_req.r_ready) begin
       r_beats++;
-      if (r_axi.size() == 0) check(1'b0, "R beat not expected");
+      if (r_axi.size() == 0) check(1'b0, $sformatf("R id %h not expected", axi_rsp.r.id));
       else begin
         automatic rbeat_t rb = r_axi.pop_front();
         check(axi_rsp.r.id == rb.id && axi_rsp.r.last == rb.last, $sformatf(
@@ -352,11 +530,85 @@ module tb_mem_dma;
       end
     end
     if (rst_n && axi_rsp.b_valid && axi_req.b_ready) begin
-      if (b_exp.size() == 0) check(1'b0, "B not expected");
+      if (b_exp.size() == 0) check(1'b0, $sformatf("B id %h not expected", axi_rsp.b.id));
       else begin
         automatic bexp_t e = b_exp.pop_front();
-        check(axi_rsp.b.id == e.id && axi_rsp.b.resp == e.resp, "B response");
+        check(axi_rsp.b.id == e.id && axi_rsp.b.resp == e.resp, $sformatf(
+              "B id %h resp %0d expected %h %0d", axi_rsp.b.id, axi_rsp.b.resp, e.id, e.resp));
       end
+    end
+  end
+
+  // At most eight transactions are open. With seven open only one address ready may be high, and
+  // with eight neither, whatever the responses of the same cycle.
+  always @(posedge clk) begin
+    if (!rst_n) open_txn = 0;
+    else begin
+      int accepted, finished;
+      accepted = int'(axi_req.aw_valid && axi_rsp.aw_ready) +
+          int'(axi_req.ar_valid && axi_rsp.ar_ready);
+      finished = int'(axi_rsp.b_valid && axi_req.b_ready) +
+          int'(axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last);
+      if (open_txn == DMA_OUTSTANDING) begin
+        check(!axi_rsp.aw_ready && !axi_rsp.ar_ready, "AWREADY and ARREADY low with eight open");
+      end
+      if (open_txn == DMA_OUTSTANDING - 1) begin
+        check(!(axi_rsp.aw_ready && axi_rsp.ar_ready), "one address ready with seven open");
+      end
+      check(open_txn + accepted <= DMA_OUTSTANDING, $sformatf(
+            "%0d open and %0d accepted", open_txn, accepted));
+      open_txn = open_txn + accepted - finished;
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        aw_taken++;
+        last_aw = cycles;
+      end
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        ar_taken++;
+        last_ar = cycles;
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready) b_taken++;
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) r_taken++;
+      if (axi_rsp.b_valid) last_b_valid = cycles;
+      if (axi_rsp.r_valid) last_r_valid = cycles;
+    end
+  end
+
+  // R and B stay put until taken
+  axi_rsp_t rsp_held;
+  bit r_waits = 1'b0, b_waits = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_waits = 1'b0;
+      b_waits = 1'b0;
+    end else begin
+      if (r_waits) check(axi_rsp.r_valid && axi_rsp.r === rsp_held.r, "R held until taken");
+      if (b_waits) check(axi_rsp.b_valid && axi_rsp.b === rsp_held.b, "B held until taken");
+      r_waits  = axi_rsp.r_valid && !axi_req.r_ready;
+      b_waits  = axi_rsp.b_valid && !axi_req.b_ready;
+      rsp_held = axi_rsp;
+    end
+  end
+
+  // no transfer and no memory request while rst_ni is low
+  int unsigned reset_edges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && started) begin
+      reset_edges++;
+      check(
+          !axi_rsp.aw_ready && !axi_rsp.w_ready && !axi_rsp.ar_ready && !axi_rsp.b_valid &&
+              !axi_rsp.r_valid && !dma_req.valid && !tcm_req.valid,
+          $sformatf(
+          "AW/W/AR ready %b%b%b, B/R valid %b%b, memory requests %b%b while rst_ni is low",
+          axi_rsp.aw_ready,
+          axi_rsp.w_ready,
+          axi_rsp.ar_ready,
+          axi_rsp.b_valid,
+          axi_rsp.r_valid,
+          dma_req.valid,
+          tcm_req.valid
+          ));
     end
   end
 
@@ -364,8 +616,7 @@ module tb_mem_dma;
   // A slave that stops answering would leave the issue loop and wait_idle() waiting, so the test
   // fails once outstanding traffic sees no handshake for STALL_LIMIT cycles, or at CYCLE_LIMIT.
   localparam int unsigned STALL_LIMIT = 2000;
-  localparam int unsigned CYCLE_LIMIT = 250000;
-  int unsigned cycles = 0;
+  localparam int unsigned CYCLE_LIMIT = 400000;
   int unsigned stalled = 0;
   logic outstanding;
   logic handshake;
@@ -384,14 +635,18 @@ module tb_mem_dma;
 
   always @(posedge clk) begin
     cycles  <= cycles + 1;
-    stalled <= (!rst_n || !outstanding || handshake) ? 0 : stalled + 1;
+    stalled <= (!rst_n || !outstanding || handshake || hold_b || hold_r) ? 0 : stalled + 1;
     if (stalled == STALL_LIMIT) hang("no AXI handshake with traffic outstanding");
     if (cycles == CYCLE_LIMIT) hang("cycle limit reached");
   end
 
   // stimulus
 
-  word_t rows_written[$];
+  function automatic word_t page_of(int unsigned kind);
+    if (kind < 45) return DMEM_PAGES[$urandom_range(0, 3)] + 32'h1_0000 * $urandom_range(0, 3);
+    if (kind < 90) return PTCM_BASE + 32'h1000 * $urandom_range(0, 1);
+    return 32'h4000_0000;
+  endfunction
 
   task automatic random_burst();
     word_t a, page;
@@ -408,14 +663,18 @@ module tb_mem_dma;
     endcase
     len = (burst == AXI_BURST_WRAP) ? (2 << $urandom_range(0, 2)) - 1 : $urandom_range(0, 15);
     // preloaded pages: two in data memory, one in the program TCM
-    if (kind < 45) page = DMEM_PAGES[$urandom_range(0, 3)] + 32'h1_0000 * $urandom_range(0, 3);
-    else if (kind < 90) page = PTCM_BASE + 32'h1000 * $urandom_range(0, 1);
-    else page = 32'h4000_0000;
+    page = page_of(kind);
     a = page + $urandom_range(0, 4096 - ((len + 1) << size));
     if (burst != AXI_BURST_INCR) a = a & ~((1 << size) - 1);
     if ($urandom_range(0, 1)) queue_write(a, len, size, burst, $urandom_range(0, 2) == 0);
     else queue_read(a, len, size, burst);
   endtask
+
+  // an INCR burst of len + 1 beats inside the preloaded pages, mostly full width
+  function automatic word_t shaped_addr(int len, int size);
+    word_t page = page_of($urandom_range(0, 89));
+    return page + (($urandom_range(0, 4096 - ((len + 1) << size))) & ~((1 << size) - 1));
+  endfunction
 
   task automatic wait_idle(int unsigned limit);
     int unsigned guard = 0;
@@ -440,16 +699,119 @@ module tb_mem_dma;
     wait_idle(20000);
   endtask
 
-  // reset with traffic in flight; the master is reset with the slave
-  task automatic reset_mid_traffic();
-    int unsigned quiet;
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (2) @(negedge clk);
+  // back-to-back bursts of one length with the gaps of one shape, then all of them answered
+  task automatic shaped_phase(int len);
+    shaped = 1'b1;
+    for (int i = 0; i < SHAPED_BURSTS; i++) begin
+      int size = $urandom_range(0, 3) == 0 ? 2 : 5;
+      queue_write(shaped_addr(len, size), len - 1, size, AXI_BURST_INCR, i % 3 == 1);
+      queue_read(shaped_addr(len, size), len - 1, size, AXI_BURST_INCR);
+    end
+    wait_idle(5000);
+    shaped = 1'b0;
+    w_gap_at = -1;
+    r_drop_at = -1;
+    b_drop_at = -1;
+    aw_gap = 0;
+    ar_gap = 0;
+  endtask
+
+  // every beat position of bursts of 1, 2, 4 and 8 beats, with the core on the banks or not
+  task automatic position_sweep();
+    for (int len = 1; len <= MAX_POSITION; len *= 2) begin
+      for (int at = 0; at < len; at++) begin
+        for (int gap = 1; gap <= 3; gap++) begin
+          p_core = (at + gap) % 2 == 0 ? 0 : 50;
+          r_drop_at = at;
+          r_drop_len = gap;
+          b_drop_at = at;
+          shaped_phase(len);
+          w_gap_at  = at;
+          w_gap_len = gap;
+          shaped_phase(len);
+        end
+      end
+      for (int gap = 0; gap <= len + 1; gap++) begin
+        aw_gap = gap;
+        ar_gap = len + 1 - gap;
+        shaped_phase(len);
+      end
+    end
+    p_core = 50;
+  endtask
+
+  // Eight transactions are taken with BREADY and RREADY low and a ninth and tenth wait, then each
+  // goes once one response is taken.
+  task automatic limit_phase();
+    int unsigned start;
+    hold_b = 1'b1;
+    hold_r = 1'b1;
+    start  = aw_taken + ar_taken;
+    for (int i = 0; i < 5; i++) begin
+      queue_write(shaped_addr(1, 5), 0, 5, AXI_BURST_INCR, 1'b0);
+      queue_read(shaped_addr(1, 5), 0, 5, AXI_BURST_INCR);
+    end
+    repeat (100) @(posedge clk);
+    check(aw_taken + ar_taken - start == DMA_OUTSTANDING && open_txn == DMA_OUTSTANDING, $sformatf(
+          "%0d transactions accepted with BREADY and RREADY low, %0d open",
+          aw_taken + ar_taken - start,
+          open_txn
+          ));
     check(
-        !axi_rsp.aw_ready && !axi_rsp.w_ready && !axi_rsp.ar_ready && !axi_rsp.b_valid &&
-              !axi_rsp.r_valid,
-        "no transfer during reset");
+        aw_todo.size() + ar_todo.size() == 2 && (aw_todo.size() == 0 || master_req.aw_valid) &&
+              (ar_todo.size() == 0 || master_req.ar_valid),
+        "a ninth and a tenth address wait");
+
+    @(negedge clk) take_b = 1;
+    repeat (50) @(posedge clk);
+    check(aw_taken + ar_taken - start == DMA_OUTSTANDING + 1 && b_taken > 0,
+          "a ninth transaction accepted after one write response");
+    @(negedge clk) take_r = 1;
+    repeat (50) @(posedge clk);
+    check(aw_taken + ar_taken - start == DMA_OUTSTANDING + 2,
+          "a tenth transaction accepted after one read response");
+    @(negedge clk);
+    hold_b = 1'b0;
+    hold_r = 1'b0;
+    wait_idle(2000);
+  endtask
+
+  // Reset while bursts wait in the slice and the queues, at a random point of the cycle. The
+  // master presents a write and a read throughout the reset, so they meet the first cycle after it.
+  int unsigned resets = 0, full_resets = 0, first_accept_max = 0;
+
+  task automatic reset_mid_traffic(bit fill);
+    int unsigned held, release_cycle, aw_before, ar_before;
+    word_t first_write;
+    if (fill) begin
+      hold_b = 1'b1;
+      hold_r = 1'b1;
+      for (int i = 0; i < 6; i++) begin
+        queue_write(shaped_addr(4, 5), 3, 5, AXI_BURST_INCR, i % 2 == 1);
+        queue_read(shaped_addr(4, 5), 3, 5, AXI_BURST_INCR);
+      end
+      held = 0;
+      while (!(open_txn == DMA_OUTSTANDING && master_req.aw_valid && master_req.ar_valid) &&
+             held < 500) begin
+        @(posedge clk);
+        held++;
+      end
+      check(held < 500, "eight open and two addresses waiting before the reset");
+      full_resets++;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end else begin
+      repeat ($urandom_range(0, 30)) @(posedge clk);
+    end
+
+    #(0.1 * $urandom_range(1, 19));
+    rst_n = 1'b0;
+    resets++;
+    #0.05;
+
+    // writes not yet granted, or granted just before the reset, may not have landed
+    foreach (w_mem[i]) forget_row(w_mem[i].addr);
+    foreach (recent_writes[row]) if (cycles - recent_writes[row] < 4) forget_row(row);
+    recent_writes.delete();
     aw_todo.delete();
     w_todo.delete();
     ar_todo.delete();
@@ -458,32 +820,68 @@ module tb_mem_dma;
     r_axi.delete();
     r_data.delete();
     b_exp.delete();
-    mem.delete();
+    hold_b = 1'b0;
+    hold_r = 1'b0;
+    take_b = 0;
+    take_r = 0;
     epoch = !epoch;
+
+    first_write = FIRST_WRITES + 64 * (resets % 16);
+    queue_write(first_write, 1, 5, AXI_BURST_INCR, 1'b0);
+    queue_read(QUIET_ROWS + 64 * (resets % 4), 1, 5, AXI_BURST_INCR);
+    present_in_reset = 1'b1;
+    repeat ($urandom_range(2, 5)) @(posedge clk);
+    @(negedge clk);
+    aw_before = aw_taken;
+    ar_before = ar_taken;
     rst_n = 1'b1;
-    // nothing from before the reset is answered or reaches memory
-    quiet = 0;
-    repeat (10) begin
-      @(negedge clk);
-      if (dma_req.valid || tcm_req.valid || axi_rsp.b_valid || axi_rsp.r_valid) quiet++;
-    end
-    check(quiet == 0, "activity after reset from before it");
+    present_in_reset = 1'b0;
+    release_cycle = cycles;
+    wait_idle(500);
+    check(aw_taken == aw_before + 1 && ar_taken == ar_before + 1,
+          "the write and read of the first cycle after the reset are each taken once");
+    if (last_aw - release_cycle > first_accept_max) first_accept_max = last_aw - release_cycle;
+    if (last_ar - release_cycle > first_accept_max) first_accept_max = last_ar - release_cycle;
+    queue_read(first_write, 1, 5, AXI_BURST_INCR);
+    wait_idle(500);
     preload();
+  endtask
+
+  // latency of a lone access on idle banks, from the address handshake
+  int unsigned read_latency, write_latency, b_latency;
+
+  task automatic measure_latency();
+    word_t a = 32'h0002_0400;
+    p_core = 0;
+    repeat (10) @(posedge clk);
+    queue_read(a, 0, 5, AXI_BURST_INCR);
+    wait_idle(200);
+    read_latency = last_r_valid - last_ar;
+    repeat (10) @(posedge clk);
+    queue_write(a, 0, 5, AXI_BURST_INCR, 1'b0);
+    wait_idle(200);
+    write_latency = last_dma_write - last_aw;
+    b_latency = last_b_valid - last_aw;
+    $display("lone access: first R beat %0d cycles after AR, write granted %0d and B %0d after AW",
+             read_latency, write_latency, b_latency);
   endtask
 
   initial begin
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    started = 1'b1;
+    for (int i = 0; i < 4; i++) queue_write(QUIET_ROWS + 64 * i, 1, 5, AXI_BURST_INCR, 1'b0);
     preload();
+
+    position_sweep();
+    limit_phase();
+
     for (int i = 0; i < BURSTS; i++) begin
       while (aw_todo.size() + ar_todo.size() > 6) @(posedge clk);
       if (i % 300 == 0) p_core = $urandom_range(0, 100);
       random_burst();
-      if (i % 1000 == 999) begin
-        repeat ($urandom_range(0, 30)) @(posedge clk);
-        reset_mid_traffic();
-      end
+      if (i % 500 == 499) reset_mid_traffic(i % 1000 == 999);
     end
     wait_idle(50000);
 
@@ -510,12 +908,53 @@ module tb_mem_dma;
       read_rate = real'(r_beats - start_beats) / real'(STREAM_WINDOW);
     end
     wait_idle(5000);
-    $display("streaming: %.3f write beats and %.3f read beats a cycle over %0d cycles", write_rate,
-             read_rate, STREAM_WINDOW);
-    check(write_rate == 1.0 && read_rate == 1.0, "DMA streams one beat a cycle");
+
+    // the same with 16-beat bursts
+    for (int i = 0; i < STREAM_BURSTS / 2; i++)
+    queue_write(32'h2_0000 + 512 * (i % 8), 15, 5, AXI_BURST_INCR, 1'b0);
+    repeat (STREAM_SKIP) @(posedge clk);
+    begin
+      automatic int unsigned start_beats = w_beats;
+      repeat (STREAM_WINDOW) @(posedge clk);
+      long_write_rate = real'(w_beats - start_beats) / real'(STREAM_WINDOW);
+    end
+    wait_idle(5000);
+    for (int i = 0; i < STREAM_BURSTS / 2; i++)
+    queue_read(32'h2_0000 + 512 * (i % 8), 15, 5, AXI_BURST_INCR);
+    repeat (STREAM_SKIP) @(posedge clk);
+    begin
+      automatic int unsigned start_beats = r_beats;
+      repeat (STREAM_WINDOW) @(posedge clk);
+      long_read_rate = real'(r_beats - start_beats) / real'(STREAM_WINDOW);
+    end
+    wait_idle(5000);
+    measure_latency();
+    full_rate = 1'b0;
+    $display(
+        "streaming: %.3f write beats and %.3f read beats a cycle in 8-beat bursts, %.3f and %.3f in 16-beat bursts, over %0d cycles",
+        write_rate, read_rate, long_write_rate, long_read_rate, STREAM_WINDOW);
+    check(write_rate == 1.0 && read_rate == 1.0 && long_write_rate == 1.0 && long_read_rate == 1.0,
+          "DMA streams one beat a cycle");
+
     $display("beats %0d (program TCM %0d, read-modify-write %0d), longest DMA wait %0d", beats,
              tcm_beats, rmw_beats, dma_wait_max);
     check(dma_wait_max == 3 && rmw_beats > 50 && tcm_beats > 100, "coverage of waits and beats");
+    $display(
+        "%0d resets (%0d with eight open), %0d cycles in reset, first access taken at most %0d cycles after release",
+        resets, full_resets, reset_edges, first_accept_max);
+    check(resets == 6 && full_resets == 3 && reset_edges >= 12, "coverage of resets");
+    for (int k = 0; k < MAX_POSITION; k++) begin
+      check(w_gap_seen[k] > 0 && r_drop_seen[k] > 0 && b_drop_seen[k] > 0 && b_take_seen[k] > 0,
+            $sformatf(
+            "coverage of beat position %0d: W gaps %0d, R drops %0d, B drops %0d and takes %0d",
+            k,
+            w_gap_seen[k],
+            r_drop_seen[k],
+            b_drop_seen[k],
+            b_take_seen[k]
+            ));
+    end
+    $display("%0d mid-cycle probes of the port inputs", probes);
     $display("%0d cycles", cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mem_dma failed");
