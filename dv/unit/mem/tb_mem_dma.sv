@@ -15,6 +15,9 @@ module tb_mem_dma;
   localparam word_t QUIET_ROWS = 32'h0003_8000;
   localparam word_t FIRST_WRITES = 32'h0003_8100;
   localparam int unsigned SHAPED_BURSTS = 6;
+  // earliest first memory request after the AR handshake, and after the AW and first W handshakes
+  localparam int unsigned READ_REQUEST_MIN = 4;
+  localparam int unsigned WRITE_REQUEST_MIN = 5;
   localparam int unsigned MAX_POSITION = 8;
 
   logic clk = 1'b0;
@@ -173,12 +176,14 @@ module tb_mem_dma;
     row_data_t data;
     bit last;
     int beat;
+    bit decerr;
   } wbeat_t;
   typedef struct {
     word_t addr;
     logic [AXI_IDW-1:0] id;
     bit last;
     bit decerr;
+    bit first;
   } rbeat_t;
 
   wbeat_t w_todo[$], w_mem[$];
@@ -228,9 +233,10 @@ module tb_mem_dma;
     for (int i = 0; i <= len; i++) begin
       wbeat_t wb;
       word_t  a = beat_addr(ax, i);
-      wb.addr = a;
-      wb.last = (i == len);
-      wb.beat = i;
+      wb.addr   = a;
+      wb.last   = (i == len);
+      wb.beat   = i;
+      wb.decerr = decerr;
       for (int k = 0; k < 8; k++) wb.data[32*k+:32] = $urandom;
       wb.strb = '0;
       for (int b = a % 32; b < (a % 32) + (1 << size) - (a % (1 << size)); b++) begin
@@ -251,6 +257,7 @@ module tb_mem_dma;
       rb.addr = beat_addr(ax, i);
       rb.id = ax.id;
       rb.last = (i == len);
+      rb.first = (i == 0);
       rb.decerr = decerr;
       r_axi.push_back(rb);
       if (!decerr) r_mem.push_back(rb);
@@ -286,6 +293,11 @@ module tb_mem_dma;
 
   // the queue heads are driven through a reset, so that they meet the first cycle after it
   bit present_in_reset = 1'b0;
+  bit aw_hold = 1'b0;
+
+  // handshake cycles of the bursts that reach memory, for the earliest first request
+  int unsigned aw_accepts[$], w_accepts[$], ar_accepts[$];
+  int unsigned w_before_aw = 0;
 
   axi_req_t master_req, probe_req;
   bit probing = 1'b0;
@@ -323,11 +335,12 @@ module tb_mem_dma;
 
       // write address
       if (master_req.aw_valid && axi_rsp.aw_ready) begin
-        void'(aw_todo.pop_front());
+        automatic axi_ax_t ax = aw_todo.pop_front();
+        if (in_dmem(ax.addr) || in_ptcm(ax.addr)) aw_accepts.push_back(cycles);
         aw_idle = 0;
       end
       if (!master_req.aw_valid || axi_rsp.aw_ready) begin
-        if (aw_todo.size() != 0 && (shaped ? aw_idle >= aw_gap : go(3))) begin
+        if (aw_todo.size() != 0 && !aw_hold && (shaped ? aw_idle >= aw_gap : go(3))) begin
           master_req.aw_valid <= 1'b1;
           master_req.aw <= aw_todo[0];
         end else begin
@@ -338,7 +351,9 @@ module tb_mem_dma;
 
       // write data
       if (master_req.w_valid && axi_rsp.w_ready) begin
-        void'(w_todo.pop_front());
+        automatic wbeat_t wb = w_todo.pop_front();
+        if (wb.beat == 0 && !wb.decerr) w_accepts.push_back(cycles);
+        if (aw_hold) w_before_aw++;
         w_gap_count = 0;
       end
       if (!master_req.w_valid || axi_rsp.w_ready) begin
@@ -361,7 +376,8 @@ module tb_mem_dma;
 
       // read address
       if (master_req.ar_valid && axi_rsp.ar_ready) begin
-        void'(ar_todo.pop_front());
+        automatic axi_ax_t ax = ar_todo.pop_front();
+        if (in_dmem(ax.addr) || in_ptcm(ax.addr)) ar_accepts.push_back(cycles);
         ar_idle = 0;
       end
       if (!master_req.ar_valid || axi_rsp.ar_ready) begin
@@ -450,6 +466,18 @@ module tb_mem_dma;
 
   // memory ports: beats in order, models updated at the grant
   int unsigned recent_writes[word_t];
+  int unsigned dma_asked = 0, tcm_asked = 0, request_cycle = 0;
+  bit dma_pending = 1'b0, tcm_pending = 1'b0;
+  int unsigned read_request_min = '1, write_request_min = '1, write_requests = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !dma_req.valid || dma_gnt) dma_pending <= 1'b0;
+    else dma_pending <= 1'b1;
+    if (!rst_n || !tcm_req.valid || tcm_gnt) tcm_pending <= 1'b0;
+    else tcm_pending <= 1'b1;
+    if (!dma_pending) dma_asked <= cycles;
+    if (!tcm_pending) tcm_asked <= cycles;
+  end
 
   task automatic take_beat(bit write, word_t port_addr, bit tcm, bmask_t strb, row_data_t data);
     if (write) begin
@@ -459,6 +487,25 @@ module tb_mem_dma;
       end
       begin
         automatic wbeat_t wb = w_mem.pop_front();
+        if (wb.beat == 0) begin
+          if (aw_accepts.size() == 0 || w_accepts.size() == 0) check(1'b0, "write burst accepted");
+          else begin
+            automatic int unsigned aw_at = aw_accepts.pop_front();
+            automatic int unsigned w_at = w_accepts.pop_front();
+            // the earliest request is stated for an AW and first W taken in one cycle
+            if (aw_at == w_at) begin
+              write_requests++;
+              if (request_cycle - aw_at < write_request_min)
+                write_request_min = request_cycle - aw_at;
+              check(request_cycle >= aw_at + WRITE_REQUEST_MIN, $sformatf(
+                    "write at %h asked for at cycle %0d, AW and first W taken at %0d",
+                    port_addr,
+                    request_cycle,
+                    aw_at
+                    ));
+            end
+          end
+        end
         check(wb.addr[31:5] == port_addr[31:5] && strb == wb.strb && data == wb.data, $sformatf(
               "write beat at %h expected %h", port_addr, wb.addr));
         for (int b = 0; b < ROW_BYTES; b++)
@@ -480,6 +527,19 @@ module tb_mem_dma;
       end
       begin
         automatic rbeat_t rb = r_mem.pop_front();
+        if (rb.first) begin
+          if (ar_accepts.size() == 0) check(1'b0, "read burst accepted");
+          else begin
+            automatic int unsigned taken = ar_accepts.pop_front();
+            if (request_cycle - taken < read_request_min) read_request_min = request_cycle - taken;
+            check(request_cycle >= taken + READ_REQUEST_MIN, $sformatf(
+                  "read at %h asked for at cycle %0d, AR taken at %0d",
+                  port_addr,
+                  request_cycle,
+                  taken
+                  ));
+          end
+        end
         check(rb.addr[31:5] == port_addr[31:5], $sformatf(
               "read beat at %h expected %h", port_addr, rb.addr));
         r_data.push_back(row_of(rb.addr));
@@ -499,6 +559,7 @@ module tb_mem_dma;
         beats++;
         dma_wait <= 0;
         if (dma_req.write) last_dma_write = cycles;
+        request_cycle = dma_pending ? dma_asked : cycles;
         take_beat(dma_req.write, {14'd0, dma_req.hb[2:1], dma_req.row, dma_req.hb[0], 5'd0}, 1'b0,
                   dma_req.strb, dma_req.data);
       end else begin
@@ -510,6 +571,7 @@ module tb_mem_dma;
     if (rst_n && tcm_req.valid && tcm_gnt) begin
       beats++;
       tcm_beats++;
+      request_cycle = tcm_pending ? tcm_asked : cycles;
       take_beat(tcm_req.write, PTCM_BASE + word_t'(tcm_req.addr), 1'b1, tcm_req.strb,
                 tcm_req.wdata);
     end
@@ -541,9 +603,14 @@ module tb_mem_dma;
 
   // At most eight transactions are open. With seven open only one address ready may be high, and
   // with eight neither, whatever the responses of the same cycle.
+  bit w_ready_seen = 1'b0, w_taken_before = 1'b0;
+  int unsigned last_b_taken = 0, last_r_taken = 0, first_w = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) open_txn = 0;
-    else begin
+    if (!rst_n) begin
+      open_txn = 0;
+      w_ready_seen = 1'b0;
+    end else begin
       int accepted, finished;
       accepted = int'(axi_req.aw_valid && axi_rsp.aw_ready) +
           int'(axi_req.ar_valid && axi_rsp.ar_ready);
@@ -566,7 +633,16 @@ module tb_mem_dma;
         ar_taken++;
         last_ar = cycles;
       end
-      if (axi_rsp.b_valid && axi_req.b_ready) b_taken++;
+      if (axi_req.w_valid && axi_rsp.w_ready && first_w == 0) first_w = cycles;
+      if (w_ready_seen && !axi_rsp.w_ready)
+        check(w_taken_before, "WREADY falls only after a W handshake");
+      w_ready_seen   = axi_rsp.w_ready;
+      w_taken_before = axi_req.w_valid && axi_rsp.w_ready;
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        b_taken++;
+        last_b_taken = cycles;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) last_r_taken = cycles;
       if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) r_taken++;
       if (axi_rsp.b_valid) last_b_valid = cycles;
       if (axi_rsp.r_valid) last_r_valid = cycles;
@@ -764,12 +840,28 @@ module tb_mem_dma;
 
     @(negedge clk) take_b = 1;
     repeat (50) @(posedge clk);
-    check(aw_taken + ar_taken - start == DMA_OUTSTANDING + 1 && b_taken > 0,
-          "a ninth transaction accepted after one write response");
+    check(
+        aw_taken + ar_taken - start == DMA_OUTSTANDING + 1 &&
+              (last_aw == last_b_taken + 1 || last_ar == last_b_taken + 1),
+        $sformatf(
+        "a ninth transaction taken in the cycle after a write response (%0d taken, AW %0d, AR %0d, B %0d)",
+        aw_taken + ar_taken - start,
+        last_aw,
+        last_ar,
+        last_b_taken
+        ));
     @(negedge clk) take_r = 1;
     repeat (50) @(posedge clk);
-    check(aw_taken + ar_taken - start == DMA_OUTSTANDING + 2,
-          "a tenth transaction accepted after one read response");
+    check(
+        aw_taken + ar_taken - start == DMA_OUTSTANDING + 2 &&
+              (last_aw == last_r_taken + 1 || last_ar == last_r_taken + 1),
+        $sformatf(
+        "a tenth transaction taken in the cycle after a read response (%0d taken, AW %0d, AR %0d, R %0d)",
+        aw_taken + ar_taken - start,
+        last_aw,
+        last_ar,
+        last_r_taken
+        ));
     @(negedge clk);
     hold_b = 1'b0;
     hold_r = 1'b0;
@@ -812,6 +904,9 @@ module tb_mem_dma;
     foreach (w_mem[i]) forget_row(w_mem[i].addr);
     foreach (recent_writes[row]) if (cycles - recent_writes[row] < 4) forget_row(row);
     recent_writes.delete();
+    aw_accepts.delete();
+    w_accepts.delete();
+    ar_accepts.delete();
     aw_todo.delete();
     w_todo.delete();
     ar_todo.delete();
@@ -837,14 +932,37 @@ module tb_mem_dma;
     rst_n = 1'b1;
     present_in_reset = 1'b0;
     release_cycle = cycles;
+    first_w = 0;
     wait_idle(500);
     check(aw_taken == aw_before + 1 && ar_taken == ar_before + 1,
           "the write and read of the first cycle after the reset are each taken once");
     if (last_aw - release_cycle > first_accept_max) first_accept_max = last_aw - release_cycle;
     if (last_ar - release_cycle > first_accept_max) first_accept_max = last_ar - release_cycle;
+    check(
+        last_aw == release_cycle + 1 && last_ar == release_cycle + 1 &&
+              first_w == release_cycle + 1,
+        $sformatf(
+        "AW, AR and W presented through the reset taken %0d, %0d and %0d cycles after release, expected 1",
+        last_aw - release_cycle,
+        last_ar - release_cycle,
+        first_w - release_cycle
+        ));
     queue_read(first_write, 1, 5, AXI_BURST_INCR);
     wait_idle(500);
     preload();
+  endtask
+
+  // W beats of a burst presented before its AW: two fill the W slice and the rest wait
+  task automatic write_data_first();
+    aw_hold = 1'b1;
+    w_before_aw = 0;
+    repeat (5) @(posedge clk);
+    queue_write(shaped_addr(4, 5), 3, 5, AXI_BURST_INCR, 1'b0);
+    repeat (20) @(posedge clk);
+    check(w_before_aw == 2 && master_req.w_valid && !axi_rsp.w_ready, $sformatf(
+          "%0d W beats taken ahead of their address, expected 2", w_before_aw));
+    @(negedge clk) aw_hold = 1'b0;
+    wait_idle(200);
   endtask
 
   // latency of a lone access on idle banks, from the address handshake
@@ -864,6 +982,9 @@ module tb_mem_dma;
     b_latency = last_b_valid - last_aw;
     $display("lone access: first R beat %0d cycles after AR, write granted %0d and B %0d after AW",
              read_latency, write_latency, b_latency);
+    $display(
+        "earliest first request at memory: %0d cycles after AR, %0d after AW and first W in one cycle (%0d such writes)",
+        read_request_min, write_request_min, write_requests);
   endtask
 
   initial begin
@@ -876,6 +997,7 @@ module tb_mem_dma;
 
     position_sweep();
     limit_phase();
+    write_data_first();
 
     for (int i = 0; i < BURSTS; i++) begin
       while (aw_todo.size() + ar_todo.size() > 6) @(posedge clk);
@@ -939,6 +1061,7 @@ module tb_mem_dma;
     $display("beats %0d (program TCM %0d, read-modify-write %0d), longest DMA wait %0d", beats,
              tcm_beats, rmw_beats, dma_wait_max);
     check(dma_wait_max == 3 && rmw_beats > 50 && tcm_beats > 100, "coverage of waits and beats");
+    check(read_request_min != '1 && write_requests >= 20, "coverage of first requests");
     $display(
         "%0d resets (%0d with eight open), %0d cycles in reset, first access taken at most %0d cycles after release",
         resets, full_resets, reset_edges, first_accept_max);
