@@ -129,13 +129,39 @@ fails the build, so that the list is kept to the tests that fail.
        row model: random reads, writes and bit masks, a read beside a write
        of the same row (old row returned), every single-bit mask, and read
        data all X after a cycle without a read
-   * - test-mem-arb, test-mem-sq, test-mem-lsu, test-mem-dma, test-mem-macros
+   * - test-mem-arb, test-mem-sq, test-mem-lsu
      - the half-bank arbiter's priority and DMA bound, the store queue's
-       order, overlap answers and urgency, the load-store unit with data
+       order, overlap answers and urgency, and the load-store unit with data
        memory and DMA against byte-level memory models in grant order
        (including a store loop against DMA on one word and DAB loads while
-       DMA rewrites their rows), the DMA slave's bursts, DECERR, resets and
-       streaming rate, on the behavioural RAMs and on the tiled macros
+       DMA rewrites their rows)
+   * - test-mem-dma, test-mem-macros
+     - the DMA slave with the data memory and a program TCM arbiter against
+       byte-level models in grant order, on the behavioural RAMs and on the
+       tiled macros. Random bursts (INCR, WRAP, FIXED, narrow, partial
+       strobes, DECERR) run with random gaps and backpressure. Back-to-back
+       bursts of 1, 2, 4 and 8 beats run with W_VALID low for one to three
+       cycles ahead of each beat position, R_READY low for one to three
+       cycles at each beat position, each B taken at each beat position of
+       the write stream, and AW and AR gaps of every length up to two more
+       than the burst. Every beat must reach memory once and in order with
+       its data and strobes, and R and B must come in order with their IDs
+       and stay put until taken. Every port input is inverted in the middle
+       of every cycle, and no port output or memory request may move. WREADY
+       may fall only after a W handshake, and two beats of a burst whose AW
+       is held back are taken ahead of it. No read may reach memory earlier
+       than four cycles after its AR, and no write whose AW and first W are
+       taken together earlier than five cycles after them. With BREADY and
+       RREADY low exactly eight transactions are taken, and the ninth and
+       tenth each in the cycle after one response. The rule at seven and
+       eight open is checked in every cycle. Six resets fall at a random
+       point of the cycle, three of them with eight open and addresses
+       waiting. No ready, response or memory request may be seen while
+       rst_ni is low, and an AW, W and AR presented through the reset must
+       be taken at the second clock edge after its release and answered
+       correctly, with nothing from before it answered or written. Streams
+       of 8-beat and 16-beat bursts must run at one beat a cycle, and a DMA
+       beat must never wait more than three cycles
    * - test-ram-2p-btb, test-ram-2p-tags, test-ram-2p-small,
        test-ram-2p-wide, test-ram-2p-macros
      - the two-port RAM wrapper against a bit-level row model, in the shapes
