@@ -133,8 +133,8 @@ module smg_dma_slave
 
   // port slices
 
-  // Every AXI input enters a register slice first, so an address reaches the burst logic and
-  // its target check from a flop. The address slices never back up, because the slice and the
+  // Every AW, AR and W input enters a register slice first, so an address reaches the burst
+  // logic and its target check from a flop. The address slices never back up, because the slice and the
   // queue behind it together hold no more than the open transactions.
   logic aw_hs, ar_hs, b_hs, r_hs, r_done;
   logic aw_accept, ar_accept;
@@ -218,8 +218,9 @@ module smg_dma_slave
   assign txn_next = txn_open + TXN_W'(aw_hs) + TXN_W'(ar_hs) - TXN_W'(b_hs) - TXN_W'(r_done);
   assign last_slot = txn_open == TXN_W'(DMA_OUTSTANDING - 1);
 
-  // The turn register sees the address handshakes a cycle late, through the slice outputs, to
-  // keep the port inputs off every flop but the slices.
+  // The turn register sees the address handshakes a cycle late, as the slice outputs, to keep
+  // the AW and AR inputs off every flop but the slices. An address slice never backs up, so its
+  // output valid is exactly the handshake of the cycle before.
   assign read_turn = (last_slot_q && (aw_sliced || ar_sliced)) ? aw_sliced : read_turn_q;
   assign read_turn_next = (last_slot && (aw_hs || ar_hs)) ? aw_hs : read_turn;
 
