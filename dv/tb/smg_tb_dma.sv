@@ -967,7 +967,7 @@ module smg_tb_dma
   endtask
 
   // With R_READY and B_READY low, eight transactions are accepted, a ninth waits until one
-  // response is taken, and a tenth until another is.
+  // response is taken and goes in the next cycle, and a tenth likewise after another.
   task automatic limit_check(word_t write_base, word_t read_base);
     int waited;
     hold_responses = 1'b1;
@@ -1004,9 +1004,9 @@ module smg_tb_dma
     end
     check(
         accept_cycles.size() == DMA_OUTSTANDING + 1 && done_cycles.size() == 1 &&
-              accept_cycles[DMA_OUTSTANDING] > done_cycles[0],
+              accept_cycles[DMA_OUTSTANDING] == done_cycles[0] + 1,
         $sformatf(
-        "a ninth address accepted only after a write completed (%0d accepted, %0d done)",
+        "a ninth address accepted in the cycle after a write completed (%0d accepted, %0d done)",
         accept_cycles.size(),
         done_cycles.size()
         ));
@@ -1023,9 +1023,9 @@ module smg_tb_dma
     end
     check(
         accept_cycles.size() == DMA_OUTSTANDING + 2 && done_cycles.size() == 2 &&
-              accept_cycles[DMA_OUTSTANDING+1] > done_cycles[1],
+              accept_cycles[DMA_OUTSTANDING+1] == done_cycles[1] + 1,
         $sformatf(
-        "the tenth address accepted only after a read completed (%0d accepted, %0d done)",
+        "the tenth address accepted in the cycle after a read completed (%0d accepted, %0d done)",
         accept_cycles.size(),
         done_cycles.size()
         ));
