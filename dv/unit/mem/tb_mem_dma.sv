@@ -746,7 +746,7 @@ module tb_mem_dma;
     else queue_read(a, len, size, burst);
   endtask
 
-  // an INCR burst of len + 1 beats inside the preloaded pages, mostly full width
+  // an aligned start for a burst of len + 1 beats inside the preloaded pages
   function automatic word_t shaped_addr(int len, int size);
     word_t page = page_of($urandom_range(0, 89));
     return page + (($urandom_range(0, 4096 - ((len + 1) << size))) & ~((1 << size) - 1));
@@ -817,7 +817,7 @@ module tb_mem_dma;
   endtask
 
   // Eight transactions are taken with BREADY and RREADY low and a ninth and tenth wait, then each
-  // goes once one response is taken.
+  // goes in the cycle after one response is taken.
   task automatic limit_phase();
     int unsigned start;
     hold_b = 1'b1;
