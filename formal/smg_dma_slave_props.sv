@@ -22,8 +22,11 @@ module smg_dma_slave_props
 
   localparam int unsigned QUEUE = 8;
   localparam int unsigned PTR_W = 4;
-  localparam int unsigned MEM_QUEUE = 4;
+  localparam int unsigned MEM_QUEUE = 6;
+  // write beats taken and not yet written: two in the W slice, two queued, one at the port
+  localparam logic [2:0] MEM_HELD = 3'd5;
   localparam logic [7:0] MAX_LEN = 8'd3;
+  localparam logic [3:0] W_WAIT_MAX = 4'd3;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -217,6 +220,8 @@ module smg_dma_slave_props
   axi_w_t w_prev_q;
   axi_b_t b_prev_q;
   axi_r_t r_prev_q;
+  logic w_ready_q, w_took_q, was_active_q;
+  logic [3:0] w_stall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,7 +257,16 @@ module smg_dma_slave_props
       partial_q       <= '0;
       partial_burst_q <= '0;
       burst_err_q     <= '0;
+      w_ready_q       <= 1'b0;
+      w_took_q        <= 1'b0;
+      was_active_q    <= 1'b0;
+      w_stall_q       <= '0;
     end else begin
+      w_ready_q    <= axi_rsp_o.w_ready;
+      w_took_q     <= w_hs;
+      was_active_q <= active_q;
+      w_stall_q    <= (axi_req_i.w_valid && !axi_rsp_o.w_ready) ? w_stall_q + 4'd1 : '0;
+
       partial_q <= {partial_q[0], dmem_write && partial_beat(dma_req_o.strb)};
       partial_burst_q <= {partial_burst_q[0], mem_head.burst};
       if (aw_hs) burst_err_q[aw_tail_q[2:0]] <= 1'b0;
@@ -306,7 +320,7 @@ module smg_dma_slave_props
           used = used - 3'd1;
         end
         if (w_hs && w_burst.target != MEM_NONE && used < 3'(MEM_QUEUE)) begin
-          next[used[1:0]] = w_beat_entry;
+          next[used] = w_beat_entry;
           used = used + 3'd1;
         end
         mem_q      <= next;
@@ -339,6 +353,13 @@ module smg_dma_slave_props
   // so that the two directions together reach eight outstanding within a short trace.
 `ifdef FV_DMA_LIMIT
   `FV_ASSUME_NOW(LimitOnly_M, !axi_req_i.w_valid && !axi_req_i.r_ready)
+`endif
+
+  // The progress task grants every memory request and takes every response at once.
+`ifdef FV_DMA_PROGRESS
+  `FV_ASSUME_NOW(
+      FreeFlow_M,
+      dma_gnt_i == dma_req_o.valid && tcm_gnt_i == tcm_req_o.valid && axi_req_i.b_ready && axi_req_i.r_ready)
 `endif
 
   // outstanding limit, reads and writes together; the last slot goes to one channel, to a
@@ -382,7 +403,7 @@ module smg_dma_slave_props
              axi_rsp_o.r.data) == beat_bytes(r_burst, r_addr))
 
   // every write beat inside the ranges reaches memory once, in order, and no other does
-  `FV_ASSERT(WriteBeatRoom_P, mem_used_q < 3'(MEM_QUEUE))
+  `FV_ASSERT(WriteBeatRoom_P, mem_used_q <= MEM_HELD)
   `FV_ASSERT(
       DmemWrite_P,
       !dmem_write || (mem_used_q != '0 && mem_head.target == MEM_DMEM && dma_req_o.hb == {mem_head.addr[17:16], mem_head.addr[5]} && dma_req_o.row == mem_head.addr[15:6] && dma_req_o.strb == mem_head.strb && dma_req_o.data == mem_head.data))
@@ -392,7 +413,20 @@ module smg_dma_slave_props
       TcmWrite_P,
       !tcm_write || (mem_used_q != '0 && mem_head.target == MEM_TCM && tcm_req_o.addr == {mem_head.addr[15:5], 5'd0} && tcm_req_o.strb == mem_head.strb && tcm_req_o.wdata == mem_head.data))
 
-  // responses held until taken
+  // W_READY leaves a flop of the slice, which fills only by a W handshake, so it falls only in
+  // the cycle after one
+  `FV_ASSERT(WReadyKept_P, !w_ready_q || w_took_q || axi_rsp_o.w_ready)
+  `FV_ASSERT(WReadyFirst_P, !active_q || was_active_q || axi_rsp_o.w_ready)
+
+  // With the memories granting at once and B and R taken at once, a W beat waits at most
+  // W_WAIT_MAX cycles for W_READY.
+`ifdef FV_DMA_PROGRESS
+  `FV_ASSERT(WProgress_P, w_stall_q <= W_WAIT_MAX)
+`endif
+
+  // responses held until taken, and zero while not valid
+  `FV_ASSERT(BIdleZero_P, axi_rsp_o.b_valid || axi_rsp_o.b == '0)
+  `FV_ASSERT(RIdleZero_P, axi_rsp_o.r_valid || axi_rsp_o.r == '0)
   `FV_ASSERT(BHeld_P, !b_wait_q || (axi_rsp_o.b_valid && axi_rsp_o.b == b_prev_q))
   `FV_ASSERT(RHeld_P, !r_wait_q || (axi_rsp_o.r_valid && axi_rsp_o.r == r_prev_q))
 

@@ -61,7 +61,7 @@ module tb_dma_slave;
   int unsigned w_lens [$];
   int unsigned w_beat;
   int decerr, slverr_writes, slverr_reads, full_seen, tcm_writes, beats;
-  logic dmem_read_q;
+  logic dmem_read_q, active_q;
   logic aw_taken, ar_taken, w_taken;
 
   // memories: random grants, reads answered two cycles (data memory) or one cycle (TCM) later
@@ -82,6 +82,7 @@ module tb_dma_slave;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      active_q <= 1'b0;
       dmem_read_q <= 1'b0;
       dmem_row_q <= '0;
       dmem_strb_q <= '0;
@@ -90,6 +91,7 @@ module tb_dma_slave;
       dma_rsp_i <= '0;
       tcm_rsp_i <= '0;
     end else begin
+      active_q <= 1'b1;
       dmem_read_q <= dma_req_o.valid && !dma_req_o.write && dma_gnt_i;
       dmem_row_q <= {dma_req_o.hb, dma_req_o.row};
       dmem_strb_q <= dma_req_o.strb;
@@ -128,7 +130,7 @@ module tb_dma_slave;
       end
       if (rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready && axi_rsp_o.r.resp == AXI_RESP_SLVERR)
         slverr_reads++;
-      if (rst_ni && !axi_rsp_o.aw_ready && u_dut.active_q) full_seen++;
+      if (rst_ni && !axi_rsp_o.aw_ready && active_q) full_seen++;
       if (rst_ni && tcm_req_o.valid && tcm_req_o.write && tcm_gnt_i) tcm_writes++;
       if (rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready) beats++;
       if (aw_taken) w_lens.push_back(axi_req_i.aw.len + 1);
