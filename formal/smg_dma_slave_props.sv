@@ -262,12 +262,12 @@ module smg_dma_slave_props
       was_active_q    <= 1'b0;
       w_stall_q       <= '0;
     end else begin
-      w_ready_q    <= axi_rsp_o.w_ready;
-      w_took_q     <= w_hs;
-      was_active_q <= active_q;
-      w_stall_q    <= (axi_req_i.w_valid && !axi_rsp_o.w_ready) ? w_stall_q + 4'd1 : '0;
+      w_ready_q       <= axi_rsp_o.w_ready;
+      w_took_q        <= w_hs;
+      was_active_q    <= active_q;
+      w_stall_q       <= (axi_req_i.w_valid && !axi_rsp_o.w_ready) ? w_stall_q + 4'd1 : '0;
 
-      partial_q <= {partial_q[0], dmem_write && partial_beat(dma_req_o.strb)};
+      partial_q       <= {partial_q[0], dmem_write && partial_beat(dma_req_o.strb)};
       partial_burst_q <= {partial_burst_q[0], mem_head.burst};
       if (aw_hs) burst_err_q[aw_tail_q[2:0]] <= 1'b0;
       if (dma_wr_err_i) burst_err_q[partial_burst_q[1][2:0]] <= 1'b1;
