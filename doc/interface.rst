@@ -117,6 +117,9 @@ Ports
        since software last cleared it; it rises in the cycle after the error
        is reported (:doc:`memory`)
 
+PREADY, PSLVERR and PRDATA of the APB port are driven straight from
+flip-flops.
+
 The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 ``axi_rsp_t``, ``apb_req_t`` and ``apb_rsp_t`` of ``smg_pkg``, whose fields
 carry the protocol names (``aw_valid``, ``aw.addr``, ``w.strb``, ``r.resp``
@@ -153,9 +156,18 @@ word answers SLVERR on B. That word keeps its old contents and every other
 word of the burst is written. DECERR ranks above SLVERR. The errors are
 described in :doc:`memory`.
 
+Every AW, AR and W input of the slave port enters a two-entry register slice
+on its own channel before any other logic, and AWREADY, ARREADY,
+WREADY, BVALID, RVALID and the B and R payloads are driven straight from
+flip-flops. AWREADY and ARREADY are decided in the cycle before they apply,
+from the count of open transactions that cycle will hold, so they never
+depend on a valid or any other input of the same cycle.
+
 At most eight transactions, reads and writes together, are accepted and not
-yet finished. A write is finished by its B handshake and a read by the R
-handshake of its last beat. The B response of a write is sent only after the
+yet finished. A transaction counts from its AW or AR handshake, including the
+cycles it spends in the slice, until it is finished. A write is finished by
+its B handshake and a read by the R handshake of its last beat. The B
+response of a write is sent only after the
 last beat of its burst has been granted at its half-bank or at the program
 TCM arbiter, and no earlier than the write cycle of the last merge of a
 partial word in the burst, so a fetch, load or DMA read that starts after
@@ -163,7 +175,25 @@ the B handshake sees the written data. While seven are open, only one of
 AWREADY and ARREADY is asserted. It goes to the channel whose turn it is,
 unless only the other channel has had its address waiting since the cycle
 before, and the turn passes to the other channel each time the eighth slot
-is taken. While eight are open, both are low.
+is taken. While eight are open, both are low. A slot freed by a B or last R
+handshake in cycle T can be taken in cycle T+1.
+
+WREADY is high whenever the W slice has a free entry, and it falls only in
+the cycle after a W handshake. It does not wait for the burst's AW, so up to
+two beats can be taken before their address. A beat leaves the slice when
+its burst is the current write burst and the write buffer has room.
+
+The slices place one register between the port and the memory. A read whose
+AR is accepted in cycle T requests its first beat at the memory in cycle T+4
+at the earliest. A write whose AW and first W beat are accepted in cycle T
+requests its first beat in cycle T+5 at the earliest. BVALID and RVALID rise
+in the cycle after the response is known, because their output registers
+take the arriving response directly when the buffers behind them are empty.
+
+The port takes no transfer while ``rst_ni`` is asserted, since the ready
+flops are cleared by it and rise at the first clock edge after its release.
+The slices, queues and response buffers are cleared by the same reset, so
+nothing accepted before a reset is written or answered after it.
 
 One full beat is moved per cycle into a half-bank that the core leaves free,
 so a long stream of reads or of writes runs at one beat a cycle while RREADY

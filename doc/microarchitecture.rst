@@ -325,6 +325,23 @@ cycles. Each port has a data alignment buffer that keeps the two rows its
 last DAB load read, so a stream of unaligned loads reads only the new row
 each time. A write to a row that a buffer holds or is filling clears it.
 
+The DMA slave registers every AW, AR and W input in a two-entry slice
+(``smg_skid_buf``) of its channel, so the port's input delay ends at those
+registers. A burst's last address and its target range are computed from
+the sliced address on its way into the AW or AR queue, and the queue entry
+keeps the target. The address slices never fill beyond one entry, because a
+slice and the queue behind it hold no more than the eight open
+transactions. Their ready flops are loaded from the transaction count, the
+waiting addresses and the turn of the cycle that follows, which the logic
+works out from this cycle's handshakes and responses. The turn register
+itself is updated from the slice outputs a cycle late, so no AW, AR or W
+input reaches a flop outside the slices. BREADY and RREADY do reach the B
+and R output registers, the buffers behind them and the transaction count.
+The W slice holds a beat until its burst is loaded and the write buffer has
+room. B and R leave from output registers that take the head of their
+buffer, or the arriving response when the buffer is empty, and are cleared
+when nothing follows.
+
 The half-bank request of a line in E1 runs from the forward of the pointer
 through the address, the port checks and the arbiters, so E1 holds only what
 the request needs. Each address unit decides one cycle ahead which result
@@ -361,8 +378,9 @@ every half-bank, a scrub unit and a control unit. Every encoder is an
        row words of an entry as it is written, at commit or for a debug
        write on port 0; the entry keeps the check bits
    * - DMA slave
-     - eight encoders on the W beat as it enters the write buffer, one per
-       word, whose result counts only for words with all four strobes set
+     - eight encoders on the W beat as it leaves the W slice for the write
+       buffer, one per word, whose result counts only for words with all
+       four strobes set
    * - load-store unit
      - per port, a decoder for each word of the two rows, after the word
        by word choice between the DAB and the RAM output and before the
