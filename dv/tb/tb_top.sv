@@ -618,6 +618,8 @@ module tb_top
         test_name, cycles, ops, fp32 ? "FMA" : "MAC", 100.0 * eff, peak, 100.0 * target,
         eff >= target ? "MET" : "MISSED");
     check(ops > 0, "the core counted lane operations");
+    check(eff >= target, $sformatf("efficiency %0.2f%% reaches the target of %0.0f%%", 100.0 * eff,
+                                   100.0 * target));
   endtask
 
   task automatic fir_model_checks(bit fp32);
@@ -688,6 +690,8 @@ module tb_top
     end
     check(beats >= cycles_dma * 9 / 10,
           "DMA streamed at least 0.9 beats of 32 bytes a cycle during the FIR");
+    check(real'(cycles_dma) <= real'(cycles_quiet) * (1.0 + DmaSlowdownMax),
+          "the FIR slowed down by at most the limit with DMA streaming");
   endtask
 
   // input and output of the FFT as the core left them, for the NumPy check
