@@ -106,6 +106,7 @@ module smg_commit
   halt_reason_e halt_reason_q;
   word_t dpc_q, arch_npc_q;
   logic [7:0] dlevel_q;
+  logic dlevel_load_q;
   irq_state_e irq_state_q;
   logic [5:0] irq_src_q;
   word_t irq_vec_q;
@@ -369,6 +370,7 @@ module smg_commit
       halt_reason_q <= HALT_NONE;
       dpc_q <= '0;
       dlevel_q <= '0;
+      dlevel_load_q <= 1'b0;
       arch_npc_q <= '0;
       irq_state_q <= IRQ_IDLE;
       irq_src_q <= '0;
@@ -388,7 +390,6 @@ module smg_commit
         idle_q <= 1'b0;
         halt_reason_q <= halt_reason_d;
         dpc_q <= dpc_d;
-        dlevel_q <= ev_irq_entry ? (status.act | (8'd1 << irq_prio_i)) : status.act;
       end else if (ev_resume) begin
         halted_q <= 1'b0;
         step_q <= step_req_i;
@@ -399,6 +400,12 @@ module smg_commit
         dpc_q <= dpc_wdata_i;
       end
       if (ev_commit || ev_exc || ev_irq_entry) bp_skip_q <= 1'b0;
+
+      // The level is taken from STATUS in the cycle after the halt, once the halting line,
+      // interrupt entry or RTI has written it, and is passed straight through in that cycle.
+      // The core is halted then, so STATUS holds still.
+      dlevel_load_q <= ev_halt;
+      if (dlevel_load_q) dlevel_q <= status.act;
 
       if (ev_commit && is_idle) idle_q <= 1'b1;
       if (ev_irq_entry) idle_q <= 1'b0;
@@ -424,7 +431,7 @@ module smg_commit
   assign halted_o = halted_q;
   assign halt_reason_o = halt_reason_q;
   assign dpc_o = dpc_q;
-  assign dlevel_o = dlevel_q;
+  assign dlevel_o = dlevel_load_q ? status.act : dlevel_q;
   assign idle_o = idle_q;
   assign irq_ack_o = ev_irq_entry;
   assign irq_ack_src_o = irq_src_q;
@@ -651,6 +658,7 @@ module smg_commit
   `SMG_ASSERT(exc_out_is_event, e4_exc_o |-> e4_q.valid && fault.valid && !ctrl_o.commit)
   `SMG_ASSERT(memerr_is_last, fault.valid && fault.cause == EXC_MEMERR |-> !fault_pre_axi.valid)
   `SMG_ASSERT(one_boundary_event, $onehot0({ev_commit, ev_exc, ev_double, ev_bp}))
+  `SMG_ASSERT(dlevel_load_halted, dlevel_load_q |-> halted_q)
   `SMG_ASSERT(kill_is_prefix, kill[2] |-> kill[1] && kill[0])
   `SMG_ASSERT(kill_prefix_e2, kill[1] |-> kill[0])
   `SMG_ASSERT(no_commit_on_kill_all, ctrl_o.commit && kill[2] |-> e4_flush)
