@@ -81,6 +81,7 @@ tb-random-debug:
 	$(call tb_run,full,random_debug,5)
 	$(call tb_run,full,random_debug,7)
 	$(call tb_run,full,random_debug_irq,11)
+	$(call tb_run,full,random_debug_irq,6)
 	$(call tb_run,min,random_debug,6)
 
 $(addprefix tb-case-,$(TB_CASES)): tb-case-%:

@@ -1371,6 +1371,7 @@ module tb_top
         else u_apb.ctrl(32'h6);
         wait_halt_record(halts_before, 2000, ok);
         check(ok, "the core halts again after a step");
+        if (ok) u_apb.read(DBG_DLEVEL, value);
         steps++;
         undo_watch_fault(undone);
         if (undone) undo_count++;
