@@ -356,9 +356,10 @@ fails the build, so that the list is kept to the tests that fail.
        accesses in halt or fault mode, steps, register and memory reads and
        writes, and resumes, every APB read checked against the model; a
        WATCH fault is caught by a breakpoint on the exception vector, or by a
-       step that entered the handler, and the line retried. Seeds 5 and 7 on the full build, seed 11 on the full
-       build with random interrupts, seed 6 on the build without FP and
-       cache
+       step that entered the handler, and the line retried. DLEVEL is read
+       after every halt, steps included. Seeds 5 and 7 on the full build,
+       seeds 11 and 6 on the full build with random interrupts (seed 6 steps
+       over an RTI), seed 6 on the build without FP and cache
    * - tb-reduced-depth
      - the core built at the layout's memory depths (256 rows per data
        memory half-bank, 256 program TCM rows, 128 cache sets) with a

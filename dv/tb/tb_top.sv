@@ -618,8 +618,8 @@ module tb_top
         test_name, cycles, ops, fp32 ? "FMA" : "MAC", 100.0 * eff, peak, 100.0 * target,
         eff >= target ? "MET" : "MISSED");
     check(ops > 0, "the core counted lane operations");
-    check(eff >= target, $sformatf("efficiency %0.2f%% reaches the target of %0.0f%%", 100.0 * eff,
-                                   100.0 * target));
+    check(eff >= target, $sformatf(
+          "efficiency %0.2f%% reaches the target of %0.0f%%", 100.0 * eff, 100.0 * target));
   endtask
 
   task automatic fir_model_checks(bit fp32);
