@@ -64,7 +64,8 @@ keep_ports=()
 [ "$hier" = 1 ] && keep_ports=(PRE_FLOORPLAN_TCL="$tools_dir/pnr_keep_ports.tcl")
 if [ $reuse = 0 ]; then
   "${flow[@]}" OPENROAD_EXE="$laypnr" POST_FLOORPLAN_TCL="$tools_dir/pnr_hook.tcl" \
-    "${keep_ports[@]}" SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
+    POST_DETAIL_ROUTE_TCL="$tools_dir/pnr_route_hook.tcl" "${keep_ports[@]}" \
+    SYNTH_NETLIST_FILES="$work/synth/1_2_yosys.v" > "$work/flow.log" 2>&1 ||
     fail layout "$work/flow.log"
   echo $(($(date +%s) - start)) > "$work/layout_s"
 fi
