@@ -160,6 +160,11 @@ Weaknesses
      - Register and memory writes made by the debugger are put back after
        they are read, so the program runs on changed state only for one
        free program-TCM word and retried lines.
+   * - level captured at a halt
+     - DLEVEL is taken from STATUS in the cycle after the halt, so it holds
+       what the halting line left. The random debug test checks it after
+       halts that follow an RTI or an interrupt entry. No test halts right
+       after a line with an MTS to STATUS, which takes the same path.
    * - lockstep
      - The monitor stops at the first mismatch, so later checks of a
        failing run are skipped.
@@ -194,7 +199,11 @@ Weaknesses
        case. A LOOP line that ends before its fetch block costs a refetch of
        the rest of the block, which the alignment buffer hides when it holds
        enough lines. A LOOP whose count comes from a J register pays the
-       mispredict penalty at its exit.
+       mispredict penalty at its exit. test-fetch works out from the
+       program which LOOPs are set up late and excuses the first end of each
+       such loop, even where an earlier redirect in the body has already put
+       fetch right. Its programs always end a LOOP line with the LOOP, so a
+       LOOP line that ends in a later block is not made there.
    * - instruction cache
      - The cache does not see stores, so software must write ICCTL.INV
        after changing code in external memory and before running it
@@ -204,6 +213,16 @@ Weaknesses
      - A load that only a watchpoint will fault still reads its rows and
        may fill its DAB, because the range compares are made in E2. No
        architectural state changes.
+   * - DMA slave port
+     - AW, AR and W inputs end at the port's register slices, but BREADY and
+       RREADY still reach the B and R output registers, the buffers behind
+       them and the count of open transactions. Their setup slack in the
+       layout is large, so the hold repair has room, but an output slice on B
+       and R would be needed to keep them off every other flop. The second
+       entry of each address slice is never used, because an address slice
+       never backs up, and costs area. That no port input reaches a flop
+       outside the slices is shown by construction and by the layout's path
+       report, not by the formal proof.
    * - DMA read buffer
      - It holds exactly the beats of its loop (five), sized from the data
        memory's read latency; an assertion fails if that latency changes
