@@ -27,10 +27,10 @@ Not yet built
        in the model. The tests and kernels named for the build in
        :doc:`verification` do not exist, its goals are not measured, and
        rows B1 to B3 have no test that runs on a core. The part of it that
-       applies to the two-block build is not in the RTL either: REGSEL keeps
-       three file bits, so a REGDATA access with file 8 to 15 reaches the
-       file of its low three bits rather than ending with PSLVERR as the
-       model expects. No top-level test makes such an access yet.
+       applies to the two-block build is built: REGSEL holds four file bits,
+       and a REGDATA access with file 8 to 15 ends with PSLVERR. The debug
+       unit test (``make test-sys``) checks it, and no top-level test makes
+       such an access yet.
 
 Sign-off
 --------

@@ -60,3 +60,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/smg_fetch.sv" -match "*'boot_addr_i'*"
 
 // the block behind the head is read for its words, range and flags; the head gives the address
 lint_off -rule UNUSEDSIGNAL -file "*/smg_fetch_align.sv" -match "*'next'*"
+
+// the commit record is cleared whole, and it is wider than Verilator's replication limit
+lint_off -rule WIDTHCONCAT -file "*/smg_commit.sv"

@@ -6,6 +6,7 @@ module smg_commit
 #(
     parameter bit          FPU_EN    = 1'b1,
     parameter bit          ICACHE_EN = 1'b1,
+    parameter int unsigned BLOCKS    = 2,
     /* verilator lint_off VARHIDDEN */
     parameter logic [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
     /* verilator lint_on VARHIDDEN */
@@ -28,21 +29,21 @@ module smg_commit
     input  logic         [       1:0]      e4_wp_halt_i,
     output logic                           e4_unc_go_o,
     output logic                           e4_exc_o,
-    input  fp_flags_t    [       1:0]      e4_fflags_i,
-    input  logic         [       3:0]      e4_flags_we_i,
-    input  flags_t       [       3:0]      e4_flags_i,
-    input  logic         [       1:0][2:0] e4_fma_ops_i,
-    input  logic         [       1:0][3:0] e4_mac_ops_i,
-    input  logic         [       1:0][3:0] e4_hfma_ops_i,
+    input  fp_flags_t    [BLOCKS-1:0]      e4_fflags_i,
+    input  logic         [BLOCKS+1:0]      e4_flags_we_i,
+    input  flags_t       [BLOCKS+1:0]      e4_flags_i,
+    input  logic         [BLOCKS-1:0][2:0] e4_fma_ops_i,
+    input  logic         [BLOCKS-1:0][3:0] e4_mac_ops_i,
+    input  logic         [BLOCKS-1:0][3:0] e4_hfma_ops_i,
     output logic                           e4_mfs_valid_o,
     output word_t                          e4_mfs_data_o,
     output fp_rm_e                         rm_o,
 `ifndef SYNTHESIS
     // commit record
     input  st_rec_t      [       1:0]      e4_st_i,
-    input  rf_wr_t       [       1:0][3:0] e4_wr_cb_i,
+    input  rf_wr_t       [BLOCKS-1:0][3:0] e4_wr_cb_i,
     input  rf_wr_t       [       1:0][4:0] e4_wr_ag_i,
-    input  acc_wr_t      [       1:0]      e4_acc_i,
+    input  acc_wr_t      [BLOCKS-1:0]      e4_acc_i,
     output commit_rec_t                    rec_o,
 `endif
     // front end
@@ -91,10 +92,13 @@ module smg_commit
     output logic         [       2:0]      ev_instrs_o,
     output logic                           ev_stall_wait_o,
     output logic                           ev_stall_frz_o,
-    output logic         [       3:0]      ev_fma_ops_o,
-    output logic         [       4:0]      ev_mac_ops_o,
-    output logic         [       4:0]      ev_hfma_ops_o
+    output logic         [fma_ops_w(BLOCKS)-1:0] ev_fma_ops_o,
+    output logic         [mac_ops_w(BLOCKS)-1:0] ev_mac_ops_o,
+    output logic         [mac_ops_w(BLOCKS)-1:0] ev_hfma_ops_o
 );
+
+  localparam int unsigned FMA_OPS_W = fma_ops_w(BLOCKS);
+  localparam int unsigned MAC_OPS_W = mac_ops_w(BLOCKS);
 
   // state
 
@@ -173,7 +177,10 @@ module smg_commit
   assign is_mfs = e4_q.seq_op == SEQ_MFS;
   assign is_idle = e4_q.seq_op == SEQ_IDLE;
   assign is_trap = e4_q.seq_op == SEQ_TRAP;
-  assign fp_raised = e4_fflags_i[0] | e4_fflags_i[1];
+  always_comb begin
+    fp_raised = '0;
+    for (int b = 0; b < BLOCKS; b++) fp_raised |= e4_fflags_i[b];
+  end
   assign fp_trap = fp_raised & fpcr.en;
 
   function automatic fault_t better(fault_t a, fault_t b);
@@ -452,6 +459,7 @@ module smg_commit
   smg_commit_sysregs #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN),
+      .BLOCKS   (BLOCKS),
       .PTCM_BASE(PTCM_BASE)
   ) u_sysregs (
       .clk_i        (clk_i),
@@ -482,7 +490,7 @@ module smg_commit
       .rti_i        (ev_commit && is_rti),
       .fpsr_or_i    (ev_commit && e4_q.has_fp),
       .fpsr_flags_i (fp_raised),
-      .flags_we_i   (ev_commit ? e4_flags_we_i : 4'd0),
+      .flags_we_i   (ev_commit ? e4_flags_we_i : '0),
       .flags_i      (e4_flags_i),
       .status_o     (status),
       .fpcr_o       (fpcr),
@@ -516,14 +524,29 @@ module smg_commit
   assign ev_instrs_o = ev_commit ? e4_q.count : 3'd0;
   assign ev_stall_wait_o = lsu_e2_wait_i && !freeze;
   assign ev_stall_frz_o = freeze;
-  assign ev_fma_ops_o = ev_commit ? 4'(e4_fma_ops_i[0]) + 4'(e4_fma_ops_i[1]) : 4'd0;
-  assign ev_mac_ops_o = ev_commit ? 5'(e4_mac_ops_i[0]) + 5'(e4_mac_ops_i[1]) : 5'd0;
-  assign ev_hfma_ops_o = ev_commit ? 5'(e4_hfma_ops_i[0]) + 5'(e4_hfma_ops_i[1]) : 5'd0;
+  always_comb begin
+    ev_fma_ops_o  = '0;
+    ev_mac_ops_o  = '0;
+    ev_hfma_ops_o = '0;
+    if (ev_commit) begin
+      for (int b = 0; b < BLOCKS; b++) begin
+        ev_fma_ops_o += FMA_OPS_W'(e4_fma_ops_i[b]);
+        ev_mac_ops_o += MAC_OPS_W'(e4_mac_ops_i[b]);
+        ev_hfma_ops_o += MAC_OPS_W'(e4_hfma_ops_i[b]);
+      end
+    end
+  end
 
   // commit record, for the testbench monitor only
 
 `ifndef SYNTHESIS
-  localparam int unsigned CAND_NUM = 30;
+  localparam int unsigned FLAG_FILES = BLOCKS + 2;
+
+  // candidates: block writes, address-unit writes, flags, then system registers
+  localparam int unsigned CAND_AG = 4 * BLOCKS;
+  localparam int unsigned CAND_FLAGS = CAND_AG + 10;
+  localparam int unsigned CAND_SYS = CAND_FLAGS + FLAG_FILES;
+  localparam int unsigned CAND_NUM = CAND_SYS + 8;
 
   rf_wr_t [CAND_NUM-1:0] cand;
   commit_rec_t rec_d;
@@ -552,38 +575,40 @@ module smg_commit
   always_comb begin
     fp_flags_t fpsr_new;
     cand = '0;
-    for (int u = 0; u < 2; u++) begin
-      for (int k = 0; k < 4; k++) cand[4*u+k] = e4_wr_cb_i[u][k];
-      for (int k = 0; k < 5; k++) cand[8+5*u+k] = e4_wr_ag_i[u][k];
+    for (int b = 0; b < BLOCKS; b++) begin
+      for (int k = 0; k < 4; k++) cand[4*b+k] = e4_wr_cb_i[b][k];
     end
-    for (int f = 0; f < 4; f++) begin
+    for (int u = 0; u < 2; u++) begin
+      for (int k = 0; k < 5; k++) cand[CAND_AG+5*u+k] = e4_wr_ag_i[u][k];
+    end
+    for (int f = 0; f < FLAG_FILES; f++) begin
       if (e4_flags_we_i[f]) begin
-        cand[18+f].valid = 1'b1;
-        cand[18+f].file = RF_FLAGS;
-        cand[18+f].index = 8'(f);
-        cand[18+f].count = 4'd1;
-        cand[18+f].data[0] = {28'd0, e4_flags_i[f]};
+        cand[CAND_FLAGS+f].valid = 1'b1;
+        cand[CAND_FLAGS+f].file = RF_FLAGS;
+        cand[CAND_FLAGS+f].index = 8'(f);
+        cand[CAND_FLAGS+f].count = 4'd1;
+        cand[CAND_FLAGS+f].data[0] = {28'd0, e4_flags_i[f]};
       end
     end
     fpsr_new = ((is_mts && e4_q.sysreg == SR_FPSR) ? fp_flags_t'(e4_q.seq_data[4:0]) :
         fpsr) | fp_raised;
-    if (e4_q.has_fp) cand[22] = sys_wr(SR_FPSR, {27'd0, fpsr_new});
+    if (e4_q.has_fp) cand[CAND_SYS] = sys_wr(SR_FPSR, {27'd0, fpsr_new});
     if (is_mts && sys_rec_valid && !(e4_q.has_fp && e4_q.sysreg == SR_FPSR))
-      cand[23] = sys_wr(e4_q.sysreg, sys_rec_data);
+      cand[CAND_SYS+1] = sys_wr(e4_q.sysreg, sys_rec_data);
     if (e4_q.loop_fx.setup) begin
-      cand[24] = sys_wr(SR_LC0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_lc);
-      cand[25] = sys_wr(SR_LS0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_ls);
-      cand[26] = sys_wr(SR_LE0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_le);
+      cand[CAND_SYS+2] = sys_wr(SR_LC0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_lc);
+      cand[CAND_SYS+3] = sys_wr(SR_LS0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_ls);
+      cand[CAND_SYS+4] = sys_wr(SR_LE0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_le);
     end
     for (int n = 0; n < 2; n++) begin
       if ((e4_q.loop_fx.dec[n] || e4_q.loop_fx.exit[n]) &&
           !(e4_q.loop_fx.setup && e4_q.loop_fx.setup_idx == 1'(n))) begin
-        cand[27+n] =
+        cand[CAND_SYS+5+n] =
             sys_wr(SR_LC0 + 8'(n), e4_q.loop_fx.dec[n] ? commit_loop_i.lc[n] - 32'd1 : 32'd0);
       end
     end
-    if (is_rti) cand[29] = sys_wr(SR_STATUS, {16'd0, status.act & ~(8'd1 << act_top), status[7:0]});
-    if (is_rte) cand[29] = sys_wr(SR_STATUS, {16'd0, status.act, 6'd0, 1'b0, status.ie});
+    if (is_rti) cand[CAND_SYS+7] = sys_wr(SR_STATUS, {16'd0, status.act & ~(8'd1 << act_top), status[7:0]});
+    if (is_rte) cand[CAND_SYS+7] = sys_wr(SR_STATUS, {16'd0, status.act, 6'd0, 1'b0, status.ie});
   end
 
   always_comb begin
@@ -605,7 +630,7 @@ module smg_commit
           slot++;
         end
       end
-      rec_d.acc = e4_acc_i;
+      for (int b = 0; b < BLOCKS; b++) rec_d.acc[b] = e4_acc_i[b];
       rec_d.st  = e4_st_i;
     end else if (ev_exc || ev_double) begin
       rec_d.valid = 1'b1;
@@ -658,5 +683,6 @@ module smg_commit
   `SMG_ASSERT(unc_go_needs_line, e4_unc_go_o |-> e4_q.valid)
   `SMG_ASSERT_KNOWN(ctrl_known, ctrl_o)
   `SMG_ASSERT_KNOWN(redirect_known, e4_redirect_o.valid)
+  `SMG_ASSERT_STATIC(blocks_legal, BLOCKS == 2 || BLOCKS == 4)
 
 endmodule

@@ -5,6 +5,7 @@ module smg_commit_sysregs
 #(
     parameter bit          FPU_EN    = 1'b1,
     parameter bit          ICACHE_EN = 1'b1,
+    parameter int unsigned BLOCKS    = 2,
     /* verilator lint_off VARHIDDEN */
     parameter logic [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
     /* verilator lint_on VARHIDDEN */
@@ -39,8 +40,8 @@ module smg_commit_sysregs
     input  logic                         rti_i,
     input  logic                         fpsr_or_i,
     input  fp_flags_t                    fpsr_flags_i,
-    input  logic        [           3:0] flags_we_i,
-    input  flags_t      [           3:0] flags_i,
+    input  logic        [  BLOCKS+1:0] flags_we_i,
+    input  flags_t      [  BLOCKS+1:0] flags_i,
     // state
     output status_t                      status_o,
     output fpcr_t                        fpcr_o,
@@ -66,7 +67,8 @@ module smg_commit_sysregs
 
   word_t epc_q, ecause_q, eaddr_q, evec_q, ivbase_q;
   word_t [IRQ_LEVELS-1:0] reti_q;
-  flags_t [3:0] flags_q;
+  flags_t [BLOCKS+1:0] flags_q;
+  word_t flags_word;
 
   // highest active level
   always_comb begin
@@ -145,7 +147,7 @@ module smg_commit_sysregs
             fpsr_flags_i;
       end
 
-      for (int f = 0; f < 4; f++) begin
+      for (int f = 0; f < BLOCKS + 2; f++) begin
         if (flags_we_i[f]) flags_q[f] <= flags_i[f];
       end
 
@@ -167,6 +169,11 @@ module smg_commit_sysregs
 
   // reads
   always_comb begin
+    flags_word = '0;
+    for (int f = 0; f < BLOCKS + 2; f++) flags_word[4*f+:4] = flags_q[f];
+  end
+
+  always_comb begin
     rd_data_o = '0;
     unique case (rd_idx_i) inside
       SR_STATUS: rd_data_o = {16'd0, status_q};
@@ -181,11 +188,11 @@ module smg_commit_sysregs
       SR_LC0, SR_LC1: rd_data_o = loop_i.lc[rd_idx_i[0]];
       SR_LS0, SR_LS1: rd_data_o = loop_i.ls[rd_idx_i[0]];
       SR_LE0, SR_LE1: rd_data_o = loop_i.le[rd_idx_i[0]];
-      SR_FLAGS: rd_data_o = {16'd0, flags_q[3], flags_q[2], flags_q[1], flags_q[0]};
+      SR_FLAGS: rd_data_o = flags_word;
       [SR_IEN0 : SR_IPEND1], [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: rd_data_o = intc_rdata_i;
       [SR_CYCLE_LO : SR_HFMA_OPS]: rd_data_o = perf_rdata_i;
       [SR_ECCCTL : SR_ECCADDR]: rd_data_o = ecc_rdata_i;
-      SR_CORE_ID: rd_data_o = {30'd0, ICACHE_EN, FPU_EN};
+      SR_CORE_ID: rd_data_o = {29'd0, BLOCKS == 4, ICACHE_EN, FPU_EN};
       default: rd_data_o = '0;
     endcase
   end

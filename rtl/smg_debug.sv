@@ -5,7 +5,8 @@ module smg_debug
   import smg_sys_pkg::*;
 #(
     parameter word_t PTCM_ADDR = PTCM_BASE,
-    parameter int unsigned TCM_ROWS = PTCM_ROWS
+    parameter int unsigned TCM_ROWS = PTCM_ROWS,
+    parameter int unsigned BLOCKS = 2
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -31,8 +32,9 @@ module smg_debug
     output logic         [    WP_NUM-1:0]       wp_on_load_o,
     output logic         [    WP_NUM-1:0]       wp_on_store_o,
     output logic         [    WP_NUM-1:0]       wp_fault_o,
-    output dbg_reg_req_t                        reg_req_o,
-    input  word_t        [DREG_UNITS-1:0]       unit_rdata_i,
+    // one request per block pair; pair 1 reaches Z and W only
+    output dbg_reg_req_t [  BLOCKS/2-1:0]       reg_req_o,
+    input  word_t        [DREG_UNITS+BLOCKS-3:0] unit_rdata_i,
     input  word_t                               sys_rdata_i,
     output dbg_mem_req_t                        mem_req_o,
     input  logic                                mem_gnt_i,
@@ -79,7 +81,8 @@ module smg_debug
   logic [WP_NUM*WPCTRL_FIELD-1:0] wpctrl_q, wpctrl_live;
   logic write_live;
   word_t mem_addr_live;
-  logic [2:0] regsel_file_q;
+  logic [3:0] regsel_file_q;
+  logic reg_file_ok;
   logic [7:0] regsel_index_q;
   logic [XLEN-1:2] memaddr_q;
 
@@ -99,23 +102,39 @@ module smg_debug
   );
 
   // register reads while halted, answered the cycle after the request
-  word_t reg_rdata_d, reg_rdata_q;
+  word_t reg_rdata_d, reg_rdata_q, pair0_rdata;
+  logic reg_req_valid;
 
   always_comb begin
-    unique case (reg_req_o.file)
-      DREG_X, DREG_XA: reg_rdata_d = unit_rdata_i[0];
-      DREG_Y, DREG_YA: reg_rdata_d = unit_rdata_i[1];
-      DREG_J: reg_rdata_d = unit_rdata_i[2];
-      DREG_K: reg_rdata_d = unit_rdata_i[3];
-      DREG_BL: reg_rdata_d = unit_rdata_i[2] | unit_rdata_i[3];
-      default: reg_rdata_d = sys_rdata_i;
+    unique case (reg_req_o[0].file)
+      DREG_X, DREG_XA: pair0_rdata = unit_rdata_i[0];
+      DREG_Y, DREG_YA: pair0_rdata = unit_rdata_i[1];
+      DREG_J: pair0_rdata = unit_rdata_i[2];
+      DREG_K: pair0_rdata = unit_rdata_i[3];
+      DREG_BL: pair0_rdata = unit_rdata_i[2] | unit_rdata_i[3];
+      default: pair0_rdata = sys_rdata_i;
     endcase
+  end
+
+  // files 8 to 11 reach Z and W in a four-block build; 12 to 15 are reserved
+  if (BLOCKS == 4) begin : g_pair1
+    logic pair1_sel;
+
+    assign pair1_sel = regsel_file_q[3];
+    assign reg_file_ok = !(regsel_file_q[3] && regsel_file_q[2]);
+    assign reg_req_valid = reg_req_o[0].valid || reg_req_o[1].valid;
+    assign reg_rdata_d = !pair1_sel ? pair0_rdata :
+                         regsel_file_q[0] ? unit_rdata_i[5] : unit_rdata_i[4];
+  end else begin : g_pair0
+    assign reg_file_ok = !regsel_file_q[3];
+    assign reg_req_valid = reg_req_o[0].valid;
+    assign reg_rdata_d = pair0_rdata;
   end
 
   always_ff @(posedge clk_i or negedge core_rst_no) begin
     if (!core_rst_no) begin
       reg_rdata_q <= '0;
-    end else if (reg_req_o.valid) begin
+    end else if (reg_req_valid) begin
       reg_rdata_q <= reg_rdata_d;
     end
   end
@@ -181,7 +200,7 @@ module smg_debug
       DBG_WP1HI:   dec_rdata = wp_hi_q[1];
       DBG_WPCTRL:  dec_rdata = word_t'(wpctrl_q);
       DBG_REGSEL: begin
-        dec_rdata[2:0]  = regsel_file_q;
+        dec_rdata[3:0]  = regsel_file_q;
         dec_rdata[15:8] = regsel_index_q;
       end
       DBG_REGDATA: begin
@@ -207,7 +226,7 @@ module smg_debug
       end
     endcase
     dec_err = !dec_known || (dec_read_only && apb_req_i.pwrite) || (dec_core && !core_live) ||
-              (dec_halted && !stopped);
+              (dec_halted && !stopped) || (dec_reg && !reg_file_ok);
   end
 
   assign mem_addr = {memaddr_q, 2'b00};
@@ -360,7 +379,7 @@ module smg_debug
         DBG_WP1HI: wp_hi_q[1] <= wdata_q;
         DBG_WPCTRL: wpctrl_q <= wdata_q[WP_NUM*WPCTRL_FIELD-1:0];
         DBG_REGSEL: begin
-          regsel_file_q  <= wdata_q[2:0];
+          regsel_file_q  <= wdata_q[3:0];
           regsel_index_q <= wdata_q[15:8];
         end
         DBG_MEMADDR: memaddr_q <= wdata_q[XLEN-1:2];
@@ -405,12 +424,26 @@ module smg_debug
   assign write_live = dbg_live && write_q;
   assign mem_addr_live = dbg_live ? mem_addr : '0;
 
+  // Z and W take the codes of X, Y, XA and YA on the request of their own pair
+  function automatic logic [2:0] pair1_code(logic [3:0] file);
+    unique case (file)
+      DSEL_Z:  return DREG_X;
+      DSEL_W:  return DREG_Y;
+      DSEL_ZA: return DREG_XA;
+      default: return DREG_YA;
+    endcase
+  endfunction
+
   always_comb begin
-    reg_req_o.valid = core_live && dbg_live && state_q == DBG_ST_REG;
-    reg_req_o.write = write_live;
-    reg_req_o.file  = dbg_live ? regsel_file_q : '0;
-    reg_req_o.index = dbg_live ? regsel_index_q : '0;
-    reg_req_o.wdata = wdata_q;
+    for (int q = 0; q < BLOCKS / 2; q++) begin
+      reg_req_o[q].valid = core_live && dbg_live && state_q == DBG_ST_REG &&
+                           regsel_file_q[3] == 1'(q);
+      reg_req_o[q].write = write_live;
+      reg_req_o[q].file = '0;
+      if (dbg_live) reg_req_o[q].file = q == 0 ? regsel_file_q[2:0] : pair1_code(regsel_file_q);
+      reg_req_o[q].index = dbg_live ? regsel_index_q : '0;
+      reg_req_o[q].wdata = wdata_q;
+    end
 
     mem_req_o.valid = core_live && dbg_live && state_q == DBG_ST_MEM && !mem_outstanding_q;
     mem_req_o.write = write_live;
@@ -443,8 +476,11 @@ module smg_debug
   `SMG_ASSERT_KNOWN(ApbReadyKnown_A, apb_rsp_o.pready, clk_i, dbg_rst_n)
 
   // requests toward the core
-  `SMG_ASSERT(RegReqOneCycle_A, reg_req_o.valid |=> !reg_req_o.valid, clk_i,
+  `SMG_ASSERT(RegReqOneCycle_A, reg_req_valid |=> !reg_req_valid, clk_i,
               dbg_rst_ni && dbg_early_n === 1'b1)
+  `SMG_ASSERT(RegFileLegal_A, reg_req_valid |-> reg_file_ok, clk_i,
+              dbg_rst_ni && dbg_early_n === 1'b1)
+  `SMG_ASSERT_STATIC(BlocksLegal_S, BLOCKS == 2 || BLOCKS == 4)
   `SMG_ASSERT(MemReqHeld_A,
               mem_req_o.valid && !mem_gnt_i && core_live |=> mem_req_o.valid || !core_live, clk_i,
               dbg_rst_ni && dbg_early_n === 1'b1)
@@ -452,14 +488,14 @@ module smg_debug
               tcm_req_o.valid && !tcm_gnt_i && core_live |=> tcm_req_o.valid || !core_live, clk_i,
               dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(AccessOnlyHalted_A,
-              reg_req_o.valid || mem_req_o.valid || tcm_req_o.valid |-> core_halted, clk_i,
+              reg_req_valid || mem_req_o.valid || tcm_req_o.valid |-> core_halted, clk_i,
               dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(ResumeOrStep_A, !(resume_q && step_q), clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(RunControlKnown_A, !$isunknown({halt_req_o, resume_req_o, step_req_o, dpc_we_o}),
               clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(
       IdleInDebugReset_A,
-      !dbg_live |-> !halt_req_o && !step_req_o && !dpc_we_o && !halt_on_reset_o && bp_en_o == '0 && wp_en_o == '0 && !reg_req_o.valid && !mem_req_o.valid && !tcm_req_o.valid,
+      !dbg_live |-> !halt_req_o && !step_req_o && !dpc_we_o && !halt_on_reset_o && bp_en_o == '0 && wp_en_o == '0 && !reg_req_valid && !mem_req_o.valid && !tcm_req_o.valid,
       clk_i, 1'b1)
   `SMG_COVER(DebugResetWhileHalted_C, $fell(dbg_early_n) && core_halted, clk_i, 1'b1)
 

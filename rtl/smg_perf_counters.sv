@@ -3,7 +3,9 @@
 module smg_perf_counters
   import smg_pkg::*;
   import smg_sys_pkg::*;
-(
+#(
+    parameter int unsigned BLOCKS = 2
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       count_en_i,
@@ -14,9 +16,9 @@ module smg_perf_counters
     input  logic                       ev_stall_frz_i,
     input  logic                       ev_bank_dma_i,
     input  logic                       ev_mispred_i,
-    input  logic        [         3:0] ev_fma_ops_i,
-    input  logic        [         4:0] ev_mac_ops_i,
-    input  logic        [         4:0] ev_hfma_ops_i,
+    input  logic        [fma_ops_w(BLOCKS)-1:0] ev_fma_ops_i,
+    input  logic        [mac_ops_w(BLOCKS)-1:0] ev_mac_ops_i,
+    input  logic        [mac_ops_w(BLOCKS)-1:0] ev_hfma_ops_i,
     input  logic                       sr_we_i,
     input  sysreg_idx_t                sr_idx_i,
     input  word_t                      sr_wdata_i,
@@ -43,9 +45,9 @@ module smg_perf_counters
   logic        stall_frz_q;
   logic        bank_dma_q;
   logic        mispred_q;
-  logic  [3:0] fma_ops_q;
-  logic  [4:0] mac_ops_q;
-  logic  [4:0] hfma_ops_q;
+  logic  [fma_ops_w(BLOCKS)-1:0] fma_ops_q;
+  logic  [mac_ops_w(BLOCKS)-1:0] mac_ops_q;
+  logic  [mac_ops_w(BLOCKS)-1:0] hfma_ops_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,5 +153,8 @@ module smg_perf_counters
   `SMG_ASSERT_KNOWN(CountKnown_A, shown)
   `SMG_ASSERT(HaltedFrozen_A, !count_en_i && !sr_we_i |=> $stable(shown))
   `SMG_ASSERT(OneWrite_A, $onehot0(slot_we))
+  `SMG_ASSERT(FmaOpsBound_A, 32'(ev_fma_ops_i) <= 4 * BLOCKS)
+  `SMG_ASSERT(MacOpsBound_A, 32'(ev_mac_ops_i) <= 8 * BLOCKS && 32'(ev_hfma_ops_i) <= 8 * BLOCKS)
+  `SMG_ASSERT_STATIC(BlocksLegal_S, BLOCKS == 2 || BLOCKS == 4)
 
 endmodule

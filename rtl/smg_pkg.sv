@@ -18,6 +18,7 @@ package smg_pkg;
   localparam int unsigned SQ_DEPTH = 4;
   localparam int unsigned DMA_OUTSTANDING = 8;
   localparam int unsigned COMMIT_WR_SLOTS = 24;
+  localparam int unsigned BLOCKS_MAX = 4;
 
   typedef logic [XLEN-1:0] word_t;
   typedef logic [ACC_W-1:0] acc_t;
@@ -460,6 +461,10 @@ package smg_pkg;
     FLAG_K = 2'd3
   } flag_file_e;
 
+  // flag registers of blocks Z and W follow those of J and K
+  localparam int unsigned FLAG_Z = 4;
+  localparam int unsigned FLAG_W = 5;
+
   // FP rounding modes (FPCR.RM) and flags (FPSR, FPCR.EN)
   typedef enum logic [2:0] {
     RM_RNE = 3'd0,
@@ -529,6 +534,15 @@ package smg_pkg;
   localparam sysreg_idx_t SR_CORE_ID = 8'h7F;
 
   localparam int unsigned PERF_NUM = 12;
+
+  // widths of the operation counts of one line over all blocks
+  function automatic int unsigned fma_ops_w(int unsigned blocks);
+    return $clog2(4 * blocks + 1);
+  endfunction
+
+  function automatic int unsigned mac_ops_w(int unsigned blocks);
+    return $clog2(8 * blocks + 1);
+  endfunction
 
   typedef struct packed {
     logic [7:0] act;
@@ -741,15 +755,17 @@ package smg_pkg;
     PCLS_LONG = 2'd3
   } prod_cls_e;
 
-  typedef enum logic [2:0] {
-    RF_X     = 3'd0,
-    RF_Y     = 3'd1,
-    RF_J     = 3'd2,
-    RF_K     = 3'd3,
-    RF_JB    = 3'd4,
-    RF_JL    = 3'd5,
-    RF_FLAGS = 3'd6,
-    RF_SYS   = 3'd7
+  typedef enum logic [3:0] {
+    RF_X     = 4'd0,
+    RF_Y     = 4'd1,
+    RF_J     = 4'd2,
+    RF_K     = 4'd3,
+    RF_JB    = 4'd4,
+    RF_JL    = 4'd5,
+    RF_FLAGS = 4'd6,
+    RF_SYS   = 4'd7,
+    RF_Z     = 4'd8,
+    RF_W     = 4'd9
   } rf_file_e;
 
   // one group write, 1 to 8 consecutive registers
@@ -821,6 +837,12 @@ package smg_pkg;
   // register files read through a unit's own debug port: X, Y, J, K
   localparam int unsigned DREG_UNITS = 4;
 
+  // REGSEL files of block pair 1, sent to Z and W as the codes of X, Y, XA and YA
+  localparam logic [3:0] DSEL_Z = 4'd8;
+  localparam logic [3:0] DSEL_W = 4'd9;
+  localparam logic [3:0] DSEL_ZA = 4'd10;
+  localparam logic [3:0] DSEL_WA = 4'd11;
+
   // program TCM port (DMA and debug side)
   typedef struct packed {
     logic               valid;
@@ -881,7 +903,7 @@ package smg_pkg;
     word_t                        next_pc;
     logic [2:0]                   count;
     rf_wr_t [COMMIT_WR_SLOTS-1:0] wr;
-    acc_wr_t [1:0]                acc;
+    acc_wr_t [BLOCKS_MAX-1:0]     acc;
     st_rec_t [1:0]                st;
     exc_cause_e                   cause;
     logic [7:0]                   detail;

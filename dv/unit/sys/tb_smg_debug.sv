@@ -315,7 +315,7 @@ module tb_smg_debug;
           "watchpoint controls en %b ld %b st %b fault %b", wp_en, wp_on_load, wp_on_store, wp_fault
           ));
     wr(DBG_REGSEL, 32'hFFFF_FFFF, 0, "REGSEL");
-    rd(DBG_REGSEL, 32'h0000_FF07, 0, "REGSEL fields");
+    rd(DBG_REGSEL, 32'h0000_FF0F, 0, "REGSEL fields");
     wr(DBG_MEMADDR, 32'h1234_5677, 0, "MEMADDR");
     rd(DBG_MEMADDR, 32'h1234_5674, 0, "MEMADDR is a word address");
     wr(DBG_CTRL, 32'h8, 0, "DCTRL HALT_ON_RESET");
@@ -379,6 +379,17 @@ module tb_smg_debug;
       wr(DBG_REGDATA, value, 0, "register write");
       check(regs[file][index] == value, "register written in the core");
       rd(DBG_REGDATA, value, 0, "register read back");
+    end
+
+    // files 8 to 15 have no register in the two-block build
+    for (int file = 8; file < 16; file++) begin
+      automatic int seen_before = requests_seen;
+      wr(DBG_REGSEL, {16'h0, 8'd3, 4'h0, 4'(file)}, 0, "REGSEL");
+      rd(DBG_REGSEL, {16'h0, 8'd3, 4'h0, 4'(file)}, 0, "REGSEL holds the file");
+      wr(DBG_REGDATA, 32'h5A5A_5A5A, 1, "register write of a file without registers");
+      rd(DBG_REGDATA, '0, 1, "register read of a file without registers");
+      check(requests_seen == seen_before, "no register request for a file without registers");
+      check(regs[file[2:0]][3] !== 32'h5A5A_5A5A, "the low file bits were not written");
     end
 
     // data memory, external memory, faults and the program TCM
