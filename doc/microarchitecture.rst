@@ -461,6 +461,42 @@ the block field is. The result delays, the mispredict penalty, the interrupt
 latency and every cycle count of the two-block build hold in the four-block
 build.
 
+The pair fields are taken from the first word of the line alone, beside the
+decode of the slots, so the source masks of the scoreboard do not wait for a
+decoded prefix. Each slot turns its block field and pair field into a
+one-hot set of blocks (bit 0 X to bit 3 W), which chooses its units and the
+entries of the decoded line below. A line without PAIR carries zero in every
+one of these fields, so the decoded line of the two-block build keeps its
+values. The two-block build also forces them to zero at the output of the IS
+register, which leaves their flip-flops without a reader.
+
+.. list-table:: Decoded-line fields of the four-block build
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Contents
+   * - ``pair1``
+     - ALU, shifter and MAC/FP operations of Z (index 0) and W (index 1), in
+       the form of those of X and Y (``line_alu``, ``line_shf`` and
+       ``line_mac`` return the operation of block 0 to 3)
+   * - ``mem_pair``
+     - per port, the pair field of the access and the one-hot blocks that a
+       load writes or a store reads
+   * - ``seq.cond_pair``
+     - a BR with a condition from 0 to 7 tests ZF and WF in place of XF and
+       YF
+   * - ``mem.route``
+     - 6 (``ROUTE_QUARTER``) for a quarter load
+   * - ``alu.op``
+     - 39 (``ALU_MOVP``), which reads rs1 of the block at the same position
+       in the other pair
+
+Decode, dispatch, the scoreboard and the sequencer take ``BLOCKS`` as a
+parameter. The flag inputs of the sequencer hold XF, YF, JF and KF, then ZF
+and WF in the four-block build. The scoreboard keeps the entries of Z, W,
+ZF and WF in the four-block build only.
+
 Each port's load result in E3 can go to X, Y, Z, W, J or K. The load result
 register is kept once per block pair, and each copy is placed beside its
 pair, so that the load bypass into a block, the worst path of the two-block

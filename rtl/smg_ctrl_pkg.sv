@@ -3,6 +3,7 @@ package smg_ctrl_pkg;
   import smg_pkg::*;
 
   // scoreboard register space
+  // The two-block build keeps the entries below SB_REGS_TWO, so ZF and WF sit above XF to KF.
   localparam int unsigned SB_X = 0;
   localparam int unsigned SB_Y = 64;
   localparam int unsigned SB_J = 128;
@@ -12,9 +13,21 @@ package smg_ctrl_pkg;
   localparam int unsigned SB_KB = 208;
   localparam int unsigned SB_KL = 216;
   localparam int unsigned SB_FLAGS = 224;
-  localparam int unsigned SB_REGS = 228;
+  localparam int unsigned SB_REGS_TWO = 228;
+  localparam int unsigned SB_Z = 230;
+  localparam int unsigned SB_W = 294;
+  localparam int unsigned SB_REGS = 358;
 
   typedef logic [SB_REGS-1:0] sb_mask_t;
+
+  function automatic int unsigned sb_regs(int unsigned blocks);
+    return (blocks == 4) ? SB_REGS : SB_REGS_TWO;
+  endfunction
+
+  // flag register of compute block b: XF, YF, then ZF and WF after JF and KF
+  function automatic int unsigned block_flag(int unsigned b);
+    return (b < 2) ? b : b + 2;
+  endfunction
 
   // register writers of one line, one per unit and port
   localparam int unsigned WR_ALU_X = 0;
@@ -31,7 +44,25 @@ package smg_ctrl_pkg;
   localparam int unsigned WR_LD1 = 11;
   localparam int unsigned WR_LINK = 12;
   localparam int unsigned WR_MFS = 13;
-  localparam int unsigned WR_NUM = 14;
+  localparam int unsigned WR_ALU_Z = 14;
+  localparam int unsigned WR_ALU_W = 15;
+  localparam int unsigned WR_SHF_Z = 16;
+  localparam int unsigned WR_SHF_W = 17;
+  localparam int unsigned WR_MAC_Z = 18;
+  localparam int unsigned WR_MAC_W = 19;
+  localparam int unsigned WR_NUM = 20;
+
+  function automatic int unsigned wr_alu(int unsigned b);
+    return (b < 2) ? WR_ALU_X + b : WR_ALU_Z + b - 2;
+  endfunction
+
+  function automatic int unsigned wr_shf(int unsigned b);
+    return (b < 2) ? WR_SHF_X + b : WR_SHF_Z + b - 2;
+  endfunction
+
+  function automatic int unsigned wr_mac(int unsigned b);
+    return (b < 2) ? WR_MAC_X + b : WR_MAC_Z + b - 2;
+  endfunction
 
   typedef sb_mask_t [WR_NUM-1:0] sb_writers_t;
 
@@ -54,30 +85,50 @@ package smg_ctrl_pkg;
   localparam int unsigned U_AG_J = 6;
   localparam int unsigned U_AG_K = 7;
   localparam int unsigned U_SEQ = 8;
-  localparam int unsigned U_NUM = 9;
+  localparam int unsigned U_ALU_Z = 9;
+  localparam int unsigned U_ALU_W = 10;
+  localparam int unsigned U_SHF_Z = 11;
+  localparam int unsigned U_SHF_W = 12;
+  localparam int unsigned U_MAC_Z = 13;
+  localparam int unsigned U_MAC_W = 14;
+  localparam int unsigned U_NUM = 15;
 
   typedef logic [U_NUM-1:0] unit_vec_t;
 
+  function automatic int unsigned unit_alu(int unsigned b);
+    return (b == 0) ? U_ALU_X : (b == 1) ? U_ALU_Y : (b == 2) ? U_ALU_Z : U_ALU_W;
+  endfunction
+
+  function automatic int unsigned unit_shf(int unsigned b);
+    return (b == 0) ? U_SHF_X : (b == 1) ? U_SHF_Y : (b == 2) ? U_SHF_Z : U_SHF_W;
+  endfunction
+
+  function automatic int unsigned unit_mac(int unsigned b);
+    return (b == 0) ? U_MAC_X : (b == 1) ? U_MAC_Y : (b == 2) ? U_MAC_Z : U_MAC_W;
+  endfunction
+
   // one instruction as decoded in its slot
   typedef struct packed {
-    unit_vec_t  unit_use;
-    logic       illegal;
-    logic       has_imm;
-    logic       immx;
-    logic       is_alu;
-    logic       is_shf;
-    logic       is_mac;
-    logic       is_agu;
-    logic       is_mem;
-    logic       is_seq;
-    logic [1:0] blk;
-    logic       unit_k;
-    alu_dec_t   alu;
-    shf_dec_t   shf;
-    mac_dec_t   mac;
-    agu_dec_t   agu;
-    mem_dec_t   mem;
-    seq_dec_t   seq;
+    unit_vec_t unit_use;
+    logic      illegal;
+    logic      has_imm;
+    logic      immx;
+    logic      is_alu;
+    logic      is_shf;
+    logic      is_mac;
+    logic      is_agu;
+    logic      is_mem;
+    logic      is_seq;
+    logic      is_pair;
+    blocks_t   blocks;
+    logic      unit_k;
+    mem_pair_t mem_pair;
+    alu_dec_t  alu;
+    shf_dec_t  shf;
+    mac_dec_t  mac;
+    agu_dec_t  agu;
+    mem_dec_t  mem;
+    seq_dec_t  seq;
   } slot_dec_t;
 
   // what the control path carries of a line from E1 to commit
@@ -122,11 +173,15 @@ package smg_ctrl_pkg;
     return m;
   endfunction
 
-  function automatic sb_mask_t cb_mask(logic blk_y, cb_idx_t base, logic [1:0] lg);
+  function automatic sb_mask_t cb_mask(int unsigned b, cb_idx_t base, logic [1:0] lg);
     sb_mask_t m;
     m = '0;
-    if (blk_y) m[SB_Y+:64] = grp_mask64(base, lg);
-    else m[SB_X+:64] = grp_mask64(base, lg);
+    unique case (b)
+      0: m[SB_X+:64] = grp_mask64(base, lg);
+      1: m[SB_Y+:64] = grp_mask64(base, lg);
+      2: m[SB_Z+:64] = grp_mask64(base, lg);
+      default: m[SB_W+:64] = grp_mask64(base, lg);
+    endcase
     return m;
   endfunction
 
@@ -147,10 +202,10 @@ package smg_ctrl_pkg;
     return m;
   endfunction
 
-  function automatic sb_mask_t flag_mask(flag_file_e file);
+  function automatic sb_mask_t flag_mask(int unsigned file);
     sb_mask_t m;
     m = '0;
-    m[SB_FLAGS+32'(file)] = 1'b1;
+    m[SB_FLAGS+file] = 1'b1;
     return m;
   endfunction
 
@@ -241,19 +296,35 @@ package smg_ctrl_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // registers a memory access moves into or out of the register files
-  function automatic sb_mask_t mem_data_mask(mem_dec_t m);
+  // Pair field 0 (the two-block build) names pair 0, 1 pair 1 and 2 both pairs.
+  function automatic sb_mask_t mem_data_mask(mem_dec_t m, logic [1:0] pair);
     sb_mask_t r;
     logic [1:0] half;
+    logic [1:0] quarter;
+    logic [1:0] on;
     half = (m.n == SZ_SINGLE) ? 2'd0 : 2'(m.n) - 2'd1;
+    quarter = (m.n == SZ_OCTET) ? 2'd1 : 2'd0;
+    on = {pair != 2'd0, pair != 2'd1};
     r = '0;
+    for (int q = 0; q < 2; q++) begin
+      if (on[q]) begin
+        unique case (m.route)
+          ROUTE_X: r |= cb_mask(2 * q, m.reg_idx, 2'(m.n));
+          ROUTE_Y: r |= cb_mask(2 * q + 1, m.reg_idx, 2'(m.n));
+          ROUTE_SPLIT: r |= cb_mask(2 * q, m.reg_idx, half) | cb_mask(2 * q + 1, m.reg_idx, half);
+          ROUTE_BCAST:
+          r |= cb_mask(2 * q, m.reg_idx, 2'(m.n)) | cb_mask(2 * q + 1, m.reg_idx, 2'(m.n));
+          default: ;
+        endcase
+      end
+    end
     unique case (m.route)
-      ROUTE_X: r = cb_mask(1'b0, m.reg_idx, 2'(m.n));
-      ROUTE_Y: r = cb_mask(1'b1, m.reg_idx, 2'(m.n));
-      ROUTE_SPLIT: r = cb_mask(1'b0, m.reg_idx, half) | cb_mask(1'b1, m.reg_idx, half);
-      ROUTE_BCAST: r = cb_mask(1'b0, m.reg_idx, 2'(m.n)) | cb_mask(1'b1, m.reg_idx, 2'(m.n));
       ROUTE_J: r = ag_mask(1'b0, m.reg_idx[4:0], 2'(m.n));
       ROUTE_K: r = ag_mask(1'b1, m.reg_idx[4:0], 2'(m.n));
-      default: r = '0;
+      ROUTE_QUARTER: begin
+        for (int b = 0; b < 4; b++) r |= cb_mask(b, m.reg_idx, quarter);
+      end
+      default: ;
     endcase
     return r;
   endfunction
@@ -261,27 +332,34 @@ package smg_ctrl_pkg;
   // every register each unit of the line writes at commit
   function automatic sb_writers_t line_writers(dec_line_t l);
     sb_writers_t w;
+    alu_dec_t alu;
+    shf_dec_t shf;
+    mac_dec_t mac;
     w = '0;
+    for (int unsigned b = 0; b < 4; b++) begin
+      alu = line_alu(l, b);
+      shf = line_shf(l, b);
+      mac = line_mac(l, b);
+      if (alu.valid) begin
+        if (alu_is_cmp(alu.op)) w[wr_alu(b)] = flag_mask(block_flag(b));
+        else if (alu.op == ALU_ADDSUB_W || alu.op == ALU_ADDSUBS_H)
+          w[wr_alu(b)] = cb_mask(b, alu.rd, lg_plus1(alu.sz));
+        else w[wr_alu(b)] = cb_mask(b, alu.rd, 2'(alu.sz));
+      end
+      if (shf.valid) begin
+        if (shf.op == SHF_UNPKS || shf.op == SHF_UNPKU)
+          w[wr_shf(b)] = cb_mask(b, shf.rd, lg_plus1(shf.sz));
+        else w[wr_shf(b)] = cb_mask(b, shf.rd, 2'(shf.sz));
+      end
+      if (mac.valid) begin
+        if (mac_writes_flags(mac.op)) w[wr_mac(b)] = flag_mask(block_flag(b));
+        else if (mac_writes_rf(mac.op)) w[wr_mac(b)] = cb_mask(b, mac.rd, 2'(mac.sz));
+      end
+    end
     for (int b = 0; b < 2; b++) begin
-      if (l.alu[b].valid) begin
-        if (alu_is_cmp(l.alu[b].op)) w[WR_ALU_X+b] = flag_mask(flag_file_e'(b));
-        else if (l.alu[b].op == ALU_ADDSUB_W || l.alu[b].op == ALU_ADDSUBS_H)
-          w[WR_ALU_X+b] = cb_mask(1'(b), l.alu[b].rd, lg_plus1(l.alu[b].sz));
-        else w[WR_ALU_X+b] = cb_mask(1'(b), l.alu[b].rd, 2'(l.alu[b].sz));
-      end
-      if (l.shf[b].valid) begin
-        if (l.shf[b].op == SHF_UNPKS || l.shf[b].op == SHF_UNPKU)
-          w[WR_SHF_X+b] = cb_mask(1'(b), l.shf[b].rd, lg_plus1(l.shf[b].sz));
-        else w[WR_SHF_X+b] = cb_mask(1'(b), l.shf[b].rd, 2'(l.shf[b].sz));
-      end
-      if (l.mac[b].valid) begin
-        if (mac_writes_flags(l.mac[b].op)) w[WR_MAC_X+b] = flag_mask(flag_file_e'(b));
-        else if (mac_writes_rf(l.mac[b].op))
-          w[WR_MAC_X+b] = cb_mask(1'(b), l.mac[b].rd, 2'(l.mac[b].sz));
-      end
       if (l.agu[b].valid) begin
         unique case (l.agu[b].op)
-          AGU_CMP, AGU_CMPU: w[WR_AGU_J+b] = flag_mask(flag_file_e'(2 + b));
+          AGU_CMP, AGU_CMPU: w[WR_AGU_J+b] = flag_mask(2 + b);
           AGU_MOVB: w[WR_AGU_J+b] = bl_mask(1'(b), 1'b0, l.agu[b].rd[2:0]);
           AGU_MOVL: w[WR_AGU_J+b] = bl_mask(1'(b), 1'b1, l.agu[b].rd[2:0]);
           default: w[WR_AGU_J+b] = ag_mask(1'(b), l.agu[b].rd, 2'd0);
@@ -289,7 +367,7 @@ package smg_ctrl_pkg;
       end
       if (l.mem[b].valid) begin
         if (mode_writes_ptr(l.mem[b].mode)) w[WR_PTR0+b] = ag_mask(1'(b), l.mem[b].ptr, 2'd0);
-        if (!l.mem[b].store) w[WR_LD0+b] = mem_data_mask(l.mem[b]);
+        if (!l.mem[b].store) w[WR_LD0+b] = mem_data_mask(l.mem[b], l.mem_pair[b].pair);
       end
     end
     if (l.seq.valid && (l.seq.op == SEQ_CALL || l.seq.op == SEQ_CALLR))
@@ -303,50 +381,59 @@ package smg_ctrl_pkg;
     sb_dst_t d;
     w = line_writers(l);
     d.agu = w[WR_AGU_J] | w[WR_AGU_K] | w[WR_PTR0] | w[WR_PTR1] | w[WR_LINK];
-    d.alu = w[WR_ALU_X] | w[WR_ALU_Y] | w[WR_SHF_X] | w[WR_SHF_Y];
+    d.alu = w[WR_ALU_X] | w[WR_ALU_Y] | w[WR_SHF_X] | w[WR_SHF_Y] | w[WR_ALU_Z] | w[WR_ALU_W] |
+        w[WR_SHF_Z] | w[WR_SHF_W];
     d.ld0 = w[WR_LD0];
     d.ld1 = w[WR_LD1];
-    d.long_lat = w[WR_MAC_X] | w[WR_MAC_Y] | w[WR_MFS];
+    d.long_lat = w[WR_MAC_X] | w[WR_MAC_Y] | w[WR_MAC_Z] | w[WR_MAC_W] | w[WR_MFS];
     return d;
   endfunction
 
   // every interlocked register the line reads in E1
   function automatic sb_mask_t line_sources(dec_line_t l);
     sb_mask_t s;
+    alu_dec_t alu;
+    shf_dec_t shf;
+    mac_dec_t mac;
     s = '0;
-    for (int b = 0; b < 2; b++) begin
-      if (l.alu[b].valid) begin
-        unique case (l.alu[b].op)
+    for (int unsigned b = 0; b < 4; b++) begin
+      alu = line_alu(l, b);
+      shf = line_shf(l, b);
+      mac = line_mac(l, b);
+      if (alu.valid) begin
+        unique case (alu.op)
           ALU_MOVI:  ;
-          ALU_MOVJ:  s |= ag_mask(1'b0, l.alu[b].rs1[4:0], 2'd0);
-          ALU_MOVK:  s |= ag_mask(1'b1, l.alu[b].rs1[4:0], 2'd0);
-          ALU_MOVXY: s |= cb_mask(1'(1 - b), l.alu[b].rs1, 2'(l.alu[b].sz));
+          ALU_MOVJ:  s |= ag_mask(1'b0, alu.rs1[4:0], 2'd0);
+          ALU_MOVK:  s |= ag_mask(1'b1, alu.rs1[4:0], 2'd0);
+          ALU_MOVXY: s |= cb_mask(b ^ 1, alu.rs1, 2'(alu.sz));
+          ALU_MOVP:  s |= cb_mask(b ^ 2, alu.rs1, 2'(alu.sz));
           default: begin
-            s |= cb_mask(1'(b), l.alu[b].rs1, 2'(l.alu[b].sz));
-            if (!alu_a_only(l.alu[b].op)) s |= cb_mask(1'(b), l.alu[b].rs2, 2'(l.alu[b].sz));
+            s |= cb_mask(b, alu.rs1, 2'(alu.sz));
+            if (!alu_a_only(alu.op)) s |= cb_mask(b, alu.rs2, 2'(alu.sz));
           end
         endcase
       end
-      if (l.shf[b].valid) begin
-        s |= cb_mask(1'(b), l.shf[b].rs1, 2'(l.shf[b].sz));
-        if (!shf_a_only(l.shf[b].op)) s |= cb_mask(1'(b), l.shf[b].rs2, 2'(l.shf[b].sz));
-        if (l.shf[b].op == SHF_DEP || l.shf[b].op == SHF_BSEL)
-          s |= cb_mask(1'(b), l.shf[b].rd, 2'(l.shf[b].sz));
+      if (shf.valid) begin
+        s |= cb_mask(b, shf.rs1, 2'(shf.sz));
+        if (!shf_a_only(shf.op)) s |= cb_mask(b, shf.rs2, 2'(shf.sz));
+        if (shf.op == SHF_DEP || shf.op == SHF_BSEL) s |= cb_mask(b, shf.rd, 2'(shf.sz));
       end
-      if (l.mac[b].valid && !mac_acc_read(l.mac[b].op)) begin
-        s |= cb_mask(1'(b), l.mac[b].rs1, 2'(l.mac[b].sz));
-        if (mac_b_single(l.mac[b].op)) s |= cb_mask(1'(b), l.mac[b].rs2, 2'd0);
-        else if (!mac_a_only(l.mac[b].op)) s |= cb_mask(1'(b), l.mac[b].rs2, 2'(l.mac[b].sz));
-        if (mac_reads_c(l.mac[b].op)) s |= cb_mask(1'(b), l.mac[b].rd, 2'(l.mac[b].sz));
+      if (mac.valid && !mac_acc_read(mac.op)) begin
+        s |= cb_mask(b, mac.rs1, 2'(mac.sz));
+        if (mac_b_single(mac.op)) s |= cb_mask(b, mac.rs2, 2'd0);
+        else if (!mac_a_only(mac.op)) s |= cb_mask(b, mac.rs2, 2'(mac.sz));
+        if (mac_reads_c(mac.op)) s |= cb_mask(b, mac.rd, 2'(mac.sz));
       end
+    end
+    for (int b = 0; b < 2; b++) begin
       if (l.agu[b].valid) begin
         if (agu_reads_rs1(l.agu[b].op)) s |= ag_mask(1'(b), l.agu[b].rs1, 2'd0);
         if (agu_reads_v(l.agu[b].op) && !l.agu[b].imm_sel) s |= ag_mask(1'(b), l.agu[b].rs2, 2'd0);
         unique case (l.agu[b].op)
           AGU_RDB:  s |= bl_mask(1'(b), 1'b0, l.agu[b].rs1[2:0]);
           AGU_RDL:  s |= bl_mask(1'(b), 1'b1, l.agu[b].rs1[2:0]);
-          AGU_MOVX: s |= cb_mask(1'b0, l.agu[b].xreg, 2'd0);
-          AGU_MOVY: s |= cb_mask(1'b1, l.agu[b].xreg, 2'd0);
+          AGU_MOVX: s |= cb_mask(0, l.agu[b].xreg, 2'd0);
+          AGU_MOVY: s |= cb_mask(1, l.agu[b].xreg, 2'd0);
           AGU_XFER: s |= ag_mask(1'(1 - b), l.agu[b].rs1, 2'd0);
           default:  ;
         endcase
@@ -358,7 +445,7 @@ package smg_ctrl_pkg;
           s |= bl_mask(1'(b), 1'b0, l.mem[b].ptr[2:0]);
           s |= bl_mask(1'(b), 1'b1, l.mem[b].ptr[2:0]);
         end
-        if (l.mem[b].store) s |= mem_data_mask(l.mem[b]);
+        if (l.mem[b].store) s |= mem_data_mask(l.mem[b], l.mem_pair[b].pair);
       end
     end
     if (l.seq.valid) begin
@@ -368,10 +455,10 @@ package smg_ctrl_pkg;
         SEQ_MTS: s |= ag_mask(1'b0, l.seq.rreg, 2'd0);
         SEQ_LOOP: if (l.seq.loop_count_reg) s |= ag_mask(1'b0, l.seq.rreg, 2'd0);
         SEQ_BR: begin
-          if (l.seq.cond <= COND_XUN) s |= flag_mask(FLAG_X);
-          else if (l.seq.cond <= COND_YUN) s |= flag_mask(FLAG_Y);
-          else if (l.seq.cond <= COND_JLE) s |= flag_mask(FLAG_J);
-          else if (l.seq.cond <= COND_KLE) s |= flag_mask(FLAG_K);
+          if (l.seq.cond <= COND_XUN) s |= flag_mask(block_flag(l.seq.cond_pair ? 2 : 0));
+          else if (l.seq.cond <= COND_YUN) s |= flag_mask(block_flag(l.seq.cond_pair ? 3 : 1));
+          else if (l.seq.cond <= COND_JLE) s |= flag_mask(int'(FLAG_J));
+          else if (l.seq.cond <= COND_KLE) s |= flag_mask(int'(FLAG_K));
         end
         default: ;
       endcase

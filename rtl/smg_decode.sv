@@ -4,7 +4,8 @@ module smg_decode
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
 #(
-    parameter bit FPU_EN = 1'b1
+    parameter bit          FPU_EN = 1'b1,
+    parameter int unsigned BLOCKS = 2
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -17,6 +18,22 @@ module smg_decode
   logic [LINE_MAX-1:0] slot_valid;
   logic [LINE_MAX-1:0] ext_valid;
   logic [LINE_MAX-1:0][27:0] ext_hi;
+  logic [LINE_MAX-1:0][1:0] pair_field;
+
+  // Pair fields come from the first word alone, so they settle beside the slot decode rather
+  // than behind it, and the source masks do not wait for a decoded prefix.
+  if (BLOCKS == 4) begin : g_pair
+    logic pair_line;
+
+    assign pair_line = (line_i.instr[0][30:28] == 3'(CLS_SEQ)) &&
+        (line_i.instr[0][27:24] == 4'(SEQ_PAIR));
+    assign pair_field[0] = 2'd0;
+    for (genvar k = 1; k < LINE_MAX; k++) begin : g_field
+      assign pair_field[k] = pair_line ? line_i.instr[0][2*k-1-:2] : 2'd0;
+    end
+  end else begin : g_no_pair
+    assign pair_field = '0;
+  end
 
   // slots and immediate extension
   for (genvar i = 0; i < LINE_MAX; i++) begin : g_slot
@@ -31,9 +48,11 @@ module smg_decode
     end
 
     smg_decode_slot #(
-        .FPU_EN(FPU_EN)
+        .FPU_EN(FPU_EN),
+        .BLOCKS(BLOCKS)
     ) u_slot (
         .instr_i    (line_i.instr[i]),
+        .pair_i     (pair_field[i]),
         .ext_valid_i(ext_valid[i]),
         .ext_hi_i   (ext_hi[i]),
         .pc_i       (line_i.pc),
@@ -47,6 +66,7 @@ module smg_decode
   logic unit_clash;
   logic slot_bad;
   logic dup_write;
+  logic pair_rule_bad;
   logic illegal;
   dec_line_t merged;
   sb_writers_t writers;
@@ -62,8 +82,11 @@ module smg_decode
     immx_bad = 1'b0;
     slot_bad = 1'b0;
     unit_clash = 1'b0;
+    pair_rule_bad = 1'b0;
     used = '0;
     for (int i = 0; i < LINE_MAX; i++) begin
+      if (i > 0 && slot_valid[i] && slot[i].is_pair) pair_rule_bad = 1'b1;
+      if (!slot_valid[i] && pair_field[i] != 2'd0) pair_rule_bad = 1'b1;
       if (slot_valid[i]) begin
         slot_bad |= slot[i].illegal;
         unit_clash |= |(used & slot[i].unit_use);
@@ -76,20 +99,34 @@ module smg_decode
     end
   end
 
+  // a slot's own operations; its rule bits are read by the slot rules only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dec_line_t slot_ops(slot_dec_t s);
+    dec_line_t l;
+    l = '0;
+    for (int b = 0; b < 2; b++) begin
+      if (s.is_alu && s.blocks[b]) l.alu[b] = s.alu;
+      if (s.is_shf && s.blocks[b]) l.shf[b] = s.shf;
+      if (s.is_mac && s.blocks[b]) l.mac[b] = s.mac;
+      if (BLOCKS == 4 && s.is_alu && s.blocks[2+b]) l.pair1.alu[b] = s.alu;
+      if (BLOCKS == 4 && s.is_shf && s.blocks[2+b]) l.pair1.shf[b] = s.shf;
+      if (BLOCKS == 4 && s.is_mac && s.blocks[2+b]) l.pair1.mac[b] = s.mac;
+      if (s.is_agu && s.unit_k == 1'(b)) l.agu[b] = s.agu;
+      if (s.is_mem && s.unit_k == 1'(b)) begin
+        l.mem[b] = s.mem;
+        l.mem_pair[b] = s.mem_pair;
+      end
+    end
+    if (s.is_seq) l.seq = s.seq;
+    return l;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // one instruction per unit, so the units' fields merge by OR
   always_comb begin
     merged = '0;
     for (int i = 0; i < LINE_MAX; i++) begin
-      if (slot_valid[i]) begin
-        for (int b = 0; b < 2; b++) begin
-          if (slot[i].is_alu && slot[i].blk[b]) merged.alu[b] |= slot[i].alu;
-          if (slot[i].is_shf && slot[i].blk[b]) merged.shf[b] |= slot[i].shf;
-          if (slot[i].is_mac && slot[i].blk[b]) merged.mac[b] |= slot[i].mac;
-          if (slot[i].is_agu && slot[i].unit_k == 1'(b)) merged.agu[b] |= slot[i].agu;
-          if (slot[i].is_mem && slot[i].unit_k == 1'(b)) merged.mem[b] |= slot[i].mem;
-        end
-        if (slot[i].is_seq) merged.seq |= slot[i].seq;
-      end
+      if (slot_valid[i]) merged |= slot_ops(slot[i]);
     end
   end
 
@@ -104,7 +141,7 @@ module smg_decode
     end
   end
 
-  assign illegal = no_last || immx_bad || unit_clash || slot_bad || dup_write;
+  assign illegal = no_last || immx_bad || unit_clash || slot_bad || dup_write || pair_rule_bad;
 
   // a faulting line carries no operations
   always_comb begin
@@ -116,6 +153,8 @@ module smg_decode
       dec_o.agu = merged.agu;
       dec_o.mem = merged.mem;
       dec_o.seq = merged.seq;
+      dec_o.mem_pair = merged.mem_pair;
+      dec_o.pair1 = merged.pair1;
     end
     dec_o.valid = line_i.valid;
     dec_o.pc = line_i.pc;
@@ -129,23 +168,6 @@ module smg_decode
     dec_o.fetch_err = line_i.fetch_err;
   end
 
-  // a slot's own operations; its rule bits are read by the slot rules only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic dec_line_t slot_ops(slot_dec_t s);
-    dec_line_t l;
-    l = '0;
-    for (int b = 0; b < 2; b++) begin
-      if (s.is_alu && s.blk[b]) l.alu[b] = s.alu;
-      if (s.is_shf && s.blk[b]) l.shf[b] = s.shf;
-      if (s.is_mac && s.blk[b]) l.mac[b] = s.mac;
-      if (s.is_agu && s.unit_k == 1'(b)) l.agu[b] = s.agu;
-      if (s.is_mem && s.unit_k == 1'(b)) l.mem[b] = s.mem;
-    end
-    if (s.is_seq) l.seq = s.seq;
-    return l;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Sources are expanded from each slot alone, so they wait neither for the merge nor for
   // the slot rules. The scoreboard ignores them on a faulting line.
   always_comb begin
@@ -155,6 +177,8 @@ module smg_decode
     end
   end
 
+  `SMG_ASSERT_STATIC(blocks_supported, BLOCKS == 2 || BLOCKS == 4)
+  `SMG_ASSERT(no_pair_ops_in_two_blocks, BLOCKS == 4 || dec_o.pair1 == '0)
   `SMG_ASSERT(count_in_range,
               line_i.valid |-> (line_i.count != 3'd0 && line_i.count <= 3'(LINE_MAX)))
   `SMG_ASSERT(src_matches_merge,

@@ -4,9 +4,13 @@ module smg_decode_slot
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
 #(
-    parameter bit FPU_EN = 1'b1
+    parameter bit          FPU_EN = 1'b1,
+    parameter int unsigned BLOCKS = 2
 ) (
     input  logic      [31:0] instr_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [ 1:0] pair_i,       // read in the four-block build only
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             ext_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [27:0] ext_hi_i,     // the widest extension takes 26 bits
@@ -29,6 +33,61 @@ module smg_decode_slot
   assign mem = mem_fmt_t'(instr_i);
   assign seq = seq_fmt_t'(instr_i);
   assign cls = instr_cls_e'(instr_i[30:28]);
+
+  // pair field and the blocks it names
+  logic    [1:0] pair;
+  logic          pair_bad;
+  blocks_t       named;
+  blocks_t       mem_blocks;
+
+  if (BLOCKS == 4) begin : g_pair
+    logic [1:0] pair_on;
+    logic [1:0] in_pair;
+
+    assign pair = pair_i;
+    assign pair_on = {pair_i != 2'd0, pair_i != 2'd1};
+    assign named = {pair_on[1] ? cmp.blk : 2'b00, pair_on[0] ? cmp.blk : 2'b00};
+
+    always_comb begin
+      unique case (mem.route)
+        3'(ROUTE_X): in_pair = 2'b01;
+        3'(ROUTE_Y): in_pair = 2'b10;
+        3'(ROUTE_SPLIT), 3'(ROUTE_BCAST), 3'(ROUTE_QUARTER): in_pair = 2'b11;
+        default: in_pair = 2'b00;
+      endcase
+    end
+    assign mem_blocks = {pair_on[1] ? in_pair : 2'b00, pair_on[0] ? in_pair : 2'b00};
+
+    // fields the pair table allows, by class and route
+    always_comb begin
+      pair_bad = (pair_i == 2'd3);
+      unique case (cls)
+        CLS_ALU, CLS_SHF, CLS_MAC, CLS_HFP: ;
+        CLS_MEM: begin
+          if (mem.route == 3'(ROUTE_J) || mem.route == 3'(ROUTE_K)) pair_bad |= (pair_i != 2'd0);
+          else if (mem.store) pair_bad |= (pair_i == 2'd2);
+          else if (mem.route == 3'(ROUTE_QUARTER)) pair_bad |= (pair_i != 2'd2);
+        end
+        CLS_SEQ: begin
+          if (seq.sop == 4'(SEQ_BR) && !seq.payload[22]) pair_bad |= (pair_i == 2'd2);
+          else pair_bad |= (pair_i != 2'd0);
+        end
+        default: pair_bad |= (pair_i != 2'd0);
+      endcase
+    end
+  end else begin : g_no_pair
+    assign pair = 2'd0;
+    assign named = {2'b00, cmp.blk};
+    assign pair_bad = 1'b0;
+    always_comb begin
+      unique case (mem.route)
+        3'(ROUTE_X): mem_blocks = 4'b0001;
+        3'(ROUTE_Y): mem_blocks = 4'b0010;
+        3'(ROUTE_SPLIT), 3'(ROUTE_BCAST): mem_blocks = 4'b0011;
+        default: mem_blocks = 4'b0000;
+      endcase
+    end
+  end
 
   function automatic logic aligned6(cb_idx_t idx, logic [1:0] lg);
     return (idx & ((6'd1 << lg) - 6'd1)) == 6'd0;
@@ -76,12 +135,11 @@ module smg_decode_slot
     unique case (cls)
       // compute classes
       CLS_ALU, CLS_SHF, CLS_MAC, CLS_HFP: begin
-        s.blk = cmp.blk;
+        s.blocks  = named;
         s.illegal = (cmp.blk == BLK_NONE) || (cmp.sz == SZ_OCTET);
         if (cls == CLS_ALU) begin
           s.is_alu = 1'b1;
-          s.unit_use[U_ALU_X] = cmp.blk[0];
-          s.unit_use[U_ALU_Y] = cmp.blk[1];
+          for (int unsigned b = 0; b < BLOCKS; b++) s.unit_use[unit_alu(b)] = named[b];
           s.has_imm = (alu_op == ALU_MOVI);
           s.alu = '{
               valid: 1'b1,
@@ -92,7 +150,7 @@ module smg_decode_slot
               rs2: cmp.rs2,
               imm: movi_imm
           };
-          if (cmp.op > 6'(ALU_MOVXY)) s.illegal = 1'b1;
+          if (cmp.op > ((BLOCKS == 4) ? 6'(ALU_MOVP) : 6'(ALU_MOVXY))) s.illegal = 1'b1;
           unique case (alu_op)
             ALU_MOVI: s.illegal |= !aligned6(cmp.rd, lg);
             ALU_MOVJ, ALU_MOVK: s.illegal |= (cmp.sz != SZ_SINGLE) || cmp.rs1[5];
@@ -106,7 +164,7 @@ module smg_decode_slot
             );
             ALU_CMP_W, ALU_CMP_H, ALU_CMP_B, ALU_CMPU_W, ALU_CMPU_H, ALU_CMPU_B:
             s.illegal |= !aligned6(cmp.rs1, lg) || !aligned6(cmp.rs2, lg);
-            ALU_MOVXY: s.illegal |= !aligned6(cmp.rd, lg) || !aligned6(cmp.rs1, lg);
+            ALU_MOVXY, ALU_MOVP: s.illegal |= !aligned6(cmp.rd, lg) || !aligned6(cmp.rs1, lg);
             default: begin
               s.illegal |= !aligned6(cmp.rd, lg) || !aligned6(cmp.rs1, lg);
               if (!alu_a_only(alu_op)) s.illegal |= !aligned6(cmp.rs2, lg);
@@ -114,8 +172,7 @@ module smg_decode_slot
           endcase
         end else if (cls == CLS_SHF) begin
           s.is_shf = 1'b1;
-          s.unit_use[U_SHF_X] = cmp.blk[0];
-          s.unit_use[U_SHF_Y] = cmp.blk[1];
+          for (int unsigned b = 0; b < BLOCKS; b++) s.unit_use[unit_shf(b)] = named[b];
           s.shf = '{
               valid: 1'b1,
               op: shf_op,
@@ -134,8 +191,7 @@ module smg_decode_slot
           end
         end else begin
           s.is_mac = 1'b1;
-          s.unit_use[U_MAC_X] = cmp.blk[0];
-          s.unit_use[U_MAC_Y] = cmp.blk[1];
+          for (int unsigned b = 0; b < BLOCKS; b++) s.unit_use[unit_mac(b)] = named[b];
           s.mac = '{
               valid: 1'b1,
               op: mac_op,
@@ -217,8 +273,13 @@ module smg_decode_slot
             mreg: mem.imm[4:0],
             offset: s.has_imm ? mem_off : 32'd0
         };
+        s.mem_pair = '{pair: pair, blocks: mem_blocks};
         data_lg = (mem.route == 3'(ROUTE_SPLIT) && mem.n != SZ_SINGLE) ? 2'(mem.n) - 2'd1 : 2'(mem.n);
-        s.illegal = (mem.mode == 3'd7) || (mem.route > 3'(ROUTE_K)) ||
+        if (BLOCKS == 4 && mem.route == 3'(ROUTE_QUARTER))
+          data_lg = (mem.n == SZ_OCTET) ? 2'd1 : 2'd0;
+        s.illegal = (mem.mode == 3'd7) ||
+            (mem.route > ((BLOCKS == 4) ? 3'(ROUTE_QUARTER) : 3'(ROUTE_K))) ||
+            (mem.route == 3'(ROUTE_QUARTER) && (mem.store || mem.n == SZ_SINGLE || mem.n == SZ_PAIR)) ||
             (mem.store && mem.route == 3'(ROUTE_BCAST)) ||
             (mem.store && mem.route == 3'(ROUTE_J) && mem.port) ||
             (mem.store && mem.route == 3'(ROUTE_K) && !mem.port) ||
@@ -237,6 +298,7 @@ module smg_decode_slot
         s.seq.op = seq_op;
         s.seq.cond_neg = seq.payload[23];
         s.seq.cond = cond_e'(seq.payload[22:19]);
+        s.seq.cond_pair = pair[0];
         s.seq.trap_code = seq.payload[7:0];
         s.seq.sysreg = seq.payload[23:16];
         s.seq.loop_idx = seq.payload[23];
@@ -266,15 +328,26 @@ module smg_decode_slot
         endcase
         s.illegal = (seq.sop > 4'(SEQ_RTE)) || (seq_op == SEQ_NOP && seq.payload != 24'd0) ||
             (seq_op == SEQ_BR && seq.payload[22:19] == 4'hF);
+
+        // the pair prefix takes no unit
+        if (BLOCKS == 4 && seq_op == SEQ_PAIR) begin
+          s.is_seq = 1'b0;
+          s.is_pair = 1'b1;
+          s.unit_use = '0;
+          s.seq = '0;
+          s.illegal = (seq.payload[23:6] != 18'd0);
+        end
       end
 
       CLS_IMMX: s.immx = 1'b1;
 
       default: s.illegal = 1'b1;
     endcase
+    s.illegal |= pair_bad;
     slot_o = s;
   end
 
-  `SMG_ASSERT_STATIC(slot_units_fit, U_NUM == 9)
+  `SMG_ASSERT_STATIC(slot_units_fit, U_NUM == 15)
+  `SMG_ASSERT_STATIC(blocks_supported, BLOCKS == 2 || BLOCKS == 4)
 
 endmodule

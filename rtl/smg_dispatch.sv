@@ -3,7 +3,9 @@
 module smg_dispatch
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
-(
+#(
+    parameter int unsigned BLOCKS = 2
+) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  pipe_ctrl_t       ctrl_i,
@@ -52,12 +54,24 @@ module smg_dispatch
     end
   end
 
+  // The two-block build drives the fields of pair 1 as constants, so their flip-flops have no
+  // reader and the build keeps no Z or W state.
   always_comb begin
     is_line_o = is_line_q;
     is_line_o.valid = is_valid_q;
+    if (BLOCKS == 2) begin
+      is_line_o.pair1 = '0;
+      is_line_o.seq.cond_pair = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        is_line_o.mem_pair[p].pair = 2'd0;
+        is_line_o.mem_pair[p].blocks[3:2] = 2'b00;
+      end
+    end
   end
 
-  smg_scoreboard u_scoreboard (
+  smg_scoreboard #(
+      .BLOCKS(BLOCKS)
+  ) u_scoreboard (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ctrl_i       (ctrl_i),
@@ -68,6 +82,7 @@ module smg_dispatch
       .ready_o      (sb_ready)
   );
 
+  `SMG_ASSERT_STATIC(blocks_supported, BLOCKS == 2 || BLOCKS == 4)
   `SMG_ASSERT(no_issue_while_interlocked, is_issue_o |-> sb_ready)
   `SMG_ASSERT(no_issue_on_flush, flush_i |-> !is_issue_o)
   `SMG_ASSERT_KNOWN(is_line_known, is_valid_q ? {is_line_q.pc, is_line_q.count} : '0)

@@ -197,7 +197,8 @@ package smg_pkg;
     ALU_MOVI      = 6'h35,
     ALU_MOVJ      = 6'h36,
     ALU_MOVK      = 6'h37,
-    ALU_MOVXY     = 6'h38
+    ALU_MOVXY     = 6'h38,
+    ALU_MOVP      = 6'h39
   } alu_op_e;
 
   typedef enum logic [5:0] {
@@ -390,12 +391,13 @@ package smg_pkg;
   } agu_op_e;
 
   typedef enum logic [2:0] {
-    ROUTE_X     = 3'd0,
-    ROUTE_Y     = 3'd1,
-    ROUTE_SPLIT = 3'd2,
-    ROUTE_BCAST = 3'd3,
-    ROUTE_J     = 3'd4,
-    ROUTE_K     = 3'd5
+    ROUTE_X       = 3'd0,
+    ROUTE_Y       = 3'd1,
+    ROUTE_SPLIT   = 3'd2,
+    ROUTE_BCAST   = 3'd3,
+    ROUTE_J       = 3'd4,
+    ROUTE_K       = 3'd5,
+    ROUTE_QUARTER = 3'd6
   } route_e;
 
   typedef enum logic [2:0] {
@@ -422,7 +424,8 @@ package smg_pkg;
     SEQ_IDLE  = 4'd10,
     SEQ_TRAP  = 4'd11,
     SEQ_RTI   = 4'd12,
-    SEQ_RTE   = 4'd13
+    SEQ_RTE   = 4'd13,
+    SEQ_PAIR  = 4'd14
   } seq_op_e;
 
   // branch condition select; bit 4 of the field inverts it
@@ -645,6 +648,9 @@ package smg_pkg;
   // decoded line
   // ---------------------------------------------------------------------------
 
+  // compute blocks, one-hot X, Y, Z, W
+  typedef logic [3:0] blocks_t;
+
   typedef struct packed {
     logic      valid;
     alu_op_e   op;
@@ -697,11 +703,18 @@ package smg_pkg;
     word_t      offset;   // in halfwords
   } mem_dec_t;
 
+  // pair field of a memory access, and the blocks a load writes or a store reads
+  typedef struct packed {
+    logic [1:0] pair;
+    blocks_t    blocks;
+  } mem_pair_t;
+
   typedef struct packed {
     logic        valid;
     seq_op_e     op;
     logic        cond_neg;
     cond_e       cond;
+    logic        cond_pair;
     word_t       target;
     logic        reg_file;
     ag_idx_t     rreg;
@@ -713,25 +726,49 @@ package smg_pkg;
     logic [7:0]  trap_code;
   } seq_dec_t;
 
-  // decode clears every op of a line that is illegal or has a fetch error
+  // compute operations of Z (index 0) and W (index 1)
   typedef struct packed {
-    logic           valid;
-    word_t          pc;
-    word_t          npc_seq;
-    word_t          pred_npc;
-    logic           pred_taken;
-    logic [1:0]     pred_loop;
-    btb_look_t      btb;
-    logic [2:0]     count;
-    logic           illegal;
-    logic           fetch_err;
     alu_dec_t [1:0] alu;
     shf_dec_t [1:0] shf;
     mac_dec_t [1:0] mac;
-    agu_dec_t [1:0] agu;
-    mem_dec_t [1:0] mem;
-    seq_dec_t       seq;
+  } pair_ops_t;
+
+  // decode clears every op of a line that is illegal or has a fetch error
+  typedef struct packed {
+    logic            valid;
+    word_t           pc;
+    word_t           npc_seq;
+    word_t           pred_npc;
+    logic            pred_taken;
+    logic [1:0]      pred_loop;
+    btb_look_t       btb;
+    logic [2:0]      count;
+    logic            illegal;
+    logic            fetch_err;
+    alu_dec_t [1:0]  alu;
+    shf_dec_t [1:0]  shf;
+    mac_dec_t [1:0]  mac;
+    agu_dec_t [1:0]  agu;
+    mem_dec_t [1:0]  mem;
+    seq_dec_t        seq;
+    mem_pair_t [1:0] mem_pair;
+    pair_ops_t       pair1;
   } dec_line_t;
+
+  // compute operations of block b, 0 to 3
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic alu_dec_t line_alu(dec_line_t l, int unsigned b);
+    return b[1] ? l.pair1.alu[b[0]] : l.alu[b[0]];
+  endfunction
+
+  function automatic shf_dec_t line_shf(dec_line_t l, int unsigned b);
+    return b[1] ? l.pair1.shf[b[0]] : l.shf[b[0]];
+  endfunction
+
+  function automatic mac_dec_t line_mac(dec_line_t l, int unsigned b);
+    return b[1] ? l.pair1.mac[b[0]] : l.mac[b[0]];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // pipeline control

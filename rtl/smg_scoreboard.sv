@@ -3,7 +3,9 @@
 module smg_scoreboard
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
-(
+#(
+    parameter int unsigned BLOCKS = 2
+) (
     input  logic             clk_i,
     input  logic             rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -11,22 +13,44 @@ module smg_scoreboard
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             is_issue_i,
     input  dec_line_t        is_line_i,
-    input  sb_mask_t         is_src_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sb_mask_t         is_src_i,       // entries of Z and W in the four-block build only
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [1:0] e2_uncached_i,
     output logic             ready_o
 );
 
+  localparam int unsigned REGS = sb_regs(BLOCKS);
+
+  typedef logic [REGS-1:0] busy_t;
+
   // youngest producers by stage
   // A producer in E4 commits in the cycle its reader enters E1, so E4 is not kept.
-  sb_mask_t e1_wr_q, e1_agu_q, e1_ld0_q, e1_ld1_q, e1_long_q;
-  sb_mask_t e2_wr_q, e2_ld0_q, e2_ld1_q, e2_long_q;
-  sb_mask_t e3_long_q;
-  sb_mask_t busy;
-  sb_dst_t  is_dst;
-  logic     e1_adv;
+  busy_t e1_wr_q, e1_agu_q, e1_ld0_q, e1_ld1_q, e1_long_q;
+  busy_t e2_wr_q, e2_ld0_q, e2_ld1_q, e2_long_q;
+  busy_t e3_long_q;
+  busy_t busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sb_dst_t line_dst_full;  // entries of Z and W in the four-block build only
+  /* verilator lint_on UNUSEDSIGNAL */
+  struct packed {
+    busy_t agu;
+    busy_t alu;
+    busy_t ld0;
+    busy_t ld1;
+    busy_t long_lat;
+  } is_dst;
+  logic e1_adv;
 
   assign e1_adv = !ctrl_i.freeze && !ctrl_i.e2_wait;
-  assign is_dst = line_dst(is_line_i);
+  assign line_dst_full = line_dst(is_line_i);
+  assign is_dst = '{
+          agu: line_dst_full.agu[REGS-1:0],
+          alu: line_dst_full.alu[REGS-1:0],
+          ld0: line_dst_full.ld0[REGS-1:0],
+          ld1: line_dst_full.ld1[REGS-1:0],
+          long_lat: line_dst_full.long_lat[REGS-1:0]
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,8 +124,12 @@ module smg_scoreboard
   end
 
   // a faulting line reads nothing, and its sources are not cleared in decode
-  assign ready_o = is_line_i.illegal || is_line_i.fetch_err || ~|(is_src_i & busy);
+  assign ready_o = is_line_i.illegal || is_line_i.fetch_err || ~|(is_src_i[REGS-1:0] & busy);
 
+  `SMG_ASSERT_STATIC(blocks_supported, BLOCKS == 2 || BLOCKS == 4)
+  `SMG_ASSERT(
+      no_pair1_writes_in_two_blocks,
+      BLOCKS == 4 || !is_issue_i || (line_dst_full.alu | line_dst_full.long_lat | line_dst_full.ld0 | line_dst_full.ld1) >> SB_REGS_TWO == '0)
   `SMG_ASSERT(issue_only_when_ready, is_issue_i |-> ready_o)
   `SMG_ASSERT(issue_only_when_e1_moves, is_issue_i |-> e1_adv)
   `SMG_ASSERT(e1_classes_disjoint, (e1_agu_q & (e1_ld0_q | e1_ld1_q | e1_long_q)) == '0)

@@ -3,27 +3,38 @@
 module smg_sequencer
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
-(
-    input  logic              clk_i,
-    input  logic              rst_ni,
+#(
+    parameter int unsigned BLOCKS = 2
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pipe_ctrl_t        ctrl_i,
-    input  logic              is_issue_i,
-    input  dec_line_t         is_line_i,      // the compute ops only for the FP flag
+    input  pipe_ctrl_t               ctrl_i,
+    input  logic                     is_issue_i,
+    input  dec_line_t                is_line_i,      // the compute ops only for the FP flag
     /* verilator lint_on UNUSEDSIGNAL */
-    input  flags_t      [3:0] e1_flags_i,
-    input  word_t             e1_seq_j_i,
-    input  word_t             e1_seq_k_i,
-    input  loop_regs_t        e1_loop_i,
-    output redirect_t         e1_redirect_o,
-    output btb_update_t       e1_btb_upd_o,
-    output logic              e1_leave_o,
-    output loop_fx_t          e1_loop_fx_o,
-    output word_t             e1_link_o,
-    output logic              e1_mispred_o,
-    output mem_dec_t    [1:0] e1_mem_o,
-    output ctrl_line_t        e1_line_o
+    input  flags_t      [BLOCKS+1:0] e1_flags_i,     // XF, YF, JF, KF, then ZF and WF
+    input  word_t                    e1_seq_j_i,
+    input  word_t                    e1_seq_k_i,
+    input  loop_regs_t               e1_loop_i,
+    output redirect_t                e1_redirect_o,
+    output btb_update_t              e1_btb_upd_o,
+    output logic                     e1_leave_o,
+    output loop_fx_t                 e1_loop_fx_o,
+    output word_t                    e1_link_o,
+    output logic                     e1_mispred_o,
+    output mem_dec_t    [       1:0] e1_mem_o,
+    output ctrl_line_t               e1_line_o
 );
+
+  function automatic logic line_has_fp(dec_line_t l);
+    logic fp;
+    fp = 1'b0;
+    for (int unsigned b = 0; b < BLOCKS; b++) begin
+      fp |= line_mac(l, b).valid && is_fp_op(line_mac(l, b).op);
+    end
+    return fp;
+  endfunction
 
   // E1 line register
   logic            valid_q;
@@ -78,11 +89,7 @@ module smg_sequencer
       illegal_q <= is_line_i.illegal;
       fetch_err_q <= is_line_i.fetch_err;
       seq_q <= is_line_i.seq;
-      has_fp_q <= (is_line_i.mac[0].valid && is_fp_op(
-          is_line_i.mac[0].op
-      )) || (is_line_i.mac[1].valid && is_fp_op(
-          is_line_i.mac[1].op
-      ));
+      has_fp_q <= line_has_fp(is_line_i);
       mem_valid_q <= {is_line_i.mem[1].valid, is_line_i.mem[0].valid};
       mem_q <= is_line_i.mem;
       btb_q <= is_line_i.btb;
@@ -92,16 +99,26 @@ module smg_sequencer
   // branch condition
   logic   cond_true;
   flags_t cond_flags;
+  flags_t first_flags;
+  flags_t second_flags;
+
+  if (BLOCKS == 4) begin : g_pair_flags
+    assign first_flags  = seq_q.cond_pair ? e1_flags_i[block_flag(2)] : e1_flags_i[FLAG_X];
+    assign second_flags = seq_q.cond_pair ? e1_flags_i[block_flag(3)] : e1_flags_i[FLAG_Y];
+  end else begin : g_flags
+    assign first_flags  = e1_flags_i[FLAG_X];
+    assign second_flags = e1_flags_i[FLAG_Y];
+  end
 
   always_comb begin
     logic [1:0] pick;
     cond_flags = e1_flags_i[0];
     pick = 2'(seq_q.cond);
     if (seq_q.cond <= COND_XUN) begin
-      cond_flags = e1_flags_i[FLAG_X];
+      cond_flags = first_flags;
       pick = 2'(seq_q.cond) - 2'(COND_XEQ);
     end else if (seq_q.cond <= COND_YUN) begin
-      cond_flags = e1_flags_i[FLAG_Y];
+      cond_flags = second_flags;
       pick = 2'(4'(seq_q.cond) - 4'(COND_YEQ));
     end else if (seq_q.cond <= COND_JLE) begin
       cond_flags = e1_flags_i[FLAG_J];
@@ -255,6 +272,8 @@ module smg_sequencer
     e1_line_o.mem_valid = mem_valid_q;
   end
 
+  `SMG_ASSERT_STATIC(blocks_supported, BLOCKS == 2 || BLOCKS == 4)
+  `SMG_ASSERT(no_pair1_branch_in_two_blocks, BLOCKS == 4 || !valid_q || !seq_q.cond_pair)
   `SMG_ASSERT(redirect_from_valid_line, e1_redirect_o.valid |-> valid_q)
   `SMG_ASSERT(btb_update_from_valid_line, e1_btb_upd_o.valid |-> valid_q)
   `SMG_ASSERT(loop_fx_one_way, !(|(loop_fx.dec & loop_fx.exit)))
