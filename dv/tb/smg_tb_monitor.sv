@@ -76,7 +76,7 @@ module smg_tb_monitor
                        int'(rec.wr[i].count), rec.wr[i].data);
       end
     end
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < $size(rec.acc); b++) begin
       if (rec.acc[b].mask != '0) smg_dpi_rec_acc(b, int'(rec.acc[b].mask), rec.acc[b].data);
     end
     for (int p = 0; p < 2; p++) begin

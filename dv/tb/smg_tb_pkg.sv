@@ -9,6 +9,7 @@ package smg_tb_pkg;
     input int fpu_en,
     input int icache_en
   );
+  import "DPI-C" function void smg_dpi_blocks(input int blocks);
   import "DPI-C" function int unsigned smg_dpi_boot();
   import "DPI-C" function int unsigned smg_dpi_tcm_word(input int unsigned byte_offset);
   import "DPI-C" function int unsigned smg_dpi_dmem_word(input int unsigned byte_addr);

@@ -153,3 +153,75 @@ tb-fir-fp16 tb-fir-bf16: tb-fir-%:
 	$(call tb_run,full,case_fir_$*,1,+fir_dump=$(TB_BUILD)/fir_$*_core.txt)
 	$(PYTHON) dv/model/tests/check_fir_half.py $(TB_BUILD)/fir_$*_core.txt
 include dv/tb/scrub.mk
+
+# four-block build: its own tests, and the tests of the two-block build on it with the same results
+# and cycle counts
+TB_SV += $(TB_DIR)/smg_tb_cases_b4.sv
+B4_KERNEL_C := dv/model/kernels/b4_common.c dv/model/kernels/fir_q15_b4.c dv/model/kernels/fir_fp32_b4.c \
+  dv/model/kernels/matmul_fp32_b4.c
+TB_C += dv/tests/cases/smg_cases_b4.c $(B4_KERNEL_C)
+
+B4_CASES := pair_blocks pair_illegal pair_scoreboard pair_debug pair_irq
+B4_KERNELS := tb-fir-q15-b4 tb-matmul-fp32-b4 tb-fir-fp32-b4 tb-fir-dma-b4
+
+TESTS += tb-random-b4 $(addprefix tb-case-,$(B4_CASES)) tb-case-pair_two_block tb-case-pair_compat \
+  $(B4_KERNELS) tb-b4-compat test-model-b4
+.PHONY: tb-random-b4 $(addprefix tb-case-,$(B4_CASES)) tb-case-pair_two_block tb-case-pair_compat \
+  $(B4_KERNELS) tb-b4-compat test-model-b4
+
+tb-random-b4:
+	$(call tb_run,b4,random,1)
+	$(call tb_run,b4,random_irq,2)
+	$(call tb_run,b4,random_long,3)
+
+$(addprefix tb-case-,$(B4_CASES)): tb-case-%:
+	$(call tb_run,b4,case_$*,1)
+
+# the new encodings fault only in the two-block build
+tb-case-pair_two_block:
+	$(call tb_run,full,case_pair_two_block,1)
+
+tb-fir-q15-b4 tb-matmul-fp32-b4 tb-fir-fp32-b4: tb-%-b4:
+	@mkdir -p $(TB_BUILD)
+	$(call tb_run,b4,case_$(subst -,_,$*)_b4,1,+b4_dump=$(TB_BUILD)/$*_b4_core.txt)
+	$(PYTHON) dv/model/tests/check_b4.py $(TB_BUILD)/$*_b4_core.txt
+
+tb-fir-dma-b4:
+	@mkdir -p $(TB_BUILD)
+	$(call tb_run,b4,case_fir_q15_dma_b4,1,+b4_dump=$(TB_BUILD)/fir-dma_b4_core.txt)
+	$(PYTHON) dv/model/tests/check_b4.py $(TB_BUILD)/fir-dma_b4_core.txt
+
+# $(call b4_same,TEST,SEED,PLUSARGS): the test on the two-block and on the four-block build; the
+# testbench's lines (its counts, cycles and results) must be equal apart from the build line
+B4_SAME_DIR := $(TB_BUILD)/b4_same
+b4_same = @mkdir -p $(B4_SAME_DIR); \
+  $(foreach b,full b4,log=$(B4_SAME_DIR)/$(1)_$(b).log; \
+    $(call tb_run,$(b),$(1),$(2),$(3)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
+    grep -E '^(  result |$(1): )' $$log | grep -v ': seed ' > $$log.lines; ) \
+  diff $(B4_SAME_DIR)/$(1)_full.log.lines $(B4_SAME_DIR)/$(1)_b4.log.lines || \
+    { echo "$(1): the four-block build differs from the two-block build"; exit 1; }; \
+  echo "$(1): the same on both builds, $$(grep -c . $(B4_SAME_DIR)/$(1)_b4.log.lines) lines compared"
+
+tb-case-pair_compat:
+	$(call b4_same,case_pair_compat,1,)
+
+# row B3: every kernel and directed test that is legal in both builds
+B4_SAME_TESTS := fir_fp32 fir_q15 fir_fp32_dma fir_q15_dma fft256 $(addprefix case_,$(TB_CASES) $(HFP_CASES))
+
+tb-b4-compat:
+	$(foreach t,$(B4_SAME_TESTS),$(call b4_same,$(t),1,)
+	)
+
+# the four-block kernels and cases against the model alone, and the kernels against NumPy
+B4_MODEL := $(BUILD_DIR)/model/test_b4
+B4_CASE_NAMES := $(addprefix case_,$(B4_CASES) pair_two_block pair_compat)
+
+$(B4_MODEL): $(MODEL_DPI_SRC) $(TB_C) dv/model/tests/test_b4.c $(MODEL_HDR) dv/model/kernels/kernels_b4.h
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -Idv/tests/cases -I$(SVDPI_INC) -o $@ \
+	  $(filter %.c,$(sort $(MODEL_DPI_SRC) $(TB_C))) dv/model/tests/test_b4.c -lm
+
+test-model-b4: $(B4_MODEL)
+	$(B4_MODEL) $(BUILD_DIR)/model $(B4_CASE_NAMES)
+	$(PYTHON) dv/model/tests/check_b4.py $(addprefix $(BUILD_DIR)/model/,fir_q15_b4.txt fir_q15_dma_b4.txt \
+	  fir_fp32_b4.txt matmul_fp32_b4.txt)

@@ -3,7 +3,8 @@ module tb_top
   import smg_tb_pkg::*;
 #(
     parameter bit FPU_EN = 1'b1,
-    parameter bit ICACHE_EN = 1'b1
+    parameter bit ICACHE_EN = 1'b1,
+    parameter int unsigned BLOCKS = 2
 );
 
   localparam realtime Period = 2.778ns;
@@ -47,7 +48,8 @@ module tb_top
 
   smg_core #(
       .FPU_EN   (FPU_EN),
-      .ICACHE_EN(ICACHE_EN)
+      .ICACHE_EN(ICACHE_EN),
+      .BLOCKS   (BLOCKS)
   ) u_core (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -291,6 +293,7 @@ module tb_top
           "%s: ecc_ce_o and ecc_ue_o checked to the cycle, %0d high, %0d low, %0d reads of ECCSTAT",
           test_name, ecc_rises_checked, ecc_lows_checked, ecc_reads_checked);
     end
+    $display("%s: last record in cycle %0d", test_name, last_rec.cycle);
     if (failed == 0) $display("%s PASS", test_name);
     else $display("%s FAIL", test_name);
     $display("%0d passed, %0d failed", passed, failed);
@@ -305,6 +308,7 @@ module tb_top
   // builds the program in the model and loads it; the core must be in reset
   task automatic load_program();
     int rc;
+    smg_dpi_blocks(int'(BLOCKS));
     rc = smg_dpi_init(program_name, seed, int'(FPU_EN), int'(ICACHE_EN));
     check(rc == 0, $sformatf("the model builds program %s", program_name));
     if (rc != 0) finish();
@@ -1751,6 +1755,7 @@ module tb_top
         "case_dma_stream": u_dma.stream_case();
         "case_dma_limit": u_dma.limit_case();
         "case_ras_irq": case_irq_sweep(5, 24, 0, 1);
+        "case_pair_irq": case_irq_sweep(5, 16, 2, 1);
         "case_icache_inv_refill": watch_commit(IcMtsPc, ic_mts_cycle);
         "case_icache_plru": case_icache_plru();
         default: ;
@@ -1766,10 +1771,11 @@ module tb_top
       check(u_dma.beats_checked > 0, "DMA read back its writes beside the core's loads");
     end
     if (test_name inside {"case_delays", "case_mispredict", "case_ras_exception", "case_ras_irq",
-                          "case_loop_nest"})
+                          "case_loop_nest", "case_pair_blocks", "case_pair_scoreboard",
+                          "case_pair_compat"})
       check_results();
     if (test_name inside {"case_irq_nested_loop", "case_irq_one_line_loop", "case_irq_disable",
-                          "case_ras_irq"}) begin
+                          "case_ras_irq", "case_pair_irq"}) begin
       check(interrupts > 0, "the swept interrupts were taken");
     end
     if (test_name == "case_refill_straddle") begin
@@ -1802,7 +1808,8 @@ module tb_top
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     program_name = test_name;
-    $display("%s: seed %0d, FPU_EN %0d, ICACHE_EN %0d", test_name, seed, FPU_EN, ICACHE_EN);
+    $display("%s: seed %0d, FPU_EN %0d, ICACHE_EN %0d, BLOCKS %0d", test_name, seed, FPU_EN,
+             ICACHE_EN, BLOCKS);
     case (test_name)
       "fir_fp32": run_fir(1'b1, 1'b0);
       "fir_q15": run_fir(1'b0, 1'b0);

@@ -777,6 +777,13 @@ static const case_entry_t cases[] = {
   {"case_ecc_dma_partial", case_ecc_dma},
   {"case_ecc_en_toggle", case_ecc_en_toggle},
   {"case_ecc_mfs_after_load", case_ecc_mfs_after_load},
+  {"case_pair_blocks", case_pair_blocks},
+  {"case_pair_illegal", case_pair_illegal},
+  {"case_pair_two_block", case_pair_two_block},
+  {"case_pair_scoreboard", case_pair_scoreboard},
+  {"case_pair_compat", case_pair_compat},
+  {"case_pair_debug", case_pair_debug},
+  {"case_pair_irq", case_pair_irq},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
@@ -785,6 +792,8 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
   if (kernel != 1) return kernel;
   int scrub = smg_scrub_case_build(test, img, seed, fpu_en, icache_en);
   if (scrub != 1) return scrub;
+  int b4 = smg_b4_kernel_build(test, img, seed, fpu_en, icache_en);
+  if (b4 != 1) return b4;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (strcmp(test, cases[i].name)) continue;
     smg_prog_t p;
