@@ -208,9 +208,13 @@ tb-case-pair_compat:
 # row B3: every kernel and directed test that is legal in both builds
 B4_SAME_TESTS := fir_fp32 fir_q15 fir_fp32_dma fir_q15_dma fft256 $(addprefix case_,$(TB_CASES) $(HFP_CASES))
 
-tb-b4-compat:
-	$(foreach t,$(B4_SAME_TESTS),$(call b4_same,$(t),1,)
-	)
+B4_SAME_TARGETS := $(addprefix tb-b4-same-,$(B4_SAME_TESTS))
+.PHONY: $(B4_SAME_TARGETS)
+
+$(B4_SAME_TARGETS): tb-b4-same-%:
+	$(call b4_same,$*,1,)
+
+tb-b4-compat: $(B4_SAME_TARGETS)
 
 # the four-block kernels and cases against the model alone, and the kernels against NumPy
 B4_MODEL := $(BUILD_DIR)/model/test_b4
