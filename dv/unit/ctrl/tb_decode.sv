@@ -1,5 +1,6 @@
 module tb_decode #(
-    parameter bit FPU_EN = 1'b1
+    parameter bit          FPU_EN = 1'b1,
+    parameter int unsigned BLOCKS = 2
 );
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
@@ -15,7 +16,8 @@ module tb_decode #(
   sb_mask_t src;
 
   smg_decode #(
-      .FPU_EN(FPU_EN)
+      .FPU_EN(FPU_EN),
+      .BLOCKS(BLOCKS)
   ) dut (
       .clk_i (clk),
       .rst_ni(rst_n),
@@ -26,12 +28,21 @@ module tb_decode #(
 
   int passed, failed;
   int legal_lines, illegal_lines;
+  int pair1_lines, quarter_lines, movp_lines, zw_branch_lines;
 
   // reference
 
   // registers written by the line, counted per register
-  int wr_x[64], wr_y[64], wr_j[32], wr_k[32], wr_b[2][8], wr_l[2][8], wr_f[4];
-  int unit_count[9];
+  // blocks 0 to 3 are X, Y, Z, W; flags 0 to 5 are XF, YF, JF, KF, ZF, WF; units are ALU, shifter
+  // and MAC of each block by 4 x kind + block, then J, K and the sequencer
+  int wr_cb[4][64], wr_j[32], wr_k[32], wr_b[2][8], wr_l[2][8], wr_f[6];
+  int unit_count[15];
+  localparam int UNIT_J = 12;
+  localparam int UNIT_SEQ = 14;
+
+  function automatic int flag_of(int blk);
+    return (blk < 2) ? blk : blk + 2;
+  endfunction
 
   function automatic bit al(int idx, int words);
     return (idx % words) == 0;
@@ -39,10 +50,7 @@ module tb_decode #(
 
   function automatic void write_cb(int blk, int base, int words);
     for (int i = 0; i < words; i++) begin
-      if (base + i < 64) begin
-        if (blk == 0) wr_x[base+i]++;
-        else wr_y[base+i]++;
-      end
+      if (base + i < 64) wr_cb[blk][base+i]++;
     end
   endfunction
 
@@ -79,12 +87,15 @@ module tb_decode #(
   endfunction
 
   // decode one instruction; fills exp, returns its illegality and whether it has an immediate
+  // p is the pair field of the instruction and pos its position in the line
   function automatic void ref_instr(input logic [31:0] w, input bit ext, input logic [27:0] hi,
-                                    input logic [31:0] pc, ref dec_line_t exp, output bit bad,
-                                    output bit has_imm, output bit is_immx);
+                                    input logic [31:0] pc, input int p, input int pos,
+                                    ref dec_line_t exp, output bit bad, output bit has_imm,
+                                    output bit is_immx);
     int cls, blk, op, rd, rs1, rs2, sz, n;
+    bit named[4];
     cls = w[30:28];
-    bad = 0;
+    bad = (p == 3);
     has_imm = 0;
     is_immx = 0;
     blk = w[27:26];
@@ -94,17 +105,26 @@ module tb_decode #(
     rs2 = w[7:2];
     sz = w[1:0];
     n = 1 << sz;
+    // blocks named by the block field in the chosen pairs
+    for (int b = 0; b < 2; b++) begin
+      named[b]   = blk[b] && (p == 0 || p == 2);
+      named[b+2] = blk[b] && (p == 1 || p == 2);
+    end
     case (cls)
       1, 2, 3, 6: begin
         int unit_base;
-        unit_base = (cls == 1) ? 0 : (cls == 2) ? 2 : 4;
+        alu_dec_t a;
+        shf_dec_t h;
+        mac_dec_t m;
+        unit_base = (cls == 1) ? 0 : (cls == 2) ? 4 : 8;
         if (blk == 0 || sz == 3) bad = 1;
-        if (blk[0]) unit_count[unit_base]++;
-        if (blk[1]) unit_count[unit_base+1]++;
-        for (int b = 0; b < 2; b++) begin
-          if (!blk[b]) continue;
+        for (int b = 0; b < 4; b++) if (named[b]) unit_count[unit_base+b]++;
+        a = '0;
+        h = '0;
+        m = '0;
+        begin
           if (cls == 1) begin
-            exp.alu[b] = '{
+            a = '{
                 valid: 1'b1,
                 op: alu_op_e'(op),
                 sz: grp_size_e'(sz),
@@ -114,7 +134,7 @@ module tb_decode #(
                 imm: extend(ext, hi, {20'd0, w[13:2]}, 12, 1)
             };
           end else if (cls == 2) begin
-            exp.shf[b] = '{
+            h = '{
                 valid: 1'b1,
                 op: shf_op_e'(op),
                 sz: grp_size_e'(sz),
@@ -123,7 +143,7 @@ module tb_decode #(
                 rs2: 6'(rs2)
             };
           end else begin
-            exp.mac[b] = '{
+            m = '{
                 valid: 1'b1,
                 op: mac_op_e'((cls == 6) ? 'h40 + op : op),
                 sz: grp_size_e'(sz),
@@ -133,8 +153,21 @@ module tb_decode #(
             };
           end
         end
+        for (int b = 0; b < 4; b++) begin
+          if (!named[b]) continue;
+          if (b < 2) begin
+            if (cls == 1) exp.alu[b] = a;
+            else if (cls == 2) exp.shf[b] = h;
+            else exp.mac[b] = m;
+          end else begin
+            if (cls == 1) exp.pair1.alu[b-2] = a;
+            else if (cls == 2) exp.pair1.shf[b-2] = h;
+            else exp.pair1.mac[b-2] = m;
+          end
+        end
         if (cls == 1) begin
-          if (op > 'h38) bad = 1;
+          // MOVP (39) exists in the four-block build only
+          if (op > ((BLOCKS == 4) ? 'h39 : 'h38)) bad = 1;
           else if (op == 'h35) begin
             has_imm = 1;
             if (!al(rd, n)) bad = 1;
@@ -144,16 +177,16 @@ module tb_decode #(
             if (sz == 2 || !al(rd, 2 * n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
           end else if (op >= 'h27 && op <= 'h2C) begin
             if (!al(rs1, n) || !al(rs2, n)) bad = 1;
-          end else if (op == 'h38) begin
+          end else if (op == 'h38 || op == 'h39) begin
             if (!al(rd, n) || !al(rs1, n)) bad = 1;
           end else if ((op >= 'h12 && op <= 'h17) || op == 'h33 || op == 'h34) begin
             if (!al(rd, n) || !al(rs1, n)) bad = 1;
           end else begin
             if (!al(rd, n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
           end
-          for (int b = 0; b < 2; b++) begin
-            if (!blk[b]) continue;
-            if (op >= 'h27 && op <= 'h2C) wr_f[b]++;
+          for (int b = 0; b < 4; b++) begin
+            if (!named[b]) continue;
+            if (op >= 'h27 && op <= 'h2C) wr_f[flag_of(b)]++;
             else if (op == 'h2D || op == 'h2E) write_cb(b, rd, 2 * n);
             else write_cb(b, rd, n);
           end
@@ -166,8 +199,8 @@ module tb_decode #(
           end else begin
             if (!al(rd, n) || !al(rs1, n) || !al(rs2, n)) bad = 1;
           end
-          for (int b = 0; b < 2; b++) begin
-            if (!blk[b]) continue;
+          for (int b = 0; b < 4; b++) begin
+            if (!named[b]) continue;
             write_cb(b, rd, (op == 'h26 || op == 'h27) ? 2 * n : n);
           end
         end else if (cls == 6) begin
@@ -177,9 +210,9 @@ module tb_decode #(
           if (!flags_only && !al(rd, n)) bad = 1;
           if (!al(rs1, n)) bad = 1;
           if (!b_single && !a_only && !al(rs2, n)) bad = 1;
-          for (int b = 0; b < 2; b++) begin
-            if (!blk[b]) continue;
-            if (flags_only) wr_f[b]++;
+          for (int b = 0; b < 4; b++) begin
+            if (!named[b]) continue;
+            if (flags_only) wr_f[flag_of(b)]++;
             else write_cb(b, rd, n);
           end
         end else begin
@@ -192,9 +225,9 @@ module tb_decode #(
                     rs2, n
                 ))
               bad = 1;
-            for (int b = 0; b < 2; b++) begin
-              if (!blk[b]) continue;
-              if (op == 'h10) wr_f[b]++;
+            for (int b = 0; b < 4; b++) begin
+              if (!named[b]) continue;
+              if (op == 'h10) wr_f[flag_of(b)]++;
               else write_cb(b, rd, n);
             end
           end else if (op <= 'h1A) begin
@@ -210,7 +243,7 @@ module tb_decode #(
             if (op <= 'h28 && !al(rs2, n)) bad = 1;
           end
           if ((op >= 'h1B && op <= 'h1E) || op == 'h3B) begin
-            for (int b = 0; b < 2; b++) if (blk[b]) write_cb(b, rd, n);
+            for (int b = 0; b < 4; b++) if (named[b]) write_cb(b, rd, n);
           end
         end
       end
@@ -222,7 +255,8 @@ module tb_decode #(
         ard = w[21:17];
         ars1 = w[16:12];
         i = w[11];
-        unit_count[6+u]++;
+        if (p != 0) bad = 1;
+        unit_count[UNIT_J+u]++;
         has_imm = i;
         exp.agu[u] = '0;
         exp.agu[u].valid = 1'b1;
@@ -244,8 +278,8 @@ module tb_decode #(
       end
 
       5: begin
-        int p, st, nw, route, dab, rg, ptr, mode;
-        p = w[27];
+        int port, st, nw, route, dab, rg, ptr, mode;
+        port = w[27];
         st = w[26];
         nw = 1 << w[25:24];
         route = w[23:21];
@@ -253,42 +287,63 @@ module tb_decode #(
         rg = w[19:14];
         ptr = w[13:9];
         mode = w[8:6];
-        unit_count[6+p]++;
+        unit_count[UNIT_J+port]++;
         has_imm = (mode == 0 || mode == 2 || mode == 5);
-        exp.mem[p] = '0;
-        exp.mem[p].valid = 1'b1;
-        exp.mem[p].store = 1'(st);
-        exp.mem[p].n = grp_size_e'(w[25:24]);
-        exp.mem[p].route = route_e'(route);
-        exp.mem[p].dab = 1'(dab);
-        exp.mem[p].reg_idx = 6'(rg);
-        exp.mem[p].ptr = 5'(ptr);
-        exp.mem[p].mode = addr_mode_e'(mode);
-        exp.mem[p].mreg = w[4:0];
-        exp.mem[p].offset = has_imm ? extend(ext, hi, {26'd0, w[5:0]}, 6, 1) : 32'd0;
-        if (mode == 7 || route > 5) bad = 1;
+        exp.mem[port] = '0;
+        exp.mem[port].valid = 1'b1;
+        exp.mem[port].store = 1'(st);
+        exp.mem[port].n = grp_size_e'(w[25:24]);
+        exp.mem[port].route = route_e'(route);
+        exp.mem[port].dab = 1'(dab);
+        exp.mem[port].reg_idx = 6'(rg);
+        exp.mem[port].ptr = 5'(ptr);
+        exp.mem[port].mode = addr_mode_e'(mode);
+        exp.mem[port].mreg = w[4:0];
+        exp.mem[port].offset = has_imm ? extend(ext, hi, {26'd0, w[5:0]}, 6, 1) : 32'd0;
+        exp.mem_pair[port].pair = 2'(p);
+        // blocks of the routes table: X, Y or both of each chosen pair, or all four
+        for (int q = 0; q < 2; q++) begin
+          if (!((q == 0 && p != 1) || (q == 1 && (p == 1 || p == 2)))) continue;
+          if (route == 0 || route == 2 || route == 3) exp.mem_pair[port].blocks[2*q] = 1'b1;
+          if (route == 1 || route == 2 || route == 3) exp.mem_pair[port].blocks[2*q+1] = 1'b1;
+        end
+        if (route == 6) exp.mem_pair[port].blocks = 4'b1111;
+        if (mode == 7 || route > ((BLOCKS == 4) ? 6 : 5)) bad = 1;
+        if (route == 6 && (st || nw < 4)) bad = 1;
+        if ((route == 4 || route == 5) && p != 0) bad = 1;
+        if (st && p == 2) bad = 1;
+        if (route == 6 && p != 2) bad = 1;
         if (st && route == 3) bad = 1;
-        if (st && ((route == 4 && p == 1) || (route == 5 && p == 0))) bad = 1;
+        if (st && ((route == 4 && port == 1) || (route == 5 && port == 0))) bad = 1;
         if (route == 2 && nw == 1) bad = 1;
-        if (dab && (st || route >= 4)) bad = 1;
-        if (route >= 4 && rg >= 32) bad = 1;
+        if (dab && (st || route == 4 || route == 5)) bad = 1;
+        if ((route == 4 || route == 5) && rg >= 32) bad = 1;
         if ((mode == 2 || mode == 3) && ptr >= 8) bad = 1;
-        if (!al(rg, (route == 2) ? ((nw > 1) ? nw / 2 : 1) : nw)) bad = 1;
-        if (mode <= 4) write_ag(p, ptr, 1);
+        if (route == 6) begin
+          if (!al(rg, (nw >= 4) ? nw / 4 : 1)) bad = 1;
+        end else if (!al(rg, (route == 2) ? ((nw > 1) ? nw / 2 : 1) : nw)) bad = 1;
+        if (mode <= 4) write_ag(port, ptr, 1);
         if (!st) begin
+          for (int q = 0; q < 2; q++) begin
+            if (!((q == 0 && p != 1) || (q == 1 && (p == 1 || p == 2)))) continue;
+            case (route)
+              0: write_cb(2 * q, rg, nw);
+              1: write_cb(2 * q + 1, rg, nw);
+              2: begin
+                write_cb(2 * q, rg, nw / 2);
+                write_cb(2 * q + 1, rg, nw / 2);
+              end
+              3: begin
+                write_cb(2 * q, rg, nw);
+                write_cb(2 * q + 1, rg, nw);
+              end
+              default: ;
+            endcase
+          end
           case (route)
-            0: write_cb(0, rg, nw);
-            1: write_cb(1, rg, nw);
-            2: begin
-              write_cb(0, rg, nw / 2);
-              write_cb(1, rg, nw / 2);
-            end
-            3: begin
-              write_cb(0, rg, nw);
-              write_cb(1, rg, nw);
-            end
             4: write_ag(0, rg % 32, nw);
             5: write_ag(1, rg % 32, nw);
+            6: for (int b = 0; b < 4; b++) write_cb(b, rg, nw / 4);
             default: ;
           endcase
         end
@@ -299,12 +354,20 @@ module tb_decode #(
         logic [23:0] pl;
         sop = w[27:24];
         pl  = w[23:0];
-        unit_count[8]++;
+        // the pair prefix takes no unit and carries no operation
+        if (BLOCKS == 4 && sop == 14) begin
+          if (pos != 0 || pl[23:6] != 0) bad = 1;
+          return;
+        end
+        if (!(sop == 6 && pl[22:19] <= 7) && p != 0) bad = 1;
+        if (sop == 6 && p == 2) bad = 1;
+        unit_count[UNIT_SEQ]++;
         exp.seq = '0;
         exp.seq.valid = 1'b1;
         exp.seq.op = seq_op_e'(sop);
         exp.seq.cond_neg = pl[23];
         exp.seq.cond = cond_e'(pl[22:19]);
+        exp.seq.cond_pair = (p == 1);
         exp.seq.trap_code = pl[7:0];
         exp.seq.sysreg = pl[23:16];
         exp.seq.loop_idx = pl[23];
@@ -343,7 +406,10 @@ module tb_decode #(
         endcase
       end
 
-      7: is_immx = 1;
+      7: begin
+        is_immx = 1;
+        if (p != 0) bad = 1;
+      end
 
       default: bad = 1;
     endcase
@@ -352,8 +418,9 @@ module tb_decode #(
   function automatic bit ref_line(input fetch_line_t l, ref dec_line_t exp);
     bit bad, any_bad;
     bit has_imm[4], immx[4];
-    foreach (wr_x[i]) wr_x[i] = 0;
-    foreach (wr_y[i]) wr_y[i] = 0;
+    bit pair_line;
+    int field[4];
+    foreach (wr_cb[b, i]) wr_cb[b][i] = 0;
     foreach (wr_j[i]) wr_j[i] = 0;
     foreach (wr_k[i]) wr_k[i] = 0;
     foreach (wr_f[i]) wr_f[i] = 0;
@@ -366,17 +433,26 @@ module tb_decode #(
     end
     exp = '0;
     any_bad = !l.instr[l.count-1][31];
+
+    // pair fields of a line that starts with PAIR; those past the end must be 0
+    pair_line = (BLOCKS == 4) && l.instr[0][30:28] == 0 && l.instr[0][27:24] == 14;
+    field[0] = 0;
+    for (int k = 1; k < 4; k++) begin
+      field[k] = pair_line ? int'(l.instr[0][2*k-1-:2]) : 0;
+      if (k >= l.count && field[k] != 0) any_bad = 1;
+    end
+
     for (int i = 0; i < l.count; i++) begin
       bit ext;
       ext = (i > 0) && immx[i-1];
-      ref_instr(l.instr[i], ext, (i > 0) ? l.instr[i-1][27:0] : 28'd0, l.pc, exp, bad, has_imm[i],
-                immx[i]);
+      ref_instr(l.instr[i], ext, (i > 0) ? l.instr[i-1][27:0] : 28'd0, l.pc, field[i], i, exp, bad,
+                has_imm[i], immx[i]);
       any_bad |= bad;
       if (ext && !has_imm[i]) any_bad = 1;
     end
     if (immx[l.count-1]) any_bad = 1;
     foreach (unit_count[u]) if (unit_count[u] > 1) any_bad = 1;
-    foreach (wr_x[i]) if (wr_x[i] > 1 || wr_y[i] > 1) any_bad = 1;
+    foreach (wr_cb[b, i]) if (wr_cb[b][i] > 1) any_bad = 1;
     foreach (wr_j[i]) if (wr_j[i] > 1 || wr_k[i] > 1) any_bad = 1;
     foreach (wr_f[i]) if (wr_f[i] > 1) any_bad = 1;
     for (int u = 0; u < 2; u++)
@@ -412,7 +488,8 @@ module tb_decode #(
         sz = ($urandom_range(0, 19) == 0) ? 3 : $urandom_range(0, 2);
         w[1:0] = 2'(sz);
         if ($urandom_range(0, 19) != 0) w[27:26] = 2'($urandom_range(1, 3));
-        if (cls == 1 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h38));
+        if (cls == 1 && $urandom_range(0, 9) != 0)
+          w[25:20] = 6'($urandom_range(0, (BLOCKS == 4) ? 'h39 : 'h38));
         if (cls == 2 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h29));
         if (cls == 3 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h3B));
         if (cls == 6 && $urandom_range(0, 9) != 0) w[25:20] = 6'($urandom_range(0, 'h37));
@@ -432,7 +509,7 @@ module tb_decode #(
         if (w[26:22] == 10 || w[26:22] == 11) if ($urandom_range(0, 4) != 0) w[21:17] = 0;
       end
       5: begin
-        if ($urandom_range(0, 9) != 0) w[23:21] = 3'($urandom_range(0, 5));
+        if ($urandom_range(0, 9) != 0) w[23:21] = 3'($urandom_range(0, (BLOCKS == 4) ? 6 : 5));
         if ($urandom_range(0, 9) != 0) w[8:6] = 3'($urandom_range(0, 6));
         if ($urandom_range(0, 4) != 0) w[20] = 1'b0;
         w[19:14] = 6'(small_reg(1 << w[25:24], 64));
@@ -441,6 +518,7 @@ module tb_decode #(
       end
       0: begin
         if ($urandom_range(0, 9) != 0) w[27:24] = 4'($urandom_range(0, 13));
+        if (w[27:24] == 6 && $urandom_range(0, 1) == 0) w[22:19] = 4'($urandom_range(0, 7));
         if (w[27:24] == 0 && $urandom_range(0, 4) != 0) w[23:0] = '0;
         if (w[27:24] == 9 || w[27:24] == 8) w[4:0] = 5'(small_reg(1, 32));
       end
@@ -461,6 +539,22 @@ module tb_decode #(
       l.instr[i] = rand_instr();
       l.instr[i][31] = (i == l.count - 1);
     end
+    // a pair prefix in front, its fields mostly legal for the line's length
+    if (BLOCKS == 4 && $urandom_range(0, 9) < 4) begin
+      l.instr[0] = {1'b0, 3'd0, 4'd14, 24'd0};
+      if ($urandom_range(0, 19) == 0) l.instr[0][23:6] = 18'(1 << $urandom_range(0, 17));
+      for (int k = 1; k < 4; k++) begin
+        int f;
+        f = $urandom_range(0, 2);
+        if ($urandom_range(0, 29) == 0) f = 3;
+        if (k >= l.count && $urandom_range(0, 9) != 0) f = 0;
+        l.instr[0][2*k-1-:2] = 2'(f);
+      end
+      if (l.count == 1 && $urandom_range(0, 1) == 0) l.count = 3'd2;
+    end
+    if (BLOCKS == 4 && $urandom_range(0, 39) == 0)
+      l.instr[$urandom_range(1, 3)] = {1'b0, 3'd0, 4'd14, 24'd0};
+    for (int i = 0; i < 4; i++) l.instr[i][31] = (i == l.count - 1);
     if ($urandom_range(0, 49) == 0) begin
       l.count = 3'd4;
       l.instr[3][31] = 1'b0;
@@ -502,7 +596,7 @@ module tb_decode #(
     if (exp_bad || l.fetch_err) begin
       if (dec.seq.valid || dec.alu[0].valid || dec.alu[1].valid || dec.mem[0].valid ||
           dec.mem[1].valid || dec.agu[0].valid || dec.agu[1].valid || dec.mac[0].valid ||
-          dec.mac[1].valid || dec.shf[0].valid || dec.shf[1].valid) begin
+          dec.mac[1].valid || dec.shf[0].valid || dec.shf[1].valid || dec.pair1 != '0) begin
         fail("faulting line carries operations", l);
         ok = 0;
       end
@@ -528,6 +622,14 @@ module tb_decode #(
           fail($sformatf("mem %0d fields", b), l);
           ok = 0;
         end
+        if (dec.mem[b].valid && dec.mem_pair[b] !== exp.mem_pair[b]) begin
+          fail($sformatf("mem %0d pair and blocks", b), l);
+          ok = 0;
+        end
+      end
+      if (dec.pair1 !== exp.pair1) begin
+        fail("operations of Z and W", l);
+        ok = 0;
       end
       if (dec.seq !== exp.seq) begin
         fail("sequencer fields", l);
@@ -579,6 +681,155 @@ module tb_decode #(
     exp_src[SB_Y+:64] = exp_y;
     if (src === exp_src) passed++;
     else fail({what, " sources"}, line);
+  endtask
+
+  // lines of the four-block build, expected values from the pair prefix rules by hand
+  function automatic logic [31:0] pair_w(int p1, int p2, int p3);
+    return {1'b0, 3'd0, 4'd14, 18'd0, 2'(p3), 2'(p2), 2'(p1)};
+  endfunction
+
+  function automatic logic [31:0] br_w(int cond);
+    return {1'b0, 3'd0, 4'd6, 1'b0, 4'(cond), 19'd8};
+  endfunction
+
+  task automatic directed4(string what, logic [31:0] i0, logic [31:0] i1, logic [31:0] i2,
+                           logic [31:0] i3, int count, bit exp_bad);
+    fetch_line_t l;
+    l = '0;
+    l.valid = 1'b1;
+    l.pc = 32'h0008_0200;
+    l.count = 3'(count);
+    l.instr[0] = i0;
+    l.instr[1] = i1;
+    l.instr[2] = i2;
+    l.instr[3] = i3;
+    l.instr[count-1][31] = 1'b1;
+    line = l;
+    #1;
+    if (dec.illegal === exp_bad) passed++;
+    else fail(what, l);
+  endtask
+
+  // sources of a legal line, by block and flag register
+  task automatic directed_src4(string what, logic [31:0] i0, logic [31:0] i1, int count,
+                               logic [3:0][63:0] exp_cb, logic [31:0] exp_j, logic [5:0] exp_f);
+    sb_mask_t exp_src;
+    directed4(what, i0, i1, 32'd0, 32'd0, count, 0);
+    exp_src = '0;
+    exp_src[SB_X+:64] = exp_cb[0];
+    exp_src[SB_Y+:64] = exp_cb[1];
+    exp_src[SB_Z+:64] = exp_cb[2];
+    exp_src[SB_W+:64] = exp_cb[3];
+    exp_src[SB_J+:32] = exp_j;
+    exp_src[SB_FLAGS+:6] = exp_f;
+    if (src === exp_src) passed++;
+    else fail({what, " sources"}, line);
+  endtask
+
+  task automatic directed_pair();
+    logic [31:0] nop, movi_x;
+    nop = 32'd0;
+    movi_x = alu_w(1, 'h35, 0, 0, 0, 0);
+    if (BLOCKS == 2) begin
+      directed("PAIR in the two-block build", pair_w(0, 0, 0), 32'd0, 1, 1);
+      directed("MOVP in the two-block build", alu_w(1, 'h39, 4, 8, 0, 0), 32'd0, 1, 1);
+      directed("quarter load in the two-block build", mem_w(0, 0, 2, 6, 0, 1, 5, 1), 32'd0, 1, 1);
+      return;
+    end
+
+    // prefix placement and fields
+    directed4("PAIR alone", pair_w(0, 0, 0), nop, nop, nop, 1, 0);
+    directed4("PAIR at position 1", movi_x, pair_w(0, 0, 0), nop, nop, 2, 1);
+    directed4("second PAIR", pair_w(0, 0, 0), pair_w(0, 0, 0), nop, nop, 2, 1);
+    directed4("PAIR with bit 6 set", pair_w(0, 0, 0) | 32'h40, nop, nop, nop, 1, 1);
+    directed4("PAIR with bit 23 set", pair_w(0, 0, 0) | 32'h80_0000, nop, nop, nop, 1, 1);
+    directed4("pair field 3", pair_w(3, 0, 0), movi_x, nop, nop, 2, 1);
+    directed4("field past the end", pair_w(1, 1, 0), movi_x, nop, nop, 2, 1);
+    directed4("field past the end of PAIR alone", pair_w(1, 0, 0), nop, nop, nop, 1, 1);
+    directed4("three pair fields", pair_w(1, 0, 2), movi_x, alu_w(2, 0, 0, 1, 2, 0), {
+              1'b0, 3'd2, 2'd3, 6'h00, 6'd4, 6'd5, 6'd6, 2'd0}, 4, 0);
+    directed4("three pair fields, two ALU on Z", pair_w(1, 0, 2), movi_x, alu_w(2, 0, 0, 1, 2, 0),
+              alu_w(3, 0, 4, 5, 6, 0), 4, 1);
+
+    // units per block
+    directed4("ALU on Z and ALU on X", pair_w(1, 0, 0), alu_w(1, 0, 0, 1, 2, 0), alu_w(
+              1, 0, 0, 1, 2, 0), nop, 3, 0);
+    directed4("two ALU on Z", pair_w(1, 1, 0), alu_w(1, 0, 0, 1, 2, 0), alu_w(1, 0, 4, 1, 2, 0),
+              nop, 3, 1);
+    directed4("SIMD on both pairs and ALU on W", pair_w(2, 1, 0), alu_w(3, 0, 0, 1, 2, 0), alu_w(
+              2, 0, 4, 1, 2, 0), nop, 3, 1);
+    directed4("SIMD on both pairs and shifter on W", pair_w(2, 1, 0), alu_w(3, 0, 0, 1, 2, 0), {
+              1'b0, 3'd2, 2'd2, 6'h00, 6'd4, 6'd1, 6'd2, 2'd0}, nop, 3, 0);
+    directed4("ALU on Z and load to Z, one register", pair_w(1, 1, 0), alu_w(1, 0, 4, 1, 2, 0),
+              mem_w(0, 0, 0, 0, 4, 1, 5, 1), nop, 3, 1);
+    directed4("ALU on X and load to Z, one index", pair_w(0, 1, 0), alu_w(1, 0, 4, 1, 2, 0), mem_w(
+              0, 0, 0, 0, 4, 1, 5, 1), nop, 3, 0);
+    directed4("compare on X and on Z", pair_w(2, 0, 0), alu_w(1, 'h27, 0, 1, 2, 0), nop, nop, 2, 0);
+    directed4("compare and FCMP on Z", pair_w(1, 1, 0), alu_w(1, 'h27, 0, 1, 2, 0), {
+              1'b0, 3'd3, 2'd1, 6'h10, 6'd0, 6'd0, 6'd0, 2'd0}, nop, 3, 1);
+
+    // pair fields by class and route
+    directed4("store from Z", pair_w(1, 0, 0), mem_w(0, 1, 0, 0, 4, 1, 5, 1), nop, nop, 2, 0);
+    directed4("store with pair field 2", pair_w(2, 0, 0), mem_w(0, 1, 0, 0, 4, 1, 5, 1), nop, nop,
+              2, 1);
+    directed4("load to X and Z", pair_w(2, 0, 0), mem_w(0, 0, 0, 0, 4, 1, 5, 1), nop, nop, 2, 0);
+    directed4("load to J with pair field 1", pair_w(1, 0, 0), mem_w(0, 0, 0, 4, 4, 1, 5, 1), nop,
+              nop, 2, 1);
+    directed4("store from K with pair field 1", pair_w(0, 1, 0), nop, mem_w(1, 1, 0, 5, 4, 1, 5, 1),
+              nop, 3, 1);
+    directed4("quarter load, both pairs", pair_w(2, 0, 0), mem_w(0, 0, 2, 6, 0, 1, 5, 1), nop, nop,
+              2, 0);
+    directed4("quarter octet, both pairs", pair_w(2, 0, 0), mem_w(0, 0, 3, 6, 2, 1, 5, 1), nop, nop,
+              2, 0);
+    directed4("quarter octet, odd group", pair_w(2, 0, 0), mem_w(0, 0, 3, 6, 1, 1, 5, 1), nop, nop,
+              2, 1);
+    directed4("quarter load, pair field 1", pair_w(1, 0, 0), mem_w(0, 0, 2, 6, 0, 1, 5, 1), nop,
+              nop, 2, 1);
+    directed4("quarter load without PAIR", mem_w(0, 0, 2, 6, 0, 1, 5, 1), nop, nop, nop, 1, 1);
+    directed4("quarter of two words", pair_w(2, 0, 0), mem_w(0, 0, 1, 6, 0, 1, 5, 1), nop, nop, 2,
+              1);
+    directed4("quarter store", pair_w(2, 0, 0), mem_w(0, 1, 2, 6, 0, 1, 5, 1), nop, nop, 2, 1);
+    directed4("route 7 load", pair_w(2, 0, 0), mem_w(0, 0, 2, 7, 0, 1, 5, 1), nop, nop, 2, 1);
+    directed4("BR on XF with pair field 1", pair_w(1, 0, 0), br_w(1), nop, nop, 2, 0);
+    directed4("BR on YF with pair field 1", pair_w(1, 0, 0), br_w(7), nop, nop, 2, 0);
+    directed4("BR with pair field 2", pair_w(2, 0, 0), br_w(1), nop, nop, 2, 1);
+    directed4("BR on JF with pair field 1", pair_w(1, 0, 0), br_w(8), nop, nop, 2, 1);
+    directed4("BR always with pair field 1", pair_w(1, 0, 0), br_w(14), nop, nop, 2, 1);
+    directed4("JUMP with pair field 1", pair_w(1, 0, 0), {1'b0, 3'd0, 4'd1, 24'd8}, nop, nop, 2, 1);
+    directed4("AGU with pair field 1", pair_w(1, 0, 0), {
+              1'b0, 3'd4, 1'b0, 5'd0, 5'd1, 5'd2, 1'b1, 11'd3}, nop, nop, 2, 1);
+    directed4("IMMX with pair field 1", pair_w(1, 0, 0), {1'b0, 3'd7, 28'h1234567}, movi_x, nop, 3,
+              1);
+    directed4("IMMX and MOVI on Z", pair_w(0, 1, 0), {1'b0, 3'd7, 28'h1234567}, movi_x, nop, 3, 0);
+    directed4("MOVP X from Z", alu_w(1, 'h39, 4, 8, 0, 1), nop, nop, nop, 1, 0);
+    directed4("MOVP, odd rs1", alu_w(1, 'h39, 4, 9, 0, 1), nop, nop, nop, 1, 1);
+    directed4("ALU op 3A", alu_w(1, 'h3A, 4, 8, 0, 0), nop, nop, nop, 1, 1);
+    directed4("SIMD on Z and W and MOVP on X and Z", pair_w(1, 2, 0), alu_w(3, 0, 0, 1, 2, 0),
+              alu_w(1, 'h39, 8, 8, 0, 0), br_w(0), 4, 1);
+    directed4("MOVP on X and Z and ALU on W", pair_w(2, 1, 0), alu_w(1, 'h39, 8, 8, 0, 0), alu_w(
+              2, 0, 0, 1, 2, 0), nop, 3, 0);
+
+    // sources
+    directed_src4("MOVP X from Z", alu_w(1, 'h39, 4, 8, 0, 1), nop, 1, {
+                  64'd0, regs(8, 2), 64'd0, 64'd0}, '0, '0);
+    directed_src4("MOVP between the pairs", pair_w(2, 0, 0), alu_w(3, 'h39, 4, 8, 0, 0), 2, {
+                  regs(8, 1), regs(8, 1), regs(8, 1), regs(8, 1)}, '0, '0);
+    directed_src4("MOVXY on W", pair_w(1, 0, 0), alu_w(2, 'h38, 4, 8, 0, 0), 2, {
+                  64'd0, regs(8, 1), 64'd0, 64'd0}, '0, '0);
+    directed_src4("BR on WF", pair_w(1, 0, 0), br_w(5), 2, '0, '0, 6'b10_0000);
+    directed_src4("BR on ZF", pair_w(1, 0, 0), br_w(2), 2, '0, '0, 6'b01_0000);
+    directed_src4("BR on XF in a PAIR line", pair_w(0, 0, 0), br_w(2), 2, '0, '0, 6'b00_0001);
+    directed_src4("store from W", pair_w(1, 0, 0), mem_w(0, 1, 1, 1, 6, 3, 5, 1), 2, {
+                  regs(6, 2), 64'd0, 64'd0, 64'd0}, 32'h8, '0);
+    directed_src4("split store from Z and W", pair_w(1, 0, 0), mem_w(0, 1, 2, 2, 4, 3, 5, 1), 2, {
+                  regs(4, 2), regs(4, 2), 64'd0, 64'd0}, 32'h8, '0);
+    if (FPU_EN) begin
+      directed_src4("FMA on W", pair_w(1, 0, 0), {1'b0, 3'd3, 2'd2, 6'h03, 6'd4, 6'd8, 6'd12, 2'd0},
+                    2, {regs(4, 1) | regs(8, 1) | regs(12, 1), 64'd0, 64'd0, 64'd0}, '0, '0);
+    end
+    directed_src4("shifter on Z and W", pair_w(1, 0, 0), {
+                  1'b0, 3'd2, 2'd3, 6'h0C, 6'd4, 6'd8, 6'd12, 2'd0}, 2, {
+                  regs(8, 1) | regs(12, 1), regs(8, 1) | regs(12, 1), 64'd0, 64'd0}, '0, '0);
   endtask
 
   // class 6, whose every encoding is illegal without FP
@@ -647,6 +898,10 @@ module tb_decode #(
     failed = 0;
     legal_lines = 0;
     illegal_lines = 0;
+    pair1_lines = 0;
+    quarter_lines = 0;
+    movp_lines = 0;
+    zw_branch_lines = 0;
     line = '0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -669,6 +924,7 @@ module tb_decode #(
     directed("IMMX before ADD", {1'b0, 3'd7, 28'h1234567}, alu_w(1, 0, 0, 0, 0, 0), 2, 1);
     directed("MAC op 3C", {1'b0, 3'd3, 2'd1, 6'h3C, 6'd0, 6'd8, 6'd16, 2'd0}, 32'd0, 1, 1);
     directed_hfp();
+    directed_pair();
 
     for (int n = 0; n < LINES; n++) begin
       l = rand_line();
@@ -677,11 +933,28 @@ module tb_decode #(
       #1;
       compare(l, exp, exp_bad);
       if (exp_bad) illegal_lines++;
-      else legal_lines++;
+      else begin
+        legal_lines++;
+        if (exp.pair1 != '0) pair1_lines++;
+        if (exp.mem[0].route == ROUTE_QUARTER || exp.mem[1].route == ROUTE_QUARTER) quarter_lines++;
+        for (int b = 0; b < 4; b++)
+        if (line_alu(exp, b).valid && line_alu(exp, b).op == ALU_MOVP) begin
+          movp_lines++;
+          break;
+        end
+        if (exp.seq.valid && exp.seq.cond_pair) zw_branch_lines++;
+      end
       @(negedge clk);
     end
 
     $display("lines: %0d legal, %0d illegal", legal_lines, illegal_lines);
+    $display(
+        "legal lines with: %0d Z or W operations, %0d quarter loads, %0d MOVP, %0d branches on ZF or WF",
+        pair1_lines, quarter_lines, movp_lines, zw_branch_lines);
+    if (BLOCKS == 4 && (pair1_lines == 0 || quarter_lines == 0 || movp_lines == 0 ||
+                        zw_branch_lines == 0)) begin
+      $fatal(1, "four-block lines were not exercised");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "decode test failed");
     $finish;

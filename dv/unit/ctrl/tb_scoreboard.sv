@@ -1,4 +1,6 @@
-module tb_scoreboard;
+module tb_scoreboard #(
+    parameter int unsigned BLOCKS = 2
+);
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
 
@@ -17,7 +19,9 @@ module tb_scoreboard;
   logic [1:0] unc;
   logic ready;
 
-  smg_scoreboard dut (
+  smg_scoreboard #(
+      .BLOCKS(BLOCKS)
+  ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .ctrl_i       (ctrl),
@@ -38,11 +42,15 @@ module tb_scoreboard;
     int rd_reg[MAX_RD];
   } mline_t;
 
-  // flat register numbers of the model: X 0.., J 100.., K 200.., flags 300..
+  // flat register numbers of the model: X 0.., J 100.., K 200.., flags 300.. (XF, YF, JF, KF,
+  // ZF, WF), Z 400.., W 500..
   localparam int RX = 0;
   localparam int RJ = 100;
   localparam int RK = 200;
   localparam int RF = 300;
+  localparam int RZ = 400;
+  localparam int RW = 500;
+  localparam int KINDS = (BLOCKS == 4) ? 19 : 12;
 
   mline_t stage_line[1:4];
   bit stage_valid[1:4];
@@ -54,6 +62,8 @@ module tb_scoreboard;
   int passed, failed;
 
   function automatic int sb_index(int r);
+    if (r >= RW) return SB_W + (r - RW);
+    if (r >= RZ) return SB_Z + (r - RZ);
     if (r >= RF) return SB_FLAGS + (r - RF);
     if (r >= RK) return SB_K + (r - RK);
     if (r >= RJ) return SB_J + (r - RJ);
@@ -202,6 +212,95 @@ module tb_scoreboard;
         add_rd(m, RX + b);
         add_rd(m, RX + c);
       end
+      12: begin  // ALU ADD.W on Z
+        d.pair1.alu[0] = '{
+            valid: 1'b1,
+            op: ALU_ADD_W,
+            sz: SZ_SINGLE,
+            rd: 6'(a),
+            rs1: 6'(b),
+            rs2: 6'(c),
+            imm: '0
+        };
+        add_wr(m, RZ + a, 2, -1);
+        add_rd(m, RZ + b);
+        add_rd(m, RZ + c);
+      end
+      13: begin  // ALU compare on Z into ZF
+        d.pair1.alu[0] = '{
+            valid: 1'b1,
+            op: ALU_CMP_W,
+            sz: SZ_SINGLE,
+            rd: 6'd0,
+            rs1: 6'(b),
+            rs2: 6'(c),
+            imm: '0
+        };
+        add_wr(m, RF + 4, 2, -1);
+        add_rd(m, RZ + b);
+        add_rd(m, RZ + c);
+      end
+      14: begin  // branch with pair field 1, on ZF or WF
+        d.seq = '0;
+        d.seq.valid = 1'b1;
+        d.seq.op = SEQ_BR;
+        d.seq.cond = (a % 2 == 0) ? COND_XLT : COND_YEQ;
+        d.seq.cond_pair = 1'b1;
+        add_rd(m, (a % 2 == 0) ? RF + 4 : RF + 5);
+      end
+      15: begin  // port 0 load W[a] with pair field 1 from J[b], post-modify by immediate
+        d.mem[0] = '0;
+        d.mem[0].valid = 1'b1;
+        d.mem[0].n = SZ_SINGLE;
+        d.mem[0].route = ROUTE_Y;
+        d.mem[0].reg_idx = 6'(a);
+        d.mem[0].ptr = 5'(b);
+        d.mem[0].mode = AM_POST_IMM;
+        d.mem_pair[0] = '{pair: 2'd1, blocks: 4'b1000};
+        add_wr(m, RW + a, 3, 0);
+        add_wr(m, RJ + b, 1, -1);
+        add_rd(m, RJ + b);
+      end
+      16: begin  // MOVP X[a] = Z[b]
+        d.alu[0] = '{
+            valid: 1'b1,
+            op: ALU_MOVP,
+            sz: SZ_SINGLE,
+            rd: 6'(a),
+            rs1: 6'(b),
+            rs2: 6'(c),
+            imm: '0
+        };
+        add_wr(m, RX + a, 2, -1);
+        add_rd(m, RZ + b);
+      end
+      17: begin  // FMA W[a] += W[b] * W[c]
+        d.pair1.mac[1] = '{
+            valid: 1'b1,
+            op: MAC_FMA,
+            sz: SZ_SINGLE,
+            rd: 6'(a),
+            rs1: 6'(b),
+            rs2: 6'(c)
+        };
+        add_wr(m, RW + a, 4, -1);
+        add_rd(m, RW + a);
+        add_rd(m, RW + b);
+        add_rd(m, RW + c);
+      end
+      18: begin  // FCMP of W[b] and W[c] into WF
+        d.pair1.mac[1] = '{
+            valid: 1'b1,
+            op: MAC_FCMP,
+            sz: SZ_SINGLE,
+            rd: 6'd0,
+            rs1: 6'(b),
+            rs2: 6'(c)
+        };
+        add_wr(m, RF + 5, 4, -1);
+        add_rd(m, RW + b);
+        add_rd(m, RW + c);
+      end
       default: begin  // K ADD K[a] = K[b] + imm, the pointer source of kind 3
         d.agu[1] = '0;
         d.agu[1].valid = 1'b1;
@@ -218,10 +317,12 @@ module tb_scoreboard;
   // the unit each kind takes, so a line never holds two on one unit
   function automatic int unit_of(int kind);
     unique case (kind)
-      0, 7: return 0;
-      1, 2: return 1;
+      0, 7, 16: return 0;
+      1, 2, 15: return 1;
       3, 6, 9: return 2;
       4, 10, 11: return 3;
+      12, 13: return 5;
+      17, 18: return 6;
       default: return 4;
     endcase
   endfunction
@@ -233,7 +334,7 @@ module tb_scoreboard;
   endfunction
 
   task automatic new_line(input int kinds[$]);
-    int used[5];
+    int used[7];
     mline_t m;
     dec_line_t d;
     m = '{default: 0};
@@ -417,6 +518,17 @@ module tb_scoreboard;
     delay_case(9, 1, 0, 0, 3, 2, 1, 0, 1, 2'b00, "agu to load pointer");
     delay_case(10, 0, 1, 2, 8, 0, 0, 0, 4, 2'b00, "half compare to branch");
     delay_case(11, 1, 0, 0, 0, 2, 1, 1, 4, 2'b00, "widening fma to alu");
+    if (BLOCKS == 4) begin
+      delay_case(12, 1, 0, 0, 12, 2, 1, 1, 2, 2'b00, "alu on Z to alu on Z");
+      delay_case(13, 0, 1, 2, 14, 0, 0, 0, 2, 2'b00, "alu compare on Z to branch on ZF");
+      delay_case(7, 0, 1, 2, 14, 0, 0, 0, 1, 2'b00, "alu compare on X to branch on ZF");
+      delay_case(18, 0, 1, 2, 14, 1, 0, 0, 4, 2'b00, "fp compare on W to branch on WF");
+      delay_case(15, 1, 0, 0, 17, 2, 1, 1, 3, 2'b00, "load to W to fma on W");
+      delay_case(15, 1, 0, 0, 17, 2, 1, 1, 4, 2'b01, "external load to W to fma on W");
+      delay_case(12, 1, 0, 0, 16, 2, 1, 0, 2, 2'b00, "alu on Z to MOVP from Z");
+      delay_case(17, 1, 0, 0, 16, 2, 1, 0, 1, 2'b00, "fma on W to MOVP from Z, one index");
+      delay_case(0, 1, 0, 0, 12, 2, 1, 1, 1, 2'b00, "alu on X to alu on Z, one index");
+    end
 
     // random stalls, kills and external loads
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
@@ -425,7 +537,7 @@ module tb_scoreboard;
       logic [2:0] kill;
       if (n == 0 || issued || $urandom_range(0, 15) == 0) begin
         kinds = {};
-        repeat ($urandom_range(1, 3)) kinds.push_back($urandom_range(0, 11));
+        repeat ($urandom_range(1, 3)) kinds.push_back($urandom_range(0, KINDS - 1));
         new_line(kinds);
       end
       freeze  = ($urandom_range(0, 9) == 0);

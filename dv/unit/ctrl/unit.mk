@@ -25,10 +25,13 @@ test-ctrl: test-scoreboard test-decode $(addprefix test-core-,$(CTRL_CORE_TESTS)
 
 test-scoreboard:
 	$(call sim_run,$(CTRL_SB_SOURCES),tb_scoreboard,$(SEED))
+	$(call sim_run,$(CTRL_SB_SOURCES) -GBLOCKS=4,tb_scoreboard,$(SEED))
 
 test-decode:
 	$(call sim_run,$(CTRL_DEC_SOURCES),tb_decode,$(SEED))
 	$(call sim_run,$(CTRL_DEC_SOURCES) -GFPU_EN=0,tb_decode,$(SEED))
+	$(call sim_run,$(CTRL_DEC_SOURCES) -GBLOCKS=4,tb_decode,$(SEED))
+	$(call sim_run,$(CTRL_DEC_SOURCES) -GFPU_EN=0 -GBLOCKS=4,tb_decode,$(SEED))
 
 $(addprefix test-core-,$(filter-out fp hfp,$(CTRL_CORE_TESTS))): test-core-%:
 	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_$*.sv,tb_core_$*,$(SEED))
