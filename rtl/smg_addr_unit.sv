@@ -4,44 +4,46 @@ module smg_addr_unit
   import smg_pkg::*;
   import smg_exec_pkg::*;
 #(
-    parameter bit UNIT_K = 1'b0
+    parameter bit          UNIT_K = 1'b0,
+    parameter int unsigned BLOCKS = 2
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // is_stall and the fields of the decoded line for other units are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pipe_ctrl_t         ctrl_i,
-    input  logic               is_issue_i,
-    input  dec_line_t          is_line_i,
+    input  pipe_ctrl_t                ctrl_i,
+    input  logic                      is_issue_i,
+    input  dec_line_t                 is_line_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  word_t              e1_x_i,
-    input  word_t              e1_y_i,
-    input  word_t              e1_xfer_i,
-    output word_t              e1_xfer_o,
-    output word_t        [1:0] e1_cb_o,
-    output word_t              e1_seq_o,
-    output flags_t             e1_flags_o,
+    input  word_t                     e1_x_i,
+    input  word_t                     e1_y_i,
+    input  word_t                     e1_xfer_i,
+    output word_t                     e1_xfer_o,
+    // MOVJ or MOVK operand of each compute block
+    output word_t        [BLOCKS-1:0] e1_cb_o,
+    output word_t                     e1_seq_o,
+    output flags_t                    e1_flags_o,
 `ifndef SYNTHESIS
-    output logic               e1_addr_valid_o,
+    output logic                      e1_addr_valid_o,
 `endif
-    output word_t              e1_addr_o,
-    output word_t              e1_addr_up_o,
-    output vec_t               e1_st_o,
-    input  word_t              e1_link_i,
-    input  ld_data_t     [1:0] e4_ld_i,
+    output word_t                     e1_addr_o,
+    output word_t                     e1_addr_up_o,
+    output vec_t                      e1_st_o,
+    input  word_t                     e1_link_i,
+    input  ld_data_t     [       1:0] e4_ld_i,
     // loads of the next cycle come without their data
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ld_data_t     [1:0] e4_ld_next_i,
+    input  ld_data_t     [       1:0] e4_ld_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               e4_mfs_valid_i,
-    input  word_t              e4_mfs_data_i,
-    output logic               e4_flags_we_o,
-    output flags_t             e4_flags_o,
+    input  logic                      e4_mfs_valid_i,
+    input  word_t                     e4_mfs_data_i,
+    output logic                      e4_flags_we_o,
+    output flags_t                    e4_flags_o,
 `ifndef SYNTHESIS
-    output rf_wr_t       [4:0] e4_wr_o,
+    output rf_wr_t       [       4:0] e4_wr_o,
 `endif
-    input  dbg_reg_req_t       dbg_req_i,
-    output word_t              dbg_rdata_o
+    input  dbg_reg_req_t              dbg_req_i,
+    output word_t                     dbg_rdata_o
 );
 
   localparam int unsigned OWN = UNIT_K ? 1 : 0;
@@ -63,7 +65,8 @@ module smg_addr_unit
   localparam int unsigned RD_CB = 8;
   localparam int unsigned RD_SEQ = 10;
   localparam int unsigned RD_ST = 11;
-  localparam int unsigned RD_WORDS = 19;
+  localparam int unsigned RD_CB_PAIR1 = 19;
+  localparam int unsigned RD_WORDS = (BLOCKS == 4) ? 21 : 19;
   // operands with the forward decided a cycle ahead
   localparam int unsigned FAST_FIRST = RD_RS1;
   localparam int unsigned FAST_LAST = RD_LEN;
@@ -126,6 +129,9 @@ module smg_addr_unit
     is_idx[RD_XFER] = r_idx(is_line_i.agu[OTHER].rs1);
     for (int b = 0; b < 2; b++) begin
       is_idx[RD_CB+b] = r_idx(is_line_i.alu[b].rs1[4:0]);
+    end
+    for (int i = RD_CB_PAIR1; i < RD_WORDS; i++) begin
+      is_idx[i] = r_idx(is_line_i.pair1.alu[i-RD_CB_PAIR1].rs1[4:0]);
     end
     is_idx[RD_SEQ] = r_idx((is_seq.op == SEQ_RET) ? LINK_REG : is_seq.rreg);
     for (int i = 0; i < VEC_WORDS; i++) begin
@@ -467,9 +473,12 @@ module smg_addr_unit
 
   // exports
   assign e1_xfer_o = e1_opnd[RD_XFER];
-  assign e1_cb_o   = e1_opnd[RD_CB+:2];
-  assign e1_seq_o  = e1_opnd[RD_SEQ];
-  assign e1_st_o   = vec_t'(e1_opnd[RD_ST+:VEC_WORDS]);
+  assign e1_cb_o[1:0] = e1_opnd[RD_CB+:2];
+  if (BLOCKS == 4) begin : g_cb_pair1
+    assign e1_cb_o[3:2] = e1_opnd[RD_CB_PAIR1+:2];
+  end
+  assign e1_seq_o = e1_opnd[RD_SEQ];
+  assign e1_st_o  = vec_t'(e1_opnd[RD_ST+:VEC_WORDS]);
 
   always_comb begin
     if (e2_valid_q.agu && e2_flags_we_q) e1_flags_o = e2_flags_q;

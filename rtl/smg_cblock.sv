@@ -4,8 +4,11 @@ module smg_cblock
   import smg_pkg::*;
   import smg_exec_pkg::*;
 #(
-    parameter bit BLOCK_Y = 1'b0,
-    parameter bit FPU_EN  = 1'b1
+    parameter bit          BLOCK_Y = 1'b0,
+    // 0 X, 1 Y, 2 Z, 3 W; bit 0 is BLOCK_Y and bit 1 the block pair
+    parameter int unsigned BLOCK   = 32'(BLOCK_Y),
+    parameter int unsigned BLOCKS  = 2,
+    parameter bit          FPU_EN  = 1'b1
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -20,6 +23,9 @@ module smg_cblock
     input  word_t              e1_j_i,
     input  word_t              e1_k_i,
     output quad_t              e1_xy_o,
+    // the block at the same position in the other pair, for MOVP
+    input  quad_t              e1_peer_i,
+    output quad_t              e1_peer_o,
     output vec_t         [1:0] e1_st_o,
     output word_t        [1:0] e1_ag_o,
     output flags_t             e1_flags_o,
@@ -38,8 +44,9 @@ module smg_cblock
     output word_t              dbg_rdata_o
 );
 
-  localparam int unsigned OWN = BLOCK_Y ? 1 : 0;
-  localparam int unsigned OTHER = BLOCK_Y ? 0 : 1;
+  localparam int unsigned OTHER = BLOCK ^ 1;
+  localparam int unsigned PEER = BLOCK ^ 2;
+  localparam logic PAIR = BLOCK[1];
   localparam route_e OWN_ROUTE = BLOCK_Y ? ROUTE_Y : ROUTE_X;
   localparam logic [2:0] DBG_FILE = BLOCK_Y ? DREG_Y : DREG_X;
   localparam logic [2:0] DBG_ACC_FILE = BLOCK_Y ? DREG_YA : DREG_XA;
@@ -56,7 +63,8 @@ module smg_cblock
   localparam int unsigned RD_ST = 32;
   localparam int unsigned RD_XY = 48;
   localparam int unsigned RD_AG = 52;
-  localparam int unsigned RD_WORDS = 54;
+  localparam int unsigned RD_PEER = 54;
+  localparam int unsigned RD_WORDS = (BLOCKS == 4) ? 58 : 54;
 
   localparam int unsigned WR_ALU = 0;
   localparam int unsigned WR_SHF = 1;
@@ -77,24 +85,40 @@ module smg_cblock
 
   // register read in IS
 
-  cb_idx_t [RD_WORDS-1:0] is_idx;
-  word_t   [RD_WORDS-1:0] is_data;
-  logic                   is_dead;
+  cb_idx_t    [RD_WORDS-1:0] is_idx;
+  word_t      [RD_WORDS-1:0] is_data;
+  logic                      is_dead;
+  alu_dec_t                  is_alu;
+  shf_dec_t                  is_shf;
+  mac_dec_t                  is_mac;
+  pair_load_t [         1:0] is_ld;
 
   assign is_dead = is_line_i.illegal || is_line_i.fetch_err;
+  assign is_alu  = line_alu(is_line_i, BLOCK);
+  assign is_shf  = line_shf(is_line_i, BLOCK);
+  assign is_mac  = line_mac(is_line_i, BLOCK);
+
+  for (genvar p = 0; p < 2; p++) begin : gen_is_load
+    assign is_ld[p] = pair_load(
+        is_line_i.mem[p].route, is_line_i.mem[p].n, is_line_i.mem_pair[p].pair, PAIR, BLOCKS
+    );
+  end
 
   // groups are aligned, so word i takes the low index bits from i and reads fewer registers
   always_comb begin
     for (int i = 0; i < QUAD_WORDS; i++) begin
-      is_idx[RD_ALU_A+i] = pos_idx(is_line_i.alu[OWN].rs1, i);
-      is_idx[RD_ALU_B+i] = pos_idx(is_line_i.alu[OWN].rs2, i);
-      is_idx[RD_SHF_A+i] = pos_idx(is_line_i.shf[OWN].rs1, i);
-      is_idx[RD_SHF_B+i] = pos_idx(is_line_i.shf[OWN].rs2, i);
-      is_idx[RD_SHF_C+i] = pos_idx(is_line_i.shf[OWN].rd, i);
-      is_idx[RD_MAC_A+i] = pos_idx(is_line_i.mac[OWN].rs1, i);
-      is_idx[RD_MAC_B+i] = pos_idx(is_line_i.mac[OWN].rs2, i);
-      is_idx[RD_MAC_C+i] = pos_idx(is_line_i.mac[OWN].rd, i);
-      is_idx[RD_XY+i]    = pos_idx(is_line_i.alu[OTHER].rs1, i);
+      is_idx[RD_ALU_A+i] = pos_idx(is_alu.rs1, i);
+      is_idx[RD_ALU_B+i] = pos_idx(is_alu.rs2, i);
+      is_idx[RD_SHF_A+i] = pos_idx(is_shf.rs1, i);
+      is_idx[RD_SHF_B+i] = pos_idx(is_shf.rs2, i);
+      is_idx[RD_SHF_C+i] = pos_idx(is_shf.rd, i);
+      is_idx[RD_MAC_A+i] = pos_idx(is_mac.rs1, i);
+      is_idx[RD_MAC_B+i] = pos_idx(is_mac.rs2, i);
+      is_idx[RD_MAC_C+i] = pos_idx(is_mac.rd, i);
+      is_idx[RD_XY+i]    = pos_idx(line_alu(is_line_i, OTHER).rs1, i);
+    end
+    for (int i = RD_PEER; i < RD_WORDS; i++) begin
+      is_idx[i] = pos_idx(line_alu(is_line_i, PEER).rs1, i - RD_PEER);
     end
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < VEC_WORDS; i++) begin
@@ -151,12 +175,12 @@ module smg_cblock
     is_valid      = '0;
     is_valid.line = is_issue_i && is_line_i.valid;
     is_valid.dead = is_valid.line && is_dead;
-    is_valid.alu  = is_valid.line && !is_dead && is_line_i.alu[OWN].valid;
-    is_valid.shf  = is_valid.line && !is_dead && is_line_i.shf[OWN].valid;
+    is_valid.alu  = is_valid.line && !is_dead && is_alu.valid;
+    is_valid.shf  = is_valid.line && !is_dead && is_shf.valid;
     for (int p = 0; p < 2; p++) begin
       is_valid.ld[p] = is_valid.line && !is_dead && is_line_i.mem[p].valid &&
-          !is_line_i.mem[p].store &&
-          (is_line_i.mem[p].route inside {OWN_ROUTE, ROUTE_SPLIT, ROUTE_BCAST});
+          !is_line_i.mem[p].store && is_ld[p].on &&
+          (is_ld[p].route inside {OWN_ROUTE, ROUTE_SPLIT, ROUTE_BCAST});
     end
   end
 
@@ -164,11 +188,11 @@ module smg_cblock
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       is_ld_grp[p].base   = is_line_i.mem[p].reg_idx;
-      is_ld_grp[p].lsz    = 2'(is_line_i.mem[p].n);
+      is_ld_grp[p].lsz    = 2'(is_ld[p].n);
       is_ld_grp[p].offset = '0;
-      if (is_line_i.mem[p].route == ROUTE_SPLIT) begin
-        is_ld_grp[p].lsz = 2'(is_line_i.mem[p].n) - 2'd1;
-        if (BLOCK_Y) is_ld_grp[p].offset = 3'(grp_count(is_line_i.mem[p].n) >> 1);
+      if (is_ld[p].route == ROUTE_SPLIT) begin
+        is_ld_grp[p].lsz = 2'(is_ld[p].n) - 2'd1;
+        if (BLOCK_Y) is_ld_grp[p].offset = 3'(grp_count(is_ld[p].n) >> 1);
       end
     end
   end
@@ -195,16 +219,16 @@ module smg_cblock
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      e1_alu_op_q  <= is_line_i.alu[OWN].op;
-      e1_alu_sz_q  <= is_line_i.alu[OWN].sz;
-      e1_alu_rd_q  <= is_line_i.alu[OWN].rd;
-      e1_alu_imm_q <= is_line_i.alu[OWN].imm;
-      e1_shf_op_q  <= is_line_i.shf[OWN].op;
-      e1_shf_sz_q  <= is_line_i.shf[OWN].sz;
-      e1_shf_rd_q  <= is_line_i.shf[OWN].rd;
-      e1_shf_rs2_q <= is_line_i.shf[OWN].rs2[4:0];
-      e1_mac_q     <= is_line_i.mac[OWN];
-      e1_mac_ctl_q <= smg_mac_pkg::mac_decode(is_line_i.mac[OWN]);
+      e1_alu_op_q  <= is_alu.op;
+      e1_alu_sz_q  <= is_alu.sz;
+      e1_alu_rd_q  <= is_alu.rd;
+      e1_alu_imm_q <= is_alu.imm;
+      e1_shf_op_q  <= is_shf.op;
+      e1_shf_sz_q  <= is_shf.sz;
+      e1_shf_rd_q  <= is_shf.rd;
+      e1_shf_rs2_q <= is_shf.rs2[4:0];
+      e1_mac_q     <= is_mac;
+      e1_mac_ctl_q <= smg_mac_pkg::mac_decode(is_mac);
       e1_ld_grp_q  <= is_ld_grp;
       e2_ld_grp_q  <= e1_ld_grp_q;
       e3_ld_grp_q  <= e2_ld_grp_q;
@@ -218,7 +242,7 @@ module smg_cblock
   grp_wr_t       e4_mac_wr;
   grp_wr_t [1:0] e4_ld_wr;
 
-  // exports to the other block, the LSU and the address units
+  // exports to the other blocks, the LSU and the address units
   assign e1_xy_o = e1_opnd[RD_XY+:QUAD_WORDS];
   for (genvar p = 0; p < 2; p++) begin : gen_export
     assign e1_st_o[p] = e1_opnd[RD_ST+VEC_WORDS*p+:VEC_WORDS];
@@ -229,6 +253,7 @@ module smg_cblock
 
   alu_ctl_t e1_alu_ctl;
   shf_ctl_t e1_shf_ctl;
+  logic     e1_peer_sel;
   quad_t    e1_alu_a;
   quad_t    e1_alu_b;
   quad_t    e1_shf_a;
@@ -259,6 +284,7 @@ module smg_cblock
       end
       default: ;
     endcase
+    if (e1_peer_sel) e1_alu_a = e1_peer_i;
 
     for (int i = 0; i < QUAD_WORDS; i++) begin
       e1_shf_a[i] = e1_opnd[RD_SHF_A+i];
@@ -278,6 +304,25 @@ module smg_cblock
       end
       default:   ;
     endcase
+  end
+
+  // MOVP decodes as a move of its own operand, which the other pair's group replaces
+  if (BLOCKS == 4) begin : gen_peer
+    logic e1_peer_sel_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) e1_peer_sel_q <= 1'b0;
+      else if (advance) e1_peer_sel_q <= is_alu.op == ALU_MOVP;
+    end
+
+    assign e1_peer_sel = e1_peer_sel_q;
+    assign e1_peer_o   = e1_opnd[RD_PEER+:QUAD_WORDS];
+  end else begin : gen_no_peer
+    logic unused_peer;
+
+    assign e1_peer_sel = 1'b0;
+    assign e1_peer_o   = '0;
+    assign unused_peer = ^e1_peer_i;
   end
 
   // ALU and shifter in E2
@@ -484,7 +529,7 @@ module smg_cblock
   // because its producers move on while it waits.
   for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
     localparam int unsigned POS = (i >= RD_ST && i < RD_XY) ? (i - RD_ST) % VEC_WORDS :
-        (i >= RD_AG) ? 0 : i % QUAD_WORDS;
+        (i >= RD_PEER) ? (i - RD_PEER) % QUAD_WORDS : (i >= RD_AG) ? 0 : i % QUAD_WORDS;
     localparam byp_sel_t CAND = byp_cand_table(POS, BLOCK_Y);
 
     byp_sel_t is_sel;
@@ -624,7 +669,7 @@ module smg_cblock
   end
 
 `ifndef SYNTHESIS
-  localparam rf_file_e OWN_FILE = BLOCK_Y ? RF_Y : RF_X;
+  localparam rf_file_e OWN_FILE = PAIR ? (BLOCK_Y ? RF_W : RF_Z) : (BLOCK_Y ? RF_Y : RF_X);
 
   // commit record entries; a line has at most four instructions, so at most
   // four of the five producers are valid and the second load takes a free slot
@@ -693,6 +738,9 @@ module smg_cblock
   `SMG_ASSERT(SplitSize_A,
               e4_ld_wr[0].valid && e4_ld_i[0].route == ROUTE_SPLIT |-> e4_ld_i[0].n != SZ_SINGLE)
   `SMG_ASSERT(FlagsKnown_A, ctrl_i.commit && e4_flags_we_o |-> !$isunknown(e4_flags_o))
+  `SMG_ASSERT_STATIC(BlockInBuild_S, (BLOCKS == 2 || BLOCKS == 4) && BLOCK < BLOCKS)
+  `SMG_ASSERT_STATIC(BlockY_S, BLOCK % 2 == 32'(BLOCK_Y))
+  `SMG_ASSERT(PeerOnlyMovp_A, e1_peer_sel |-> e1_alu_ctl.arrange == ARR_NONE)
   for (genvar p = 0; p < 2; p++) begin : gen_load_check
     `SMG_ASSERT(LoadTracked_A, e4_valid_q.line |-> e4_valid_q.ld[p] == e4_ld_wr[p].valid)
   end

@@ -4,97 +4,97 @@ module smg_commit
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
 #(
-    parameter bit          FPU_EN    = 1'b1,
-    parameter bit          ICACHE_EN = 1'b1,
-    parameter int unsigned BLOCKS    = 2,
+    parameter bit                 FPU_EN    = 1'b1,
+    parameter bit                 ICACHE_EN = 1'b1,
+    parameter int unsigned        BLOCKS    = 2,
     /* verilator lint_off VARHIDDEN */
-    parameter logic [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
+    parameter logic        [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  word_t                          boot_addr_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  word_t                                     boot_addr_i,
     // pipeline control
-    input  logic                           lsu_freeze_i,
-    input  logic                           lsu_e2_wait_i,
-    input  logic                           sq_empty_i,
-    output pipe_ctrl_t                     ctrl_o,
-    output logic                           flush_o,
-    output logic                           hold_o,
-    input  ctrl_line_t                     e1_line_i,
-    input  logic                           e1_redirect_i,
-    input  logic         [       1:0]      e2_uncached_i,
+    input  logic                                      lsu_freeze_i,
+    input  logic                                      lsu_e2_wait_i,
+    input  logic                                      sq_empty_i,
+    output pipe_ctrl_t                                ctrl_o,
+    output logic                                      flush_o,
+    output logic                                      hold_o,
+    input  ctrl_line_t                                e1_line_i,
+    input  logic                                      e1_redirect_i,
+    input  logic         [                  1:0]      e2_uncached_i,
     // the line in E4
-    input  fault_t       [       1:0]      e4_fault_i,
-    input  logic         [       1:0]      e4_wp_halt_i,
-    output logic                           e4_unc_go_o,
-    output logic                           e4_exc_o,
-    input  fp_flags_t    [BLOCKS-1:0]      e4_fflags_i,
-    input  logic         [BLOCKS+1:0]      e4_flags_we_i,
-    input  flags_t       [BLOCKS+1:0]      e4_flags_i,
-    input  logic         [BLOCKS-1:0][2:0] e4_fma_ops_i,
-    input  logic         [BLOCKS-1:0][3:0] e4_mac_ops_i,
-    input  logic         [BLOCKS-1:0][3:0] e4_hfma_ops_i,
-    output logic                           e4_mfs_valid_o,
-    output word_t                          e4_mfs_data_o,
-    output fp_rm_e                         rm_o,
+    input  fault_t       [                  1:0]      e4_fault_i,
+    input  logic         [                  1:0]      e4_wp_halt_i,
+    output logic                                      e4_unc_go_o,
+    output logic                                      e4_exc_o,
+    input  fp_flags_t    [           BLOCKS-1:0]      e4_fflags_i,
+    input  logic         [           BLOCKS+1:0]      e4_flags_we_i,
+    input  flags_t       [           BLOCKS+1:0]      e4_flags_i,
+    input  logic         [           BLOCKS-1:0][2:0] e4_fma_ops_i,
+    input  logic         [           BLOCKS-1:0][3:0] e4_mac_ops_i,
+    input  logic         [           BLOCKS-1:0][3:0] e4_hfma_ops_i,
+    output logic                                      e4_mfs_valid_o,
+    output word_t                                     e4_mfs_data_o,
+    output fp_rm_e                                    rm_o,
 `ifndef SYNTHESIS
     // commit record
-    input  st_rec_t      [       1:0]      e4_st_i,
-    input  rf_wr_t       [BLOCKS-1:0][3:0] e4_wr_cb_i,
-    input  rf_wr_t       [       1:0][4:0] e4_wr_ag_i,
-    input  acc_wr_t      [BLOCKS-1:0]      e4_acc_i,
-    output commit_rec_t                    rec_o,
+    input  st_rec_t      [                  1:0]      e4_st_i,
+    input  rf_wr_t       [           BLOCKS-1:0][3:0] e4_wr_cb_i,
+    input  rf_wr_t       [                  1:0][4:0] e4_wr_ag_i,
+    input  acc_wr_t      [           BLOCKS-1:0]      e4_acc_i,
+    output commit_rec_t                               rec_o,
 `endif
     // front end
-    output redirect_t                      e4_redirect_o,
-    output logic                           commit_o,
-    output loop_fx_t                       commit_loop_fx_o,
-    output logic                           commit_call_o,
-    output logic                           commit_ret_o,
-    output logic         [  XLEN-3:0]      commit_link_o,
-    output logic                           loop_wr_o,
-    output logic         [       2:0]      loop_wr_idx_o,
-    output word_t                          loop_wr_data_o,
-    input  loop_regs_t                     commit_loop_i,
-    output logic                           icache_inv_o,
+    output redirect_t                                 e4_redirect_o,
+    output logic                                      commit_o,
+    output loop_fx_t                                  commit_loop_fx_o,
+    output logic                                      commit_call_o,
+    output logic                                      commit_ret_o,
+    output logic         [             XLEN-3:0]      commit_link_o,
+    output logic                                      loop_wr_o,
+    output logic         [                  2:0]      loop_wr_idx_o,
+    output word_t                                     loop_wr_data_o,
+    input  loop_regs_t                                commit_loop_i,
+    output logic                                      icache_inv_o,
     // interrupt controller and counters
-    input  logic                           irq_req_i,
-    input  logic         [       5:0]      irq_src_i,
-    input  logic         [       2:0]      irq_prio_i,
-    output logic                           irq_ack_o,
-    output logic         [       5:0]      irq_ack_src_o,
-    output status_t                        status_o,
-    output logic                           sr_we_o,
-    output sysreg_idx_t                    sr_idx_o,
-    output word_t                          sr_wdata_o,
-    input  word_t                          intc_rdata_i,
-    input  word_t                          perf_rdata_i,
-    input  word_t                          ecc_rdata_i,
+    input  logic                                      irq_req_i,
+    input  logic         [                  5:0]      irq_src_i,
+    input  logic         [                  2:0]      irq_prio_i,
+    output logic                                      irq_ack_o,
+    output logic         [                  5:0]      irq_ack_src_o,
+    output status_t                                   status_o,
+    output logic                                      sr_we_o,
+    output sysreg_idx_t                               sr_idx_o,
+    output word_t                                     sr_wdata_o,
+    input  word_t                                     intc_rdata_i,
+    input  word_t                                     perf_rdata_i,
+    input  word_t                                     ecc_rdata_i,
     // debug
-    input  logic                           halt_req_i,
-    input  logic                           resume_req_i,
-    input  logic                           step_req_i,
-    input  logic                           halt_on_reset_i,
-    input  logic         [BP_NUM-1:0]      bp_en_i,
-    input  word_t        [BP_NUM-1:0]      bp_addr_i,
-    input  logic                           dpc_we_i,
-    input  word_t                          dpc_wdata_i,
-    output logic                           halted_o,
-    output halt_reason_e                   halt_reason_o,
-    output word_t                          dpc_o,
-    output logic         [       7:0]      dlevel_o,
-    input  dbg_reg_req_t                   dbg_req_i,
-    output word_t                          dbg_sys_rdata_o,
-    output logic                           idle_o,
+    input  logic                                      halt_req_i,
+    input  logic                                      resume_req_i,
+    input  logic                                      step_req_i,
+    input  logic                                      halt_on_reset_i,
+    input  logic         [           BP_NUM-1:0]      bp_en_i,
+    input  word_t        [           BP_NUM-1:0]      bp_addr_i,
+    input  logic                                      dpc_we_i,
+    input  word_t                                     dpc_wdata_i,
+    output logic                                      halted_o,
+    output halt_reason_e                              halt_reason_o,
+    output word_t                                     dpc_o,
+    output logic         [                  7:0]      dlevel_o,
+    input  dbg_reg_req_t                              dbg_req_i,
+    output word_t                                     dbg_sys_rdata_o,
+    output logic                                      idle_o,
     // counter events
-    output logic                           ev_line_o,
-    output logic         [       2:0]      ev_instrs_o,
-    output logic                           ev_stall_wait_o,
-    output logic                           ev_stall_frz_o,
-    output logic         [fma_ops_w(BLOCKS)-1:0] ev_fma_ops_o,
-    output logic         [mac_ops_w(BLOCKS)-1:0] ev_mac_ops_o,
-    output logic         [mac_ops_w(BLOCKS)-1:0] ev_hfma_ops_o
+    output logic                                      ev_line_o,
+    output logic         [                  2:0]      ev_instrs_o,
+    output logic                                      ev_stall_wait_o,
+    output logic                                      ev_stall_frz_o,
+    output logic         [fma_ops_w(BLOCKS)-1:0]      ev_fma_ops_o,
+    output logic         [mac_ops_w(BLOCKS)-1:0]      ev_mac_ops_o,
+    output logic         [mac_ops_w(BLOCKS)-1:0]      ev_hfma_ops_o
 );
 
   localparam int unsigned FMA_OPS_W = fma_ops_w(BLOCKS);
@@ -171,10 +171,10 @@ module smg_commit
   logic bp_hit;
 
   assign e4_live = e4_q.valid && !freeze && !halted_q;
-  assign is_rti = e4_q.seq_op == SEQ_RTI;
-  assign is_rte = e4_q.seq_op == SEQ_RTE;
-  assign is_mts = e4_q.seq_op == SEQ_MTS;
-  assign is_mfs = e4_q.seq_op == SEQ_MFS;
+  assign is_rti  = e4_q.seq_op == SEQ_RTI;
+  assign is_rte  = e4_q.seq_op == SEQ_RTE;
+  assign is_mts  = e4_q.seq_op == SEQ_MTS;
+  assign is_mfs  = e4_q.seq_op == SEQ_MFS;
   assign is_idle = e4_q.seq_op == SEQ_IDLE;
   assign is_trap = e4_q.seq_op == SEQ_TRAP;
   always_comb begin
@@ -607,7 +607,8 @@ module smg_commit
             sys_wr(SR_LC0 + 8'(n), e4_q.loop_fx.dec[n] ? commit_loop_i.lc[n] - 32'd1 : 32'd0);
       end
     end
-    if (is_rti) cand[CAND_SYS+7] = sys_wr(SR_STATUS, {16'd0, status.act & ~(8'd1 << act_top), status[7:0]});
+    if (is_rti)
+      cand[CAND_SYS+7] = sys_wr(SR_STATUS, {16'd0, status.act & ~(8'd1 << act_top), status[7:0]});
     if (is_rte) cand[CAND_SYS+7] = sys_wr(SR_STATUS, {16'd0, status.act, 6'd0, 1'b0, status.ie});
   end
 
@@ -631,7 +632,7 @@ module smg_commit
         end
       end
       for (int b = 0; b < BLOCKS; b++) rec_d.acc[b] = e4_acc_i[b];
-      rec_d.st  = e4_st_i;
+      rec_d.st = e4_st_i;
     end else if (ev_exc || ev_double) begin
       rec_d.valid = 1'b1;
       rec_d.kind = REC_EXCEPTION;

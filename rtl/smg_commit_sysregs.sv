@@ -3,11 +3,11 @@
 module smg_commit_sysregs
   import smg_pkg::*;
 #(
-    parameter bit          FPU_EN    = 1'b1,
-    parameter bit          ICACHE_EN = 1'b1,
-    parameter int unsigned BLOCKS    = 2,
+    parameter bit                 FPU_EN    = 1'b1,
+    parameter bit                 ICACHE_EN = 1'b1,
+    parameter int unsigned        BLOCKS    = 2,
     /* verilator lint_off VARHIDDEN */
-    parameter logic [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
+    parameter logic        [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                         clk_i,
@@ -40,8 +40,8 @@ module smg_commit_sysregs
     input  logic                         rti_i,
     input  logic                         fpsr_or_i,
     input  fp_flags_t                    fpsr_flags_i,
-    input  logic        [  BLOCKS+1:0] flags_we_i,
-    input  flags_t      [  BLOCKS+1:0] flags_i,
+    input  logic        [    BLOCKS+1:0] flags_we_i,
+    input  flags_t      [    BLOCKS+1:0] flags_i,
     // state
     output status_t                      status_o,
     output fpcr_t                        fpcr_o,

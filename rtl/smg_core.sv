@@ -7,6 +7,8 @@ module smg_core
 #(
     parameter bit                 FPU_EN      = 1'b1,
     parameter bit                 ICACHE_EN   = 1'b1,
+    // compute blocks, 2 (X and Y) or 4 (X, Y, Z and W)
+    parameter int unsigned        BLOCKS      = 2,
     // the build parameters keep the names of the package defaults they override
     /* verilator lint_off VARHIDDEN */
     parameter logic        [31:0] DMEM_BASE   = smg_pkg::DMEM_BASE,
@@ -159,7 +161,8 @@ module smg_core
   dec_line_t is_line;
 
   smg_decode #(
-      .FPU_EN(FPU_EN)
+      .FPU_EN(FPU_EN),
+      .BLOCKS(BLOCKS)
   ) u_decode (
       .clk_i (clk_i),
       .rst_ni(core_rst_n),
@@ -170,7 +173,9 @@ module smg_core
 
   logic [1:0] e2_uncached;
 
-  smg_dispatch u_dispatch (
+  smg_dispatch #(
+      .BLOCKS(BLOCKS)
+  ) u_dispatch (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
       .ctrl_i       (ctrl_base),
@@ -187,15 +192,17 @@ module smg_core
       .stall_il_o   (stall_il)
   );
 
-  flags_t     [3:0] e1_flags;
-  word_t            e1_seq_j;
-  word_t            e1_seq_k;
-  word_t            e1_link;
-  logic             mispred;
-  mem_dec_t   [1:0] e1_mem;
-  ctrl_line_t       e1_line;
+  flags_t     [BLOCKS+1:0] e1_flags;
+  word_t                   e1_seq_j;
+  word_t                   e1_seq_k;
+  word_t                   e1_link;
+  logic                    mispred;
+  mem_dec_t   [       1:0] e1_mem;
+  ctrl_line_t              e1_line;
 
-  smg_sequencer u_sequencer (
+  smg_sequencer #(
+      .BLOCKS(BLOCKS)
+  ) u_sequencer (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
       .ctrl_i       (ctrl),
@@ -217,42 +224,50 @@ module smg_core
 
   // compute blocks and address units
 
-  fp_rm_e                             rm;
-  dbg_reg_req_t                       dbg_reg_req;
-  quad_t        [           1:0]      e1_xy;
-  vec_t         [           1:0][1:0] e1_cb_st;
-  word_t        [           1:0][1:0] e1_cb_ag;
-  word_t        [           1:0][1:0] e1_ag_cb;
-  word_t        [           1:0]      e1_xfer;
-  word_t        [           1:0]      e1_addr;
-  word_t        [           1:0]      e1_addr_up;
-  vec_t         [           1:0]      e1_ag_st;
-  ld_data_t     [           1:0]      e4_ld;
-  ld_data_t     [           1:0]      e4_ld_next;
-  logic         [           3:0]      e4_flags_we;
-  flags_t       [           3:0]      e4_flags;
-  fp_flags_t    [           1:0]      e4_fflags;
-  logic         [           1:0][2:0] e4_fma_ops;
-  logic         [           1:0][3:0] e4_hfma_ops;
-  logic         [           1:0][3:0] e4_mac_ops;
-  logic                               e4_mfs_valid;
-  word_t                              e4_mfs_data;
+  fp_rm_e                                           rm;
+  dbg_reg_req_t [         BLOCKS/2-1:0]             dbg_reg_req;
+  quad_t        [           BLOCKS-1:0]             e1_xy;
+  quad_t        [           BLOCKS-1:0]             e1_peer;
+  vec_t         [           BLOCKS-1:0][       1:0] e1_cb_st;
+  word_t        [           BLOCKS-1:0][       1:0] e1_cb_ag;
+  word_t        [                  1:0][BLOCKS-1:0] e1_ag_cb;
+  word_t        [                  1:0]             e1_xfer;
+  word_t        [                  1:0]             e1_addr;
+  word_t        [                  1:0]             e1_addr_up;
+  vec_t         [                  1:0]             e1_ag_st;
+  ld_data_t     [                  1:0]             e4_ld;
+  ld_data_t     [                  1:0]             e4_ld_pair1;
+  ld_data_t     [                  1:0]             e4_ld_next;
+  logic         [           BLOCKS+1:0]             e4_flags_we;
+  flags_t       [           BLOCKS+1:0]             e4_flags;
+  fp_flags_t    [           BLOCKS-1:0]             e4_fflags;
+  logic         [           BLOCKS-1:0][       2:0] e4_fma_ops;
+  logic         [           BLOCKS-1:0][       3:0] e4_hfma_ops;
+  logic         [           BLOCKS-1:0][       3:0] e4_mac_ops;
+  logic                                             e4_mfs_valid;
+  word_t                                            e4_mfs_data;
 
   // register file reads of the units while halted
-  word_t        [DREG_UNITS-1:0]      dbg_unit_rdata;
+  word_t        [DREG_UNITS+BLOCKS-3:0]             dbg_unit_rdata;
 
 `ifndef SYNTHESIS
   // register writes, accumulator writes and stores for the commit record
-  rf_wr_t      [1:0][3:0] e4_wr_cb;
-  rf_wr_t      [1:0][4:0] e4_wr_ag;
-  acc_wr_t     [1:0]      e4_acc;
-  st_rec_t     [1:0]      e4_st;
-  commit_rec_t            rec;
-  logic        [1:0]      e1_addr_valid;
+  rf_wr_t      [BLOCKS-1:0][3:0] e4_wr_cb;
+  rf_wr_t      [       1:0][4:0] e4_wr_ag;
+  acc_wr_t     [BLOCKS-1:0]      e4_acc;
+  st_rec_t     [       1:0]      e4_st;
+  commit_rec_t                   rec;
+  logic        [       1:0]      e1_addr_valid;
 `endif
+
+  // MOVP partners; the two-block build has none and ties the block to its own unused output
+  localparam int unsigned PEER_X = (BLOCKS == 4) ? 2 : 0;
+  localparam int unsigned PEER_Y = (BLOCKS == 4) ? 3 : 1;
 
   smg_cblock #(
       .BLOCK_Y(1'b0),
+      .BLOCK  (0),
+      .BLOCKS (BLOCKS),
       .FPU_EN (FPU_EN)
   ) u_cblock_x (
       .clk_i        (clk_i),
@@ -265,12 +280,14 @@ module smg_core
       .e1_j_i       (e1_ag_cb[0][0]),
       .e1_k_i       (e1_ag_cb[1][0]),
       .e1_xy_o      (e1_xy[0]),
+      .e1_peer_i    (e1_peer[PEER_X]),
+      .e1_peer_o    (e1_peer[0]),
       .e1_st_o      (e1_cb_st[0]),
       .e1_ag_o      (e1_cb_ag[0]),
-      .e1_flags_o   (e1_flags[FLAG_X]),
+      .e1_flags_o   (e1_flags[32'(FLAG_X)]),
       .e4_ld_i      (e4_ld),
-      .e4_flags_we_o(e4_flags_we[FLAG_X]),
-      .e4_flags_o   (e4_flags[FLAG_X]),
+      .e4_flags_we_o(e4_flags_we[32'(FLAG_X)]),
+      .e4_flags_o   (e4_flags[32'(FLAG_X)]),
       .e4_fflags_o  (e4_fflags[0]),
       .e4_fma_ops_o (e4_fma_ops[0]),
       .e4_hfma_ops_o(e4_hfma_ops[0]),
@@ -279,12 +296,14 @@ module smg_core
       .e4_wr_o      (e4_wr_cb[0]),
       .e4_acc_o     (e4_acc[0]),
 `endif
-      .dbg_req_i    (dbg_reg_req),
+      .dbg_req_i    (dbg_reg_req[0]),
       .dbg_rdata_o  (dbg_unit_rdata[0])
   );
 
   smg_cblock #(
       .BLOCK_Y(1'b1),
+      .BLOCK  (1),
+      .BLOCKS (BLOCKS),
       .FPU_EN (FPU_EN)
   ) u_cblock_y (
       .clk_i        (clk_i),
@@ -297,12 +316,14 @@ module smg_core
       .e1_j_i       (e1_ag_cb[0][1]),
       .e1_k_i       (e1_ag_cb[1][1]),
       .e1_xy_o      (e1_xy[1]),
+      .e1_peer_i    (e1_peer[PEER_Y]),
+      .e1_peer_o    (e1_peer[1]),
       .e1_st_o      (e1_cb_st[1]),
       .e1_ag_o      (e1_cb_ag[1]),
-      .e1_flags_o   (e1_flags[FLAG_Y]),
+      .e1_flags_o   (e1_flags[32'(FLAG_Y)]),
       .e4_ld_i      (e4_ld),
-      .e4_flags_we_o(e4_flags_we[FLAG_Y]),
-      .e4_flags_o   (e4_flags[FLAG_Y]),
+      .e4_flags_we_o(e4_flags_we[32'(FLAG_Y)]),
+      .e4_flags_o   (e4_flags[32'(FLAG_Y)]),
       .e4_fflags_o  (e4_fflags[1]),
       .e4_fma_ops_o (e4_fma_ops[1]),
       .e4_hfma_ops_o(e4_hfma_ops[1]),
@@ -311,12 +332,71 @@ module smg_core
       .e4_wr_o      (e4_wr_cb[1]),
       .e4_acc_o     (e4_acc[1]),
 `endif
-      .dbg_req_i    (dbg_reg_req),
+      .dbg_req_i    (dbg_reg_req[0]),
       .dbg_rdata_o  (dbg_unit_rdata[1])
   );
 
+  // blocks Z and W, pair 1
+  vec_t [1:0] e1_st_z;
+  vec_t [1:0] e1_st_w;
+
+  if (BLOCKS == 4) begin : g_pair1
+    for (genvar b = 2; b < 4; b++) begin : g_block
+      // address-unit moves take pair field 0, so they read X and Y only
+      logic unused_ag;
+
+      assign unused_ag = ^e1_cb_ag[b];
+
+      smg_cblock #(
+          .BLOCK_Y(b[0]),
+          .BLOCK  (b),
+          .BLOCKS (BLOCKS),
+          .FPU_EN (FPU_EN)
+      ) u_cblock (
+          .clk_i        (clk_i),
+          .rst_ni       (core_rst_n),
+          .ctrl_i       (ctrl),
+          .is_issue_i   (is_issue),
+          .is_line_i    (is_line),
+          .rm_i         (rm),
+          .e1_xy_i      (e1_xy[b^1]),
+          .e1_j_i       (e1_ag_cb[0][b]),
+          .e1_k_i       (e1_ag_cb[1][b]),
+          .e1_xy_o      (e1_xy[b]),
+          .e1_peer_i    (e1_peer[b-2]),
+          .e1_peer_o    (e1_peer[b]),
+          .e1_st_o      (e1_cb_st[b]),
+          .e1_ag_o      (e1_cb_ag[b]),
+          .e1_flags_o   (e1_flags[block_flag(b)]),
+          .e4_ld_i      (e4_ld_pair1),
+          .e4_flags_we_o(e4_flags_we[block_flag(b)]),
+          .e4_flags_o   (e4_flags[block_flag(b)]),
+          .e4_fflags_o  (e4_fflags[b]),
+          .e4_fma_ops_o (e4_fma_ops[b]),
+          .e4_hfma_ops_o(e4_hfma_ops[b]),
+          .e4_mac_ops_o (e4_mac_ops[b]),
+`ifndef SYNTHESIS
+          .e4_wr_o      (e4_wr_cb[b]),
+          .e4_acc_o     (e4_acc[b]),
+`endif
+          .dbg_req_i    (dbg_reg_req[1]),
+          .dbg_rdata_o  (dbg_unit_rdata[DREG_UNITS+b-2])
+      );
+    end
+
+    assign e1_st_z = e1_cb_st[2];
+    assign e1_st_w = e1_cb_st[3];
+  end else begin : g_no_pair1
+    logic unused_ld;
+
+    assign e1_st_z   = '0;
+    assign e1_st_w   = '0;
+    assign unused_ld = ^e4_ld_pair1;
+  end
+
   smg_addr_unit #(
-      .UNIT_K(1'b0)
+      .UNIT_K(1'b0),
+      .BLOCKS(BLOCKS)
   ) u_agu_j (
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
@@ -329,7 +409,7 @@ module smg_core
       .e1_xfer_o      (e1_xfer[0]),
       .e1_cb_o        (e1_ag_cb[0]),
       .e1_seq_o       (e1_seq_j),
-      .e1_flags_o     (e1_flags[FLAG_J]),
+      .e1_flags_o     (e1_flags[32'(FLAG_J)]),
       .e1_addr_o      (e1_addr[0]),
       .e1_addr_up_o   (e1_addr_up[0]),
       .e1_st_o        (e1_ag_st[0]),
@@ -338,18 +418,19 @@ module smg_core
       .e4_ld_next_i   (e4_ld_next),
       .e4_mfs_valid_i (e4_mfs_valid),
       .e4_mfs_data_i  (e4_mfs_data),
-      .e4_flags_we_o  (e4_flags_we[FLAG_J]),
-      .e4_flags_o     (e4_flags[FLAG_J]),
+      .e4_flags_we_o  (e4_flags_we[32'(FLAG_J)]),
+      .e4_flags_o     (e4_flags[32'(FLAG_J)]),
 `ifndef SYNTHESIS
       .e1_addr_valid_o(e1_addr_valid[0]),
       .e4_wr_o        (e4_wr_ag[0]),
 `endif
-      .dbg_req_i      (dbg_reg_req),
+      .dbg_req_i      (dbg_reg_req[0]),
       .dbg_rdata_o    (dbg_unit_rdata[2])
   );
 
   smg_addr_unit #(
-      .UNIT_K(1'b1)
+      .UNIT_K(1'b1),
+      .BLOCKS(BLOCKS)
   ) u_agu_k (
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
@@ -362,7 +443,7 @@ module smg_core
       .e1_xfer_o      (e1_xfer[1]),
       .e1_cb_o        (e1_ag_cb[1]),
       .e1_seq_o       (e1_seq_k),
-      .e1_flags_o     (e1_flags[FLAG_K]),
+      .e1_flags_o     (e1_flags[32'(FLAG_K)]),
       .e1_addr_o      (e1_addr[1]),
       .e1_addr_up_o   (e1_addr_up[1]),
       .e1_st_o        (e1_ag_st[1]),
@@ -371,13 +452,13 @@ module smg_core
       .e4_ld_next_i   (e4_ld_next),
       .e4_mfs_valid_i (1'b0),
       .e4_mfs_data_i  ('0),
-      .e4_flags_we_o  (e4_flags_we[FLAG_K]),
-      .e4_flags_o     (e4_flags[FLAG_K]),
+      .e4_flags_we_o  (e4_flags_we[32'(FLAG_K)]),
+      .e4_flags_o     (e4_flags[32'(FLAG_K)]),
 `ifndef SYNTHESIS
       .e1_addr_valid_o(e1_addr_valid[1]),
       .e4_wr_o        (e4_wr_ag[1]),
 `endif
-      .dbg_req_i      (dbg_reg_req),
+      .dbg_req_i      (dbg_reg_req[0]),
       .dbg_rdata_o    (dbg_unit_rdata[3])
   );
 
@@ -438,22 +519,28 @@ module smg_core
   smg_lsu #(
       .DMEM_ADDR(DMEM_BASE),
       .PTCM_ADDR(PTCM_BASE),
-      .DMEM_ROWS(HB_ROWS)
+      .DMEM_ROWS(HB_ROWS),
+      .BLOCKS   (BLOCKS)
   ) u_lsu (
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
       .ctrl_i              (ctrl),
       .ecc_ctrl_i          (ecc_ctrl),
+      .is_issue_i          (is_issue),
+      .is_mem_pair_i       (is_line.mem_pair),
       .e1_mem_i            (e1_mem),
       .e1_addr_i           (e1_addr),
       .e1_addr_up_i        (e1_addr_up),
       .e1_st_x_i           (e1_cb_st[0]),
       .e1_st_y_i           (e1_cb_st[1]),
+      .e1_st_z_i           (e1_st_z),
+      .e1_st_w_i           (e1_st_w),
       .e1_st_ag_i          (e1_ag_st),
       .e2_wait_o           (lsu_e2_wait),
       .e2_uncached_o       (e2_uncached),
       .e4_fault_o          (e4_fault),
       .e4_ld_o             (e4_ld),
+      .e4_ld_pair1_o       (e4_ld_pair1),
       .e4_ld_next_o        (e4_ld_next),
 `ifndef SYNTHESIS
       .e4_st_o             (e4_st),
@@ -554,43 +641,44 @@ module smg_core
 
   // commit, interrupts, debug and counters
 
-  logic                        irq_req;
-  logic         [         5:0] irq_src;
-  logic         [         2:0] irq_prio;
-  logic                        irq_ack;
-  logic         [         5:0] irq_ack_src;
-  status_t                     status;
-  logic                        sr_we;
-  sysreg_idx_t                 sr_idx;
-  word_t                       sr_wdata;
-  word_t                       intc_rdata;
-  word_t                       perf_rdata;
-  word_t                       ecc_rdata;
-  logic                        halt_req;
-  logic                        resume_req;
-  logic                        step_req;
-  logic                        halt_on_reset;
-  logic         [  BP_NUM-1:0] bp_en;
-  word_t        [  BP_NUM-1:0] bp_addr;
-  logic                        dpc_we;
-  word_t                       dpc_wdata;
-  halt_reason_e                halt_reason;
-  word_t                       dpc;
-  logic         [         7:0] dlevel;
-  word_t                       dbg_sys_rdata;
-  logic                        idle;
-  logic                        ev_line;
-  logic         [         2:0] ev_instrs;
-  logic                        ev_stall_wait;
-  logic                        ev_stall_frz;
-  logic         [         3:0] ev_fma_ops;
-  logic         [         4:0] ev_hfma_ops;
-  logic         [         4:0] ev_mac_ops;
-  word_t        [PERF_NUM-1:0] perf_counters;
+  logic                                 irq_req;
+  logic         [                  5:0] irq_src;
+  logic         [                  2:0] irq_prio;
+  logic                                 irq_ack;
+  logic         [                  5:0] irq_ack_src;
+  status_t                              status;
+  logic                                 sr_we;
+  sysreg_idx_t                          sr_idx;
+  word_t                                sr_wdata;
+  word_t                                intc_rdata;
+  word_t                                perf_rdata;
+  word_t                                ecc_rdata;
+  logic                                 halt_req;
+  logic                                 resume_req;
+  logic                                 step_req;
+  logic                                 halt_on_reset;
+  logic         [           BP_NUM-1:0] bp_en;
+  word_t        [           BP_NUM-1:0] bp_addr;
+  logic                                 dpc_we;
+  word_t                                dpc_wdata;
+  halt_reason_e                         halt_reason;
+  word_t                                dpc;
+  logic         [                  7:0] dlevel;
+  word_t                                dbg_sys_rdata;
+  logic                                 idle;
+  logic                                 ev_line;
+  logic         [                  2:0] ev_instrs;
+  logic                                 ev_stall_wait;
+  logic                                 ev_stall_frz;
+  logic         [fma_ops_w(BLOCKS)-1:0] ev_fma_ops;
+  logic         [mac_ops_w(BLOCKS)-1:0] ev_hfma_ops;
+  logic         [mac_ops_w(BLOCKS)-1:0] ev_mac_ops;
+  word_t        [         PERF_NUM-1:0] perf_counters;
 
   smg_commit #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN),
+      .BLOCKS   (BLOCKS),
       .PTCM_BASE(PTCM_BASE)
   ) u_commit (
       .clk_i           (clk_i),
@@ -660,7 +748,7 @@ module smg_core
       .halt_reason_o   (halt_reason),
       .dpc_o           (dpc),
       .dlevel_o        (dlevel),
-      .dbg_req_i       (dbg_reg_req),
+      .dbg_req_i       (dbg_reg_req[0]),
       .dbg_sys_rdata_o (dbg_sys_rdata),
       .idle_o          (idle),
       .ev_line_o       (ev_line),
@@ -689,7 +777,9 @@ module smg_core
       .irq_ack_src_i(irq_ack_src)
   );
 
-  smg_perf_counters u_perf (
+  smg_perf_counters #(
+      .BLOCKS(BLOCKS)
+  ) u_perf (
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
       .count_en_i     (!halted),
@@ -729,7 +819,8 @@ module smg_core
 
   smg_debug #(
       .PTCM_ADDR(PTCM_BASE),
-      .TCM_ROWS (PTCM_ROWS)
+      .TCM_ROWS (PTCM_ROWS),
+      .BLOCKS   (BLOCKS)
   ) u_debug (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -774,6 +865,7 @@ module smg_core
   `SMG_ASSERT(addr_with_access_0, e1_mem[0].valid |-> e1_addr_valid[0], clk_i, core_rst_n)
   `SMG_ASSERT(addr_with_access_1, e1_mem[1].valid |-> e1_addr_valid[1], clk_i, core_rst_n)
   `SMG_ASSERT(record_known, !$isunknown(rec.valid), clk_i, core_rst_n)
+  `SMG_ASSERT_STATIC(blocks_legal, BLOCKS == 2 || BLOCKS == 4)
   `SMG_ASSERT_STATIC(dmem_aligned, DMEM_BASE[17:0] == '0)
   `SMG_ASSERT_STATIC(ptcm_aligned, PTCM_BASE[15:0] == '0)
 

@@ -8,42 +8,42 @@ module smg_debug
     parameter int unsigned TCM_ROWS = PTCM_ROWS,
     parameter int unsigned BLOCKS = 2
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                dbg_rst_ni,
-    input  apb_req_t                            apb_req_i,
-    output apb_rsp_t                            apb_rsp_o,
-    output logic                                halt_req_o,
-    output logic                                resume_req_o,
-    output logic                                step_req_o,
-    output logic                                halt_on_reset_o,
-    input  logic                                halted_i,
-    input  halt_reason_e                        halt_reason_i,
-    input  logic                                core_idle_i,
-    input  word_t                               dpc_i,
-    input  logic         [           7:0]       dlevel_i,
-    output logic                                dpc_we_o,
-    output word_t                               dpc_wdata_o,
-    output logic         [    BP_NUM-1:0]       bp_en_o,
-    output word_t        [    BP_NUM-1:0]       bp_addr_o,
-    output logic         [    WP_NUM-1:0][31:0] wp_lo_o,
-    output logic         [    WP_NUM-1:0][31:0] wp_hi_o,
-    output logic         [    WP_NUM-1:0]       wp_en_o,
-    output logic         [    WP_NUM-1:0]       wp_on_load_o,
-    output logic         [    WP_NUM-1:0]       wp_on_store_o,
-    output logic         [    WP_NUM-1:0]       wp_fault_o,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       dbg_rst_ni,
+    input  apb_req_t                                   apb_req_i,
+    output apb_rsp_t                                   apb_rsp_o,
+    output logic                                       halt_req_o,
+    output logic                                       resume_req_o,
+    output logic                                       step_req_o,
+    output logic                                       halt_on_reset_o,
+    input  logic                                       halted_i,
+    input  halt_reason_e                               halt_reason_i,
+    input  logic                                       core_idle_i,
+    input  word_t                                      dpc_i,
+    input  logic         [                  7:0]       dlevel_i,
+    output logic                                       dpc_we_o,
+    output word_t                                      dpc_wdata_o,
+    output logic         [           BP_NUM-1:0]       bp_en_o,
+    output word_t        [           BP_NUM-1:0]       bp_addr_o,
+    output logic         [           WP_NUM-1:0][31:0] wp_lo_o,
+    output logic         [           WP_NUM-1:0][31:0] wp_hi_o,
+    output logic         [           WP_NUM-1:0]       wp_en_o,
+    output logic         [           WP_NUM-1:0]       wp_on_load_o,
+    output logic         [           WP_NUM-1:0]       wp_on_store_o,
+    output logic         [           WP_NUM-1:0]       wp_fault_o,
     // one request per block pair; pair 1 reaches Z and W only
-    output dbg_reg_req_t [  BLOCKS/2-1:0]       reg_req_o,
-    input  word_t        [DREG_UNITS+BLOCKS-3:0] unit_rdata_i,
-    input  word_t                               sys_rdata_i,
-    output dbg_mem_req_t                        mem_req_o,
-    input  logic                                mem_gnt_i,
-    input  dbg_mem_rsp_t                        mem_rsp_i,
-    output tcm_req_t                            tcm_req_o,
-    input  logic                                tcm_gnt_i,
-    input  tcm_rsp_t                            tcm_rsp_i,
-    input  word_t        [  PERF_NUM-1:0]       perf_i,
-    output logic                                core_rst_no
+    output dbg_reg_req_t [         BLOCKS/2-1:0]       reg_req_o,
+    input  word_t        [DREG_UNITS+BLOCKS-3:0]       unit_rdata_i,
+    input  word_t                                      sys_rdata_i,
+    output dbg_mem_req_t                               mem_req_o,
+    input  logic                                       mem_gnt_i,
+    input  dbg_mem_rsp_t                               mem_rsp_i,
+    output tcm_req_t                                   tcm_req_o,
+    input  logic                                       tcm_gnt_i,
+    input  tcm_rsp_t                                   tcm_rsp_i,
+    input  word_t        [         PERF_NUM-1:0]       perf_i,
+    output logic                                       core_rst_no
 );
 
   localparam int unsigned ROW_WORDS = ROW_W / XLEN;
@@ -126,9 +126,9 @@ module smg_debug
     assign reg_rdata_d = !pair1_sel ? pair0_rdata :
                          regsel_file_q[0] ? unit_rdata_i[5] : unit_rdata_i[4];
   end else begin : g_pair0
-    assign reg_file_ok = !regsel_file_q[3];
+    assign reg_file_ok   = !regsel_file_q[3];
     assign reg_req_valid = reg_req_o[0].valid;
-    assign reg_rdata_d = pair0_rdata;
+    assign reg_rdata_d   = pair0_rdata;
   end
 
   always_ff @(posedge clk_i or negedge core_rst_no) begin

@@ -6,22 +6,29 @@ module smg_lsu
 #(
     parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
     parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE,
-    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS
+    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS,
+    parameter int unsigned BLOCKS = 2
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  pipe_ctrl_t                          ctrl_i,
     input  ecc_ctrl_t                           ecc_ctrl_i,
+    input  logic                                is_issue_i,
+    input  mem_pair_t    [           1:0]       is_mem_pair_i,
     input  mem_dec_t     [           1:0]       e1_mem_i,
     input  word_t        [           1:0]       e1_addr_i,
     input  word_t        [           1:0]       e1_addr_up_i,
     input  vec_t         [           1:0]       e1_st_x_i,
     input  vec_t         [           1:0]       e1_st_y_i,
+    input  vec_t         [           1:0]       e1_st_z_i,
+    input  vec_t         [           1:0]       e1_st_w_i,
     input  vec_t         [           1:0]       e1_st_ag_i,
     output logic                                e2_wait_o,
     output logic         [           1:0]       e2_uncached_o,
     output fault_t       [           1:0]       e4_fault_o,
+    // load results of block pair 0 and 1, each with the route within its pair
     output ld_data_t     [           1:0]       e4_ld_o,
+    output ld_data_t     [           1:0]       e4_ld_pair1_o,
     output ld_data_t     [           1:0]       e4_ld_next_o,
 `ifndef SYNTHESIS
     output st_rec_t      [           1:0]       e4_st_o,
@@ -64,8 +71,9 @@ module smg_lsu
 
   mem_acc_t [1:0] e1_acc, e2_acc_q, e2_acc;
   row_pair_t [1:0] e1_rows;
-  vec_t [1:0] e1_st;
+  vec_t [1:0] e1_st, st_x, st_y;
   logic e2_two_ext;
+  logic [1:0][1:0] e4_pair;
 
   // a line with two external accesses makes neither, and port 1 reports it
   assign e2_two_ext = e2_acc_q[0].valid && e2_acc_q[0].ext && e2_acc_q[1].valid && e2_acc_q[1].ext;
@@ -82,8 +90,8 @@ module smg_lsu
         .mem_i        (e1_mem_i[p]),
         .addr_i       (e1_addr_i[p]),
         .addr_up_i    (e1_addr_up_i[p]),
-        .st_x_i       (e1_st_x_i[p]),
-        .st_y_i       (e1_st_y_i[p]),
+        .st_x_i       (st_x[p]),
+        .st_y_i       (st_y[p]),
         .st_ag_i      (e1_st_ag_i[p]),
         .acc_o        (e1_acc[p]),
         .rows_o       (e1_rows[p]),
@@ -103,6 +111,7 @@ module smg_lsu
   // stage registers
 
   mem_acc_t [1:0] e3_acc_q, e4_acc_q;
+  vec_t [1:0] e4_data_pair1_q;
   row_pair_t [1:0] e2_rows_q;
   vec_t [1:0] e2_st_q, e3_st_q;
   logic [1:0] e2_valid_q, e3_valid_q, e4_valid_q;
@@ -315,6 +324,39 @@ module smg_lsu
     end
   end
 
+  // The pair field of each access follows it from E1 to E4, and a store takes its words from
+  // the pair it names.
+  if (BLOCKS == 4) begin : g_pair
+    logic [1:0][1:0] e1_pair_q, e2_pair_q, e3_pair_q, e4_pair_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!ctrl_i.freeze && !ctrl_i.e2_wait && is_issue_i) begin
+        e1_pair_q <= {is_mem_pair_i[1].pair, is_mem_pair_i[0].pair};
+      end
+      if (active) begin
+        if (!from_e2) begin
+          e2_pair_q <= e1_pair_q;
+          e3_pair_q <= e2_pair_q;
+        end
+        e4_pair_q <= e3_pair_q;
+      end
+    end
+
+    for (genvar p = 0; p < 2; p++) begin : g_store
+      assign st_x[p] = e1_pair_q[p][0] ? e1_st_z_i[p] : e1_st_x_i[p];
+      assign st_y[p] = e1_pair_q[p][0] ? e1_st_w_i[p] : e1_st_y_i[p];
+    end
+
+    assign e4_pair = e4_pair_q;
+  end else begin : g_one_pair
+    logic unused_pair;
+
+    assign st_x = e1_st_x_i;
+    assign st_y = e1_st_y_i;
+    assign e4_pair = '0;
+    assign unused_pair = ^{is_issue_i, is_mem_pair_i, e1_st_z_i, e1_st_w_i};
+  end
+
   // e3 load data
 
   // what a load found in the words it uses, word k counted from the start of the row of its
@@ -463,8 +505,25 @@ module smg_lsu
   logic [1:0][ROW_IDX_W+3:0] e4_waddr;
   logic [1:0][  ROW_IDX_W:0] e4_rep_row;
 
+  // words n/2 and up of a quarter load, for block pair 1
+  function automatic vec_t high_half(vec_t data, route_e route, grp_size_e n);
+    vec_t words;
+    words = data;
+    if (route == ROUTE_QUARTER) begin
+      for (int i = 0; i < VEC_WORDS; i++) words[i] = data[3'(i+((n==SZ_OCTET)?4 : 2))];
+    end
+    return words;
+  endfunction
+
   for (genvar p = 0; p < 2; p++) begin : g_e4
     row_idx_t even_idx, odd_idx;
+    smg_exec_pkg::pair_load_t [1:0] e4_view;
+
+    for (genvar q = 0; q < 2; q++) begin : g_view
+      assign e4_view[q] = smg_exec_pkg::pair_load(
+          e4_acc_q[p].route, e4_acc_q[p].n, e4_pair[p], 1'(q), BLOCKS
+      );
+    end
 
     assign e4_ext[p] = e4_valid_q[p] && e4_acc_q[p].ext && !e4_acc_q[p].fault.valid;
     assign e4_dmem_st[p] = e4_valid_q[p] && e4_acc_q[p].store && e4_acc_q[p].dmem &&
@@ -482,14 +541,34 @@ module smg_lsu
       else if (active) e4_ecc_q[p] <= e3_ecc[p];
     end
 
+    logic unc_fill;
+    vec_t unc_data;
+
+    assign unc_fill = unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid && !unc_dbg_q &&
+                      e4_unc_port == 1'(p);
+    assign unc_data = align_rows(unc_rsp_i.rdata, unc_rsp_i.rdata, e4_acc_q[p].addr[4:1]);
+
     always_ff @(posedge clk_i) begin
       if (active) begin
         e4_data_q[p] <= e3_data[p];
         e4_st_q[p]   <= e3_st_q[p];
-      end else if (unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid && !unc_dbg_q &&
-                   e4_unc_port == 1'(p)) begin
-        e4_data_q[p] <= align_rows(unc_rsp_i.rdata, unc_rsp_i.rdata, e4_acc_q[p].addr[4:1]);
+      end else if (unc_fill) begin
+        e4_data_q[p] <= unc_data;
       end
+    end
+
+    // Pair 1 has a load register of its own beside its blocks, so that the load bypass of a
+    // block does not see the other pair's fan-out. A quarter load enters it from its high half.
+    if (BLOCKS == 4) begin : g_pair1_data
+      always_ff @(posedge clk_i) begin
+        if (active) begin
+          e4_data_pair1_q[p] <= high_half(e3_data[p], e3_acc_q[p].route, e3_acc_q[p].n);
+        end else if (unc_fill) begin
+          e4_data_pair1_q[p] <= high_half(unc_data, e4_acc_q[p].route, e4_acc_q[p].n);
+        end
+      end
+    end else begin : g_no_pair1_data
+      assign e4_data_pair1_q[p] = '0;
     end
 
     always_comb begin
@@ -508,11 +587,20 @@ module smg_lsu
       end
 
       e4_ld_o[p]         = '0;
-      e4_ld_o[p].valid   = e4_valid_q[p] && !e4_acc_q[p].store;
-      e4_ld_o[p].route   = e4_acc_q[p].route;
+      e4_ld_o[p].valid   = e4_valid_q[p] && !e4_acc_q[p].store && e4_view[0].on;
+      e4_ld_o[p].route   = e4_view[0].route;
       e4_ld_o[p].reg_idx = e4_acc_q[p].reg_idx;
-      e4_ld_o[p].n       = e4_acc_q[p].n;
+      e4_ld_o[p].n       = e4_view[0].n;
       e4_ld_o[p].data    = e4_data_q[p];
+
+      e4_ld_pair1_o[p]   = '0;
+      if (BLOCKS == 4) begin
+        e4_ld_pair1_o[p].valid   = e4_valid_q[p] && !e4_acc_q[p].store && e4_view[1].on;
+        e4_ld_pair1_o[p].route   = e4_view[1].route;
+        e4_ld_pair1_o[p].reg_idx = e4_acc_q[p].reg_idx;
+        e4_ld_pair1_o[p].n       = e4_view[1].n;
+        e4_ld_pair1_o[p].data    = e4_data_pair1_q[p];
+      end
 
 `ifndef SYNTHESIS
       e4_st_o[p]          = '0;
@@ -894,17 +982,29 @@ module smg_lsu
   `SMG_ASSERT(DbgEnqAlone_A, dbg_accept && dbg_req_i.write |-> !(ctrl_i.commit && |e4_dmem_st))
   `SMG_ASSERT(NoWaitWhileFrozenChange_A, ctrl_i.freeze |=> e2_wait_q == $past(e2_wait_q))
   for (genvar p = 0; p < 2; p++) begin : g_next_check
+`ifndef SYNTHESIS
+    logic e4_load;
+    assign e4_load = e4_valid_q[p] && !e4_acc_q[p].store;
+`endif
     `SMG_ASSERT(LoadNext_A,
-                1'b1 |=> e4_ld_o[p].valid == $past(
+                1'b1 |=> e4_load == $past(
                     e4_ld_next_o[p].valid
-                ) && (!e4_ld_o[p].valid || e4_ld_o[p].reg_idx == $past(
+                ) && (!e4_load || e4_acc_q[p].reg_idx == $past(
                     e4_ld_next_o[p].reg_idx
-                ) && e4_ld_o[p].route == $past(
+                ) && e4_acc_q[p].route == $past(
                     e4_ld_next_o[p].route
-                ) && e4_ld_o[p].n == $past(
+                ) && e4_acc_q[p].n == $past(
                     e4_ld_next_o[p].n
                 )))
+    if (BLOCKS == 4) begin : g_quarter_check
+      `SMG_ASSERT(QuarterBothPairs_A,
+                  e4_load && e4_acc_q[p].route == ROUTE_QUARTER |->
+                      e4_pair[p] == 2'd2 && e4_acc_q[p].n inside {SZ_QUAD, SZ_OCTET})
+    end else begin : g_no_quarter_check
+      `SMG_ASSERT(NoQuarter_A, e4_load |-> e4_acc_q[p].route != ROUTE_QUARTER)
+    end
   end
+  `SMG_ASSERT_STATIC(BlocksLegal_S, BLOCKS == 2 || BLOCKS == 4)
   for (genvar p = 0; p < 2; p++) begin : g_ecc_check
     `SMG_ASSERT(MemerrOnPerformedLoad_A,
                 e4_fault_o[p].valid && e4_fault_o[p].cause == EXC_MEMERR |->

@@ -6,24 +6,24 @@ module smg_perf_counters
 #(
     parameter int unsigned BLOCKS = 2
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       count_en_i,
-    input  logic                       ev_line_i,
-    input  logic        [         2:0] ev_instrs_i,
-    input  logic                       ev_stall_il_i,
-    input  logic                       ev_stall_wait_i,
-    input  logic                       ev_stall_frz_i,
-    input  logic                       ev_bank_dma_i,
-    input  logic                       ev_mispred_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                count_en_i,
+    input  logic                                ev_line_i,
+    input  logic        [                  2:0] ev_instrs_i,
+    input  logic                                ev_stall_il_i,
+    input  logic                                ev_stall_wait_i,
+    input  logic                                ev_stall_frz_i,
+    input  logic                                ev_bank_dma_i,
+    input  logic                                ev_mispred_i,
     input  logic        [fma_ops_w(BLOCKS)-1:0] ev_fma_ops_i,
     input  logic        [mac_ops_w(BLOCKS)-1:0] ev_mac_ops_i,
     input  logic        [mac_ops_w(BLOCKS)-1:0] ev_hfma_ops_i,
-    input  logic                       sr_we_i,
-    input  sysreg_idx_t                sr_idx_i,
-    input  word_t                      sr_wdata_i,
-    output word_t                      sr_rdata_o,
-    output word_t       [PERF_NUM-1:0] counters_o
+    input  logic                                sr_we_i,
+    input  sysreg_idx_t                         sr_idx_i,
+    input  word_t                               sr_wdata_i,
+    output word_t                               sr_rdata_o,
+    output word_t       [         PERF_NUM-1:0] counters_o
 );
 
   localparam int unsigned SLOT_W = $clog2(PERF_NUM);
@@ -33,18 +33,18 @@ module smg_perf_counters
   logic [PERF_NUM-1:0] slot_we, written_q;
   logic cycle_carry;
   logic hi_hold_d, hi_hold_q;
-  word_t       hi_value_q;
+  word_t                         hi_value_q;
 
   // Events are registered before they are added, to keep the late ones off the adders. A
   // counter reads as its register plus the event still pending, which is the value it would
   // have had without the register, and the pending event of a cycle that wrote it is dropped.
-  logic        line_q;
-  logic  [2:0] instrs_q;
-  logic        stall_il_q;
-  logic        stall_wait_q;
-  logic        stall_frz_q;
-  logic        bank_dma_q;
-  logic        mispred_q;
+  logic                          line_q;
+  logic  [                  2:0] instrs_q;
+  logic                          stall_il_q;
+  logic                          stall_wait_q;
+  logic                          stall_frz_q;
+  logic                          bank_dma_q;
+  logic                          mispred_q;
   logic  [fma_ops_w(BLOCKS)-1:0] fma_ops_q;
   logic  [mac_ops_w(BLOCKS)-1:0] mac_ops_q;
   logic  [mac_ops_w(BLOCKS)-1:0] hfma_ops_q;
