@@ -26,10 +26,8 @@ Parameters
      - 2
      - compute blocks: 2 (X and Y) or 4 (X, Y, Z and W, reached through the
        pair prefix of :doc:`isa`); any other value stops elaboration.
-       Independent of FPU_EN and ICACHE_EN. The shipped RTL builds only the
-       two-block core: BLOCKS is not yet a parameter of ``smg_core``, and
-       what this manual states for BLOCKS = 4 and for blocks Z and W is
-       specified but not yet built (:doc:`known_issues`)
+       Independent of FPU_EN and ICACHE_EN. The state of the four-block
+       build's tests is given in :doc:`known_issues`
    * - DMEM_BASE
      - 0x0000_0000
      - data memory base (256 KB, aligned to its size)

@@ -506,6 +506,25 @@ flags of every lane of every block into the flags of the line, and adds the
 operation counts of all four MAC/FP units into FMA_OPS, MAC_OPS and
 HFMA_OPS.
 
+Both copies of the load result register are written from the same aligned
+words at the end of E3. Each copy carries the route as its own pair sees
+it, so the blocks of both pairs decode the four routes of the two-block
+build and nothing else. A quarter load reaches each pair as a split of half
+its words, and the copy of pair 1 takes words n/2 and up, which puts the
+words of Z and W where X and Y find theirs. A store takes its words from
+the pair that its pair field names, through a multiplexer in E1 ahead of
+the ports.
+
+Each block of the four-block build reads a fourth operand group in IS, rs1
+of the MOVP in the block at the same position in the other pair, and sends
+it to that block in E1 as MOVXY sends its group within the pair. The
+address units read J and K at rs1 of all four blocks for MOVJ and MOVK,
+which takes two more read ports in the four-block build.
+
+Debug register access sends one request per block pair. REGSEL files 8 to
+11 reach Z and W on the request of pair 1 with the codes of X, Y, XA and
+YA, and each block decodes them as in the two-block build.
+
 The four-block build must meet 2,780 ps like the default build, in
 ``make synth`` of the full-size four-block core and in ``make pnr`` of the
 four-block core at the layout's reduced memory depths with every module
