@@ -297,7 +297,7 @@ package smg_ctrl_pkg;
 
   // registers a memory access moves into or out of the register files
   // Pair field 0 (the two-block build) names pair 0, 1 pair 1 and 2 both pairs.
-  function automatic sb_mask_t mem_data_mask(mem_dec_t m, logic [1:0] pair);
+  function automatic sb_mask_t mem_data_mask(mem_dec_t m, logic [1:0] pair, logic four);
     sb_mask_t r;
     logic [1:0] half;
     logic [1:0] quarter;
@@ -322,7 +322,7 @@ package smg_ctrl_pkg;
       ROUTE_J: r = ag_mask(1'b0, m.reg_idx[4:0], 2'(m.n));
       ROUTE_K: r = ag_mask(1'b1, m.reg_idx[4:0], 2'(m.n));
       ROUTE_QUARTER: begin
-        for (int b = 0; b < 4; b++) r |= cb_mask(b, m.reg_idx, quarter);
+        if (four) for (int b = 0; b < 4; b++) r |= cb_mask(b, m.reg_idx, quarter);
       end
       default: ;
     endcase
@@ -330,7 +330,9 @@ package smg_ctrl_pkg;
   endfunction
 
   // every register each unit of the line writes at commit
-  function automatic sb_writers_t line_writers(dec_line_t l);
+  // Four is set in the four-block build. The two-block build then gives the old encodings of MOVP
+  // and the quarter route, which are illegal there, the masks it always gave them.
+  function automatic sb_writers_t line_writers(dec_line_t l, logic four);
     sb_writers_t w;
     alu_dec_t alu;
     shf_dec_t shf;
@@ -367,7 +369,7 @@ package smg_ctrl_pkg;
       end
       if (l.mem[b].valid) begin
         if (mode_writes_ptr(l.mem[b].mode)) w[WR_PTR0+b] = ag_mask(1'(b), l.mem[b].ptr, 2'd0);
-        if (!l.mem[b].store) w[WR_LD0+b] = mem_data_mask(l.mem[b], l.mem_pair[b].pair);
+        if (!l.mem[b].store) w[WR_LD0+b] = mem_data_mask(l.mem[b], l.mem_pair[b].pair, four);
       end
     end
     if (l.seq.valid && (l.seq.op == SEQ_CALL || l.seq.op == SEQ_CALLR))
@@ -376,10 +378,10 @@ package smg_ctrl_pkg;
     return w;
   endfunction
 
-  function automatic sb_dst_t line_dst(dec_line_t l);
+  function automatic sb_dst_t line_dst(dec_line_t l, logic four);
     sb_writers_t w;
     sb_dst_t d;
-    w = line_writers(l);
+    w = line_writers(l, four);
     d.agu = w[WR_AGU_J] | w[WR_AGU_K] | w[WR_PTR0] | w[WR_PTR1] | w[WR_LINK];
     d.alu = w[WR_ALU_X] | w[WR_ALU_Y] | w[WR_SHF_X] | w[WR_SHF_Y] | w[WR_ALU_Z] | w[WR_ALU_W] |
         w[WR_SHF_Z] | w[WR_SHF_W];
@@ -390,7 +392,7 @@ package smg_ctrl_pkg;
   endfunction
 
   // every interlocked register the line reads in E1
-  function automatic sb_mask_t line_sources(dec_line_t l);
+  function automatic sb_mask_t line_sources(dec_line_t l, logic four);
     sb_mask_t s;
     alu_dec_t alu;
     shf_dec_t shf;
@@ -400,13 +402,14 @@ package smg_ctrl_pkg;
       alu = line_alu(l, b);
       shf = line_shf(l, b);
       mac = line_mac(l, b);
-      if (alu.valid) begin
+      if (alu.valid && four && alu.op == ALU_MOVP) begin
+        s |= cb_mask(b ^ 2, alu.rs1, 2'(alu.sz));
+      end else if (alu.valid) begin
         unique case (alu.op)
           ALU_MOVI:  ;
           ALU_MOVJ:  s |= ag_mask(1'b0, alu.rs1[4:0], 2'd0);
           ALU_MOVK:  s |= ag_mask(1'b1, alu.rs1[4:0], 2'd0);
           ALU_MOVXY: s |= cb_mask(b ^ 1, alu.rs1, 2'(alu.sz));
-          ALU_MOVP:  s |= cb_mask(b ^ 2, alu.rs1, 2'(alu.sz));
           default: begin
             s |= cb_mask(b, alu.rs1, 2'(alu.sz));
             if (!alu_a_only(alu.op)) s |= cb_mask(b, alu.rs2, 2'(alu.sz));
@@ -445,7 +448,7 @@ package smg_ctrl_pkg;
           s |= bl_mask(1'(b), 1'b0, l.mem[b].ptr[2:0]);
           s |= bl_mask(1'(b), 1'b1, l.mem[b].ptr[2:0]);
         end
-        if (l.mem[b].store) s |= mem_data_mask(l.mem[b], l.mem_pair[b].pair);
+        if (l.mem[b].store) s |= mem_data_mask(l.mem[b], l.mem_pair[b].pair, four);
       end
     end
     if (l.seq.valid) begin

@@ -132,7 +132,7 @@ module smg_decode
 
   // registers written twice
   always_comb begin
-    writers   = line_writers(merged);
+    writers   = line_writers(merged, BLOCKS == 4);
     dup_write = 1'b0;
     for (int a = 0; a < WR_NUM; a++) begin
       for (int b = a + 1; b < WR_NUM; b++) begin
@@ -173,7 +173,7 @@ module smg_decode
   always_comb begin
     src_o = '0;
     for (int i = 0; i < LINE_MAX; i++) begin
-      if (slot_valid[i]) src_o |= line_sources(slot_ops(slot[i]));
+      if (slot_valid[i]) src_o |= line_sources(slot_ops(slot[i]), BLOCKS == 4);
     end
   end
 
@@ -182,7 +182,8 @@ module smg_decode
   `SMG_ASSERT(count_in_range,
               line_i.valid |-> (line_i.count != 3'd0 && line_i.count <= 3'(LINE_MAX)))
   `SMG_ASSERT(src_matches_merge,
-              line_i.valid && !illegal && !line_i.fetch_err |-> src_o == line_sources(merged))
+              line_i.valid && !illegal && !line_i.fetch_err |-> src_o == line_sources(merged,
+                                                                                      BLOCKS == 4))
   `SMG_ASSERT_KNOWN(line_known, line_i.valid ? {line_i.pc, line_i.count, line_i.fetch_err} : '0)
   `SMG_ASSERT(
       ops_only_if_legal,

@@ -43,7 +43,7 @@ module smg_scoreboard
   logic e1_adv;
 
   assign e1_adv = !ctrl_i.freeze && !ctrl_i.e2_wait;
-  assign line_dst_full = line_dst(is_line_i);
+  assign line_dst_full = line_dst(is_line_i, BLOCKS == 4);
   assign is_dst = '{
           agu: line_dst_full.agu[REGS-1:0],
           alu: line_dst_full.alu[REGS-1:0],

@@ -1,8 +1,9 @@
 # dispatch and commit control
 #   test-scoreboard   readiness against a model of the result-delay table under random freeze,
-#                     E2 wait, kills and external loads, and the delay of every producer class
+#                     E2 wait, kills and external loads, and the delay of every producer class,
+#                     on two and on four blocks
 #   test-decode       line decode against a reference of the encodings and slot rules, random
-#                     legal and illegal lines, with and without FP
+#                     legal and illegal lines, with and without FP, on two and on four blocks
 #   test-core-*       hand-encoded programs through the whole core, checked on the commit record:
 #                     smoke (interlocks, loop, branch, store and load, mispredict penalty), events
 #                     (trap, MFS, MTS, RTE, interrupt in a loop, IDLE, latency), debug (halt, step,
