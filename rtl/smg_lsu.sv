@@ -73,7 +73,7 @@ module smg_lsu
   row_pair_t [1:0] e1_rows;
   vec_t [1:0] e1_st, st_x, st_y;
   logic e2_two_ext;
-  logic [1:0][1:0] e4_pair;
+  logic [1:0][1:0] e3_pair, e4_pair;
 
   // a line with two external accesses makes neither, and port 1 reports it
   assign e2_two_ext = e2_acc_q[0].valid && e2_acc_q[0].ext && e2_acc_q[1].valid && e2_acc_q[1].ext;
@@ -347,12 +347,14 @@ module smg_lsu
       assign st_y[p] = e1_pair_q[p][0] ? e1_st_w_i[p] : e1_st_y_i[p];
     end
 
+    assign e3_pair = e3_pair_q;
     assign e4_pair = e4_pair_q;
   end else begin : g_one_pair
     logic unused_pair;
 
     assign st_x = e1_st_x_i;
     assign st_y = e1_st_y_i;
+    assign e3_pair = '0;
     assign e4_pair = '0;
     assign unused_pair = ^{is_issue_i, is_mem_pair_i, e1_st_z_i, e1_st_w_i};
   end
@@ -613,21 +615,22 @@ module smg_lsu
     end
   end
 
-  // the loads E4 will hold next cycle, without their data
+  // the loads E4 will hold next cycle, without their data, as pair 0 sees them
   always_comb begin
     for (int p = 0; p < 2; p++) begin
+      smg_exec_pkg::pair_load_t view;
       e4_ld_next_o[p] = '0;
       if (active) begin
-        e4_ld_next_o[p].valid   = e4_valid_next[p] && !e3_acc_q[p].store;
-        e4_ld_next_o[p].route   = e3_acc_q[p].route;
+        view = smg_exec_pkg::pair_load(e3_acc_q[p].route, e3_acc_q[p].n, e3_pair[p], 1'b0, BLOCKS);
+        e4_ld_next_o[p].valid = e4_valid_next[p] && !e3_acc_q[p].store && view.on;
         e4_ld_next_o[p].reg_idx = e3_acc_q[p].reg_idx;
-        e4_ld_next_o[p].n       = e3_acc_q[p].n;
       end else begin
-        e4_ld_next_o[p].valid   = e4_valid_q[p] && !e4_acc_q[p].store;
-        e4_ld_next_o[p].route   = e4_acc_q[p].route;
+        view = smg_exec_pkg::pair_load(e4_acc_q[p].route, e4_acc_q[p].n, e4_pair[p], 1'b0, BLOCKS);
+        e4_ld_next_o[p].valid = e4_valid_q[p] && !e4_acc_q[p].store && view.on;
         e4_ld_next_o[p].reg_idx = e4_acc_q[p].reg_idx;
-        e4_ld_next_o[p].n       = e4_acc_q[p].n;
       end
+      e4_ld_next_o[p].route = view.route;
+      e4_ld_next_o[p].n     = view.n;
     end
   end
 
@@ -987,13 +990,13 @@ module smg_lsu
     assign e4_load = e4_valid_q[p] && !e4_acc_q[p].store;
 `endif
     `SMG_ASSERT(LoadNext_A,
-                1'b1 |=> e4_load == $past(
+                1'b1 |=> e4_ld_o[p].valid == $past(
                     e4_ld_next_o[p].valid
-                ) && (!e4_load || e4_acc_q[p].reg_idx == $past(
+                ) && (!e4_ld_o[p].valid || e4_ld_o[p].reg_idx == $past(
                     e4_ld_next_o[p].reg_idx
-                ) && e4_acc_q[p].route == $past(
+                ) && e4_ld_o[p].route == $past(
                     e4_ld_next_o[p].route
-                ) && e4_acc_q[p].n == $past(
+                ) && e4_ld_o[p].n == $past(
                     e4_ld_next_o[p].n
                 )))
     if (BLOCKS == 4) begin : g_quarter_check
