@@ -512,7 +512,9 @@ module smg_lsu
     vec_t words;
     words = data;
     if (route == ROUTE_QUARTER) begin
-      for (int i = 0; i < VEC_WORDS; i++) words[i] = data[3'(i+((n==SZ_OCTET)?4 : 2))];
+      for (int unsigned i = 0; i < VEC_WORDS; i++) begin
+        words[i] = data[3'(i+((n==SZ_OCTET)?32'd4 : 32'd2))];
+      end
     end
     return words;
   endfunction
