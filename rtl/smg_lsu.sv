@@ -521,12 +521,10 @@ module smg_lsu
 
   for (genvar p = 0; p < 2; p++) begin : g_e4
     row_idx_t even_idx, odd_idx;
-    smg_exec_pkg::pair_load_t [1:0] e4_view;
+    pair_load_t [1:0] e4_view;
 
     for (genvar q = 0; q < 2; q++) begin : g_view
-      assign e4_view[q] = smg_exec_pkg::pair_load(
-          e4_acc_q[p].route, e4_acc_q[p].n, e4_pair[p], 1'(q), BLOCKS
-      );
+      assign e4_view[q] = pair_load(e4_acc_q[p].route, e4_acc_q[p].n, e4_pair[p], 1'(q), BLOCKS);
     end
 
     assign e4_ext[p] = e4_valid_q[p] && e4_acc_q[p].ext && !e4_acc_q[p].fault.valid;
@@ -620,14 +618,14 @@ module smg_lsu
   // the loads E4 will hold next cycle, without their data, as pair 0 sees them
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      smg_exec_pkg::pair_load_t view;
+      pair_load_t view;
       e4_ld_next_o[p] = '0;
       if (active) begin
-        view = smg_exec_pkg::pair_load(e3_acc_q[p].route, e3_acc_q[p].n, e3_pair[p], 1'b0, BLOCKS);
+        view = pair_load(e3_acc_q[p].route, e3_acc_q[p].n, e3_pair[p], 1'b0, BLOCKS);
         e4_ld_next_o[p].valid = e4_valid_next[p] && !e3_acc_q[p].store && view.on;
         e4_ld_next_o[p].reg_idx = e3_acc_q[p].reg_idx;
       end else begin
-        view = smg_exec_pkg::pair_load(e4_acc_q[p].route, e4_acc_q[p].n, e4_pair[p], 1'b0, BLOCKS);
+        view = pair_load(e4_acc_q[p].route, e4_acc_q[p].n, e4_pair[p], 1'b0, BLOCKS);
         e4_ld_next_o[p].valid = e4_valid_q[p] && !e4_acc_q[p].store && view.on;
         e4_ld_next_o[p].reg_idx = e4_acc_q[p].reg_idx;
       end

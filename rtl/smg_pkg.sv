@@ -832,6 +832,30 @@ package smg_pkg;
     vec_t      data;
   } ld_data_t;
 
+  // A load as the load register of one block pair holds it: the route within the pair, and a
+  // quarter load as a split of the pair's half, which that register holds from word 0.
+  typedef struct packed {
+    logic      on;
+    route_e    route;
+    grp_size_e n;
+  } pair_load_t;
+
+  function automatic pair_load_t pair_load(route_e route, grp_size_e n, logic [1:0] field,
+                                           logic pair, int unsigned blocks);
+    pair_load_t view;
+    view.on    = 1'b1;
+    view.route = route;
+    view.n     = n;
+    if (blocks == 4) begin
+      view.on = pair ? field != 2'd0 : field != 2'd1;
+      if (route == ROUTE_QUARTER) begin
+        view.route = ROUTE_SPLIT;
+        view.n     = grp_size_e'(2'(n) - 2'd1);
+      end
+    end
+    return view;
+  endfunction
+
   typedef struct packed {
     logic       valid;
     word_t      addr;
