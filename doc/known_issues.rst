@@ -21,10 +21,10 @@ Not yet built
        random line generator take BLOCKS, and ``make test-model`` runs
        directed four-block programs, every illegal case of the pair prefix,
        four-block random programs and their replay through the DPI layer
-       against the model alone. The RTL and the top-level tests are not yet
-       built, so BLOCKS is not yet a parameter of ``smg_core``, the shipped
-       core has two blocks only and the testbench never selects four blocks
-       in the model. The tests and kernels named for the build in
+       against the model alone. The RTL is built: ``smg_core`` takes
+       BLOCKS, and ``make lint`` and ``make elab`` read the four-block core
+       as build ``b4``. Synthesis and layout of that build have not been
+       run, so it is not yet shown to meet the clock. The tests and kernels named for the build in
        :doc:`verification` do not exist, its goals are not measured, and
        rows B1 to B3 have no test that runs on a core. The part of it that
        applies to the two-block build is built: REGSEL holds four file bits,
