@@ -1,9 +1,13 @@
 `timescale 1ns / 1ps
 
-module tb_smg_perf_counters;
+module tb_smg_perf_counters #(
+    parameter int unsigned BLOCKS = 2
+);
   import smg_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned FMA_W = fma_ops_w(BLOCKS);
+  localparam int unsigned MAC_W = mac_ops_w(BLOCKS);
 
   // counters in register order from CYCLE_LO
   localparam int unsigned LO = 0;
@@ -29,9 +33,9 @@ module tb_smg_perf_counters;
   logic ev_stall_frz = 1'b0;
   logic ev_bank_dma = 1'b0;
   logic ev_mispred = 1'b0;
-  logic [3:0] ev_fma_ops = '0;
-  logic [4:0] ev_mac_ops = '0;
-  logic [4:0] ev_hfma_ops = '0;
+  logic [FMA_W-1:0] ev_fma_ops = '0;
+  logic [MAC_W-1:0] ev_mac_ops = '0;
+  logic [MAC_W-1:0] ev_hfma_ops = '0;
   logic sr_we = 1'b0;
   sysreg_idx_t sr_idx = '0;
   word_t sr_wdata = '0;
@@ -43,7 +47,9 @@ module tb_smg_perf_counters;
 
   always #1 clk = ~clk;
 
-  smg_perf_counters u_dut (
+  smg_perf_counters #(
+      .BLOCKS(BLOCKS)
+  ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .count_en_i     (count_en),
@@ -146,9 +152,9 @@ module tb_smg_perf_counters;
     ev_stall_frz = $urandom_range(0, 3) == 0;
     ev_bank_dma = $urandom_range(0, 3) == 0;
     ev_mispred = $urandom_range(0, 7) == 0;
-    ev_fma_ops = 4'($urandom_range(0, 8));
-    ev_mac_ops = 5'($urandom_range(0, 16));
-    ev_hfma_ops = 5'($urandom_range(0, 16));
+    ev_fma_ops = FMA_W'($urandom_range(0, 4 * BLOCKS));
+    ev_mac_ops = MAC_W'($urandom_range(0, 8 * BLOCKS));
+    ev_hfma_ops = MAC_W'($urandom_range(0, 8 * BLOCKS));
     sr_we = 1'b0;
     sr_idx = SR_CYCLE_LO + sysreg_idx_t'($urandom_range(0, PERF_NUM - 1));
     sr_wdata = $urandom;

@@ -21,6 +21,12 @@ endef
 
 $(foreach t,$(SYS_UNIT_TESTS),$(foreach s,$(SYS_UNIT_SEEDS),$(eval $(call SYS_UNIT_RULE,$(t),$(s)))))
 
+# the counters of the four-block build, whose operation counts rise by up to 16, 32 and 32
+.PHONY: test-sys-perf_counters-b4
+test-sys: test-sys-perf_counters-b4
+test-sys-perf_counters-b4:
+	$(call sim_run,-F $(SYS_UNIT_DIR)/tb_smg_perf_counters.f -GBLOCKS=4 +seed=1,tb_smg_perf_counters,1)
+
 # the same testbenches under Verilator, for coverage and as a second simulator
 test-sys-verilator: $(addprefix $(SYS_UNIT_BUILD)/,$(addsuffix /sim,$(SYS_UNIT_TESTS)))
 	@set -e; for t in $(SYS_UNIT_TESTS); do \
