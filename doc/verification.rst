@@ -456,61 +456,165 @@ outputs prints the numbers of high and low levels and of reads compared.
 Four-block build
 ----------------
 
-The tests of the four-block build are specified here and not yet built
-(:doc:`known_issues`). The reference model and the random line generator
-take BLOCKS. The generator emits PAIR with every pair field, MOVP, the
-quarter route and every illegal case of the pair prefix (:doc:`isa`), and
-in the two-block build it emits the new encodings only as illegal lines.
-Lint and elab run the four-block build, with FPU_EN and ICACHE_EN at 1,
-beside the four two-block builds. Every kernel and directed test of the
-two-block build whose program is legal in both builds also runs on the
-four-block build and must give the same results and cycle counts. A test
-that expects a new encoding to fault runs on the two-block build only.
+The four-block build (``rtl/smg_core_b4.f``: BLOCKS = 4, FPU_EN and
+ICACHE_EN at 1) runs in the same testbench as the two-block builds. The
+testbench passes BLOCKS to the core and to the model, so that the model
+builds and checks four-block programs. The commit monitor hands the model the
+accumulator entry of every block of the record, and the register writes of
+Z and W (files 8 and 9) and of ZF and WF (flag indices 4 and 5) are compared
+as every other write. The random line generator emits PAIR with every pair
+field, MOVP, the quarter route and every illegal case of the pair prefix,
+and in the two-block build it emits the new encodings only as illegal lines.
+Lint and elab run the four-block build beside the four two-block builds.
+
+The four-block kernels and the directed programs of the pair prefix are C
+programs built with the encoder library. ``make test-model-b4`` runs each of
+them in the model alone, checks that it reaches its end with the exceptions
+it states, checks the kernel outputs in C and against NumPy, and prints the
+lines of each measured pass, which are the cycles of a core that never
+waits.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 26 54 20
 
    * - Test
      - Checks
+     - Result on the RTL
    * - tb-random-b4
-     - random lines in lockstep on the four-block build, with the traffic
-       of tb-random-full and every pair field, MOVP, the quarter route and
-       every illegal case of the pair prefix; FMA_OPS, MAC_OPS and HFMA_OPS
-       read over APB at the end against the model
+     - the random programs of tb-random-full (seeds 1 to 3, with interrupts
+       on seed 2) in lockstep on the four-block build, with its AXI
+       backpressure, error responses and DMA traffic, and every pair field,
+       MOVP, the quarter route and every illegal case of the pair prefix;
+       FMA_OPS, MAC_OPS and HFMA_OPS read over APB at the end against the
+       model
+     - passes: 20,421 lines, 234 exceptions and 33 interrupts over the three
+       programs
    * - tb-case-pair_blocks
-     - every class with each allowed pair field and block field; MOVXY and
-       MOVP with each field, the exchanges in one line included; loads on
-       routes 0 to 3 and 6 and stores on routes 0 to 2 with each allowed
-       field, DAB loads among them; a BR on each flag of ZF and WF, with
-       and without inversion; FLAGS and CORE_ID read by MFS; lines that
-       raise FMA_OPS by 16, MAC_OPS by 32 and HFMA_OPS by 32 in one cycle
+     - ALU, shifter, MAC, FP and class-HFP operations with each pair field
+       and block field; MOVXY and MOVP with each field, and the exchanges
+       of X with Y, Z with W and of the two pairs in one line; lines with
+       one operation of a unit on each pair; loads on routes 0 to 3 with
+       each pair field and on route 6, DAB loads among them, two loads of
+       one line into two pairs and into one block; stores on routes 0 to
+       2 from each pair, and one from each pair in one line; a BR on each
+       flag of ZF and WF with and without inversion after compares that
+       set and clear it; FLAGS and CORE_ID read by MFS; FMA_OPS raised by
+       16, MAC_OPS by 32 (MAC and CMAC) and HFMA_OPS by 32 by one line, each
+       read by MFS around the line
+     - passes
    * - tb-case-pair_illegal
-     - each illegal case of the pair prefix in the four-block build,
-       every disallowed field of the table included, each in a line that
-       also stores: ILLEGAL with detail 0 and EADDR 0, nothing committed
+     - 43 lines that break the rules of the pair prefix, most of them
+       beside a store: the prefix at positions 1 to 3 and twice, bits 23:6
+       set, field 3 at each position, fields past the end, stores, branches,
+       routes 4 and 5, AGU, IMMX and SEQ instructions with the fields the
+       table refuses, quarter loads of each refused form, two operations of
+       one unit or two writes of one register across the pairs, and MOVP of
+       a refused size or group; each faults with ILLEGAL, detail 0 and EADDR
+       0 and commits nothing, and the case fails unless exactly 43
+       exceptions were taken
+     - passes
    * - tb-case-pair_two_block
-     - on the two-block build: PAIR, MOVP and a load on route 6, each
-       faulting with ILLEGAL; REGDATA with REGSEL files 8 to 15 ending
-       with PSLVERR and changing nothing
+     - on the two-block build: PAIR alone, with fields and at position 1,
+       MOVP and loads on route 6 (plain and DAB), each faulting with
+       ILLEGAL; CORE_ID and FLAGS read by MFS; then, halted, a REGDATA read
+       and write with REGSEL files 8 to 15 ending with PSLVERR, and the X, Y,
+       J and system registers that the low three bits of files 8, 9, 10 and
+       15 would reach read back unchanged
+     - passes
    * - tb-case-pair_scoreboard
-     - accumulating MAC lines on all four blocks back to back at one line
-       a cycle; a compare on Z or W followed by a BR on ZF or WF, and an
-       ALU, load or MAC result on Z or W followed by its consumer, at
-       distances 1 to 5, each timed with the core's cycle counter against
-       the same program on X and Y
+     - 16 accumulating MAC lines on all four blocks (MAC.SS, then MACL.SS
+       and MACH.SS alternating) in 16 cycles, and an accumulator read in the
+       line after the MAC that writes it without a wait; compares on Z and W
+       (integer and FP) followed by a BR on ZF or WF, and ALU, shifter,
+       MOVP, load, accumulator-read and FP results on Z or W followed by
+       their consumer, at distances 1 to 5. Each is timed with CYCLE_LO
+       against the delay table, and so is the same program on X and Y (103
+       timed sequences)
+     - passes
    * - tb-case-pair_compat
-     - one program legal in both builds, run on each: commit records and
-       cycle counts equal, CORE_ID aside
+     - one program legal in both builds (timed dependences, a loop of MAC
+       lines fed by DAB loads, CORE_ID read by MFS), run on the two-block
+       and the four-block build in lockstep with the model of each build:
+       the testbench's lines of the two runs, which hold the timings, the
+       record counts and the cycle of the last record, must be equal
+     - passes
    * - tb-case-pair_debug
-     - REGDATA reads and writes of Z, W, ZA and WA while halted, against
-       the model, and PSLVERR for files 12 to 15
+     - halted: REGDATA reads of Z and W against the model, writes and reads
+       back of Z, W, ZA and WA (both halves of an accumulator), PSLVERR for
+       files 12 to 15; the program then uses and stores the values written.
+       A breakpoint on a line that holds PAIR, then three single steps over
+       lines that hold PAIR, each committing exactly the line at DPC
+     - passes
+   * - tb-case-pair_irq
+     - three lines that hold PAIR and fault (misaligned load into Z, a split
+       load into both pairs crossing the end of the data memory, a
+       misaligned quarter load), each beside a store; then 16 interrupts
+       swept over a loop of lines that hold PAIR, MOVP and MACs on all four
+       blocks
+     - passes
    * - tb-fir-q15-b4, tb-matmul-fp32-b4, tb-fir-fp32-b4, tb-fir-dma-b4
-     - the four-block kernels in lockstep with the goals of
-       :doc:`microarchitecture`, outputs exact against the model and
-       against NumPy within the bounds of Kernel checks; the FP32 FIR bound
-       takes one more than the longest chain of roundings of the
-       four-block kernel in place of 16
+     - the four-block kernels below in lockstep, outputs checked against
+       NumPy by ``dv/model/tests/check_b4.py`` within the bounds of Kernel
+       checks; the rate from CYCLE_LO and FMA_OPS or MAC_OPS read by the
+       program around the kernel, and for tb-fir-dma-b4 the kernel run
+       again with DMA writing 32 bytes a cycle into bank 3
+     - pass, figures below
+   * - tb-b4-same-TEST, all of them by tb-b4-compat
+     - row B3: each kernel and directed test of the two-block build whose
+       program is legal in both builds (the FIR kernels with and without
+       DMA, the FFT, every tb-case of the two-block build and the class-HFP
+       cases, 61 tests) on the two-block and on the four-block build; the
+       testbench's lines of the two runs, which hold the cycle counts,
+       rates, timed results and record counts and the cycle of the last
+       record, must be equal
+     - see below
+
+The four-block kernels are written to the pipeline rules, and the model
+gives the cycles the core should take. The 16-bit FIR holds the 25 tap
+pairs in registers of every block and runs one MACL or MACH on all four
+blocks each line, fed by a DAB split load on each port, 51 lines for 32
+outputs. The matrix product works on tiles of 4 rows by 16 columns with
+two sets of output registers, so that the stores of one tile overlap the
+next, and runs one FMA.B on all four blocks each line. A is held
+transposed, so that one broadcast load gives the four words of A that a
+step needs. The FP32 FIR holds taps 0 to 24 in pair 0 and taps 25 to 49 in
+pair 1, runs four chains of FMA.B so that no chain waits, and hands pair
+1's partial sums to pair 0 by MOVP. Its samples are held once in bank 0
+and once in bank 1, so that the two ports never meet on a half-bank, and
+the chain of an output has 50 roundings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 30 18
+
+   * - Figure
+     - Goal
+     - Measured
+     - Test
+   * - 16-bit 50-tap FIR, 1,024 samples
+     - 80% of 32 MACs a cycle
+     - 1,650 cycles, 96.97%
+     - tb-fir-q15-b4
+   * - FP32 product of two 64 x 64 matrices
+     - 85% of 16 FMAs a cycle
+     - 16,479 cycles, 99.42%
+     - tb-matmul-fp32-b4
+   * - FP32 50-tap FIR, 1,024 samples
+     - none
+     - 3,460 cycles, 95.38% of 16 FMAs counted, 92.49% of the 51,200 FMAs
+       the outputs need
+     - tb-fir-fp32-b4
+   * - slowdown of the 16-bit FIR with DMA at 32 bytes a cycle into bank 3
+     - at most 3%
+     - 1,649 cycles with DMA, 1,650 without (-0.06%), 1,664 beats in the run
+     - tb-fir-dma-b4
+
+The FP32 FIR counts more FMAs than its outputs need because its last round
+runs pair 1 on four groups past the end. The random programs of the
+two-block build are not run on the four-block build: they hold the new
+encodings as illegal lines and read CORE_ID, so they are not legal in both
+builds, and the generator has no mode that leaves them out.
 
 Interrupt latency
 -----------------

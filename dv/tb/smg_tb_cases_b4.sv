@@ -189,11 +189,13 @@ module smg_tb_cases_b4
     check(ok, "the core halts for the debugger");
     if (!ok) return;
     for (int file = 8; file < 16; file++) regdata_refused(file, file == 10 || file == 11 ? 8 : 1);
+    // the registers that the low three bits of files 8, 9, 10 and 15 would reach
     for (int index = 0; index < 4; index++) begin
       tb_top.u_apb.reg_read(0, index, value);
       tb_top.u_apb.reg_read(1, index, value);
     end
-    tb_top.u_apb.reg_read(5, 0, value);
+    tb_top.u_apb.reg_read(2, 8, value);
+    tb_top.u_apb.reg_read(7, 1, value);
     let_go();
   endtask
 

@@ -165,7 +165,7 @@ B4_CASES := pair_blocks pair_illegal pair_scoreboard pair_debug pair_irq
 B4_KERNELS := tb-fir-q15-b4 tb-matmul-fp32-b4 tb-fir-fp32-b4 tb-fir-dma-b4
 
 TESTS += tb-random-b4 $(addprefix tb-case-,$(B4_CASES)) tb-case-pair_two_block tb-case-pair_compat \
-  $(B4_KERNELS) tb-b4-compat test-model-b4
+  $(B4_KERNELS) test-model-b4
 .PHONY: tb-random-b4 $(addprefix tb-case-,$(B4_CASES)) tb-case-pair_two_block tb-case-pair_compat \
   $(B4_KERNELS) tb-b4-compat test-model-b4
 
@@ -205,10 +205,12 @@ b4_same = @mkdir -p $(B4_SAME_DIR); \
 tb-case-pair_compat:
 	$(call b4_same,case_pair_compat,1,)
 
-# row B3: every kernel and directed test that is legal in both builds
+# row B3: every kernel and directed test that is legal in both builds, each a target of the suite
+# so that they run side by side; tb-b4-compat runs them all
 B4_SAME_TESTS := fir_fp32 fir_q15 fir_fp32_dma fir_q15_dma fft256 $(addprefix case_,$(TB_CASES) $(HFP_CASES))
 
 B4_SAME_TARGETS := $(addprefix tb-b4-same-,$(B4_SAME_TESTS))
+TESTS += $(B4_SAME_TARGETS)
 .PHONY: $(B4_SAME_TARGETS)
 
 $(B4_SAME_TARGETS): tb-b4-same-%:
