@@ -330,8 +330,8 @@ package smg_ctrl_pkg;
   endfunction
 
   // every register each unit of the line writes at commit
-  // Four is set in the four-block build. The two-block build then gives the old encodings of MOVP
-  // and the quarter route, which are illegal there, the masks it always gave them.
+  // In the two-block build (four clear), where MOVP and route 6 are illegal, their encodings take
+  // the masks of any other ALU operation and of an unused route.
   function automatic sb_writers_t line_writers(dec_line_t l, logic four);
     sb_writers_t w;
     alu_dec_t alu;
