@@ -23,14 +23,13 @@ Not yet built
        four-block random programs and their replay through the DPI layer
        against the model alone. The RTL is built: ``smg_core`` takes
        BLOCKS, and ``make lint`` and ``make elab`` read the four-block core
-       as build ``b4``. Synthesis and layout of that build have not been
-       run, so it is not yet shown to meet the clock. The tests and kernels named for the build in
-       :doc:`verification` do not exist, its goals are not measured, and
-       rows B1 to B3 have no test that runs on a core. The part of it that
-       applies to the two-block build is built: REGSEL holds four file bits,
-       and a REGDATA access with file 8 to 15 ends with PSLVERR. The debug
-       unit test (``make test-sys``) checks it, and no top-level test makes
-       such an access yet.
+       as build ``b4``. Its top-level tests and kernels, and the tests of the
+       two-block build repeated on it, are listed with their results in
+       :doc:`verification`. Synthesis and layout of the four-block core have
+       not been run, so it is not yet shown to meet the clock. The part of
+       the build that applies to the two-block build is built as well:
+       REGSEL holds four file bits, and a REGDATA access with file 8 to 15
+       ends with PSLVERR (``make test-sys`` and tb-case-pair_two_block).
 
 Sign-off
 --------
