@@ -440,7 +440,7 @@ The plan's four-block build was reviewed in the same way before any of its
 design work, by a reviewer who had the requirements, the whole plan, and the
 instruction set, programming model and microarchitecture chapters with the
 synthesis figures. The reviewer reported the three faults below. The tests
-named for them are specified in :doc:`verification` and are not yet built.
+named for them are described in :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -462,7 +462,7 @@ named for them are specified in :doc:`verification` and are not yet built.
        registers and the six flag registers, with ZF and WF at the delays
        of XF and YF. The accumulators stay outside it and are forwarded in
        E3 as in the two-block build.
-     - tb-case-pair_scoreboard; tb-fir-q15-b4 (not yet built)
+     - tb-case-pair_scoreboard; tb-fir-q15-b4
    * - B2
      - The table of pair fields contradicted itself and left lines
        undecided. A BR on pair 1's flags was legal by one row and illegal
@@ -478,8 +478,7 @@ named for them are specified in :doc:`verification` and are not yet built.
        and IMMX take pair 0 only. Fields past the end of the line must be
        0. The field encodes 0, 1 and 2, and 3 is illegal (:doc:`isa`, Pair
        prefix).
-     - tb-case-pair_illegal; tb-case-pair_blocks; tb-random-b4 (not yet
-       built)
+     - tb-case-pair_illegal; tb-case-pair_blocks; tb-random-b4
    * - B3
      - The prefix was first named BSEL, which is a shifter operation, so
        the rule that makes the prefix illegal in the two-block build
@@ -492,7 +491,7 @@ named for them are specified in :doc:`verification` and are not yet built.
      - The prefix is named PAIR. The claim covers programs legal in both
        builds, and a test that expects a new encoding to fault runs on the
        two-block build only (:doc:`programming_model`).
-     - tb-case-pair_two_block; tb-case-pair_compat (not yet built)
+     - tb-case-pair_two_block; tb-case-pair_compat
 
 The reviewer worked the plan's budgets and found them reachable. The
 four-block 16-bit FIR runs one MACL or MACH on all four blocks each line,

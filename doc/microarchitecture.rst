@@ -544,7 +544,7 @@ in registers.
 
    * - Figure
      - Goal
-     - Test (not yet built)
+     - Test
    * - 16-bit 50-tap FIR, 1,024 samples, written for four blocks
      - at least 80% of 32 MACs a cycle
      - tb-fir-q15-b4
