@@ -482,6 +482,42 @@ the block field is. The result delays, the mispredict penalty, the interrupt
 latency and every cycle count of the two-block build hold in the four-block
 build.
 
+The pair fields are taken from the first word of the line alone, beside the
+decode of the slots, so the source masks of the scoreboard do not wait for a
+decoded prefix. Each slot turns its block field and pair field into a
+one-hot set of blocks (bit 0 X to bit 3 W), which chooses its units and the
+entries of the decoded line below. A line without PAIR carries zero in every
+one of these fields, so the decoded line of the two-block build keeps its
+values. The two-block build also forces them to zero at the output of the IS
+register, which leaves their flip-flops without a reader.
+
+.. list-table:: Decoded-line fields of the four-block build
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Contents
+   * - ``pair1``
+     - ALU, shifter and MAC/FP operations of Z (index 0) and W (index 1), in
+       the form of those of X and Y (``line_alu``, ``line_shf`` and
+       ``line_mac`` return the operation of block 0 to 3)
+   * - ``mem_pair``
+     - per port, the pair field of the access and the one-hot blocks that a
+       load writes or a store reads
+   * - ``seq.cond_pair``
+     - a BR with a condition from 0 to 7 tests ZF and WF in place of XF and
+       YF
+   * - ``mem.route``
+     - 6 (``ROUTE_QUARTER``) for a quarter load
+   * - ``alu.op``
+     - 39 (``ALU_MOVP``), which reads rs1 of the block at the same position
+       in the other pair
+
+Decode, dispatch, the scoreboard and the sequencer take ``BLOCKS`` as a
+parameter. The flag inputs of the sequencer hold XF, YF, JF and KF, then ZF
+and WF in the four-block build. The scoreboard keeps the entries of Z, W,
+ZF and WF in the four-block build only.
+
 Each port's load result in E3 can go to X, Y, Z, W, J or K. The load result
 register is kept once per block pair, and each copy is placed beside its
 pair, so that the load bypass into a block, the worst path of the two-block
@@ -490,6 +526,25 @@ one line may write one block, as in the two-block build. Commit ORs the FP
 flags of every lane of every block into the flags of the line, and adds the
 operation counts of all four MAC/FP units into FMA_OPS, MAC_OPS and
 HFMA_OPS.
+
+Both copies of the load result register are written from the same aligned
+words at the end of E3. Each copy carries the route as its own pair sees
+it, so the blocks of both pairs decode the four routes of the two-block
+build and nothing else. A quarter load reaches each pair as a split of half
+its words, and the copy of pair 1 takes words n/2 and up, which puts the
+words of Z and W where X and Y find theirs. A store takes its words from
+the pair that its pair field names, through a multiplexer in E1 ahead of
+the ports.
+
+Each block of the four-block build reads a fourth operand group in IS, rs1
+of the MOVP in the block at the same position in the other pair, and sends
+it to that block in E1 as MOVXY sends its group within the pair. The
+address units read J and K at rs1 of all four blocks for MOVJ and MOVK,
+which takes two more read ports in the four-block build.
+
+Debug register access sends one request per block pair. REGSEL files 8 to
+11 reach Z and W on the request of pair 1 with the codes of X, Y, XA and
+YA, and each block decodes them as in the two-block build.
 
 The four-block build must meet 2,780 ps like the default build, in
 ``make synth`` of the full-size four-block core and in ``make pnr`` of the
@@ -510,7 +565,7 @@ in registers.
 
    * - Figure
      - Goal
-     - Test (not yet built)
+     - Test
    * - 16-bit 50-tap FIR, 1,024 samples, written for four blocks
      - at least 80% of 32 MACs a cycle
      - tb-fir-q15-b4

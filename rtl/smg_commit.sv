@@ -4,97 +4,101 @@ module smg_commit
   import smg_pkg::*;
   import smg_ctrl_pkg::*;
 #(
-    parameter bit          FPU_EN    = 1'b1,
-    parameter bit          ICACHE_EN = 1'b1,
+    parameter bit                 FPU_EN    = 1'b1,
+    parameter bit                 ICACHE_EN = 1'b1,
+    parameter int unsigned        BLOCKS    = 2,
     /* verilator lint_off VARHIDDEN */
-    parameter logic [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
+    parameter logic        [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  word_t                          boot_addr_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  word_t                                     boot_addr_i,
     // pipeline control
-    input  logic                           lsu_freeze_i,
-    input  logic                           lsu_e2_wait_i,
-    input  logic                           sq_empty_i,
-    output pipe_ctrl_t                     ctrl_o,
-    output logic                           flush_o,
-    output logic                           hold_o,
-    input  ctrl_line_t                     e1_line_i,
-    input  logic                           e1_redirect_i,
-    input  logic         [       1:0]      e2_uncached_i,
+    input  logic                                      lsu_freeze_i,
+    input  logic                                      lsu_e2_wait_i,
+    input  logic                                      sq_empty_i,
+    output pipe_ctrl_t                                ctrl_o,
+    output logic                                      flush_o,
+    output logic                                      hold_o,
+    input  ctrl_line_t                                e1_line_i,
+    input  logic                                      e1_redirect_i,
+    input  logic         [                  1:0]      e2_uncached_i,
     // the line in E4
-    input  fault_t       [       1:0]      e4_fault_i,
-    input  logic         [       1:0]      e4_wp_halt_i,
-    output logic                           e4_unc_go_o,
-    output logic                           e4_exc_o,
-    input  fp_flags_t    [       1:0]      e4_fflags_i,
-    input  logic         [       3:0]      e4_flags_we_i,
-    input  flags_t       [       3:0]      e4_flags_i,
-    input  logic         [       1:0][2:0] e4_fma_ops_i,
-    input  logic         [       1:0][3:0] e4_mac_ops_i,
-    input  logic         [       1:0][3:0] e4_hfma_ops_i,
-    output logic                           e4_mfs_valid_o,
-    output word_t                          e4_mfs_data_o,
-    output fp_rm_e                         rm_o,
+    input  fault_t       [                  1:0]      e4_fault_i,
+    input  logic         [                  1:0]      e4_wp_halt_i,
+    output logic                                      e4_unc_go_o,
+    output logic                                      e4_exc_o,
+    input  fp_flags_t    [           BLOCKS-1:0]      e4_fflags_i,
+    input  logic         [           BLOCKS+1:0]      e4_flags_we_i,
+    input  flags_t       [           BLOCKS+1:0]      e4_flags_i,
+    input  logic         [           BLOCKS-1:0][2:0] e4_fma_ops_i,
+    input  logic         [           BLOCKS-1:0][3:0] e4_mac_ops_i,
+    input  logic         [           BLOCKS-1:0][3:0] e4_hfma_ops_i,
+    output logic                                      e4_mfs_valid_o,
+    output word_t                                     e4_mfs_data_o,
+    output fp_rm_e                                    rm_o,
 `ifndef SYNTHESIS
     // commit record
-    input  st_rec_t      [       1:0]      e4_st_i,
-    input  rf_wr_t       [       1:0][3:0] e4_wr_cb_i,
-    input  rf_wr_t       [       1:0][4:0] e4_wr_ag_i,
-    input  acc_wr_t      [       1:0]      e4_acc_i,
-    output commit_rec_t                    rec_o,
+    input  st_rec_t      [                  1:0]      e4_st_i,
+    input  rf_wr_t       [           BLOCKS-1:0][3:0] e4_wr_cb_i,
+    input  rf_wr_t       [                  1:0][4:0] e4_wr_ag_i,
+    input  acc_wr_t      [           BLOCKS-1:0]      e4_acc_i,
+    output commit_rec_t                               rec_o,
 `endif
     // front end
-    output redirect_t                      e4_redirect_o,
-    output logic                           commit_o,
-    output loop_fx_t                       commit_loop_fx_o,
-    output logic                           commit_call_o,
-    output logic                           commit_ret_o,
-    output logic         [  XLEN-3:0]      commit_link_o,
-    output logic                           loop_wr_o,
-    output logic         [       2:0]      loop_wr_idx_o,
-    output word_t                          loop_wr_data_o,
-    input  loop_regs_t                     commit_loop_i,
-    output logic                           icache_inv_o,
+    output redirect_t                                 e4_redirect_o,
+    output logic                                      commit_o,
+    output loop_fx_t                                  commit_loop_fx_o,
+    output logic                                      commit_call_o,
+    output logic                                      commit_ret_o,
+    output logic         [             XLEN-3:0]      commit_link_o,
+    output logic                                      loop_wr_o,
+    output logic         [                  2:0]      loop_wr_idx_o,
+    output word_t                                     loop_wr_data_o,
+    input  loop_regs_t                                commit_loop_i,
+    output logic                                      icache_inv_o,
     // interrupt controller and counters
-    input  logic                           irq_req_i,
-    input  logic         [       5:0]      irq_src_i,
-    input  logic         [       2:0]      irq_prio_i,
-    output logic                           irq_ack_o,
-    output logic         [       5:0]      irq_ack_src_o,
-    output status_t                        status_o,
-    output logic                           sr_we_o,
-    output sysreg_idx_t                    sr_idx_o,
-    output word_t                          sr_wdata_o,
-    input  word_t                          intc_rdata_i,
-    input  word_t                          perf_rdata_i,
-    input  word_t                          ecc_rdata_i,
+    input  logic                                      irq_req_i,
+    input  logic         [                  5:0]      irq_src_i,
+    input  logic         [                  2:0]      irq_prio_i,
+    output logic                                      irq_ack_o,
+    output logic         [                  5:0]      irq_ack_src_o,
+    output status_t                                   status_o,
+    output logic                                      sr_we_o,
+    output sysreg_idx_t                               sr_idx_o,
+    output word_t                                     sr_wdata_o,
+    input  word_t                                     intc_rdata_i,
+    input  word_t                                     perf_rdata_i,
+    input  word_t                                     ecc_rdata_i,
     // debug
-    input  logic                           halt_req_i,
-    input  logic                           resume_req_i,
-    input  logic                           step_req_i,
-    input  logic                           halt_on_reset_i,
-    input  logic         [BP_NUM-1:0]      bp_en_i,
-    input  word_t        [BP_NUM-1:0]      bp_addr_i,
-    input  logic                           dpc_we_i,
-    input  word_t                          dpc_wdata_i,
-    output logic                           halted_o,
-    output halt_reason_e                   halt_reason_o,
-    output word_t                          dpc_o,
-    output logic         [       7:0]      dlevel_o,
-    input  dbg_reg_req_t                   dbg_req_i,
-    output word_t                          dbg_sys_rdata_o,
-    output logic                           idle_o,
+    input  logic                                      halt_req_i,
+    input  logic                                      resume_req_i,
+    input  logic                                      step_req_i,
+    input  logic                                      halt_on_reset_i,
+    input  logic         [           BP_NUM-1:0]      bp_en_i,
+    input  word_t        [           BP_NUM-1:0]      bp_addr_i,
+    input  logic                                      dpc_we_i,
+    input  word_t                                     dpc_wdata_i,
+    output logic                                      halted_o,
+    output halt_reason_e                              halt_reason_o,
+    output word_t                                     dpc_o,
+    output logic         [                  7:0]      dlevel_o,
+    input  dbg_reg_req_t                              dbg_req_i,
+    output word_t                                     dbg_sys_rdata_o,
+    output logic                                      idle_o,
     // counter events
-    output logic                           ev_line_o,
-    output logic         [       2:0]      ev_instrs_o,
-    output logic                           ev_stall_wait_o,
-    output logic                           ev_stall_frz_o,
-    output logic         [       3:0]      ev_fma_ops_o,
-    output logic         [       4:0]      ev_mac_ops_o,
-    output logic         [       4:0]      ev_hfma_ops_o
+    output logic                                      ev_line_o,
+    output logic         [                  2:0]      ev_instrs_o,
+    output logic                                      ev_stall_wait_o,
+    output logic                                      ev_stall_frz_o,
+    output logic         [fma_ops_w(BLOCKS)-1:0]      ev_fma_ops_o,
+    output logic         [mac_ops_w(BLOCKS)-1:0]      ev_mac_ops_o,
+    output logic         [mac_ops_w(BLOCKS)-1:0]      ev_hfma_ops_o
 );
+
+  localparam int unsigned FMA_OPS_W = fma_ops_w(BLOCKS);
+  localparam int unsigned MAC_OPS_W = mac_ops_w(BLOCKS);
 
   // state
 
@@ -168,13 +172,16 @@ module smg_commit
   logic bp_hit;
 
   assign e4_live = e4_q.valid && !freeze && !halted_q;
-  assign is_rti = e4_q.seq_op == SEQ_RTI;
-  assign is_rte = e4_q.seq_op == SEQ_RTE;
-  assign is_mts = e4_q.seq_op == SEQ_MTS;
-  assign is_mfs = e4_q.seq_op == SEQ_MFS;
+  assign is_rti  = e4_q.seq_op == SEQ_RTI;
+  assign is_rte  = e4_q.seq_op == SEQ_RTE;
+  assign is_mts  = e4_q.seq_op == SEQ_MTS;
+  assign is_mfs  = e4_q.seq_op == SEQ_MFS;
   assign is_idle = e4_q.seq_op == SEQ_IDLE;
   assign is_trap = e4_q.seq_op == SEQ_TRAP;
-  assign fp_raised = e4_fflags_i[0] | e4_fflags_i[1];
+  always_comb begin
+    fp_raised = '0;
+    for (int b = 0; b < BLOCKS; b++) fp_raised |= e4_fflags_i[b];
+  end
   assign fp_trap = fp_raised & fpcr.en;
 
   function automatic fault_t better(fault_t a, fault_t b);
@@ -459,6 +466,7 @@ module smg_commit
   smg_commit_sysregs #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN),
+      .BLOCKS   (BLOCKS),
       .PTCM_BASE(PTCM_BASE)
   ) u_sysregs (
       .clk_i        (clk_i),
@@ -489,7 +497,7 @@ module smg_commit
       .rti_i        (ev_commit && is_rti),
       .fpsr_or_i    (ev_commit && e4_q.has_fp),
       .fpsr_flags_i (fp_raised),
-      .flags_we_i   (ev_commit ? e4_flags_we_i : 4'd0),
+      .flags_we_i   (ev_commit ? e4_flags_we_i : '0),
       .flags_i      (e4_flags_i),
       .status_o     (status),
       .fpcr_o       (fpcr),
@@ -523,14 +531,29 @@ module smg_commit
   assign ev_instrs_o = ev_commit ? e4_q.count : 3'd0;
   assign ev_stall_wait_o = lsu_e2_wait_i && !freeze;
   assign ev_stall_frz_o = freeze;
-  assign ev_fma_ops_o = ev_commit ? 4'(e4_fma_ops_i[0]) + 4'(e4_fma_ops_i[1]) : 4'd0;
-  assign ev_mac_ops_o = ev_commit ? 5'(e4_mac_ops_i[0]) + 5'(e4_mac_ops_i[1]) : 5'd0;
-  assign ev_hfma_ops_o = ev_commit ? 5'(e4_hfma_ops_i[0]) + 5'(e4_hfma_ops_i[1]) : 5'd0;
+  always_comb begin
+    ev_fma_ops_o  = '0;
+    ev_mac_ops_o  = '0;
+    ev_hfma_ops_o = '0;
+    if (ev_commit) begin
+      for (int b = 0; b < BLOCKS; b++) begin
+        ev_fma_ops_o += FMA_OPS_W'(e4_fma_ops_i[b]);
+        ev_mac_ops_o += MAC_OPS_W'(e4_mac_ops_i[b]);
+        ev_hfma_ops_o += MAC_OPS_W'(e4_hfma_ops_i[b]);
+      end
+    end
+  end
 
   // commit record, for the testbench monitor only
 
 `ifndef SYNTHESIS
-  localparam int unsigned CAND_NUM = 30;
+  localparam int unsigned FLAG_FILES = BLOCKS + 2;
+
+  // candidates: block writes, address-unit writes, flags, then system registers
+  localparam int unsigned CAND_AG = 4 * BLOCKS;
+  localparam int unsigned CAND_FLAGS = CAND_AG + 10;
+  localparam int unsigned CAND_SYS = CAND_FLAGS + FLAG_FILES;
+  localparam int unsigned CAND_NUM = CAND_SYS + 8;
 
   rf_wr_t [CAND_NUM-1:0] cand;
   commit_rec_t rec_d;
@@ -559,38 +582,41 @@ module smg_commit
   always_comb begin
     fp_flags_t fpsr_new;
     cand = '0;
-    for (int u = 0; u < 2; u++) begin
-      for (int k = 0; k < 4; k++) cand[4*u+k] = e4_wr_cb_i[u][k];
-      for (int k = 0; k < 5; k++) cand[8+5*u+k] = e4_wr_ag_i[u][k];
+    for (int b = 0; b < BLOCKS; b++) begin
+      for (int k = 0; k < 4; k++) cand[4*b+k] = e4_wr_cb_i[b][k];
     end
-    for (int f = 0; f < 4; f++) begin
+    for (int u = 0; u < 2; u++) begin
+      for (int k = 0; k < 5; k++) cand[CAND_AG+5*u+k] = e4_wr_ag_i[u][k];
+    end
+    for (int f = 0; f < FLAG_FILES; f++) begin
       if (e4_flags_we_i[f]) begin
-        cand[18+f].valid = 1'b1;
-        cand[18+f].file = RF_FLAGS;
-        cand[18+f].index = 8'(f);
-        cand[18+f].count = 4'd1;
-        cand[18+f].data[0] = {28'd0, e4_flags_i[f]};
+        cand[CAND_FLAGS+f].valid = 1'b1;
+        cand[CAND_FLAGS+f].file = RF_FLAGS;
+        cand[CAND_FLAGS+f].index = 8'(f);
+        cand[CAND_FLAGS+f].count = 4'd1;
+        cand[CAND_FLAGS+f].data[0] = {28'd0, e4_flags_i[f]};
       end
     end
     fpsr_new = ((is_mts && e4_q.sysreg == SR_FPSR) ? fp_flags_t'(e4_q.seq_data[4:0]) :
         fpsr) | fp_raised;
-    if (e4_q.has_fp) cand[22] = sys_wr(SR_FPSR, {27'd0, fpsr_new});
+    if (e4_q.has_fp) cand[CAND_SYS] = sys_wr(SR_FPSR, {27'd0, fpsr_new});
     if (is_mts && sys_rec_valid && !(e4_q.has_fp && e4_q.sysreg == SR_FPSR))
-      cand[23] = sys_wr(e4_q.sysreg, sys_rec_data);
+      cand[CAND_SYS+1] = sys_wr(e4_q.sysreg, sys_rec_data);
     if (e4_q.loop_fx.setup) begin
-      cand[24] = sys_wr(SR_LC0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_lc);
-      cand[25] = sys_wr(SR_LS0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_ls);
-      cand[26] = sys_wr(SR_LE0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_le);
+      cand[CAND_SYS+2] = sys_wr(SR_LC0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_lc);
+      cand[CAND_SYS+3] = sys_wr(SR_LS0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_ls);
+      cand[CAND_SYS+4] = sys_wr(SR_LE0 + 8'(e4_q.loop_fx.setup_idx), e4_q.loop_fx.setup_le);
     end
     for (int n = 0; n < 2; n++) begin
       if ((e4_q.loop_fx.dec[n] || e4_q.loop_fx.exit[n]) &&
           !(e4_q.loop_fx.setup && e4_q.loop_fx.setup_idx == 1'(n))) begin
-        cand[27+n] =
+        cand[CAND_SYS+5+n] =
             sys_wr(SR_LC0 + 8'(n), e4_q.loop_fx.dec[n] ? commit_loop_i.lc[n] - 32'd1 : 32'd0);
       end
     end
-    if (is_rti) cand[29] = sys_wr(SR_STATUS, {16'd0, status.act & ~(8'd1 << act_top), status[7:0]});
-    if (is_rte) cand[29] = sys_wr(SR_STATUS, {16'd0, status.act, 6'd0, 1'b0, status.ie});
+    if (is_rti)
+      cand[CAND_SYS+7] = sys_wr(SR_STATUS, {16'd0, status.act & ~(8'd1 << act_top), status[7:0]});
+    if (is_rte) cand[CAND_SYS+7] = sys_wr(SR_STATUS, {16'd0, status.act, 6'd0, 1'b0, status.ie});
   end
 
   always_comb begin
@@ -612,8 +638,8 @@ module smg_commit
           slot++;
         end
       end
-      rec_d.acc = e4_acc_i;
-      rec_d.st  = e4_st_i;
+      for (int b = 0; b < BLOCKS; b++) rec_d.acc[b] = e4_acc_i[b];
+      rec_d.st = e4_st_i;
     end else if (ev_exc || ev_double) begin
       rec_d.valid = 1'b1;
       rec_d.kind = REC_EXCEPTION;
@@ -666,5 +692,6 @@ module smg_commit
   `SMG_ASSERT(unc_go_needs_line, e4_unc_go_o |-> e4_q.valid)
   `SMG_ASSERT_KNOWN(ctrl_known, ctrl_o)
   `SMG_ASSERT_KNOWN(redirect_known, e4_redirect_o.valid)
+  `SMG_ASSERT_STATIC(blocks_legal, BLOCKS == 2 || BLOCKS == 4)
 
 endmodule

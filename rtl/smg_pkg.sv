@@ -18,6 +18,7 @@ package smg_pkg;
   localparam int unsigned SQ_DEPTH = 4;
   localparam int unsigned DMA_OUTSTANDING = 8;
   localparam int unsigned COMMIT_WR_SLOTS = 24;
+  localparam int unsigned BLOCKS_MAX = 4;
 
   typedef logic [XLEN-1:0] word_t;
   typedef logic [ACC_W-1:0] acc_t;
@@ -196,7 +197,8 @@ package smg_pkg;
     ALU_MOVI      = 6'h35,
     ALU_MOVJ      = 6'h36,
     ALU_MOVK      = 6'h37,
-    ALU_MOVXY     = 6'h38
+    ALU_MOVXY     = 6'h38,
+    ALU_MOVP      = 6'h39
   } alu_op_e;
 
   typedef enum logic [5:0] {
@@ -389,12 +391,13 @@ package smg_pkg;
   } agu_op_e;
 
   typedef enum logic [2:0] {
-    ROUTE_X     = 3'd0,
-    ROUTE_Y     = 3'd1,
-    ROUTE_SPLIT = 3'd2,
-    ROUTE_BCAST = 3'd3,
-    ROUTE_J     = 3'd4,
-    ROUTE_K     = 3'd5
+    ROUTE_X       = 3'd0,
+    ROUTE_Y       = 3'd1,
+    ROUTE_SPLIT   = 3'd2,
+    ROUTE_BCAST   = 3'd3,
+    ROUTE_J       = 3'd4,
+    ROUTE_K       = 3'd5,
+    ROUTE_QUARTER = 3'd6
   } route_e;
 
   typedef enum logic [2:0] {
@@ -421,7 +424,8 @@ package smg_pkg;
     SEQ_IDLE  = 4'd10,
     SEQ_TRAP  = 4'd11,
     SEQ_RTI   = 4'd12,
-    SEQ_RTE   = 4'd13
+    SEQ_RTE   = 4'd13,
+    SEQ_PAIR  = 4'd14
   } seq_op_e;
 
   // branch condition select; bit 4 of the field inverts it
@@ -459,6 +463,10 @@ package smg_pkg;
     FLAG_J = 2'd2,
     FLAG_K = 2'd3
   } flag_file_e;
+
+  // flag registers of blocks Z and W follow those of J and K
+  localparam int unsigned FLAG_Z = 4;
+  localparam int unsigned FLAG_W = 5;
 
   // FP rounding modes (FPCR.RM) and flags (FPSR, FPCR.EN)
   typedef enum logic [2:0] {
@@ -529,6 +537,15 @@ package smg_pkg;
   localparam sysreg_idx_t SR_CORE_ID = 8'h7F;
 
   localparam int unsigned PERF_NUM = 12;
+
+  // widths of the operation counts of one line over all blocks
+  function automatic int unsigned fma_ops_w(int unsigned blocks);
+    return $clog2(4 * blocks + 1);
+  endfunction
+
+  function automatic int unsigned mac_ops_w(int unsigned blocks);
+    return $clog2(8 * blocks + 1);
+  endfunction
 
   typedef struct packed {
     logic [7:0] act;
@@ -631,6 +648,9 @@ package smg_pkg;
   // decoded line
   // ---------------------------------------------------------------------------
 
+  // compute blocks, one-hot X, Y, Z, W
+  typedef logic [3:0] blocks_t;
+
   typedef struct packed {
     logic      valid;
     alu_op_e   op;
@@ -683,11 +703,18 @@ package smg_pkg;
     word_t      offset;   // in halfwords
   } mem_dec_t;
 
+  // pair field of a memory access, and the blocks a load writes or a store reads
+  typedef struct packed {
+    logic [1:0] pair;
+    blocks_t    blocks;
+  } mem_pair_t;
+
   typedef struct packed {
     logic        valid;
     seq_op_e     op;
     logic        cond_neg;
     cond_e       cond;
+    logic        cond_pair;
     word_t       target;
     logic        reg_file;
     ag_idx_t     rreg;
@@ -699,25 +726,49 @@ package smg_pkg;
     logic [7:0]  trap_code;
   } seq_dec_t;
 
-  // decode clears every op of a line that is illegal or has a fetch error
+  // compute operations of Z (index 0) and W (index 1)
   typedef struct packed {
-    logic           valid;
-    word_t          pc;
-    word_t          npc_seq;
-    word_t          pred_npc;
-    logic           pred_taken;
-    logic [1:0]     pred_loop;
-    btb_look_t      btb;
-    logic [2:0]     count;
-    logic           illegal;
-    logic           fetch_err;
     alu_dec_t [1:0] alu;
     shf_dec_t [1:0] shf;
     mac_dec_t [1:0] mac;
-    agu_dec_t [1:0] agu;
-    mem_dec_t [1:0] mem;
-    seq_dec_t       seq;
+  } pair_ops_t;
+
+  // decode clears every op of a line that is illegal or has a fetch error
+  typedef struct packed {
+    logic            valid;
+    word_t           pc;
+    word_t           npc_seq;
+    word_t           pred_npc;
+    logic            pred_taken;
+    logic [1:0]      pred_loop;
+    btb_look_t       btb;
+    logic [2:0]      count;
+    logic            illegal;
+    logic            fetch_err;
+    alu_dec_t [1:0]  alu;
+    shf_dec_t [1:0]  shf;
+    mac_dec_t [1:0]  mac;
+    agu_dec_t [1:0]  agu;
+    mem_dec_t [1:0]  mem;
+    seq_dec_t        seq;
+    mem_pair_t [1:0] mem_pair;
+    pair_ops_t       pair1;
   } dec_line_t;
+
+  // compute operations of block b, 0 to 3
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic alu_dec_t line_alu(dec_line_t l, int unsigned b);
+    return b[1] ? l.pair1.alu[b[0]] : l.alu[b[0]];
+  endfunction
+
+  function automatic shf_dec_t line_shf(dec_line_t l, int unsigned b);
+    return b[1] ? l.pair1.shf[b[0]] : l.shf[b[0]];
+  endfunction
+
+  function automatic mac_dec_t line_mac(dec_line_t l, int unsigned b);
+    return b[1] ? l.pair1.mac[b[0]] : l.mac[b[0]];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // pipeline control
@@ -741,15 +792,17 @@ package smg_pkg;
     PCLS_LONG = 2'd3
   } prod_cls_e;
 
-  typedef enum logic [2:0] {
-    RF_X     = 3'd0,
-    RF_Y     = 3'd1,
-    RF_J     = 3'd2,
-    RF_K     = 3'd3,
-    RF_JB    = 3'd4,
-    RF_JL    = 3'd5,
-    RF_FLAGS = 3'd6,
-    RF_SYS   = 3'd7
+  typedef enum logic [3:0] {
+    RF_X     = 4'd0,
+    RF_Y     = 4'd1,
+    RF_J     = 4'd2,
+    RF_K     = 4'd3,
+    RF_JB    = 4'd4,
+    RF_JL    = 4'd5,
+    RF_FLAGS = 4'd6,
+    RF_SYS   = 4'd7,
+    RF_Z     = 4'd8,
+    RF_W     = 4'd9
   } rf_file_e;
 
   // one group write, 1 to 8 consecutive registers
@@ -778,6 +831,30 @@ package smg_pkg;
     grp_size_e n;
     vec_t      data;
   } ld_data_t;
+
+  // A load as the load register of one block pair holds it: the route within the pair, and a
+  // quarter load as a split of the pair's half, which that register holds from word 0.
+  typedef struct packed {
+    logic      on;
+    route_e    route;
+    grp_size_e n;
+  } pair_load_t;
+
+  function automatic pair_load_t pair_load(route_e route, grp_size_e n, logic [1:0] field,
+                                           logic pair, int unsigned blocks);
+    pair_load_t view;
+    view.on    = 1'b1;
+    view.route = route;
+    view.n     = n;
+    if (blocks == 4) begin
+      view.on = pair ? field != 2'd0 : field != 2'd1;
+      if (route == ROUTE_QUARTER) begin
+        view.route = ROUTE_SPLIT;
+        view.n     = grp_size_e'(2'(n) - 2'd1);
+      end
+    end
+    return view;
+  endfunction
 
   typedef struct packed {
     logic       valid;
@@ -820,6 +897,12 @@ package smg_pkg;
   localparam logic [2:0] DREG_SYS = 3'd7;
   // register files read through a unit's own debug port: X, Y, J, K
   localparam int unsigned DREG_UNITS = 4;
+
+  // REGSEL files of block pair 1, sent to Z and W as the codes of X, Y, XA and YA
+  localparam logic [3:0] DSEL_Z = 4'd8;
+  localparam logic [3:0] DSEL_W = 4'd9;
+  localparam logic [3:0] DSEL_ZA = 4'd10;
+  localparam logic [3:0] DSEL_WA = 4'd11;
 
   // program TCM port (DMA and debug side)
   typedef struct packed {
@@ -881,7 +964,7 @@ package smg_pkg;
     word_t                        next_pc;
     logic [2:0]                   count;
     rf_wr_t [COMMIT_WR_SLOTS-1:0] wr;
-    acc_wr_t [1:0]                acc;
+    acc_wr_t [BLOCKS_MAX-1:0]     acc;
     st_rec_t [1:0]                st;
     exc_cause_e                   cause;
     logic [7:0]                   detail;

@@ -1,8 +1,9 @@
 # dispatch and commit control
 #   test-scoreboard   readiness against a model of the result-delay table under random freeze,
-#                     E2 wait, kills and external loads, and the delay of every producer class
+#                     E2 wait, kills and external loads, and the delay of every producer class,
+#                     on two and on four blocks
 #   test-decode       line decode against a reference of the encodings and slot rules, random
-#                     legal and illegal lines, with and without FP
+#                     legal and illegal lines, with and without FP, on two and on four blocks
 #   test-core-*       hand-encoded programs through the whole core, checked on the commit record:
 #                     smoke (interlocks, loop, branch, store and load, mispredict penalty), events
 #                     (trap, MFS, MTS, RTE, interrupt in a loop, IDLE, latency), debug (halt, step,
@@ -25,10 +26,13 @@ test-ctrl: test-scoreboard test-decode $(addprefix test-core-,$(CTRL_CORE_TESTS)
 
 test-scoreboard:
 	$(call sim_run,$(CTRL_SB_SOURCES),tb_scoreboard,$(SEED))
+	$(call sim_run,$(CTRL_SB_SOURCES) -GBLOCKS=4,tb_scoreboard,$(SEED))
 
 test-decode:
 	$(call sim_run,$(CTRL_DEC_SOURCES),tb_decode,$(SEED))
 	$(call sim_run,$(CTRL_DEC_SOURCES) -GFPU_EN=0,tb_decode,$(SEED))
+	$(call sim_run,$(CTRL_DEC_SOURCES) -GBLOCKS=4,tb_decode,$(SEED))
+	$(call sim_run,$(CTRL_DEC_SOURCES) -GFPU_EN=0 -GBLOCKS=4,tb_decode,$(SEED))
 
 $(addprefix test-core-,$(filter-out fp hfp,$(CTRL_CORE_TESTS))): test-core-%:
 	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_$*.sv,tb_core_$*,$(SEED))
