@@ -41,33 +41,40 @@ Sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Setup met at reduced memory depths by this revision's routed layout
-       of the whole core with the check macros (``make pnr``): +63.7 ps at
-       WC and +634.1 ps at BC. The full-size core is synthesized only
-       (``make synth``): the synthesis tool's estimate of the layout meets
-       2.78 ns with 25 ps to spare, and with ideal clocks and wires by
-       fan-out, before repair, the worst setup slack is -1,715.7 ps, on the
-       write enables of the data macros behind the word enable of a repair
-       or merge write, a net of 57 loads that synthesis leaves unbuffered.
-       The full-size memories have not been laid out.
+     - Setup met at reduced memory depths by the routed layout of the whole
+       core with the check macros (``make pnr``, first layout of this
+       revision's flow, on the RTL before the DLEVEL capture and the
+       four-block build): +114.7 ps at WC and +800.3 ps at BC. The
+       full-size core is synthesized only (``make synth``, on the RTL before
+       the four-block build): the synthesis tool's estimate of the layout
+       meets 2.78 ns with 29 ps to spare, and with ideal clocks and wires
+       by fan-out, before repair, the worst setup slack is -1,568.9 ps, on
+       the write enables of the data macros behind the word enable of a
+       repair or merge write, a net of 57 loads that synthesis leaves
+       unbuffered. The full-size memories have not been laid out. The RTL
+       with the four-block build has been neither synthesized nor laid out,
+       in either build.
    * - hold in the whole-core layout
      - Missed after two layouts, so ``make pnr`` fails and this revision is
-       not a release. The layout kept routes every net with no DRC
-       violation, meets setup at both corners, and proves all 39 kept
-       modules equal to their RTL, the core's own included, with the
-       error-correction registers kept as a module and the equivalence
-       tool's control rule on for every module but the debug unit. Hold is
-       missed by 121.8 ps at WC and 15.1 ps at BC, on the target bits of
-       the DMA slave's AR and AW queues, which are found from the slave
-       port's address, length and size as a burst enters its queue. The
-       same endpoints have only 63.7 ps of setup slack from the port,
-       whose input delay is 834 ps, so the hold repair had no setup slack
-       to spend on them. The second layout found the target as a burst
-       leaves its queue, which takes the sum off the port's path, but it
-       stopped in global routing with 22% of the die over the routing
-       capacity (up to 163% near x 182 um, y 595 um), where the first
-       layout routed. That change is not in this revision. Other remedies,
-       such as a register between the port and the sum, are not yet tried.
+       not a release. The best layout, the first, routes every net with no
+       DRC violation, meets setup at both corners, proves all 39 kept
+       modules equal to their RTL, and leaves no input port bit within
+       250 ps of setup, now that the DMA slave registers its AW, AR and W
+       inputs. Hold is met at WC (+32.7 ps) and missed at BC by 20.6 ps on
+       ``apb_rsp_o[7]`` and by 0.4 ps on ``apb_rsp_o[25]``, each driven
+       straight from a flip-flop of the debug unit, with other output ports
+       between +0.2 and +20 ps. Those paths have hundreds of picoseconds of
+       setup slack, but the extracted routes took up to 50 ps of the hold
+       slack that the repair before routing had left them. A repair on the
+       extracted routes, tried on that layout's routed design outside
+       ``make pnr``, reached +26.9 ps at BC by its own extraction, which was
+       not signed off. The flow now runs that repair after detailed routing.
+       The second layout, on the RTL with the DLEVEL capture and with that
+       repair in the flow, placed the design differently: global routing
+       left 14% of the die over the routing capacity (up to 144% near x
+       160 um, y 358 um), setup was missed by 412.9 ps after the repairs of
+       that step, and it was stopped before detailed routing. What crowds
+       that spot has not been traced.
    * - netlist simulation
      - ``make gate`` passes on the synthesized full-size netlist. The routed
        netlist has not been simulated, because it is built at reduced
