@@ -556,8 +556,12 @@ waits.
        (integer and FP) followed by a BR on ZF or WF, and ALU, shifter,
        MOVP, load, accumulator-read and FP results on Z or W followed by
        their consumer, at distances 1 to 5. Each is timed with CYCLE_LO
-       against the delay table, and so is the same program on X and Y (103
-       timed sequences)
+       against the delay table, and so is the same program on X and Y.
+       Quarter loads of 4 and 8 words, plain and DAB, are each read on X,
+       Y, Z and W at distances 1 to 5, with the destination given a new
+       value before every load. A quarter load whose word on one block is
+       written again by an ALU operation in the next line is then read on
+       all four blocks (187 timed sequences)
      - passes
    * - tb-case-pair_compat
      - one program legal in both builds (timed dependences, a loop of MAC

@@ -11,6 +11,12 @@
 #define DIFF 12
 #define DIFF_X 13
 
+/* quarter loads: words in memory, pointer, destination and consumer registers */
+#define QUARTER_DATA 0x00002800u
+#define QUARTER_PTR 5
+#define QUARTER_REG 36
+#define QUARTER_USE 38
+
 /* data words the testbench reads: exceptions the case must raise, the PC of the line it stops
    on, and the word the debugger writes to let the program go on */
 #define CASE_EXCEPTIONS 0x00000C00u
@@ -362,6 +368,58 @@ static void dep_pair(smg_prog_t *p, int delay, uint32_t prod, uint32_t cons, int
   }
 }
 
+/* ADD.W on block b (0 X, 1 Y, 2 Z, 3 W) and its pair field, 0 for a plain line on X or Y */
+static uint32_t block_add(int b, int rd, int rs1) {
+  return smg_e_alu(b & 1 ? SMG_BLK_Y : SMG_BLK_X, SMG_ADD_W, rd, rs1, 3, SMG_SZ_1);
+}
+
+static int block_pair(int b) { return b >= 2 ? SMG_PF_ZW : 0; }
+
+/* quarter loads of 4 and 8 words, plain and DAB, each read on X, Y, Z and W at distances 1 to 5.
+   The destination is given a new value before every load, so a consumer that reads it early
+   sees a value that the model does not. */
+static void quarter_deps(smg_prog_t *p, uint32_t *preset) {
+  for (int dab = 0; dab < 2; dab++) {
+    for (int words = 4; words <= 8; words += 4) {
+      int offset = 2 * words + dab;
+      uint32_t load = dab ? smg_e_ldd(SMG_J, words, SMG_RT_QUARTER, QUARTER_REG, QUARTER_PTR, SMG_AM_OFF, offset)
+                          : smg_e_ld(SMG_J, words, SMG_RT_QUARTER, QUARTER_REG, QUARTER_PTR, SMG_AM_OFF, offset);
+      for (int b = 0; b < 4; b++) {
+        uint32_t use = block_add(b, QUARTER_USE, QUARTER_REG + words / 8);
+        for (int k = 0; k <= 4; k++) {
+          int stall = 2 - k;
+          pline1(p, smg_e_movi(SMG_BLK_XY, QUARTER_REG, (int)(*preset)++, SMG_SZ_2), SMG_PF_BOTH);
+          timed(p, &load, SMG_PF_BOTH, &use, block_pair(b), k, DIFF);
+          b4_result(p, (uint32_t)(k + 3 + (stall > 0 ? stall : 0)), DIFF);
+        }
+      }
+    }
+  }
+}
+
+/* a quarter load whose word on block b is written again by an ALU operation in the next line,
+   then read on all four blocks. The ALU line waits for nothing, and the reads wait one line for
+   the ALU result on b and for the load on the other three. */
+static void quarter_overwrite(smg_prog_t *p, uint32_t *preset) {
+  uint32_t load = smg_e_ld(SMG_J, 4, SMG_RT_QUARTER, QUARTER_REG, QUARTER_PTR, SMG_AM_OFF, 0);
+  uint32_t use = smg_e_alu(SMG_BLK_XY, SMG_ADD_W, QUARTER_USE, QUARTER_REG, 3, SMG_SZ_1);
+  for (int b = 0; b < 4; b++) {
+    uint32_t over = smg_e_alu(b & 1 ? SMG_BLK_Y : SMG_BLK_X, SMG_SUB_W, QUARTER_REG, 1, 3, SMG_SZ_1);
+    pline1(p, smg_e_movi(SMG_BLK_XY, QUARTER_REG, (int)(*preset)++, SMG_SZ_2), SMG_PF_BOTH);
+    nops(p, 6);
+    smg_line1(p, smg_e_mfs(T0, SMG_SR_CYCLE_LO));
+    pline1(p, load, SMG_PF_BOTH);
+    if (block_pair(b))
+      pline1(p, over, block_pair(b));
+    else
+      smg_line1(p, over);
+    pline1(p, use, SMG_PF_BOTH);
+    smg_line1(p, smg_e_mfs(T1, SMG_SR_CYCLE_LO));
+    smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, DIFF, T1, T0));
+    b4_result(p, 5, DIFF);
+  }
+}
+
 void case_pair_scoreboard(case_t *c) {
   smg_prog_t *p = c->p;
   smg_wr32(c->img, CASE_EXCEPTIONS, 0);
@@ -414,6 +472,13 @@ void case_pair_scoreboard(case_t *c) {
   if (c->fpu_en)
     dep_pair(p, 4, smg_e_mac(SMG_BLK_Y, SMG_FADD, 11, 2, 3, SMG_SZ_1), smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 12, 11, 3, SMG_SZ_1),
              SMG_PF_ZW);
+
+  // quarter loads and their consumers on every block
+  uint32_t preset = 0x400u;
+  for (uint32_t i = 0; i < 24; i++) smg_wr32(c->img, QUARTER_DATA + 4u * i, 0x5A3C0000u + 0x01010101u * i);
+  line_const(p, SMG_J, QUARTER_PTR, QUARTER_DATA);
+  quarter_deps(p, &preset);
+  quarter_overwrite(p, &preset);
 }
 
 /* legal in both builds: the same records and cycles on each, CORE_ID aside */
