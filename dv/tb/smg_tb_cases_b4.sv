@@ -67,9 +67,12 @@ module smg_tb_cases_b4
     if (kind == KindMatmul) begin
       $fdisplay(fd, "matmul %0d 64", n1);
       for (int i = 0; i < n1; i++)
-        for (int k = 0; k < n1; k++) $fdisplay(fd, "a %08h", dmem_expected_word(info(3) + 4 * (k * n1 + i)));
-      for (int i = 0; i < n1 * n1; i++) $fdisplay(fd, "b %08h", dmem_expected_word(info(4) + 4 * i));
-      for (int i = 0; i < n1 * n1; i++) $fdisplay(fd, "c %08h", dmem_expected_word(info(5) + 4 * i));
+      for (int k = 0; k < n1; k++)
+      $fdisplay(fd, "a %08h", dmem_expected_word(info(3) + 4 * (k * n1 + i)));
+      for (int i = 0; i < n1 * n1; i++)
+      $fdisplay(fd, "b %08h", dmem_expected_word(info(4) + 4 * i));
+      for (int i = 0; i < n1 * n1; i++)
+      $fdisplay(fd, "c %08h", dmem_expected_word(info(5) + 4 * i));
     end else begin
       $fdisplay(fd, "fir %s %0d %0d %0d", kind == KindFirQ15 ? "q15" : "fp32", n1, n2,
                 kind == KindFirQ15 ? 0 : 50);
@@ -126,24 +129,24 @@ module smg_tb_cases_b4
       word_t cycles;
       word_t lines;
       word_t ops;
-      real rate;
-      rate = pass_rate(pass, cycles);
+      real   rate;
+      rate  = pass_rate(pass, cycles);
       lines = info(InfoPass0 + InfoPassWords * pass + 1);
-      ops = info(InfoPass0 + InfoPassWords * pass + 2);
+      ops   = info(InfoPass0 + InfoPassWords * pass + 2);
       check(cycles > 0 && cycles < 32'd1_000_000, $sformatf("CYCLE_LO advanced by %0d", cycles));
       check(ops >= info(6), $sformatf(
             "the core counted %0d lane operations, the kernel needs %0d", ops, info(6)));
       $display(
           "%s: pass %0d, %0d cycles, %0d lines, %0d lane operations counted (%0d needed), %0.2f%% of %0d a cycle, %0.2f%% useful%s",
-          test_name, pass, cycles, lines, ops, info(6), 100.0 * rate, info(7),
-          100.0 * real'(info(6)) / (real'(info(7)) * real'(cycles)),
-          goal == 0.0 ? ", no goal" : $sformatf(
-              ", goal %0.0f%% %s", 100.0 * goal, rate >= goal ? "MET" : "MISSED"));
+          test_name, pass, cycles, lines, ops, info(6), 100.0 * rate, info(7), 100.0 * real'(info(6
+          )) / (real'(info(7)) * real'(cycles)), goal == 0.0 ? ", no goal" : $sformatf
+          (", goal %0.0f%% %s", 100.0 * goal, rate >= goal ? "MET" : "MISSED"));
+      check(rate >= goal, $sformatf("pass %0d reaches the goal of %0.0f%%", pass, 100.0 * goal));
     end
     if (passes > 1) begin
       word_t quiet;
       word_t busy;
-      real slowdown;
+      real   slowdown;
       void'(pass_rate(0, quiet));
       void'(pass_rate(1, busy));
       slowdown = real'(busy) / real'(quiet) - 1.0;
@@ -154,6 +157,8 @@ module smg_tb_cases_b4
                test_name, beats_during);
       check(beats_during >= longint'(busy) * 9 / 10,
             "DMA streamed at least 0.9 beats of 32 bytes a cycle during the FIR");
+      check(real'(busy) <= real'(quiet) * (1.0 + DmaSlowdownMax),
+            "the FIR slowed down by at most the limit with DMA streaming");
     end
     dump_kernel(kind);
   endtask
@@ -225,7 +230,8 @@ module smg_tb_cases_b4
       tb_top.u_apb.reg_write(file, 2, 32'h1234_5678);
       tb_top.u_apb.reg_write(file, 8 + 2, 32'h0000_00A5);
       tb_top.u_apb.reg_read(file, 2, value);
-      check(value == 32'h1234_5678, $sformatf("file %0d accumulator 2 low reads %08h", file, value));
+      check(value == 32'h1234_5678, $sformatf("file %0d accumulator 2 low reads %08h", file, value
+            ));
       tb_top.u_apb.reg_read(file, 8 + 2, value);
       check(value[7:0] == 8'hA5, $sformatf("file %0d accumulator 2 high reads %08h", file, value));
     end
@@ -266,8 +272,8 @@ module smg_tb_cases_b4
       tb_top.wait_halted(100, ok);
       tb_top.expect_reason(HALT_STEP);
       tb_top.u_apb.read(DBG_DPC, dpc);
-      check(dpc == rec.pc, $sformatf("DPC %08h after step %0d, the halt record gives %08h", dpc, i,
-                                     rec.pc));
+      check(dpc == rec.pc, $sformatf(
+            "DPC %08h after step %0d, the halt record gives %08h", dpc, i, rec.pc));
     end
     tb_top.u_apb.resume();
   endtask
