@@ -7,20 +7,22 @@ four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
 This revision is release 1.0 with single-error-correct, double-error-detect
-protection of the data memory and its patrol scrub added. It holds every
-feature of the first release and packed FP16 and BF16, and it is not yet a
-release of its own, because its whole-core layout misses hold. That layout
-(`make pnr`), at 256 rows per data memory half-bank, 256 rows of program TCM
-and 128 cache sets with all logic at full size and the check bits in their
-own macros, routes every net with no DRC violation, meets setup at both
-corners and proves all 39 kept modules equal to their RTL, the core's own
-included. Hold is missed by 121.8 ps at WC and 15.1 ps at BC on the DMA
-slave's address queues (`doc/known_issues.rst`). The full-size core is
-synthesized (`make synth`) and its netlist runs the booted FIR from X
-(`make gate`), but it has not been laid out. A four-block build is
-specified and the reference model takes it, but its RTL is not built. The
-figures are in the table below and in `syn/README.rst`, and
-what is missing or weak is in `doc/known_issues.rst`.
+protection of the data memory and its patrol scrub added, and with the RTL
+and tests of a four-block build. It holds every feature of the first
+release and packed FP16 and BF16, and it is not yet a release of its own,
+because its whole-core layout misses hold. The best layout (`make pnr`), at
+256 rows per data memory half-bank, 256 rows of program TCM and 128 cache
+sets with all logic at full size and the check bits in their own macros,
+routes every net with no DRC violation, meets setup at both corners, proves
+all 39 kept modules equal to their RTL, the core's own included, and meets
+hold at WC. Hold is missed by 20.6 ps at BC on an APB output
+(`doc/known_issues.rst`). That layout, the full-size synthesis
+(`make synth`) and the netlist run of the booted FIR from X (`make gate`)
+were made on the RTL before the four-block build was merged, and the
+four-block core has been neither synthesized nor laid out. The four-block
+build (`BLOCKS = 4`) runs its random tests, directed cases and kernels in
+lockstep with the model. The figures are in the table below and in
+`syn/README.rst`, and what is missing or weak is in `doc/known_issues.rst`.
 
 ```
                  +--------------------------------------------------+
@@ -73,8 +75,10 @@ what is missing or weak is in `doc/known_issues.rst`.
   watchpoints, performance counters.
 - Boot through the ports: halt on reset through APB, program and data
   loaded by DMA, resume through APB.
-- Build options: `FPU_EN` and `ICACHE_EN`; the memory depths are parameters
-  of `smg_core`, with the full sizes as defaults.
+- Build options: `FPU_EN`, `ICACHE_EN` and `BLOCKS` (2, the default, or 4
+  for blocks Z and W beside X and Y, reached through a pair prefix); the
+  memory depths are parameters of `smg_core`, with the full sizes as
+  defaults.
 
 The specification is in `doc/` (reStructuredText, starting at
 `doc/index.rst`). `doc/known_issues.rst` lists what is missing or failing.
@@ -92,7 +96,7 @@ summary line of `make test`.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the four builds (full, without FP, without the cache, without both), and Verilator -Wall on their synthesis view, where a signal that nothing reads is an error |
+| `make lint` | Verilator -Wall and slang on the five builds (full, without FP, without the cache, without both, and the four-block build), and Verilator -Wall on their synthesis view, where a signal that nothing reads is an error |
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller and AXI master, and the same properties in the simulator |
@@ -148,6 +152,11 @@ they ran on.
 | packed FP16 50-tap FIR, 1,024 samples | no target | 15.54 half-lane FMAs a cycle, 97.1% of 16 (3,295 cycles); within the checker's bound of NumPy | tb-fir-fp16 |
 | BF16 50-tap FIR accumulated in binary32 by the widening FMA, 1,024 samples | no target | 7.80 FMAs a cycle, 97.5% of 8 (6,565 cycles); within the checker's bound of NumPy | tb-fir-bf16 |
 | FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
+| four-block build: 16-bit 50-tap FIR, 1,024 samples | at least 80% of 32 MACs a cycle (the specification's goal for this build) | 96.97% (1,650 cycles) | tb-fir-q15-b4 |
+| four-block build: FP32 product of two 64 x 64 matrices | at least 85% of 16 FMAs a cycle (the specification's goal) | 99.42% (16,479 cycles) | tb-matmul-fp32-b4 |
+| four-block build: FP32 50-tap FIR, 1,024 samples | no goal, rate reported | 95.38% of 16 FMAs a cycle counted (3,460 cycles) | tb-fir-fp32-b4 |
+| four-block build: FIR slowdown with DMA streaming into another bank | at most 3% | -0.06% (1,649 cycles against 1,650) | tb-fir-dma-b4 |
+| four-block build: programs legal in both builds | same results and cycle counts | 61 of 61 two-block tests equal on both builds | tb-b4-compat |
 | first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.8 and 11.0 at commit, as a cross-check) | tb-case-irq_latency |
 | the same behind a full store queue and a load waiting on it | at most 20 cycles | 15 running, 11 from IDLE | tb-case-irq_latency_stores |
 | mispredict penalty | at most 6 cycles | 5, or 6 when the target straddles two fetch blocks | tb-case-mispredict |
@@ -166,7 +175,7 @@ they ran on.
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 62 s | gate |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 34 s, on the netlist of the synthesis row below | gate |
 | one-line RTL faults | each caught or waived | 50 of 51 caught, 1 waived with its reason; m57 on the data-memory code and m62 on the BTB survived their draws and are caught since tests were added | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
@@ -176,9 +185,9 @@ they ran on.
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
 | error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
-| E3 load path with the decoders, full size, ideal clock | 2,780 ps | arrives at 1,826 ps, +894 ps (+1,716 ps without the code) | synth |
+| E3 load path with the decoders, full size, ideal clock | 2,780 ps | +899.5 ps (+1,716 ps without the code) | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
 | RTL line and branch coverage | 90% | 98.3% of lines, 97.0% of branches, 5 exclusions with reasons; 20 of 20 cover points | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,780 ps | met with 25 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,715.7 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; no check macro pin among the 50 worst endpoints (worst MAC path -333.0 ps, no half-datapath path among the 50 worst, E3 load path +893.8 ps); 539,535 cells, 52,281 registers | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +63.7 ps at WC and +634.1 ps at BC, hold -121.8 ps at WC and -15.1 ps at BC (missed, see known issues), worst path into either compute block +227.4 ps at WC; 39 of 39 modules proved equal to their RTL, the core's own with the error-correction registers kept as a module | pnr |
+| clock, slow corner, full-size synthesis, RTL before the four-block build | 2,780 ps | met with 29 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,568.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered (worst MAC path -275.2 ps, E3 load path +899.5 ps); 543,257 cells, 53,113 registers | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place, RTL before the DLEVEL capture and the four-block build | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +114.7 ps at WC and +800.3 ps at BC, hold +32.7 ps at WC and -20.6 ps at BC (missed, see known issues), no input port within 250 ps of setup, worst path into either compute block +182.5 ps at WC; 39 of 39 modules proved equal to their RTL | pnr |
