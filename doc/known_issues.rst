@@ -26,7 +26,15 @@ Not yet built
        as build ``b4``. Its top-level tests and kernels, and the tests of the
        two-block build repeated on it, are listed with their results in
        :doc:`verification`. Synthesis and layout of the four-block core have
-       not been run, so it is not yet shown to meet the clock. The part of
+       not been run, so it is not yet shown to meet the clock, and its
+       netlist has not been run from X. ``make coverage`` and its cover
+       points do not yet take the four-block build, whose lines outside the
+       two-block build are therefore not counted. The random two-block
+       programs are not repeated on the four-block build, because their
+       generator puts the new encodings in as illegal lines and reads
+       CORE_ID, and the random debug test, the error-correction cases and
+       the boot tests run on two blocks only. No test reaches an uncached
+       quarter load into the load register of block pair 1. The part of
        the build that applies to the two-block build is built as well:
        REGSEL holds four file bits, and a REGDATA access with file 8 to 15
        ends with PSLVERR (``make test-sys`` and tb-case-pair_two_block).

@@ -176,7 +176,7 @@ they ran on.
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
 | synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 34 s, on the netlist of the synthesis row below | gate |
-| one-line RTL faults | each caught or waived | 50 of 51 caught, 1 waived with its reason; m57 on the data-memory code and m62 on the BTB survived their draws and are caught since tests were added | mutants |
+| one-line RTL faults | each caught or waived | 49 of 51 caught, 2 waived with their reasons; m57 on the data-memory code, m62 on the BTB and m65 and m67 on the four-block control path survived their draws and are caught since tests were added or named | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
 | DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
