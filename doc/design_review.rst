@@ -571,3 +571,22 @@ rather than by a review, and are kept here with their fixes and tests.
      - minor
      - Loops are set up from the fetch block in F2.
      - tb-case-loop_nest
+   * - G8
+     - A halt in the cycle after an RTI committed, and every step over an
+       RTI, left DLEVEL at the level of the handler that had just returned,
+       because DLEVEL was taken from STATUS before the halting line wrote it.
+     - minor
+     - DLEVEL is taken from STATUS in the cycle after the halt, when every
+       line older than the halt has written it.
+     - tb-random-debug (DLEVEL read after every step, seed 6 with random
+       interrupts)
+   * - G9
+     - The target bits of the DMA slave's address queues were found from
+       the port's inputs in the cycle a burst arrived, so the layout met
+       them by only 63.7 ps of setup and missed hold on them by 121.8 ps.
+     - major
+     - AW, AR and W enter two-entry register slices at the port, whose
+       ready outputs are flip-flops, and the target is found from the
+       sliced address. B and the APB responses leave from flip-flops too.
+     - test-mem-dma; make formal (dma_slave); make pnr (no input port
+       within 250 ps of setup)
