@@ -115,14 +115,14 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone of this revision with an empty home folder it took 15 min 14 s
-on an eight-core machine with 24 GB that ran nothing else. That run passed
-lint and elab on all four builds, 116 of 116 tests, all six proofs and
-their six testbenches, and all 51 mutants (50 caught, 1 waived), and its
-114 coverage runs reached 98.3% of lines and 97.0% of branches with all 20
-cover points hit. An earlier run of the same scripts, beside a layout on
-four threads (load average 20), took 19 min 45 s, and its processes
-together peaked at 12.2 GB of resident memory.
+clean clone of this revision's code with an empty home folder it took
+23 min 6 s on an eight-core machine with 24 GB, beside one single-threaded
+proof run. That run passed lint and elab on all five builds, 200 of 200
+tests, all six proofs and their six testbenches, and all 51 mutants (49
+caught, 2 waived), and its 114 coverage runs reached 97.8% of lines and
+96.4% of branches with all 20 cover points hit. The coverage runs take the
+two-block builds only. The previous revision's run, with 116 tests, took
+15 min 14 s on the same machine with nothing else running.
 
 Outside CI:
 
@@ -187,7 +187,7 @@ they ran on.
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,780 ps | +899.5 ps (+1,716 ps without the code) | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage | 90% | 98.3% of lines, 97.0% of branches, 5 exclusions with reasons; 20 of 20 cover points | coverage |
+| RTL line and branch coverage, two-block builds | 90% | 97.8% of lines, 96.4% of branches, 5 exclusions with reasons; 20 of 20 cover points | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis, RTL before the four-block build | 2,780 ps | met with 29 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,568.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered (worst MAC path -275.2 ps, E3 load path +899.5 ps); 543,257 cells, 53,113 registers | synth |
 | whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place, RTL before the DLEVEL capture and the four-block build | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +114.7 ps at WC and +800.3 ps at BC, hold +32.7 ps at WC and -20.6 ps at BC (missed, see known issues), no input port within 250 ps of setup, worst path into either compute block +182.5 ps at WC; 39 of 39 modules proved equal to their RTL | pnr |
