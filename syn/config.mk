@@ -34,8 +34,10 @@ export CORE_UTILIZATION ?= 45
 SMG_HB_ROWS ?= 256
 SMG_PTCM_ROWS ?= 256
 SMG_ICACHE_SETS ?= 128
+SMG_BLOCKS ?= 2
 ifeq ($(DESIGN_NAME),smg_core)
-  export VERILOG_TOP_PARAMS = HB_ROWS $(SMG_HB_ROWS) PTCM_ROWS $(SMG_PTCM_ROWS) ICACHE_SETS $(SMG_ICACHE_SETS)
+  export VERILOG_TOP_PARAMS = HB_ROWS $(SMG_HB_ROWS) PTCM_ROWS $(SMG_PTCM_ROWS) ICACHE_SETS $(SMG_ICACHE_SETS) \
+    BLOCKS $(SMG_BLOCKS)
   export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macro_place.tcl
   # at 40% and the default density a quarter of the die was over the routing capacity
   export CORE_UTILIZATION = 30
