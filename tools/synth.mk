@@ -25,7 +25,9 @@ SYNTH_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
              $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib \
              $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 
-SYNTH_FLIST ?= rtl/smg_core.f
+# BLOCKS=4 takes the four-block core through synthesis, the layout and the proofs
+BLOCKS ?= 2
+SYNTH_FLIST ?= rtl/smg_core$(if $(filter 4,$(BLOCKS)),_b4).f
 SYNTH_TOP ?= smg_core
 SYNTH_MEM_BITS ?=
 # extra path report: cell or port patterns at either end, either may be empty
@@ -77,7 +79,7 @@ EQ_THREADS ?= 2
 EQ_PARALLEL ?= 3
 
 pnr_blocks = status=0; for block in $(1); do \
-	  FLOW_HOME=$(FLOW_HOME) PNR_CORES=$(PNR_CORES) PNR_REUSE=$(PNR_REUSE) EQ_BUDGET=$(EQ_BUDGET) \
+	  FLOW_HOME=$(FLOW_HOME) SMG_BLOCKS=$(BLOCKS) PNR_CORES=$(PNR_CORES) PNR_REUSE=$(PNR_REUSE) EQ_BUDGET=$(EQ_BUDGET) \
 	    EQ_THREADS=$(EQ_THREADS) EQ_PARALLEL=$(EQ_PARALLEL) bash tools/pnr_block.sh $$block \
 	    $(abspath $(PNR_DIR))/$$block $(abspath syn/config.mk) "$(LAYPNR)" || status=1; \
 	done; exit $$status
