@@ -68,11 +68,14 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.
 set units {
   fetch          {u_fetch.* u_imem.*}
   decode_issue   {u_decode.* u_dispatch.* u_sequencer.*}
-  e1_bypass      {u_cblock_x.e2_* u_cblock_y.e2_* u_cblock_x.u_mac.*e2_* u_cblock_y.u_mac.*e2_* u_agu_j.e2_* u_agu_k.e2_*}
+  e1_bypass      {u_cblock_x.e2_* u_cblock_y.e2_* u_cblock_x.u_mac.*e2_* u_cblock_y.u_mac.*e2_* u_agu_j.e2_* u_agu_k.e2_*
+                  g_pair1.*.u_cblock.e2_* g_pair1.*.u_cblock.u_mac.*e2_*}
   e1_address     {u_agu_j.* u_agu_k.*}
   e1_arbitration {u_dmem.*}
   cblock         {u_cblock_x.u_regfile.* u_cblock_y.u_regfile.* u_cblock_x.u_alu.* u_cblock_y.u_alu.* u_cblock_x.u_shifter.* u_cblock_y.u_shifter.* u_cblock_x.e3_* u_cblock_y.e3_* u_cblock_x.e4_* u_cblock_y.e4_*}
   mac_fma        {u_cblock_x.u_mac.* u_cblock_y.u_mac.*}
+  cblock_zw      {g_pair1.*.u_cblock.u_regfile.* g_pair1.*.u_cblock.u_alu.* g_pair1.*.u_cblock.u_shifter.* g_pair1.*.u_cblock.e3_* g_pair1.*.u_cblock.e4_*}
+  mac_fma_zw     {g_pair1.*.u_cblock.u_mac.*}
   lsu            {u_lsu.*}
   commit         {u_commit.*}
   system         {u_dma.* u_axi.* u_intc.* u_perf.* u_debug.*}
