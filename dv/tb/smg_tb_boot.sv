@@ -4,7 +4,8 @@ module smg_tb_boot
   import smg_tb_boot_pkg::*;
 #(
     parameter bit FPU_EN = 1'b1,
-    parameter bit ICACHE_EN = 1'b1
+    parameter bit ICACHE_EN = 1'b1,
+    parameter int unsigned BLOCKS = 2
 );
 
   localparam realtime Period = 2.778ns;
@@ -41,7 +42,8 @@ module smg_tb_boot
   always #(Period / 2) clk = ~clk;
   always @(negedge clk) cycle++;
 
-  // a netlist is built for one configuration and takes no parameters
+  // a netlist is built for one configuration and takes no parameters, so BLOCKS must be set on the
+  // testbench to match it
 `ifdef SMG_GATE
   smg_core u_core (
       .clk_i      (clk),
@@ -63,7 +65,8 @@ module smg_tb_boot
 `else
   smg_core #(
       .FPU_EN   (FPU_EN),
-      .ICACHE_EN(ICACHE_EN)
+      .ICACHE_EN(ICACHE_EN),
+      .BLOCKS   (BLOCKS)
   ) u_core (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -213,9 +216,13 @@ module smg_tb_boot
 
   beat_t beat_q[$];
   word_t poll_value = '0;
+  int words_read = 0;
   int compared = 0;
   int written_compared = 0;
   int data_mismatches = 0;
+
+  // words the program derived from the core's counters, which the model cannot know
+  word_t counter_words[word_t];
 
   function automatic void take_beat(axi_r_t r);
     beat_t beat;
@@ -231,8 +238,13 @@ module smg_tb_boot
       word_t want;
       word_t seen;
       a = beat.addr + 4 * i;
-      want = smg_boot_final_word(a);
       seen = r.data[32*i+:32];
+      words_read++;
+      if (smg_boot_counter_word(a) != 0) begin
+        counter_words[a] = seen;
+        continue;
+      end
+      want = smg_boot_final_word(a);
       compared++;
       if (smg_boot_written(a) != 0) written_compared++;
       if (seen !== want) begin
@@ -371,8 +383,8 @@ module smg_tb_boot
       rows += BURST_ROWS;
     end
     dma_wait_idle();
-    check(compared == VEC_WORDS * rows, $sformatf(
-          "%0d of %0d words read back with an OKAY response", compared, VEC_WORDS * rows));
+    check(words_read == VEC_WORDS * rows, $sformatf(
+          "%0d of %0d words read back with an OKAY response", words_read, VEC_WORDS * rows));
     check(beat_q.size() == 0, $sformatf("every DMA read beat arrived (%0d missing)", beat_q.size()
           ));
     check(data_mismatches == 0, $sformatf(
@@ -382,14 +394,24 @@ module smg_tb_boot
   task automatic read_back_registers();
     int checked;
     int bad;
+    int counters;
+    int files;
     checked = 0;
     bad = 0;
-    for (int file = 0; file < REG_FILES; file++) begin
+    counters = 0;
+    files = BLOCKS == 4 ? REG_FILES : REG_FILES_TWO_BLOCKS;
+    for (int file = 0; file < files; file++) begin
       for (int index = 0; index < REG_COUNT[file]; index++) begin
         int unsigned want;
         word_t seen;
-        if (smg_boot_reg(file, index, want) == 0) continue;
+        int kind;
+        kind = smg_boot_reg(file, index, want);
+        if (kind == 0) continue;
         u_apb.reg_read(file, index, seen);
+        if (kind == 2) begin
+          counters++;
+          continue;
+        end
         checked++;
         if (seen !== want) begin
           bad++;
@@ -407,6 +429,12 @@ module smg_tb_boot
     end
     $display("%s: %0d registers compared through the debug port, %0d differ", test_name, checked,
              bad);
+    if (counters != 0)
+      $display(
+          "%s: %0d registers hold counter values and were read but not compared",
+          test_name,
+          counters
+      );
     check(checked > 0, "registers were compared");
   endtask
 
@@ -434,9 +462,53 @@ module smg_tb_boot
              smg_boot_ext_count(), bad);
   endtask
 
+  // the counters a four-block kernel read around each pass, as the core left them in its info block
+  task automatic report_kernel();
+    word_t info;
+    word_t useful;
+    word_t peak;
+    int passes;
+    info = smg_boot_info_addr();
+    if (info == 0) return;
+    useful = smg_boot_final_word(info + 4 * INFO_USEFUL);
+    peak   = smg_boot_final_word(info + 4 * INFO_PEAK);
+    passes = int'(smg_boot_final_word(info + 4 * INFO_PASSES));
+    for (int pass = 0; pass < passes; pass++) begin
+      word_t at;
+      word_t cycles;
+      word_t lines;
+      word_t ops;
+      real   rate;
+      bit    known;
+      at = info + 4 * (INFO_PASS0 + INFO_PASS_WORDS * pass);
+      known = 1'b1;
+      for (int k = 0; k < 3; k++) known &= counter_words.exists(at + 4 * k) != 0;
+      if (!known) begin
+        note_fail($sformatf("the counters of pass %0d at %08h were not read back", pass, at));
+        continue;
+      end
+      cycles = counter_words[at];
+      lines = counter_words[at+4];
+      ops = counter_words[at+8];
+      rate = cycles == 0 ? 0.0 : real'(ops) / (real'(peak) * real'(cycles));
+      check(cycles > 0 && cycles < 32'd1_000_000, $sformatf("CYCLE_LO advanced by %0d", cycles));
+      check(ops >= useful, $sformatf(
+            "the core counted %0d lane operations, the kernel needs %0d", ops, useful));
+      $display(
+          "%s: pass %0d, %0d cycles, %0d lines, %0d lane operations counted (%0d needed), %0.2f%% of %0d a cycle",
+          test_name, pass, cycles, lines, ops, useful, 100.0 * rate, peak);
+    end
+  endtask
+
   task automatic finish();
     $display("%s: %0d words of data memory compared (%0d written by the program), %0d differ",
              test_name, compared, written_compared, data_mismatches);
+    if (counter_words.size() != 0)
+      $display(
+          "%s: %0d words of data memory hold counter values and were read but not compared",
+          test_name,
+          counter_words.size()
+      );
     $display("%s: %0d lockstep records (%0d lines, %0d exceptions, %0d halts)", test_name, records,
              commits, exceptions, halts);
     if (failed == 0) $display("%s PASS", test_name);
@@ -526,6 +598,7 @@ module smg_tb_boot
     read_back_registers();
     read_back_external();
     $display("%s: results read back in %0d cycles", test_name, cycle - start);
+    report_kernel();
   endtask
 
   initial begin
@@ -534,9 +607,9 @@ module smg_tb_boot
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("dmem_load=%s", dmem_load));
-    $display("%s: seed %0d, FPU_EN %0d, ICACHE_EN %0d, data-memory load %s", test_name, seed,
-             FPU_EN, ICACHE_EN, dmem_load);
-    rc = smg_boot_build(test_name, seed, int'(FPU_EN), int'(ICACHE_EN));
+    $display("%s: seed %0d, FPU_EN %0d, ICACHE_EN %0d, BLOCKS %0d, data-memory load %s", test_name,
+             seed, FPU_EN, ICACHE_EN, BLOCKS, dmem_load);
+    rc = smg_boot_build(test_name, seed, int'(FPU_EN), int'(ICACHE_EN), int'(BLOCKS));
     check(rc == 0, $sformatf("the model runs program %s to its end line", test_name));
     if (rc != 0) finish();
     check(smg_boot_passed() != 0, "the model ends with the pass word");
@@ -544,6 +617,7 @@ module smg_tb_boot
              smg_boot_lines());
 
     // the external memory model and the lockstep monitor take their image from the same program
+    smg_dpi_blocks(int'(BLOCKS));
     rc = smg_dpi_init(test_name, seed, int'(FPU_EN), int'(ICACHE_EN));
     check(rc == 0, "the lockstep model builds the same program");
     run_clear();

@@ -112,18 +112,23 @@ tb-verilator:
 # front-door boot: program and data in through the DMA slave, results out through DMA and the debug port
 BOOT_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/smg_tb_boot_pkg.sv $(TB_DIR)/smg_tb_boot.sv
-BOOT_C := $(MODEL_DPI_SRC) $(TB_DIR)/smg_tb_boot.c
+BOOT_C := $(MODEL_DPI_SRC) dv/model/kernels/b4_common.c dv/model/kernels/fir_q15_b4.c $(TB_DIR)/smg_tb_boot.c
 TB_BOOT := tb-boot-full tb-boot-min
 
 # $(call boot_run,BUILD,PROGRAM,SEED)
 boot_run = $(call sim_run_rand,-Irtl -Idv/model -F $(call tb_flist,$(1)) $(BOOT_SV) $(BOOT_C) +test=$(2) +seed=$(3),smg_tb_boot,$(3))
 
-TESTS += $(TB_BOOT) tb-boot-x tb-boot-macros
-.PHONY: $(TB_BOOT) tb-boot-x tb-boot-macros
+TESTS += $(TB_BOOT) tb-boot-b4 tb-boot-x tb-boot-macros
+.PHONY: $(TB_BOOT) tb-boot-b4 tb-boot-x tb-boot-macros
 
 $(TB_BOOT): tb-boot-%:
 	$(call boot_run,$*,fir_q15,1)
 	$(call boot_run,$*,random,1)
+
+# the four-block build boots its 16-bit FIR and a random program that uses all four blocks
+tb-boot-b4:
+	$(call boot_run,b4,case_fir_q15_b4,1)
+	$(call boot_run,b4,random,1)
 
 # The boot on the ASAP7 macro models of the gate runs in place of the behavioural RAMs. Only the
 # boot testbench loads through the ports, so only it runs this way. The random program calls code
