@@ -381,7 +381,10 @@ fails the build, so that the list is kept to the tests that fail.
        back through DMA, and every register the program wrote and every
        system register that is not volatile read through the debug port,
        against the reference model run alone to the program's end line;
-       the lockstep monitor runs alongside
+       the lockstep monitor runs alongside. The model is run a second time
+       with other values for every counter read, and the words and registers
+       that then end differently hold values derived from the core's
+       counters, so they are read and reported but not compared
    * - tb-boot-x
      - the FIR boot of tb-boot-full with every flip-flop without a reset
        starting at X
@@ -591,6 +594,14 @@ waits.
        program around the kernel, and for tb-fir-dma-b4 the kernel run
        again with DMA writing 32 bytes a cycle into bank 3
      - pass, figures below
+   * - tb-boot-b4
+     - the boot of tb-boot-full on the four-block build with the four-block
+       16-bit FIR and a random program of 2,000 lines that uses all four
+       blocks, and Z, W, ZA and WA read back through the debug port; the
+       FIR's cycles, lines and MAC_OPS, which the program read around the
+       kernel, are read back and printed
+     - passes: the FIR in 1,650 cycles (96.97% of 32 MACs a cycle), 337
+       registers and 530 written words equal to the model
    * - tb-b4-same-TEST, all of them by tb-b4-compat
      - row B3: each kernel and directed test of the two-block build whose
        program is legal in both builds (the FIR kernels with and without
@@ -676,13 +687,14 @@ starts at X. The boot testbench runs the 16-bit FIR of tb-boot-full,
 loading only the data-memory rows that the program uses. It asserts that the
 AXI handshakes, PREADY, ``halted_o`` and ``idle_o``, and every other bit of
 every output port, are known at every clock edge once both resets are
-released. The netlist's outputs reach
-the testbench 0.2 ns late, because without delays they change in the same
-time step as the clock edge. ``make gate-rand`` runs the same test from a
-random start state instead of X, and does not replace it. The runs below
-were made before the BTB and the cache tags moved into the register-file
-macros, and a netlist of this revision also needs models of those two
-macros, which ``dv/gate`` does not hold.
+released. With BLOCKS=4, ``make gate`` takes the four-block netlist and
+runs the four-block 16-bit FIR of tb-boot-b4 with the same checks. The
+netlist's outputs reach the testbench 0.2 ns late, because without delays
+they change in the same time step as the clock edge. ``make gate-rand``
+runs the same test from a random start state instead of X, and does not
+replace it. The two-block runs below were made before the BTB and the cache
+tags moved into the register-file macros, whose models are in ``dv/gate``,
+and have not been repeated on a netlist of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -696,6 +708,12 @@ macros, which ``dv/gate`` does not hold.
        the pass word 3,322 cycles after RESUME, 1,536 data words (521
        written by the program) and 134 registers equal to the model
      - 24 s, compile included
+   * - synthesized four-block core (``make gate BLOCKS=4``), 873,893 cells
+     - passes: every control output known from the release of reset on,
+       the pass word 1,762 cycles after RESUME, the kernel in 1,650 cycles
+       as on the RTL, 1,789 data words (530 written by the program) and 337
+       registers equal to the model
+     - 59 s, compile included
    * - synthesized, from a random start state (``make gate-rand``), on an
        earlier netlist of 603,765 cells
      - passes: the pass word 3,322 cycles after RESUME, 1,536 data words
