@@ -353,13 +353,19 @@ fails the build, so that the list is kept to the tests that fail.
    * - tb-random-debug
      - a random program in lockstep under 16 rounds of debug: halts,
        breakpoints on recently run lines, ranged watchpoints around recent
-       accesses in halt or fault mode, steps, register and memory reads and
-       writes, and resumes, every APB read checked against the model; a
-       WATCH fault is caught by a breakpoint on the exception vector, or by a
-       step that entered the handler, and the line retried. DLEVEL is read
-       after every halt, steps included. Seeds 5 and 7 on the full build,
-       seeds 11 and 6 on the full build with random interrupts (seed 6 steps
-       over an RTI), seed 6 on the build without FP and cache
+       accesses in halt or fault mode, steps, register reads and writes in
+       every file of the build (accumulator halves and system registers
+       included), memory reads and writes, and resumes, every APB read
+       checked against the model; a WATCH fault is caught by a breakpoint on
+       the exception vector, or by a step that entered the handler, and the
+       line retried. DLEVEL is read after every halt, steps included. In
+       about one round in three a REGDATA read and write of a file the build
+       lacks (8 to 15 on two blocks, 12 to 15 on four) must end with
+       PSLVERR, REGSEL must read back the file and index written, and the
+       registers that the file number reaches with bit 3 or bit 2 ignored
+       must read back unchanged. Seeds 5 and 7 on the full build, seeds 11
+       and 6 on the full build with random interrupts (seed 6 steps over an
+       RTI), seed 6 on the build without FP and cache
    * - tb-reduced-depth
      - the core built at the layout's memory depths (256 rows per data
        memory half-bank, 256 program TCM rows, 128 cache sets) with a
@@ -520,6 +526,13 @@ waits.
        model
      - passes: 20,421 lines, 234 exceptions and 33 interrupts over the three
        programs
+   * - tb-random-debug-b4
+     - the test of tb-random-debug on the four-block build, with the random
+       programs of tb-random-b4; its register reads and writes also choose
+       Z, W, ZA and WA, and the test fails unless at least one of them was
+       reached. Seeds 5 and 13, and seeds 11 and 14 with random interrupts
+     - passes: 39 to 49 accesses to Z, W, ZA and WA and 1 to 7 refused
+       files per run
    * - tb-case-pair_blocks
      - ALU, shifter, MAC, FP and class-HFP operations with each pair field
        and block field; MOVXY and MOVP with each field, and the exchanges

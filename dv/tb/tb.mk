@@ -180,6 +180,15 @@ tb-random-b4:
 	$(call tb_run,b4,random_irq,2)
 	$(call tb_run,b4,random_long,3)
 
+# the random debug test on four blocks, where the debugger also reaches Z, W, ZA and WA
+TESTS += tb-random-debug-b4
+.PHONY: tb-random-debug-b4
+tb-random-debug-b4:
+	$(call tb_run,b4,random_debug,5)
+	$(call tb_run,b4,random_debug,13)
+	$(call tb_run,b4,random_debug_irq,11)
+	$(call tb_run,b4,random_debug_irq,14)
+
 $(addprefix tb-case-,$(B4_CASES)): tb-case-%:
 	$(call tb_run,b4,case_$*,1)
 

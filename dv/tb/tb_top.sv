@@ -1156,6 +1156,8 @@ module tb_top
   localparam int DebugRounds = 16;
 
   word_t recent_pcs[$];
+  int pair1_accesses = 0;
+  int refused_files = 0;
 
   function automatic word_t pick_recent_pc();
     if (recent_pcs.size() == 0) return boot_addr;
@@ -1184,21 +1186,42 @@ module tb_top
     ok = ok && halted;
   endtask
 
+  // REGSEL files beyond the two-block build's
+  localparam int DregZ = 8;
+  localparam int DregW = 9;
+  localparam int DregZa = 10;
+  localparam int DregWa = 11;
+
+  // the register files of this build, with or without the system registers
+  function automatic int pick_file(bit with_sys);
+    int files[$];
+    files = '{DREG_X, DREG_Y, DREG_J, DREG_K, DREG_BL, DREG_XA, DREG_YA};
+    if (BLOCKS == 4) begin
+      files.push_back(DregZ);
+      files.push_back(DregW);
+      files.push_back(DregZa);
+      files.push_back(DregWa);
+    end
+    if (with_sys) files.push_back(DREG_SYS);
+    return files[$urandom_range(files.size()-1)];
+  endfunction
+
+  function automatic int pick_index(int file);
+    case (file)
+      DREG_X, DREG_Y, DregZ, DregW: return $urandom_range(63);
+      DREG_XA, DREG_YA, DregZa, DregWa: return $urandom_range(15);
+      DREG_SYS: return $urandom_range(1) ? $urandom_range(8'h25) : 8'h40 + $urandom_range(10);
+      default: return $urandom_range(31);
+    endcase
+  endfunction
+
   task automatic debug_registers();
-    int files[7];
-    files = '{DREG_X, DREG_Y, DREG_J, DREG_K, DREG_BL, DREG_XA, DREG_SYS};
     for (int i = 0; i < 6; i++) begin
       int file;
-      int index;
       word_t value;
-      file = files[$urandom_range(6)];
-      case (file)
-        DREG_X, DREG_Y: index = $urandom_range(63);
-        DREG_XA: index = $urandom_range(15);
-        DREG_SYS: index = $urandom_range(1) ? $urandom_range(8'h25) : 8'h40 + $urandom_range(10);
-        default: index = $urandom_range(31);
-      endcase
-      u_apb.reg_read(file, index, value);
+      file = pick_file(1'b1);
+      if (file >= DregZ) pair1_accesses++;
+      u_apb.reg_read(file, pick_index(file), value);
     end
 
     // a write is read back, then the original value goes back so the program keeps its path
@@ -1207,9 +1230,9 @@ module tb_top
       int index;
       word_t original;
       word_t value;
-      file = files[$urandom_range(5)];
-      index = file inside {DREG_X, DREG_Y} ? $urandom_range(63) :
-          file == DREG_XA ? $urandom_range(15) : $urandom_range(31);
+      file  = pick_file(1'b0);
+      index = pick_index(file);
+      if (file >= DregZ) pair1_accesses++;
       u_apb.reg_read(file, index, original);
       u_apb.reg_write(file, index, $urandom());
       u_apb.reg_read(file, index, value);
@@ -1223,6 +1246,48 @@ module tb_top
       u_apb.reg_read(DREG_SYS, 8'h09, value);
       u_apb.reg_write(DREG_SYS, 8'h09, original);
     end
+  endtask
+
+  // A file the build lacks (8 to 15 on two blocks, 12 to 15 on four) ends REGDATA with PSLVERR.
+  // The registers that the file number would reach with bit 3 or bit 2 ignored are read before
+  // and after, and must not change.
+  task automatic debug_refused_file();
+    int file;
+    int index;
+    int aliases[$];
+    word_t previous[$];
+    word_t value;
+    file = BLOCKS == 4 ? 12 + $urandom_range(3) : 8 + $urandom_range(7);
+    aliases.push_back(file - 8);
+    if (BLOCKS == 4) aliases.push_back(file - 4);
+    case (file - 8)
+      DREG_SYS: index = 8'h09;
+      DREG_XA, DREG_YA: index = $urandom_range(15);
+      DREG_X, DREG_Y: index = $urandom_range(63);
+      default: index = $urandom_range(31);
+    endcase
+    foreach (aliases[a]) begin
+      u_apb.reg_read(aliases[a], index, value);
+      previous.push_back(value);
+    end
+    u_apb.write(DBG_REGSEL, word_t'(file) | (word_t'(index) << 8));
+    u_apb.read(DBG_REGDATA, value, 1'b1);
+    u_apb.write(DBG_REGDATA, ~previous[0], 1'b1);
+    u_apb.read(DBG_REGSEL, value);
+    check(value[3:0] == 4'(file) && value[15:8] == 8'(index), $sformatf(
+          "REGSEL reads %08h after file %0d index %0d was written", value, file, index));
+    foreach (aliases[a]) begin
+      u_apb.reg_read(aliases[a], index, value);
+      check(value == previous[a], $sformatf(
+            "file %0d register %0d reads %08h after a refused write to file %0d, %08h before",
+            aliases[a],
+            index,
+            value,
+            file,
+            previous[a]
+            ));
+    end
+    refused_files++;
   endtask
 
   task automatic debug_memory(word_t tcm_free);
@@ -1365,6 +1430,7 @@ module tb_top
       undo_watch_fault(undone);
       if (undone) undo_count++;
       debug_registers();
+      if ($urandom_range(2) == 0) debug_refused_file();
       debug_memory(tcm_free);
       debug_arm(fault_armed);
       debug_port_rules();
@@ -1399,8 +1465,12 @@ module tb_top
         "%s: halts by request %0d, step %0d, breakpoint %0d, watchpoint %0d; %0d steps, %0d watchpoint faults undone, %0d APB transfers checked by the model",
         test_name, halted_by[HALT_REQ], halted_by[HALT_STEP], halted_by[HALT_BREAK],
         halted_by[HALT_WATCH], steps, undo_count, u_apb.model_checked);
+    $display("%s: %0d accesses to Z, W, ZA and WA, %0d refused files tried", test_name,
+             pair1_accesses, refused_files);
     check(halted_by[HALT_BREAK] + halted_by[HALT_WATCH] > 0,
           "a breakpoint or watchpoint stopped the core at least once");
+    check(refused_files > 0, "a REGDATA access to a missing file was tried");
+    if (BLOCKS == 4) check(pair1_accesses > 0, "the debugger reached Z, W, ZA or WA");
   endtask
 
   // directed cases
