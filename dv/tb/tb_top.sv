@@ -435,12 +435,19 @@ module tb_top
           "%0d AXI master writes belong to no committed store", bus_writes.size()));
   endtask
 
+  // Triples run from RESULT_BASE + 4 up to the case words at 0x0C00 that the pair cases and the
+  // four-block kernels keep, so 234 fit. A count past that fails, because the results would
+  // have overwritten those words.
+  localparam word_t ResultEnd = 32'h0000_0C00;
+  localparam int ResultsMax = int'((ResultEnd - RESULT_BASE - 4) / 12);
+
   // directed programs leave checks as triples: kind (1 equal, 2 at most), expected or limit, measured
   task automatic check_results();
     int n;
     n = int'(dmem_expected_word(RESULT_BASE));
-    check(n > 0 && n < 200, $sformatf("directed program left %0d results", n));
-    for (int i = 0; i < n && i < 200; i++) begin
+    check(n > 0 && n <= ResultsMax, $sformatf(
+          "directed program left %0d results, the area holds 1 to %0d", n, ResultsMax));
+    for (int i = 0; i < n && i < ResultsMax; i++) begin
       word_t kind;
       word_t want;
       word_t seen;
