@@ -600,6 +600,23 @@ waits.
        swept over a loop of lines that hold PAIR, MOVP and MACs on all four
        blocks
      - passes
+   * - tb-case-pair_uncached
+     - four passes of 13 uncached loads from the external data window into
+       Z and W: quarter loads of 4 and 8 words from either port, each in a
+       line of its own, beside a quarter load from the data memory on the
+       other port, or followed in the next line by one into other registers
+       or into the same registers (and the reverse order); loads on routes
+       0 to 3 under PAIR into pair 1 beside a data-memory load into pair 0,
+       and the other way round. The destinations are given a new value
+       before each load, each result is read on its blocks in the next
+       line, and the results are stored. The AXI memory answers at full
+       speed, then with 30% ready and up to 6 cycles of latency, then with
+       10 to 60 cycles of latency. In the last pass the read of each of the
+       first 6 loads is held while an interrupt arrives: nothing may commit
+       while it is held, and the load's line must commit before the
+       interrupt is entered. The AXI master must make exactly one read per
+       uncached load
+     - passes
    * - tb-fir-q15-b4, tb-matmul-fp32-b4, tb-fir-fp32-b4, tb-fir-dma-b4
      - the four-block kernels below in lockstep, outputs checked against
        NumPy by ``dv/model/tests/check_b4.py`` within the bounds of Kernel

@@ -278,6 +278,108 @@ module smg_tb_cases_b4
     tb_top.u_apb.resume();
   endtask
 
+  // Uncached loads into pair 1: the first three passes run with the AXI memory at full speed, with
+  // backpressure and latency, and slow. In the last pass each of the first loads is held on the
+  // bus while an interrupt arrives. The load's line is the oldest once its read is out, so nothing
+  // commits while it is held, and it commits before the interrupt is entered.
+  localparam word_t CaseUncLoads = 32'h0000_0C0C;
+  localparam int UncPasses = 4;
+  localparam int UncIrqSource = 5;
+  localparam int UncIrqLoads = 6;
+  localparam int UncHoldCycles = 24;
+
+  task automatic hold_uncached_read(int load, output bit ok);
+    longint reads;
+    longint taken;
+    longint records_held;
+    longint commits_held;
+    int waited;
+    reads = tb_top.u_axi_mem.data_reads;
+    tb_top.u_axi_mem.hold = 1'b1;
+    waited = 0;
+    while (tb_top.u_axi_mem.data_reads == reads && !stop_request && waited < CaseCycles) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    ok = tb_top.u_axi_mem.data_reads != reads;
+    if (!ok) return;
+
+    // the read is out: raise the interrupt and keep the response back
+    @(posedge clk_i);
+    taken = interrupts;
+    records_held = records;
+    commits_held = commits;
+    tb_top.u_irq.pulse(UncIrqSource, 3);
+    repeat (UncHoldCycles) @(posedge clk_i);
+    check(tb_top.u_axi_mem.outstanding_rd[1] == 1 && records == records_held, $sformatf(
+          "uncached load %0d held on the bus: %0d records while held, %0d reads outstanding",
+          load,
+          records - records_held,
+          tb_top.u_axi_mem.outstanding_rd[1]
+          ));
+    tb_top.u_axi_mem.hold = 1'b0;
+    waited = 0;
+    while (interrupts == taken && !stop_request && waited < 2000) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    check(interrupts > taken && commits > commits_held, $sformatf(
+          "uncached load %0d: the interrupt is entered after the load's line commits (%0d interrupts, %0d lines)",
+          load,
+          interrupts - taken,
+          commits - commits_held
+          ));
+  endtask
+
+  task automatic case_uncached();
+    bit ok;
+    int ready[3] = '{100, 30, 60};
+    int latency[3] = '{0, 6, 0};
+    longint reads_at[UncPasses+1];
+    longint cycle_at[UncPasses+1];
+    int held;
+    for (int pass = 0; pass < UncPasses; pass++) begin
+      wait_mark(word_t'(pass + 1), ok);
+      if (!ok) return;
+      reads_at[pass] = tb_top.u_axi_mem.data_reads;
+      cycle_at[pass] = cycle;
+      if (pass < 3) begin
+        tb_top.u_axi_mem.ready_pct = ready[pass];
+        tb_top.u_axi_mem.latency_max = latency[pass];
+        tb_top.u_axi_mem.slow = pass == 2;
+      end
+    end
+    tb_top.u_axi_mem.slow = 1'b0;
+    tb_top.u_axi_mem.ready_pct = 70;
+    tb_top.u_axi_mem.latency_max = 3;
+
+    held = 0;
+    for (int load = 0; load < UncIrqLoads && !stop_request; load++) begin
+      hold_uncached_read(load, ok);
+      if (!ok) break;
+      held++;
+    end
+    tb_top.u_axi_mem.hold = 1'b0;
+    check(held == UncIrqLoads, $sformatf(
+          "%0d of %0d uncached loads were held with an interrupt pending", held, UncIrqLoads));
+
+    wait_mark(word_t'(UncPasses + 1), ok);
+    if (!ok) return;
+    reads_at[UncPasses] = tb_top.u_axi_mem.data_reads;
+    cycle_at[UncPasses] = cycle;
+    for (int pass = 0; pass < UncPasses; pass++) begin
+      $display("%s: pass %0d, %0d uncached reads in %0d cycles", test_name, pass,
+               reads_at[pass+1] - reads_at[pass], cycle_at[pass+1] - cycle_at[pass]);
+    end
+    check(reads_at[UncPasses] == longint'(dmem_expected_word(CaseUncLoads)), $sformatf(
+          "%0d uncached reads on the AXI master, the program commits %0d uncached loads",
+          reads_at[UncPasses],
+          dmem_expected_word(
+              CaseUncLoads
+          )
+          ));
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "";
@@ -286,6 +388,7 @@ module smg_tb_cases_b4
       run_kernel();
       "case_pair_two_block": case_two_block();
       "case_pair_debug": case_debug();
+      "case_pair_uncached": case_uncached();
       default: ;
     endcase
   end

@@ -167,7 +167,7 @@ B4_KERNEL_C := dv/model/kernels/b4_common.c dv/model/kernels/fir_q15_b4.c dv/mod
   dv/model/kernels/matmul_fp32_b4.c
 TB_C += dv/tests/cases/smg_cases_b4.c $(B4_KERNEL_C)
 
-B4_CASES := pair_blocks pair_illegal pair_scoreboard pair_debug pair_irq
+B4_CASES := pair_blocks pair_illegal pair_scoreboard pair_debug pair_irq pair_uncached
 B4_KERNELS := tb-fir-q15-b4 tb-matmul-fp32-b4 tb-fir-fp32-b4 tb-fir-dma-b4
 
 TESTS += tb-random-b4 $(addprefix tb-case-,$(B4_CASES)) tb-case-pair_two_block tb-case-pair_compat \

@@ -784,6 +784,7 @@ static const case_entry_t cases[] = {
   {"case_pair_compat", case_pair_compat},
   {"case_pair_debug", case_pair_debug},
   {"case_pair_irq", case_pair_irq},
+  {"case_pair_uncached", case_pair_uncached},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */

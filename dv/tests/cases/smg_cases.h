@@ -94,6 +94,7 @@ void case_pair_scoreboard(case_t *c);
 void case_pair_compat(case_t *c);
 void case_pair_debug(case_t *c);
 void case_pair_irq(case_t *c);
+void case_pair_uncached(case_t *c);
 int smg_b4_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
 
 /* checks of the half-precision cases, read by the testbench over DPI */

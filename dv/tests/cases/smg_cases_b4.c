@@ -577,6 +577,130 @@ void case_pair_irq(case_t *c) {
   smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 5, R_RES_PTR, SMG_AM_OFF, 0));
 }
 
+/* uncached loads into pair 1: J and K pointers into external memory and into the data memory, the
+   area the consumers' results are stored to, and the count of uncached loads for the testbench */
+#define UNC_EXT_PTR 5
+#define UNC_DATA_PTR 6
+#define UNC_OUT_PTR 7
+#define UNC_DATA 0x00002A00u
+#define UNC_OUT 0x00002E00u
+#define UNC_PASSES 4
+#define CASE_UNC_LOADS 0x00000C0Cu
+
+/* one access of 1 to 8 words, the pointer moving on by 32 bytes so that no access crosses a
+   32-byte boundary */
+static uint32_t unc_ext(int unit, int words, int route, int reg) {
+  return smg_e_ld(unit, words, route, reg, UNC_EXT_PTR, SMG_AM_POST, 16);
+}
+
+static uint32_t unc_dm(int unit, int words, int route, int reg) {
+  return smg_e_ld(unit, words, route, reg, UNC_DATA_PTR, SMG_AM_POST, 16);
+}
+
+static uint32_t unc_use(int blk, int rd, int rs1, int rs2) { return smg_e_alu(blk, SMG_ADD_W, rd, rs1, rs2, SMG_SZ_1); }
+
+/* a new value in four registers of every block before a load, so that a consumer that reads
+   early sees a value the model does not */
+static void unc_preset(smg_prog_t *p, int reg, uint32_t *preset) {
+  pline1(p, smg_e_movi(SMG_BLK_XY, reg, (int)(*preset)++, SMG_SZ_4), SMG_PF_BOTH);
+}
+
+/* one pass; returns the uncached loads it holds */
+static int unc_pass(case_t *c, uint32_t *preset) {
+  smg_prog_t *p = c->p;
+  int loads = 0;
+
+  // quarter loads of 4 words from port 0 and 8 from port 1, read on Z and W in the next line
+  unc_preset(p, 36, preset);
+  pline1(p, unc_ext(SMG_J, 4, SMG_RT_QUARTER, 36), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_ZW, 60, 36, 3), SMG_PF_ZW);
+  smg_line1(p, unc_use(SMG_BLK_XY, 60, 36, 3));
+  unc_preset(p, 40, preset);
+  pline1(p, unc_ext(SMG_K, 8, SMG_RT_QUARTER, 40), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_W, 61, 41, 40), SMG_PF_ZW);
+  pline1(p, unc_use(SMG_BLK_Z, 62, 40, 41), SMG_PF_ZW);
+  smg_line1(p, unc_use(SMG_BLK_XY, 63, 41, 40));
+  loads += 2;
+
+  // an uncached and a data-memory quarter load in one line, each port taking each role
+  unc_preset(p, 44, preset);
+  pline2(p, unc_ext(SMG_J, 4, SMG_RT_QUARTER, 44), SMG_PF_BOTH, unc_dm(SMG_K, 8, SMG_RT_QUARTER, 46), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_XY, 60, 44, 47), SMG_PF_BOTH);
+  unc_preset(p, 48, preset);
+  pline2(p, unc_dm(SMG_J, 4, SMG_RT_QUARTER, 48), SMG_PF_BOTH, unc_ext(SMG_K, 8, SMG_RT_QUARTER, 50), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_ZW, 61, 51, 48), SMG_PF_ZW);
+  smg_line1(p, unc_use(SMG_BLK_XY, 61, 50, 48));
+  loads += 2;
+
+  // a data-memory quarter load in the line after an uncached one, into other registers, then
+  // into the same ones either way round
+  unc_preset(p, 52, preset);
+  pline1(p, unc_ext(SMG_J, 8, SMG_RT_QUARTER, 52), SMG_PF_BOTH);
+  pline1(p, unc_dm(SMG_K, 4, SMG_RT_QUARTER, 54), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_XY, 62, 52, 54), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_ZW, 63, 53, 3), SMG_PF_ZW);
+  unc_preset(p, 56, preset);
+  pline1(p, unc_ext(SMG_K, 4, SMG_RT_QUARTER, 56), SMG_PF_BOTH);
+  pline1(p, unc_dm(SMG_J, 4, SMG_RT_QUARTER, 56), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_XY, 62, 56, 3), SMG_PF_BOTH);
+  pline1(p, unc_dm(SMG_J, 8, SMG_RT_QUARTER, 56), SMG_PF_BOTH);
+  pline1(p, unc_ext(SMG_K, 4, SMG_RT_QUARTER, 56), SMG_PF_BOTH);
+  pline1(p, unc_use(SMG_BLK_XY, 63, 56, 57), SMG_PF_BOTH);
+  loads += 3;
+
+  // plain uncached loads into Z and W under the prefix, beside a data-memory load into the other
+  // pair, and the other way round
+  unc_preset(p, 24, preset);
+  unc_preset(p, 28, preset);
+  pline2(p, unc_ext(SMG_J, 2, SMG_RT_X, 24), SMG_PF_ZW, unc_dm(SMG_K, 2, SMG_RT_X, 24), SMG_PF_XY);
+  pline1(p, unc_use(SMG_BLK_X, 60, 24, 25), SMG_PF_BOTH);
+  pline2(p, unc_ext(SMG_K, 4, SMG_RT_Y, 28), SMG_PF_ZW, unc_dm(SMG_J, 4, SMG_RT_Y, 28), SMG_PF_XY);
+  pline1(p, unc_use(SMG_BLK_Y, 61, 28, 31), SMG_PF_BOTH);
+  unc_preset(p, 32, preset);
+  unc_preset(p, 12, preset);
+  pline2(p, unc_ext(SMG_J, 8, SMG_RT_SPLIT, 32), SMG_PF_ZW, unc_dm(SMG_K, 4, SMG_RT_BCAST, 32), SMG_PF_XY);
+  pline1(p, unc_use(SMG_BLK_XY, 62, 32, 35), SMG_PF_BOTH);
+  pline2(p, unc_ext(SMG_K, 4, SMG_RT_BCAST, 12), SMG_PF_ZW, unc_dm(SMG_J, 4, SMG_RT_SPLIT, 12), SMG_PF_XY);
+  pline1(p, unc_use(SMG_BLK_XY, 63, 15, 12), SMG_PF_ZW);
+  unc_preset(p, 16, preset);
+  unc_preset(p, 20, preset);
+  pline2(p, unc_ext(SMG_J, 1, SMG_RT_X, 16), SMG_PF_BOTH, unc_dm(SMG_K, 1, SMG_RT_Y, 16), SMG_PF_ZW);
+  pline1(p, unc_use(SMG_BLK_XY, 60, 16, 3), SMG_PF_BOTH);
+  pline2(p, unc_ext(SMG_K, 4, SMG_RT_SPLIT, 20), SMG_PF_XY, unc_dm(SMG_J, 4, SMG_RT_SPLIT, 20), SMG_PF_ZW);
+  pline1(p, unc_use(SMG_BLK_XY, 61, 20, 21), SMG_PF_BOTH);
+  loads += 6;
+
+  // the consumers' results of all four blocks
+  pline1(p, smg_e_st(SMG_J, 8, SMG_RT_SPLIT, 60, UNC_OUT_PTR, SMG_AM_POST, 16), SMG_PF_ZW);
+  smg_line1(p, smg_e_st(SMG_K, 8, SMG_RT_SPLIT, 60, UNC_OUT_PTR, SMG_AM_POST, 16));
+  return loads;
+}
+
+/* uncached loads into Z and W, plain and on the quarter route, beside data-memory loads and
+   followed by their consumers, in passes that the testbench runs with other AXI latency and
+   backpressure; in the last pass it raises an interrupt while an uncached load is held */
+void case_pair_uncached(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const int src[1] = {5}, prio[1] = {2};
+  uint32_t preset = 0x300u;
+  uint32_t loads = 0;
+  smg_wr32(c->img, CASE_EXCEPTIONS, 0);
+  init_zw(p);
+  irq_setup(p, src, prio, 1);
+  for (uint32_t pass = 0; pass < UNC_PASSES; pass++) {
+    line_const(p, SMG_J, UNC_EXT_PTR, SMG_EXT_DATA + 0x400u * pass);
+    line_const(p, SMG_K, UNC_EXT_PTR, SMG_EXT_DATA + 0x400u * pass + 0x200u);
+    line_const(p, SMG_J, UNC_DATA_PTR, UNC_DATA);
+    line_const(p, SMG_K, UNC_DATA_PTR, UNC_DATA + 0x200u);
+    line_const(p, SMG_J, UNC_OUT_PTR, UNC_OUT + 0x80u * pass);
+    line_const(p, SMG_K, UNC_OUT_PTR, UNC_OUT + 0x80u * pass + 0x20u);
+    mark(p, pass + 1);
+    loads += (uint32_t)unc_pass(c, &preset);
+  }
+  mark(p, UNC_PASSES + 1);
+  smg_wr32(c->img, CASE_UNC_LOADS, loads);
+}
+
 /* the four-block kernels run under directed-case names */
 int smg_b4_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en) {
   int q15 = !strcmp(test, "case_fir_q15_b4"), dma = !strcmp(test, "case_fir_q15_dma_b4");
