@@ -614,8 +614,10 @@ waits.
        10 to 60 cycles of latency. In the last pass the read of each of the
        first 6 loads is held while an interrupt arrives: nothing may commit
        while it is held, and the load's line must commit before the
-       interrupt is entered. The AXI master must make exactly one read per
-       uncached load
+       interrupt is entered. A quarter load and a load into W from the error
+       region then fault with cause AXI and leave their destinations
+       unchanged, and the case fails unless exactly these 2 exceptions were
+       taken. The AXI master must make exactly one read per uncached load
      - passes
    * - tb-fir-q15-b4, tb-matmul-fp32-b4, tb-fir-fp32-b4, tb-fir-dma-b4
      - the four-block kernels below in lockstep, outputs checked against

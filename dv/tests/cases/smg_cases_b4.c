@@ -684,7 +684,6 @@ void case_pair_uncached(case_t *c) {
   static const int src[1] = {5}, prio[1] = {2};
   uint32_t preset = 0x300u;
   uint32_t loads = 0;
-  smg_wr32(c->img, CASE_EXCEPTIONS, 0);
   init_zw(p);
   irq_setup(p, src, prio, 1);
   for (uint32_t pass = 0; pass < UNC_PASSES; pass++) {
@@ -697,6 +696,22 @@ void case_pair_uncached(case_t *c) {
     mark(p, pass + 1);
     loads += (uint32_t)unc_pass(c, &preset);
   }
+
+  // a quarter load and a load into W answered with an error: each faults with cause AXI and
+  // leaves its destinations as they were
+  const uint32_t quarter[2] = {smg_e_pair(SMG_PF_BOTH, 0, 0), unc_ext(SMG_J, 8, SMG_RT_QUARTER, 36)};
+  const uint32_t to_w[2] = {smg_e_pair(SMG_PF_ZW, 0, 0), unc_ext(SMG_K, 4, SMG_RT_Y, 40)};
+  line_const(p, SMG_J, UNC_EXT_PTR, SMG_ERR_LO + 0x40u);
+  line_const(p, SMG_K, UNC_EXT_PTR, SMG_ERR_LO + 0x80u);
+  unc_preset(p, 36, &preset);
+  unc_preset(p, 40, &preset);
+  slot_line(p, 2, quarter);
+  slot_line(p, 2, to_w);
+  pline1(p, unc_use(SMG_BLK_XY, 60, 37, 43), SMG_PF_BOTH);
+  pline1(p, smg_e_st(SMG_J, 8, SMG_RT_SPLIT, 60, UNC_OUT_PTR, SMG_AM_POST, 16), SMG_PF_ZW);
+  smg_wr32(c->img, CASE_EXCEPTIONS, 2);
+  loads += 2;
+
   mark(p, UNC_PASSES + 1);
   smg_wr32(c->img, CASE_UNC_LOADS, loads);
 }
