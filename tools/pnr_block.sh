@@ -13,8 +13,10 @@ tools_dir=$(cd "$(dirname "$0")" && pwd)
 base=asap7/$block/base
 results=$work/results/$base
 vars=$work/objects/$base/vars.sh
+# BLOCKS reaches this make from the project's command line, and the flow reads it as a list of
+# sub-blocks to lay out, so it is cleared here; the block count comes in as SMG_BLOCKS
 flow=(make --no-print-directory -f "$flow_home/Makefile" DESIGN_CONFIG="$config"
-  DESIGN_NAME="$block" WORK_HOME="$work" NUM_CORES="$cores")
+  DESIGN_NAME="$block" WORK_HOME="$work" NUM_CORES="$cores" BLOCKS=)
 
 fail() {
   echo "$block: $1 failed, see $2"
