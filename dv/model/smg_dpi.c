@@ -229,6 +229,12 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     rc = smg_gen_random(D.img, (uint32_t)seed, 12000, fpu_en, icache_en, 0, &gs);
   else if (!strcmp(test, "random_irq"))
     rc = smg_gen_random(D.img, (uint32_t)seed, 2000, fpu_en, icache_en, 1, &gs);
+  else if (!strcmp(test, "random_compat"))
+    rc = smg_gen_random_compat(D.img, (uint32_t)seed, 2000, fpu_en, icache_en, 0, &gs);
+  else if (!strcmp(test, "random_long_compat"))
+    rc = smg_gen_random_compat(D.img, (uint32_t)seed, 12000, fpu_en, icache_en, 0, &gs);
+  else if (!strcmp(test, "random_irq_compat"))
+    rc = smg_gen_random_compat(D.img, (uint32_t)seed, 2000, fpu_en, icache_en, 1, &gs);
   else if ((!strcmp(test, "fir_fp32") || !strcmp(test, "fir_fp32_dma")) && fpu_en) {
     D.kind = T_FIR_FP32;
     smg_reset(D.img, SMG_BOOT_PC, fpu_en, icache_en);

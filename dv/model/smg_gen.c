@@ -34,6 +34,7 @@ typedef struct {
   int icache;
   int irq;
   int blocks;
+  int compat;
   uint8_t safe[SMG_PTCM_SIZE / 16];
   hist_t hist[6];
   int hpos;
@@ -493,7 +494,9 @@ static int gen_seq(gen_t *g) {
   static const int regs[] = {0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x06, 0x07, 0x08, 0x10, 0x11, 0x12, 0x14,
                              0x16, 0x20, 0x22, 0x24, 0x28, 0x40, 0x42, 0x43, 0x48, 0x49, 0x4A, 0x4B, 0x7F, 0x30};
   g->wag[0] |= 1u << sink;
-  put(g, smg_e_mfs(sink, regs[rnd(g, (int)(sizeof(regs) / sizeof(regs[0])))]));
+  int r = regs[rnd(g, (int)(sizeof(regs) / sizeof(regs[0])))];
+  while (g->compat && r == SMG_SR_CORE_ID) r = regs[rnd(g, (int)(sizeof(regs) / sizeof(regs[0])))];
+  put(g, smg_e_mfs(sink, r));
   return 1;
 }
 
@@ -1028,6 +1031,13 @@ static void seg_fault(gen_t *g) {
             bad[0] = smg_e_alu(1, SMG_MOVP + 1, 0, 0, 0, 0);
             bad[9] = smg_e_pair(0, 0, 0) | 1u << 6;
           }
+
+          // a program for both builds holds none of the new encodings, even as an illegal line
+          if (g->compat) {
+            bad[0] = smg_e_alu(1, SMG_MOVP + 1, 0, 0, 0, 0);
+            bad[3] = smg_e_mem(0, 0, 1, 7, 0, 0, 0, SMG_AM_OFF, 0);
+            bad[9] = smg_e_seq(15, 0);
+          }
           smg_line1(g->p, bad[rnd(g, (int)(sizeof(bad) / sizeof(bad[0])))]);
           break;
         }
@@ -1334,8 +1344,8 @@ static void subroutines(gen_t *g) {
   }
 }
 
-int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
-                   smg_gen_stats_t *st) {
+static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq, int compat,
+                      smg_gen_stats_t *st) {
   static gen_t g;
   smg_prog_t p, xp;
   memset(&g, 0, sizeof(g));
@@ -1345,9 +1355,10 @@ int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int i
   g.fpu = fpu_en;
   g.icache = icache_en;
   g.irq = irq;
+  g.compat = compat;
   g.st = st;
   smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
-  g.blocks = smg_blocks(img);
+  g.blocks = compat ? 2 : smg_blocks(img);
   for (uint32_t a = 0; a < SMG_DMEM_SIZE; a += 4) smg_wr32(img, a, chance(&g, 30) ? table_value(&g) : rnd32(&g));
   smg_wr32(img, SMG_RESULT_ADDR, 0);
 
@@ -1430,4 +1441,14 @@ int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int i
   smg_prog_free(&p);
   smg_prog_free(&xp);
   return ok && end_ok && fin == 0 ? 0 : -1;
+}
+
+int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
+                   smg_gen_stats_t *st) {
+  return gen_random(img, seed, lines, fpu_en, icache_en, irq, 0, st);
+}
+
+int smg_gen_random_compat(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
+                          smg_gen_stats_t *st) {
+  return gen_random(img, seed, lines, fpu_en, icache_en, irq, 1, st);
 }

@@ -116,6 +116,11 @@ typedef struct {
 int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
                    smg_gen_stats_t *st);
 
+/* the two-block program of a seed for either BLOCKS of img, legal in both builds: no PAIR, MOVP or
+   quarter load, even as an illegal line, and no MFS of CORE_ID */
+int smg_gen_random_compat(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
+                          smg_gen_stats_t *st);
+
 /* frame shared with the kernels: boot jump to main, exception handler, interrupt vectors */
 void smg_gen_frame(smg_prog_t *p, int main_label);
 void smg_gen_end(smg_prog_t *p);
