@@ -233,6 +233,21 @@ $(B4_SAME_TARGETS): tb-b4-same-%:
 
 tb-b4-compat: $(B4_SAME_TARGETS)
 
+# row B3 on the random programs: the generator's programs for both builds, at the seeds of
+# tb-random-full
+B4_SAME_RANDOM := $(addprefix tb-b4-same-,random_compat random_irq_compat random_long_compat)
+TESTS += $(B4_SAME_RANDOM)
+.PHONY: $(B4_SAME_RANDOM)
+
+tb-b4-same-random_compat:
+	$(call b4_same,random_compat,1,)
+
+tb-b4-same-random_irq_compat:
+	$(call b4_same,random_irq_compat,2,)
+
+tb-b4-same-random_long_compat:
+	$(call b4_same,random_long_compat,3,)
+
 # the four-block kernels and cases against the model alone, and the kernels against NumPy
 B4_MODEL := $(BUILD_DIR)/model/test_b4
 B4_CASE_NAMES := $(addprefix case_,$(B4_CASES) pair_two_block pair_compat)

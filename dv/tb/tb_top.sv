@@ -504,14 +504,54 @@ module tb_top
 
   // tests
 
+  // checksum of the program TCM, the data memory and the code in external memory as loaded
+  function automatic word_t image_checksum();
+    word_t sum;
+    sum = 32'h811C_9DC5;
+    for (int unsigned off = 0; off < PTCM_SIZE; off += 4) begin
+      sum = (sum * 32'h0100_0193) ^ smg_dpi_tcm_word(off);
+    end
+    for (word_t a = DMEM_BASE; a < DMEM_BASE + DMEM_SIZE; a += 4) begin
+      sum = (sum * 32'h0100_0193) ^ smg_dpi_dmem_word(a);
+    end
+    for (word_t a = 32'h2000_0000; a < 32'h2000_4000; a += 4) begin
+      sum = (sum * 32'h0100_0193) ^ smg_dpi_ext_word(a);
+    end
+    return sum;
+  endfunction
+
+  // counters of the halted core; the lines compared across builds hold them
+  task automatic report_counters();
+    string names[9] = '{
+        "CYCLE_LO",
+        "CYCLE_HI",
+        "LINES",
+        "INSTRS",
+        "STALL_IL",
+        "STALL_WAIT",
+        "STALL_FRZ",
+        "BANK_DMA",
+        "MISPRED"
+    };
+    string text;
+    text = "";
+    for (int i = 0; i < 9; i++) begin
+      word_t value;
+      u_apb.perf(i, value);
+      text = {text, $sformatf("%s%s %0d", i == 0 ? "" : ", ", names[i], value)};
+    end
+    $display("%s: counters at the halt: %s", test_name, text);
+  endtask
+
   task automatic run_random();
     int done;
     bit irq_on;
     bit ecc_on;
-    irq_on = program_name == "random_irq";
+    irq_on = program_name inside {"random_irq", "random_irq_compat"};
     ecc_on = $test$plusargs("ecc");
     power_on();
     load_program();
+    $display("%s: image checksum %08h", test_name, image_checksum());
     u_dma.mode   = $test$plusargs("dma_off") ? DMA_OFF : DMA_RANDOM;
     u_dma.tcm_on = tcm_window_free() && !$test$plusargs("no_dma_tcm");
     void'($value$plusargs("dma_err=%d", u_dma.err_pct));
@@ -528,6 +568,7 @@ module tb_top
     u_dma.drain();
     if (!stop_request) u_dma.sweep();
     end_of_program(done);
+    if (halted) report_counters();
     check(u_dma.beats_checked > 0, "DMA traffic ran alongside the program");
     if (irq_on) check(interrupts > 0, "interrupts were taken");
   endtask
@@ -1908,7 +1949,9 @@ module tb_top
       "reset_dbg": run_reset_dbg();
       "random_debug", "random_debug_irq": run_random_debug();
       "reset_full": run_reset_full();
-      "smoke", "random", "random_irq", "random_long": run_random();
+      "smoke", "random", "random_irq", "random_long", "random_compat", "random_irq_compat",
+          "random_long_compat":
+      run_random();
       default: run_case();
     endcase
     check(records > 0, "the core committed lines");
