@@ -491,7 +491,9 @@ named for them are described in :doc:`verification`.
      - The prefix is named PAIR. The claim covers programs legal in both
        builds, and a test that expects a new encoding to fault runs on the
        two-block build only (:doc:`programming_model`).
-     - tb-case-pair_two_block; tb-case-pair_compat
+     - tb-case-pair_two_block; tb-case-pair_compat;
+       tb-b4-same-random_compat; tb-b4-same-random_irq_compat;
+       tb-b4-same-random_long_compat
 
 The reviewer worked the plan's budgets and found them reachable. The
 four-block 16-bit FIR runs one MACL or MACH on all four blocks each line,

@@ -643,6 +643,20 @@ waits.
        rates, timed results and record counts and the cycle of the last
        record, must be equal
      - see below
+   * - tb-b4-same-random_compat, tb-b4-same-random_irq_compat,
+       tb-b4-same-random_long_compat
+     - row B3 on the random programs for both builds (below), at the seeds
+       of tb-random-full (1, 2 with interrupts, and 3 for the long program),
+       each in lockstep on the two-block and on the four-block build with
+       AXI backpressure, error responses, DMA traffic and calls into
+       external memory. The testbench's lines of the two runs must be
+       equal. They hold a checksum of the loaded program and data, the
+       record, exception and interrupt counts, the DMA and AXI counts, the
+       cycle of the last record, and CYCLE_LO, CYCLE_HI, LINES, INSTRS,
+       STALL_IL, STALL_WAIT, STALL_FRZ, BANK_DMA and MISPRED read over APB
+       at the halt
+     - pass: 4,651, 4,595 and 11,127 lines with 260 exceptions and 26
+       interrupts, equal on both builds
 
 The four-block kernels are written to the pipeline rules, and the model
 gives the cycles the core should take. The 16-bit FIR holds the 25 tap
@@ -686,9 +700,18 @@ the chain of an output has 50 roundings.
 
 The FP32 FIR counts more FMAs than its outputs need because its last round
 runs pair 1 on four groups past the end. The random programs of the
-two-block build are not run on the four-block build: they hold the new
-encodings as illegal lines and read CORE_ID, so they are not legal in both
-builds, and the generator has no mode that leaves them out.
+two-block build hold the new encodings as illegal lines and read CORE_ID,
+so they are not legal in both builds. The generator therefore has a mode
+for both builds (``smg_gen_random_compat``, programs ``random_compat``,
+``random_irq_compat`` and ``random_long_compat``). It draws the two-block
+program of its seed whatever BLOCKS the build has, and leaves out the MFS
+of CORE_ID and the three illegal lines that hold a new encoding: MOVP, a
+lone PAIR and a load on route 6. ALU op 3A, SEQ op 15 and a load on route
+7, which fault in both builds, take their place. A load on route 6 without
+PAIR faults in both builds too, but it is left out because the rule for
+programs of both builds names it. Everything else of the random programs
+is kept, and the model builds the same image in either build, which the
+checksum shows.
 
 Interrupt latency
 -----------------
