@@ -520,6 +520,18 @@ module tb_top
     return sum;
   endfunction
 
+  // kind, PC and cycle of every record, so that a comparison of two runs sees a shift of any line
+  word_t record_checksum = 32'h811C_9DC5;
+
+  task automatic fold_records();
+    forever begin
+      @(rec_event);
+      record_checksum = (record_checksum * 32'h0100_0193) ^ last_rec.pc;
+      record_checksum = (record_checksum * 32'h0100_0193) ^ word_t'(last_rec.cycle);
+      record_checksum = (record_checksum * 32'h0100_0193) ^ word_t'(last_rec.kind);
+    end
+  endtask
+
   // counters of the halted core; the lines compared across builds hold them
   task automatic report_counters();
     string names[9] = '{
@@ -559,6 +571,9 @@ module tb_top
     u_axi_mem.latency_max = 6;
     u_irq.random_on = irq_on;
     if (ecc_on) u_apb.set_halt_on_reset(1'b1);
+    fork
+      fold_records();
+    join_none
     release_core();
     if (ecc_on) ecc_random_start();
     wait_done(done);
@@ -569,6 +584,7 @@ module tb_top
     if (!stop_request) u_dma.sweep();
     end_of_program(done);
     if (halted) report_counters();
+    $display("%s: record checksum %08h", test_name, record_checksum);
     check(u_dma.beats_checked > 0, "DMA traffic ran alongside the program");
     if (irq_on) check(interrupts > 0, "interrupts were taken");
   endtask
