@@ -650,11 +650,12 @@ waits.
        each in lockstep on the two-block and on the four-block build with
        AXI backpressure, error responses, DMA traffic and calls into
        external memory. The testbench's lines of the two runs must be
-       equal. They hold a checksum of the loaded program and data, the
-       record, exception and interrupt counts, the DMA and AXI counts, the
-       cycle of the last record, and CYCLE_LO, CYCLE_HI, LINES, INSTRS,
-       STALL_IL, STALL_WAIT, STALL_FRZ, BANK_DMA and MISPRED read over APB
-       at the halt
+       equal. They hold a checksum of the loaded program and data, a
+       checksum of the kind, PC and cycle of every record, the record,
+       exception and interrupt counts, the DMA and AXI counts, the cycle of
+       the last record, and CYCLE_LO, CYCLE_HI, LINES, INSTRS, STALL_IL,
+       STALL_WAIT, STALL_FRZ, BANK_DMA and MISPRED read over APB at the
+       halt
      - pass: 4,651, 4,595 and 11,127 lines with 260 exceptions and 26
        interrupts, equal on both builds
 
@@ -711,7 +712,10 @@ lone PAIR and a load on route 6. ALU op 3A, SEQ op 15 and a load on route
 PAIR faults in both builds too, but it is left out because the rule for
 programs of both builds names it. Everything else of the random programs
 is kept, and the model builds the same image in either build, which the
-checksum shows.
+checksum shows. The data of these programs lies in banks 0 to 2 and their
+DMA traffic in bank 3 and the program TCM, so BANK_DMA stays 0 and no core
+access waits for DMA. Bank contention is compared across the builds by
+tb-b4-same-case_bank_contend.
 
 Interrupt latency
 -----------------
