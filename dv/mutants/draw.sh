@@ -1,18 +1,23 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh [-s REV] [-t TARGET] UNIT [COUNT]
+# usage: dv/mutants/draw.sh [-s REV] [-t TARGET] [-b] [-l REGEX] UNIT [COUNT]
 # appends COUNT rows for UNIT to the mutant table, by default as many as its quota lacks, half
 # control and half data over the whole table; shuf draws the lines and the faults from a fixed
 # seed, so a draw is reproducible
-# -s keeps the draw to lines added since revision REV, and -t to the files of the unit's row for
-# TARGET
+# -s keeps the draw to lines added since revision REV, -t to the files of the unit's row for
+# TARGET, -b to the lines of the four-block build (faults.py four) and -l to the lines whose
+# FILE:TEXT matches the extended regular expression REGEX
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 since=""
 only=""
-while getopts s:t: option; do
+four=0
+match=""
+while getopts s:t:bl: option; do
   case $option in
     s) since=$OPTARG ;;
     t) only=$OPTARG ;;
+    b) four=1 ;;
+    l) match=$OPTARG ;;
     *) exit 1 ;;
   esac
 done
@@ -59,15 +64,26 @@ recent() {
   fi
 }
 
+four_only() {
+  if [ "$four" = 1 ]; then
+    awk -F'\t' 'NR == FNR { keep[$1 ":" $2]; next } ($1 ":" $2) in keep' \
+      <(python3 dv/mutants/faults.py four "$@") -
+  else
+    cat
+  fi
+}
+
 # eligible lines not yet in the table, by number or by text, each with the target that catches
 # faults in its file
 candidates=$(awk -F'\t' -v u="$unit" -v t="$only" '$1 == u && (t == "" || $3 == t) {
     print $3 "\t" $5
   }' "$units" |
   while IFS=$'\t' read -r target files; do
-    python3 dv/mutants/faults.py lines $files | recent $files | sed "s|\$|\t$target|"
-  done | awk -F'\t' 'NR == FNR { seen[$3 ":" $4]; seen[$3 ":" $5]; next }
-    !(($1 ":" $2) in seen) && !(($1 ":" $4) in seen)' <(grep -v '^#' "$table") -)
+    python3 dv/mutants/faults.py lines $files | recent $files | four_only $files |
+      sed "s|\$|\t$target|"
+  done | PATTERN=$match awk -F'\t' 'NR == FNR { seen[$3 ":" $4]; seen[$3 ":" $5]; next }
+    !(($1 ":" $2) in seen) && !(($1 ":" $4) in seen) && ($1 ":" $4) ~ ENVIRON["PATTERN"]' \
+    <(grep -v '^#' "$table") -)
 
 # control rows are kept at half of the table, rounded up
 total=$(rows | wc -l)

@@ -275,16 +275,81 @@ def eligible(path):
         yield number, classify(text, {op for op, _ in found}, target), text
 
 
+FOUR_TEST = re.compile(r"\b(BLOCKS|blocks)\s*==\s*4\b|(?<![!\w])four\b")
+TWO_TEST = re.compile(r"\b(BLOCKS|blocks)\s*==\s*2\b")
+BLOCK_BOUND = re.compile(r"\b(BLOCKS|blocks)\b")
+
+
+def condition(code, start):
+    """The text between the parenthesis that opens at or after start and the one that closes it."""
+    open_at = code.find("(", start)
+    if open_at < 0:
+        return ""
+    level = 0
+    for i in range(open_at, len(code)):
+        level += {"(": 1, ")": -1}.get(code[i], 0)
+        if level == 0:
+            return code[open_at + 1 : i]
+    return code[open_at + 1 :]
+
+
+# the lines of the four-block build: a line that tests the block count for four, a line in a
+# branch that only the four-block build takes (an if on four, or the else of an if on two) and a
+# line in a loop bounded by the block count, whose passes past the second only that build makes
+def four_block(path):
+    with open(path) as f:
+        lines = f.read().split("\n")
+    scopes = [(False, "plain")]
+    opening = "plain"
+    closed = "plain"
+    statement = False
+    for number, raw in enumerate(lines, 1):
+        code = raw.split("//")[0].strip()
+        if scopes[-1][0] or statement or FOUR_TEST.search(code):
+            yield number
+        if statement and code.endswith(";"):
+            statement = False
+        for token in re.finditer(r"\b(begin|end|else|if|for)\b", code):
+            word = token.group(1)
+            if word == "begin":
+                scopes.append((scopes[-1][0] or opening in ("four", "loop", "else-two"), opening))
+                opening = "plain"
+            elif word == "end":
+                closed = scopes.pop()[1] if len(scopes) > 1 else "plain"
+                opening = "plain"
+            elif word == "else":
+                opening = "else-two" if closed == "two" else "plain"
+            else:
+                test = condition(code, token.end())
+                if word == "for":
+                    bound = test.split(";")[1] if test.count(";") == 2 else ""
+                    opening = "loop" if BLOCK_BOUND.search(bound) else "plain"
+                elif FOUR_TEST.search(test):
+                    opening = "four"
+                    rest = code[code.find(test, token.end()) + len(test) + 1 :].strip()
+                    statement = not rest and not scopes[-1][0]
+                elif TWO_TEST.search(test):
+                    opening = "two"
+                else:
+                    opening = "plain"
+        if code.endswith(";"):
+            opening = "plain"
+
+
 def main():
     if len(sys.argv) >= 3 and sys.argv[1] == "lines":
         for path in sys.argv[2:]:
             for number, kind, text in eligible(path):
                 print(f"{path}\t{number}\t{kind}\t{text}")
+    elif len(sys.argv) >= 3 and sys.argv[1] == "four":
+        for path in sys.argv[2:]:
+            for number in four_block(path):
+                print(f"{path}\t{number}")
     elif len(sys.argv) == 3 and sys.argv[1] == "variants":
         for op, new in variants(sys.argv[2]):
             print(f"{op}\t{new}")
     else:
-        sys.exit("usage: faults.py lines FILE... | faults.py variants TEXT")
+        sys.exit("usage: faults.py lines FILE... | faults.py four FILE... | faults.py variants TEXT")
 
 
 if __name__ == "__main__":

@@ -32,11 +32,12 @@ git ls-files -z -co --exclude-standard |
   tar --null --ignore-failed-read -T - -cf - 2>/dev/null | tar -xf - -C "$build/tree"
 
 # lint of the mutated file alone, errors only, with the unit's packages ahead of it and the
-# modules it instantiates found in rtl/
+# modules it instantiates found in rtl/; a -G entry among the unit's support files sets a top
+# parameter, so that the four-block rows elaborate their own branches
 lint() {
   local unit=$1 dir=$2 file=$3 log=$4 packages
   packages=$(awk -F'\t' -v u="$unit" '$1 == u { print $4 }' "$root/$units_file" | tr ' ' '\n' |
-    grep '_pkg\.sv$' | awk '!seen[$0]++')
+    grep -E '_pkg\.sv$|^-G' | awk '!seen[$0]++')
   (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -y rtl $packages \
     "$file" --top-module "$(basename "$file" .sv)") >"$log" 2>&1
 }
