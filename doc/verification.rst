@@ -430,7 +430,7 @@ fails the build, so that the list is kept to the tests that fail.
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
-concurrent assertions in the simulator. ``make mutants`` runs the 51
+concurrent assertions in the simulator. ``make mutants`` runs the 57
 one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. Seven of them were drawn after the first 30, on the
 half-precision datapath and on the lines that class HFP added to the FP
@@ -448,8 +448,26 @@ write the counter of the set's victim way, survived test-fetch when it was
 drawn. test-fetch now runs four taken branches in one set beside a branch of
 the same set that is never taken, and requires ten passes after the
 allocations to run without a redirect. The wrapper's rows run against
-test-ram, which runs every shape of the wrapper on both builds. ``make
-model`` runs the ordering models of :doc:`ordering_model`.
+test-ram, which runs every shape of the wrapper on both builds.
+
+Six rows were drawn on the lines of the four-block build. The drawing script
+finds them as lines that test the block count for four, lines in a branch
+that only that build takes, and lines in the body of a loop bounded by the
+block count. One row was drawn in each of six groups: the pair routes of the
+load-store unit, the commit of the flags, the debug unit's register
+requests, the operation counts that the commit hands the counters, the pair
+wiring of the core and the MOVP path, and the decode of the pair prefix and
+the quarter route. Each runs against the four-block test written for its
+group (tb-case-pair_blocks, tb-case-pair_debug or tb-random-b4), and all six
+were killed. These rows are linted with BLOCKS at 4, so that a fault in a
+four-block branch is judged as a build error rather than as a kill. On the
+unchanged tree tb-case-pair_blocks and tb-case-pair_debug each took 7 s and
+tb-random-b4 between 40 s and 53 s. ``dv/mutants/run.sh four``, the script
+that ``make mutants`` runs for every enabled unit, took 310 s with one job
+for these rows, their three baselines and their lint, and about 90 s of that
+went to each lint of ``smg_core.sv``.
+
+``make model`` runs the ordering models of :doc:`ordering_model`.
 
 Error outputs
 -------------
