@@ -261,3 +261,27 @@ test-model-b4: $(B4_MODEL)
 	$(B4_MODEL) $(BUILD_DIR)/model $(B4_CASE_NAMES)
 	$(PYTHON) dv/model/tests/check_b4.py $(addprefix $(BUILD_DIR)/model/,fir_q15_b4.txt fir_q15_dma_b4.txt \
 	  fir_fp32_b4.txt matmul_fp32_b4.txt)
+
+# data-memory code on the four-block build: the random programs with single bits flipped, and
+# the debugger flipping bits beside recent quarter loads and loads into pair 1; a directed case of
+# such loads; the release figures with the code on, on both builds with the same lines
+TB_SV += $(TB_DIR)/smg_tb_cases_ecc_b4.sv
+TB_C += dv/tests/cases/smg_cases_ecc_b4.c
+
+ECC_B4_SAME := fir_fp32 fir_q15 fir_fp32_dma fir_q15_dma $(addprefix case_,dma_stream dma_limit dma_word \
+  irq_latency mispredict)
+ECC_B4_SAME_TARGETS := $(addprefix tb-b4-same-ecc-,$(ECC_B4_SAME))
+
+TESTS += tb-random-ecc-b4 tb-case-ecc_pair $(ECC_B4_SAME_TARGETS)
+.PHONY: tb-random-ecc-b4 tb-case-ecc_pair $(ECC_B4_SAME_TARGETS)
+
+tb-random-ecc-b4:
+	$(call tb_run,b4,random,21,+ecc +ecc_pair)
+	$(call tb_run,b4,random_irq,22,+ecc +ecc_pair)
+
+tb-case-ecc_pair:
+	$(call tb_run,b4,case_ecc_pair,1)
+
+$(ECC_B4_SAME_TARGETS): B4_SAME_DIR := $(TB_BUILD)/b4_same_ecc
+$(ECC_B4_SAME_TARGETS): tb-b4-same-ecc-%:
+	$(call b4_same,$*,1,+ecc_figures)

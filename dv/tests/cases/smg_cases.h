@@ -71,6 +71,9 @@ void case_ecc_dma(case_t *c);
 void case_ecc_en_toggle(case_t *c);
 void case_ecc_mfs_after_load(case_t *c);
 
+/* the data-memory code under four-block loads, in smg_cases_ecc_b4.c */
+void case_ecc_pair(case_t *c);
+
 /* half-precision cases of smg_cases_hfp.c */
 void case_hfp_fp_exc(case_t *c);
 void case_hfp_mixed(case_t *c);
