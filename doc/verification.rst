@@ -551,6 +551,46 @@ waits.
        reached. Seeds 5 and 13, and seeds 11 and 14 with random interrupts
      - passes: 39 to 49 accesses to Z, W, ZA and WA and 1 to 7 refused
        files per run
+   * - tb-random-ecc-b4
+     - the random programs of tb-random-ecc (seed 21, and seed 22 with
+       interrupts) on the four-block build, EN set and single bits flipped
+       now and then as there. Every 400 to 800 cycles the debugger also
+       halts the core, waits 24 cycles so that the store queue and any
+       repair have drained, reads ECCSTAT and ECCADDR against the model,
+       clears the flags every second time, reads J0 to J7 and K0 to K7, and
+       flips one bit in each word of the octet at every pointer, in 32
+       words within 64 bytes of the pointers and in 16 words in or next to
+       recent quarter loads and loads into pair 1. These flips are told to
+       the model as certain, except within 128 bytes of the last eight DAB
+       loads of either port, where a DAB may still hold the row as it was,
+       so their CEs are counted exactly and ``ecc_ce_o`` is held to the
+       cycle. A flipped word counts as read back corrected when a committed
+       quarter or pair-1 load covers it and its line certainly reported a
+       CE. Each program fails unless such words reached Z or W through a
+       quarter load and through a load into pair 1
+     - passes with 14 and 12 rounds and 1,130 and 914 words flipped as
+       certain. Quarter loads read 38 and 7 of them back corrected (15 and
+       3 on Z or W), loads into pair 1 read 16 and 32, and 121 and 95 rises
+       of the outputs were checked. Seeds 23 to 25 of both programs were
+       also run once outside the suite and passed
+   * - tb-case-ecc_pair
+     - bits flipped by backdoor under loads of the four-block build, each
+       load in a row of its own and ECCSTAT and ECCADDR read by MFS after
+       it and then cleared. The CE loads are a quarter load of eight words
+       with the bad word on Z, a load into Z alone with a flipped check bit, one line
+       with a quarter load on port 0 and a load into W on port 1 (ECCADDR
+       logs port 0), a DAB quarter load on a half-word offset across both
+       half-banks with the bad half on W, and a split load into both pairs.
+       The UE loads are a quarter load with the bad word on W, a load into Z with a CE
+       and a UE word, a store from Z beside a load into W with two check
+       bits flipped (the store is dropped and its word read back), and a
+       DAB quarter load with a UE word on X and a CE word on Y and Z, each
+       raising MEMERR with its EADDR against the model. The case fails
+       unless five lines reported a CE in the first part, four a UE and
+       two a CE in the second, four exceptions were taken and at least 11
+       rises of the outputs were checked to the cycle
+     - passes, with 22 rises and 36 low levels of the outputs checked and
+       9 reads of ECCSTAT compared
    * - tb-case-pair_blocks
      - ALU, shifter, MAC, FP and class-HFP operations with each pair field
        and block field; MOVXY and MOVP with each field, and the exchanges
@@ -676,6 +716,13 @@ waits.
        halt
      - pass: 4,651, 4,595 and 11,127 lines with 260 exceptions and 26
        interrupts, equal on both builds
+   * - tb-b4-same-ecc-TEST
+     - the release figures of tb-fir-fp32-ecc, tb-fir-q15-ecc,
+       tb-fir-dma-ecc and the five tb-case-*_ecc targets (INIT sweep by the
+       debugger, image written back with its check bits, EN and SCRUB at
+       INTERVAL 256) on the two-block and on the four-block build, with the
+       comparison of tb-b4-same-TEST
+     - pass, 6 to 29 lines compared each
 
 The four-block kernels are written to the pipeline rules, and the model
 gives the cycles the core should take. The 16-bit FIR holds the 25 tap

@@ -131,7 +131,7 @@ module smg_tb_cases_ecc_b4
 
   function automatic bit near_dab(word_t addr);
     for (int port = 0; port < 2; port++) begin
-      foreach (dab_loads[port][i]) begin
+      for (int i = 0; i < dab_loads[port].size(); i++) begin
         access_t load;
         load = dab_loads[port][i];
         if (addr + 128 >= load.addr && addr < load.addr + word_t'(load.bytes) + 128) return 1'b1;
@@ -221,8 +221,9 @@ module smg_tb_cases_ecc_b4
     end
   endfunction
 
-  // words in and next to recent quarter and pair-1 loads, and within the reach of an offset load
-  // from the pointer registers the random programs use
+  // Words in and next to recent quarter and pair-1 loads, and around the pointer registers that
+  // the random programs use. Most of their accesses start at the pointer, so every word of an
+  // octet there is flipped, which puts a corrected word on Z and W under the next quarter load.
   function automatic void flip_near_loads(word_t pointers[16]);
     for (int k = 0; k < 16 && pair_loads.size() > 0; k++) begin
       access_t load;
@@ -234,6 +235,9 @@ module smg_tb_cases_ecc_b4
       step = int'($urandom_range(3)) - 1;
       word = int'($urandom_range(load.bytes / 4 - 1));
       flip_word(base + word_t'(load.bytes * step + 4 * word));
+    end
+    foreach (pointers[i]) begin
+      for (int w = 0; w < 8; w++) flip_word({pointers[i][31:2], 2'b00} + word_t'(4 * w));
     end
     for (int k = 0; k < 32; k++) begin
       word_t p;
@@ -279,7 +283,7 @@ module smg_tb_cases_ecc_b4
     random_rounds();
     while (!stop_request && smg_dpi_done() == 0) @(posedge clk_i);
     $display(
-        "%s: %0d debugger rounds, %0d words flipped as certain; read back corrected by %0d quarter loads (%0d on Z or W) and %0d loads into pair 1",
+        "%s: %0d debugger rounds, %0d words flipped as certain, of which %0d were read back corrected by quarter loads (%0d on Z or W) and %0d by loads into pair 1",
         test_name, rounds, certain_flips, quarter_hits, quarter_zw_hits, pair1_hits);
     check(rounds > 0, "the debugger halted the program and read ECCSTAT");
     check(quarter_zw_hits > 0 && pair1_hits > 0,

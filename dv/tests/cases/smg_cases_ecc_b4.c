@@ -1,9 +1,8 @@
 #include "smg_cases.h"
 
-/* The data-memory code under the loads of the four-block build. The testbench flips bits by
-   backdoor at marks 1 and 2 and tells the model; every load, MFS of ECCSTAT and ECCADDR and fault
-   is checked in lockstep. Each load reads a row of its own, so that no repair of an earlier row
-   meets its word, and ECCSTAT is cleared after each, so that ECCADDR logs the next one. */
+/* The testbench flips bits by backdoor at marks 1 and 2 and tells the model. Each load reads a row
+   of its own, so that no repair of an earlier row meets its word, and ECCSTAT is cleared after
+   each, so that ECCADDR logs the next. */
 
 /* the words each load reads, shared with smg_tb_cases_ecc_b4.sv */
 #define QUARTER_CE 0x0000C000u
@@ -21,7 +20,7 @@
 #define CTL_ON 0x801u
 #define STAT_CLEAR 6u
 
-/* J registers of the results */
+/* J registers of the reads and the clear */
 #define STAT 5
 #define ADDR 6
 #define CAUSE 7
@@ -63,7 +62,7 @@ static void fault_record(smg_prog_t *p) {
 }
 
 /* Corrected words on the quarter route and into pair 1 (mark 1), then uncorrectable ones (mark 2),
-   each faulting with MEMERR; the store beside the last is dropped. */
+   each faulting with MEMERR. The store in the line of the third is dropped. */
 void case_ecc_pair(case_t *c) {
   smg_prog_t *p = c->p;
   line_const(p, SMG_J, 1, QUARTER_CE);
