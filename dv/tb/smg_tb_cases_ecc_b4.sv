@@ -104,7 +104,7 @@ module smg_tb_cases_ecc_b4
   endtask
 
   // Random programs with +ecc_pair: the core is halted now and then, ECCSTAT and ECCADDR are read
-  // and sometimes cleared by the debugger, and single bits are flipped in and next to the words of
+  // and sometimes cleared by the debugger, and single bits are flipped around the pointers and
   // recent quarter loads and loads into pair 1. A flip is told to the model as certain only away
   // from the rows of recent DAB loads, because a DAB may still hold the row as it was.
 
