@@ -2101,6 +2101,73 @@ static void test_generator_b4(void) {
   smg_free(&s);
 }
 
+/* program TCM, data memory, external code and external data of two images */
+static int image_same(const smg_state_t *a, const smg_state_t *b) {
+  if (memcmp(a->ptcm, b->ptcm, SMG_PTCM_SIZE) || memcmp(a->dmem, b->dmem, SMG_DMEM_SIZE)) return 0;
+  for (uint32_t i = 0; i < 0x4000u; i++)
+    if (smg_ext_rd8(&a->ext, SMG_EXT_CODE + i) != smg_ext_rd8(&b->ext, SMG_EXT_CODE + i)) return 0;
+  for (uint32_t i = 0; i < SMG_EXT_DATA_SIZE; i++)
+    if (smg_ext_rd8(&a->ext, SMG_EXT_DATA + i) != smg_ext_rd8(&b->ext, SMG_EXT_DATA + i)) return 0;
+  return 1;
+}
+
+/* The programs for both builds must be the same image on either BLOCKS, and must not change, because
+   tb-b4-same-random_compat and its two companions compare the two builds' records on them. The hashes
+   were taken from the generator before its uncached accesses took the pair prefix, at the seeds of
+   those tests, with the FPU and the instruction cache and without either. */
+static void test_generator_compat(void) {
+  static const struct {
+    int seed, lines, fpu, icache, irq;
+    uint64_t hash;
+  } old[] = {
+      {1, 2000, 1, 1, 0, 0x35fd5e56143bdba3ull},
+      {2, 2000, 1, 1, 1, 0x248c0c03b1d2ab7dull},
+      {3, 12000, 1, 1, 0, 0x2b7283c8c596369bull},
+      {1, 2000, 0, 0, 0, 0x30d381311f85aa8eull},
+      {2, 2000, 0, 0, 1, 0xaf5d800acd07bcfcull},
+      {3, 12000, 0, 0, 0, 0x46d0f191fa17130bull},
+  };
+  static smg_state_t two, four;
+  smg_gen_stats_t st;
+  int runs = 0, built = 0, same = 0;
+  for (int seed = 1; seed <= 20; seed++)
+    for (int mix = 0; mix < 8; mix++) {
+      int fpu = mix & 1, ic = (mix >> 1) & 1, irq = mix >> 2;
+      smg_set_blocks(&two, 2);
+      smg_set_blocks(&four, 4);
+      int rc2 = smg_gen_random_compat(&two, (uint32_t)seed, 2000, fpu, ic, irq, &st);
+      int rc4 = smg_gen_random_compat(&four, (uint32_t)seed, 2000, fpu, ic, irq, &st);
+      runs++;
+      built += rc2 == 0 && rc4 == 0;
+      if (image_same(&two, &four))
+        same++;
+      else
+        printf("program for both builds seed %d fpu %d icache %d irq %d differs between BLOCKS 2 and 4\n", seed, fpu,
+               ic, irq);
+    }
+  printf("programs for both builds: %d of %d built, %d the same on BLOCKS 2 and 4\n", built, runs, same);
+  CHECK("programs for both builds build", built == runs);
+  CHECK("programs for both builds are one image on BLOCKS 2 and 4", same == runs);
+
+  int kept = 0, n = (int)(sizeof(old) / sizeof(old[0]));
+  for (int i = 0; i < n; i++) {
+    smg_set_blocks(&two, 2);
+    smg_set_blocks(&four, 4);
+    int rc2 = smg_gen_random_compat(&two, (uint32_t)old[i].seed, old[i].lines, old[i].fpu, old[i].icache, old[i].irq, &st);
+    int rc4 = smg_gen_random_compat(&four, (uint32_t)old[i].seed, old[i].lines, old[i].fpu, old[i].icache, old[i].irq, &st);
+    uint64_t h2 = image_hash(&two), h4 = image_hash(&four);
+    if (rc2 == 0 && rc4 == 0 && h2 == old[i].hash && h4 == old[i].hash)
+      kept++;
+    else
+      printf("program for both builds seed %d lines %d fpu %d icache %d irq %d: hash %016llx and %016llx, was %016llx\n",
+             old[i].seed, old[i].lines, old[i].fpu, old[i].icache, old[i].irq, (unsigned long long)h2,
+             (unsigned long long)h4, (unsigned long long)old[i].hash);
+  }
+  CHECK("programs for both builds unchanged", kept == n);
+  smg_free(&two);
+  smg_free(&four);
+}
+
 int main(int argc, char **argv) {
   const char *vectors = argc > 1 ? argv[1] : NULL;
   const char *dump = argc > 2 ? argv[2] : NULL;
@@ -2134,6 +2201,7 @@ int main(int argc, char **argv) {
   test_generator();
   test_generator_streams();
   test_generator_b4();
+  test_generator_compat();
   test_dpi();
   test_pair_dpi();
   smg_dpi_blocks(2);
