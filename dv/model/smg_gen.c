@@ -90,7 +90,7 @@ static const char *cov_names[SMG_COV_NUM] = {
     "pair_p1_1", "pair_p1_2", "pair_p1_3", "pair_p2_0", "pair_p2_1", "pair_p2_2", "pair_p2_3", "pair_p3_0",
     "pair_p3_1", "pair_p3_2", "pair_p3_3", "movp", "quarter", "load_zw", "store_zw", "br_zw", "f_pair_pos",
     "f_pair_second", "f_pair_bits", "f_pair_field3", "f_pair_past_end", "f_pair_store2", "f_pair_br2",
-    "f_pair_br_jk", "f_pair_quarter", "f_pair_other"};
+    "f_pair_br_jk", "f_pair_quarter", "f_pair_other", "ext_pair_load", "ext_pair_store", "ext_quarter"};
 
 const char *smg_gen_cov_name(int i) { return i >= 0 && i < SMG_COV_NUM ? cov_names[i] : "?"; }
 
@@ -773,21 +773,36 @@ static uint32_t win_addr(gen_t *g, uint32_t align) {
 
 static void seg_ext(gen_t *g) {
   int u = rnd(g, 2), st = chance(g, 50), wc = rnd(g, 4), n = 1 << wc;
+
+  // with four blocks some accesses take a pair prefix, and some of those loads the quarter route
+  int pair = g->blocks == 4 && chance(g, 50);
+  int quarter = pair && !st && chance(g, 30);
+  if (quarter) wc = 2 + rnd(g, 2), n = 1 << wc;
   uint32_t a = SMG_EXT_DATA + 32u * (uint32_t)rnd(g, SMG_EXT_DATA_SIZE / 32) + 4u * (uint32_t)rnd(g, 9 - n);
   cov(g, st ? SMG_COV_EXT_ST : SMG_COV_EXT_LD);
   set_tmp(g, u, a);
   line_begin(g);
+  if (pair) pair_begin(g);
   g->used[U_J + u] = 1;
-  int route = rnd(g, st ? 2 : 4), reg;
+  int route = rnd(g, st ? 2 : 4), reg, pf = 0;
   if (route == 2 && n < 2) route = 0;
+  if (pair) {
+    if (st && n >= 2 && chance(g, 30)) route = 2;
+    pf = quarter ? SMG_PF_BOTH : rnd(g, st ? 2 : 3);
+    if (quarter) route = SMG_RT_QUARTER;
+    cov(g, quarter ? SMG_COV_EXT_QUARTER : st ? SMG_COV_EXT_PAIR_ST : SMG_COV_EXT_PAIR_LD);
+  }
   if (st) {
     reg = rnd(g, 64 / n) * n;
+  } else if (quarter) {
+    reg = pick_dst(g, 15, n / 4, n / 4);
   } else {
     int half = route == 2 ? n / 2 : n;
-    reg = pick_dst(g, route == 0 ? 1 : route == 1 ? 2 : 3, half, half);
-    if (reg < 0) reg = 0;
+    reg = pick_dst(g, named(route == 0 ? 1 : route == 1 ? 2 : 3, pf), half, half);
   }
-  put(g, smg_e_mem(u, st, n, route, 0, reg, R_TMP, SMG_AM_OFF, 0));
+  if (reg < 0) reg = 0;
+  g->pf_next = pf;
+  put_pf(g, smg_e_mem(u, st, n, route, 0, reg, R_TMP, SMG_AM_OFF, 0));
   gen_line_words(g, 1 + rnd(g, 4));
   line_end(g, g->p);
 }
@@ -1410,6 +1425,9 @@ static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, in
       else if (k < 86 && g.irq && (g.sim->sr[SMG_SR_STATUS] & SMG_STATUS_IE) &&
                (g.sim->sr[SMG_SR_IEN0] | g.sim->sr[SMG_SR_IEN1]))
         seg_idle(&g);
+      // four-block programs make more uncached accesses, so that each pair field is common on each port
+      else if (k < 92 && g.blocks == 4)
+        seg_ext(&g);
       else
         seg_straight(&g);
       done = seg_end(&g, &s);

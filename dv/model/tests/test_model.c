@@ -2054,8 +2054,9 @@ static int is_pair_word(uint32_t w) { return ((w >> 24) & 0x7Fu) == SMG_S_PAIR; 
 static void test_generator_b4(void) {
   static smg_state_t a, s;
   smg_gen_stats_t st, total;
-  long pair = 0, movp = 0, quarter = 0, br_zw = 0, zw = 0, illegal = 0;
+  long pair = 0, movp = 0, quarter = 0, br_zw = 0, zw = 0, illegal = 0, ext[2][2][8][4], ext_all = 0, ext_prefix = 0;
   memset(&total, 0, sizeof(total));
+  memset(ext, 0, sizeof(ext));
   for (int seed = 1; seed <= 20; seed++) {
     int fpu = seed % 3 != 0, ic = seed % 4 != 0, irq = seed % 5 == 0;
     smg_set_blocks(&a, 4);
@@ -2081,6 +2082,16 @@ static void test_generator_b4(void) {
         br_zw += cls == 0 && ((w >> 24) & 0xFu) == SMG_S_BR && pf == SMG_PF_ZW;
       }
       for (int e = 0; e < r.nwr; e++) zw += r.wr[e].file == SMG_RF_Z || r.wr[e].file == SMG_RF_W;
+
+      // uncached accesses by port, direction, route and pair field
+      for (int k = 0; k < in.nacc; k++)
+        for (int i = 0; i < in.count && in.acc[k].ext; i++) {
+          uint32_t w = in.words[i];
+          if (((w >> 28) & 7u) != 5 || (int)((w >> 27) & 1u) != in.acc[k].port) continue;
+          int pf = prefix && i ? (int)((in.words[0] >> (2 * i - 2)) & 3u) : 0;
+          ext[in.acc[k].port][in.acc[k].store][(w >> 21) & 7u][pf]++;
+          ext_prefix += prefix;
+        }
     }
     char name[80];
     snprintf(name, sizeof(name), "four-block random program seed %d ends with the pass word", seed);
@@ -2097,6 +2108,24 @@ static void test_generator_b4(void) {
   CHECK("four-block programs commit lines with a prefix, MOVP, quarter loads and BR on ZF or WF",
         pair > 1000 && movp > 20 && quarter > 20 && br_zw > 5 && zw > 1000);
   CHECK("four-block programs fault on lines that break the prefix rules", illegal > 50);
+
+  // every pair field that the table allows for an uncached load or store, on both ports
+  int missing = 0;
+  printf("committed uncached accesses by port, direction, route and pair field:");
+  for (int port = 0; port < 2; port++)
+    for (int store = 0; store < 2; store++)
+      for (int route = 0; route < 8; route++)
+        for (int pf = 0; pf < 3; pf++) {
+          int allowed = store ? route <= 2 && pf <= 1 : route <= 3 || (route == SMG_RT_QUARTER && pf == SMG_PF_BOTH);
+          long seen = ext[port][store][route][pf];
+          ext_all += seen;
+          if (!allowed && !seen) continue;
+          printf(" %c%d.r%d.p%d=%ld", store ? 's' : 'l', port, route, pf, seen);
+          missing += allowed != (seen > 0);
+        }
+  printf("\n%ld uncached accesses, %ld of them after a pair prefix\n", ext_all, ext_prefix);
+  CHECK("uncached loads and stores take every allowed pair field and route on both ports, and no other", missing == 0);
+  CHECK("a quarter of the uncached accesses follow a pair prefix", 4 * ext_prefix >= ext_all);
   smg_free(&a);
   smg_free(&s);
 }
