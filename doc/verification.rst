@@ -541,8 +541,10 @@ waits.
        backpressure, error responses and DMA traffic, and every pair field,
        MOVP, the quarter route and every illegal case of the pair prefix;
        FMA_OPS, MAC_OPS and HFMA_OPS read over APB at the end against the
-       model
-     - passes: 20,421 lines, 234 exceptions and 33 interrupts over the three
+       model. About half of the uncached loads and stores follow a pair
+       prefix, on both ports and with every pair field that the table of
+       allowed fields gives them, quarter loads among them.
+     - passes: 21,571 lines, 286 exceptions and 25 interrupts over the three
        programs
    * - tb-random-debug-b4
      - the test of tb-random-debug on the four-block build, with the random
