@@ -29,6 +29,9 @@ COV_ENV := OBJCACHE=$(COV_CCACHE) CCACHE_DIR=$(abspath $(COV_BUILD))/ccache \
 # unreset state starts random where the unit's own runs start it so, and zero elsewhere
 COV_RANDOM_INIT := tb-% exec-% mem-%
 
+# the make of a lane below leaves this empty, because its parent has cleaned already
+COV_CLEAN ?= cov-clean
+
 # $(call cov_build,NAME,SOURCES,TOP,RUNS,PLUSARGS) with RUNS a list of SEED or TEST@SEED
 # Every run is a target of its own, so the runs of one build spread over the jobs. A build or run
 # that fails writes FAIL into its result file and lets the others go on.
@@ -36,7 +39,7 @@ define cov_build
 COV_BUILDS += $(COV_BUILD)/$(1)/build.done
 COV_RUNS += $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).done)
 COV_RESULTS += $(COV_BUILD)/$(1)/build.result $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).result)
-$(COV_BUILD)/$(1)/build.done: cov-clean
+$(COV_BUILD)/$(1)/build.done: $(COV_CLEAN)
 	@mkdir -p $(COV_BUILD)/$(1) $(COV_DATA)
 	@rm -f $(COV_BUILD)/$(1)/sim
 	@echo "coverage: building $(1)"
@@ -68,12 +71,14 @@ $(foreach r,$(4),$(COV_BUILD)/$(1)/$(r).done): $(COV_BUILD)/$(1)/%.done: $(COV_B
 	@touch $$@
 endef
 
-# the test plan's cover points, bound into every build that holds the whole core
+# the test plan's cover points, bound into every build that holds the whole core, and those of
+# blocks Z and W, bound into the four-block build only
 COV_POINTS := $(COV_DIR)/smg_cover_points.sv
+COV_POINTS_B4 := $(COV_DIR)/smg_cover_points_b4.sv
 
-# top-level testbench, one build each of the four
+# top-level testbench, one build for each of the five file lists
 COV_TB_VL = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(filter-out $(SCRUB_COVER),$(TB_SV)) \
-  $(COV_POINTS) $(abspath $(TB_C)) \
+  $(COV_POINTS) $(if $(filter b4,$(1)),$(COV_POINTS_B4)) $(abspath $(TB_C)) \
   -CFLAGS -I$(abspath dv/model)
 COV_TB_ARGS := +max_cycles=$(TB_MAX_CYCLES)
 # The scrub cases run tens of thousands of cycles with patrol on and take about a quarter of an
@@ -81,19 +86,35 @@ COV_TB_ARGS := +max_cycles=$(TB_MAX_CYCLES)
 # Their cover points go with them, and each case checks its own condition in make test.
 COV_TB_CASES = $(filter-out $(SCRUB_CASES),$(TB_CASES))
 SCRUB_COVER := dv/coverage/smg_cover_points_scrub.sv
+# The four-block matrix product runs 16,000 cycles and reaches no line, branch or cover point
+# that the other four-block runs miss, so it is left out.
+COV_B4_RUNS = random@1 random_irq@2 random_long@3 \
+  $(addsuffix @1,$(addprefix case_,$(B4_CASES) pair_compat fir_q15_b4 fir_fp32_b4 fir_q15_dma_b4))
 ifeq ($(COV_TOP),1)
+$(eval $(call cov_build,tb-b4,$(call COV_TB_VL,b4),tb_top,$(COV_B4_RUNS),$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-full,$(call COV_TB_VL,full),tb_top,fir_fp32@1 fir_q15@1 \
   fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 \
-  $(addsuffix @1,$(addprefix case_,$(COV_TB_CASES) $(HFP_CASES) fir_fp16 fir_bf16)),$(COV_TB_ARGS)))
+  $(addsuffix @1,$(addprefix case_,$(COV_TB_CASES) $(HFP_CASES) fir_fp16 fir_bf16 pair_two_block)), \
+  $(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-noicache,$(call COV_TB_VL,noicache),tb_top,random@1 random_irq@2 \
   reset_core@3 reset_dbg@4,$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-nofpu,$(call COV_TB_VL,nofpu),tb_top,random@1 random_irq@2 \
   case_hfp_illegal@1,$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-min,$(call COV_TB_VL,min),tb_top,random@1 random_irq@2,$(COV_TB_ARGS)))
 
-# at most two of these builds at once, because each takes up to 5 GB while it compiles
+# At most two of these builds run at once, because each takes up to 5 GB while it compiles. Each
+# lane is a make of its own that builds its list in order, longest first, and starts the runs of
+# a build as soon as it is built. Both share the job slots of the stage. In one make, a build held
+# back by another would wait until every unit build had started.
+COV_LANE_1 := tb-b4 tb-noicache
+COV_LANE_2 := tb-full tb-nofpu tb-min
+$(COV_BUILD)/tb-noicache/build.done: | $(COV_BUILD)/tb-b4/build.done
 $(COV_BUILD)/tb-nofpu/build.done: | $(COV_BUILD)/tb-full/build.done
-$(COV_BUILD)/tb-min/build.done: | $(COV_BUILD)/tb-noicache/build.done
+$(COV_BUILD)/tb-min/build.done: | $(COV_BUILD)/tb-nofpu/build.done
+COV_LANES := cov-lane-1 cov-lane-2
+COV_TOP_RUNS := $(COV_BUILDS) $(COV_RUNS)
+COV_BUILDS :=
+COV_RUNS :=
 endif
 
 # dispatch and commit, the whole core first because those builds take longest
@@ -141,7 +162,7 @@ $(eval $(call cov_build,fetch-top-nocache,$(FETCH_TOP_SOURCES) -GICACHE=0,tb_fet
 # interrupt controller, debug port and AXI master
 $(foreach t,$(SYS_UNIT_TESTS),$(eval $(call cov_build,sys-$(t),-F $(SYS_UNIT_DIR)/tb_smg_$(t).f,tb_smg_$(t),$(SYS_UNIT_SEEDS))))
 
-.PHONY: coverage cov-clean cov-runs
+.PHONY: coverage cov-clean cov-runs cov-lane-1 cov-lane-2
 coverage:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_JOBS) cov-runs
 	@for result in $(COV_RESULTS); do \
@@ -160,7 +181,11 @@ coverage:
 
 # every build ahead of the runs, the whole-core builds first, so that the long builds are not held
 # back behind the runs
-cov-runs: $(COV_BUILDS) $(COV_RUNS)
+cov-runs: $(COV_LANES) $(COV_BUILDS) $(COV_RUNS)
+
+cov-lane-1 cov-lane-2: cov-lane-%: cov-clean
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) COV_CLEAN= \
+	  $(filter $(foreach b,$(COV_LANE_$*),$(COV_BUILD)/$(b)/%),$(COV_TOP_RUNS))
 
 cov-clean:
 	@rm -rf $(COV_DATA) $(COV_BUILD)/*/*.done $(COV_BUILD)/*/*.result $(COV_BUILD)/results.txt
