@@ -103,16 +103,18 @@ $(eval $(call cov_build,tb-nofpu,$(call COV_TB_VL,nofpu),tb_top,random@1 random_
 $(eval $(call cov_build,tb-min,$(call COV_TB_VL,min),tb_top,random@1 random_irq@2,$(COV_TB_ARGS)))
 
 # At most two of these builds run at once, because each takes up to 5 GB while it compiles. Each
-# lane is a make of its own that builds its list in order, longest first, and starts the runs of
-# a build as soon as it is built. Both share the job slots of the stage. In one make, a build held
-# back by another would wait until every unit build had started.
-COV_LANE_1 := tb-b4 tb-noicache
-COV_LANE_2 := tb-full tb-nofpu tb-min
-$(COV_BUILD)/tb-noicache/build.done: | $(COV_BUILD)/tb-b4/build.done
-$(COV_BUILD)/tb-nofpu/build.done: | $(COV_BUILD)/tb-full/build.done
+# lane is a make of its own that builds its list in order, longest first. The runs of each build
+# are a make of their own too, one job of the lane, started as soon as the build is done. Make
+# starts a target that waits for another only once it has started every target listed before it,
+# so a build held back in one make with the unit builds would wait for all of them, and one held
+# back behind a build's runs would wait until each run had started.
+COV_LANE_1 := tb-b4 tb-nofpu tb-min
+COV_LANE_2 := tb-full tb-noicache
+$(COV_BUILD)/tb-nofpu/build.done: | $(COV_BUILD)/tb-b4/build.done
 $(COV_BUILD)/tb-min/build.done: | $(COV_BUILD)/tb-nofpu/build.done
+$(COV_BUILD)/tb-noicache/build.done: | $(COV_BUILD)/tb-full/build.done
 COV_LANES := cov-lane-1 cov-lane-2
-COV_TOP_RUNS := $(COV_BUILDS) $(COV_RUNS)
+COV_TOP_RUNS := $(COV_RUNS)
 COV_BUILDS :=
 COV_RUNS :=
 endif
@@ -162,7 +164,7 @@ $(eval $(call cov_build,fetch-top-nocache,$(FETCH_TOP_SOURCES) -GICACHE=0,tb_fet
 # interrupt controller, debug port and AXI master
 $(foreach t,$(SYS_UNIT_TESTS),$(eval $(call cov_build,sys-$(t),-F $(SYS_UNIT_DIR)/tb_smg_$(t).f,tb_smg_$(t),$(SYS_UNIT_SEEDS))))
 
-.PHONY: coverage cov-clean cov-runs cov-lane-1 cov-lane-2
+.PHONY: coverage cov-clean cov-runs cov-lane-1 cov-lane-2 $(addprefix cov-top-runs-,$(COV_LANE_1) $(COV_LANE_2))
 coverage:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_JOBS) cov-runs
 	@for result in $(COV_RESULTS); do \
@@ -185,7 +187,11 @@ cov-runs: $(COV_LANES) $(COV_BUILDS) $(COV_RUNS)
 
 cov-lane-1 cov-lane-2: cov-lane-%: cov-clean
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) COV_CLEAN= \
-	  $(filter $(foreach b,$(COV_LANE_$*),$(COV_BUILD)/$(b)/%),$(COV_TOP_RUNS))
+	  $(foreach b,$(COV_LANE_$*),$(COV_BUILD)/$(b)/build.done) $(addprefix cov-top-runs-,$(COV_LANE_$*))
+
+$(addprefix cov-top-runs-,$(COV_LANE_1) $(COV_LANE_2)): cov-top-runs-%: $(COV_BUILD)/%/build.done
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) COV_CLEAN= \
+	  $(filter $(COV_BUILD)/$*/%,$(COV_TOP_RUNS))
 
 cov-clean:
 	@rm -rf $(COV_DATA) $(COV_BUILD)/*/*.done $(COV_BUILD)/*/*.result $(COV_BUILD)/results.txt

@@ -167,6 +167,9 @@ def main():
               for (line, what), count in sorted(cover_hits[name].items())]
     missed_covers = [c for c in covers if c[3] == 0]
     print(f"cover points: {len(covers) - len(missed_covers)} of {len(covers)} hit")
+    for name in sorted(cover_hits):
+        counts = cover_hits[name].values()
+        print(f"  {name}: {sum(c > 0 for c in counts)} of {len(counts)}")
     for name, line, what, _ in missed_covers:
         print(f"  not hit: {name}:{line} {what}")
 
