@@ -5,40 +5,6 @@ Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
 in ``dv/known_failures.txt`` without failing the build.
 
-Not yet built
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - State
-   * - four-block build
-     - Specified in this manual (BLOCKS, blocks Z and W, the pair prefix,
-       MOVP, the quarter route, ZF and WF) and reviewed (:doc:`design_review`,
-       rows B1 to B3). The reference model, the encoder library and the
-       random line generator take BLOCKS, and ``make test-model`` runs
-       directed four-block programs, every illegal case of the pair prefix,
-       four-block random programs and their replay through the DPI layer
-       against the model alone. The RTL is built: ``smg_core`` takes
-       BLOCKS, and ``make lint`` and ``make elab`` read the four-block core
-       as build ``b4``. Its top-level tests and kernels, and the tests of the
-       two-block build repeated on it, are listed with their results in
-       :doc:`verification`. Synthesis and layout of the four-block core have
-       not been run, so it is not yet shown to meet the clock, and its
-       netlist has not been run from X. ``make coverage`` and its cover
-       points do not yet take the four-block build, whose lines outside the
-       two-block build are therefore not counted. The random two-block
-       programs are not repeated on the four-block build, because their
-       generator puts the new encodings in as illegal lines and reads
-       CORE_ID, and the random debug test, the error-correction cases and
-       the boot tests run on two blocks only. No test reaches an uncached
-       quarter load into the load register of block pair 1. The part of
-       the build that applies to the two-block build is built as well:
-       REGSEL holds four file bits, and a REGDATA access with file 8 to 15
-       ends with PSLVERR (``make test-sys`` and tb-case-pair_two_block).
-
 Sign-off
 --------
 
@@ -49,44 +15,30 @@ Sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Setup met at reduced memory depths by the routed layout of the whole
-       core with the check macros (``make pnr``, first layout of this
-       revision's flow, on the RTL before the DLEVEL capture and the
-       four-block build): +114.7 ps at WC and +800.3 ps at BC. The
-       full-size core is synthesized only (``make synth``, on the RTL before
-       the four-block build): the synthesis tool's estimate of the layout
-       meets 2.78 ns with 29 ps to spare, and with ideal clocks and wires
-       by fan-out, before repair, the worst setup slack is -1,568.9 ps, on
-       the write enables of the data macros behind the word enable of a
-       repair or merge write, a net of 57 loads that synthesis leaves
-       unbuffered. The full-size memories have not been laid out. The RTL
-       with the four-block build has been neither synthesized nor laid out,
-       in either build.
-   * - hold in the whole-core layout
-     - Missed after two layouts, so ``make pnr`` fails and this revision is
-       not a release. The best layout, the first, routes every net with no
-       DRC violation, meets setup at both corners, proves all 39 kept
-       modules equal to their RTL, and leaves no input port bit within
-       250 ps of setup, now that the DMA slave registers its AW, AR and W
-       inputs. Hold is met at WC (+32.7 ps) and missed at BC by 20.6 ps on
-       ``apb_rsp_o[7]`` and by 0.4 ps on ``apb_rsp_o[25]``, each driven
-       straight from a flip-flop of the debug unit, with other output ports
-       between +0.2 and +20 ps. Those paths have hundreds of picoseconds of
-       setup slack, but the extracted routes took up to 50 ps of the hold
-       slack that the repair before routing had left them. A repair on the
-       extracted routes, tried on that layout's routed design outside
-       ``make pnr``, reached +26.9 ps at BC by its own extraction, which was
-       not signed off. The flow now runs that repair after detailed routing.
-       The second layout, on the RTL with the DLEVEL capture and with that
-       repair in the flow, placed the design differently: global routing
-       left 14% of the die over the routing capacity (up to 144% near x
-       160 um, y 358 um), setup was missed by 412.9 ps after the repairs of
-       that step, and it was stopped before detailed routing. What crowds
-       that spot has not been traced.
+     - Met at reduced memory depths by the routed layout of the whole core
+       with the check macros (``make pnr``): +185.4 ps of setup slack at WC
+       and +836.5 ps at BC, with hold met by +77.5 ps and +25.2 ps. The
+       full-size core is synthesized only (``make synth``): the synthesis
+       tool's estimate of the layout meets 2.78 ns with 17 ps to spare, and
+       with ideal clocks and wires by fan-out, before repair, the worst
+       setup slack is -1,798.7 ps, on the write enables of the data macros
+       behind the word enable of a repair or merge write, a net of 57 loads
+       that synthesis leaves unbuffered. The full-size memories have not
+       been laid out.
+   * - layout repeatability
+     - Layouts of nearly the same netlist can land far apart. On the
+       previous revision's RTL a change of the commit unit's halt logic
+       alone gave a layout whose global routing had seven times the
+       overflow of the layout before it (14% of the die over capacity, up
+       to 144% near x 160 um, y 358 um), and setup was missed by 412.9 ps
+       after that step's repair. The layout of this revision, on the same
+       settings, left 2.5% of the die over capacity and passed. What
+       crowded that spot was not traced.
    * - netlist simulation
-     - ``make gate`` passes on the synthesized full-size netlist. The routed
-       netlist has not been simulated, because it is built at reduced
-       memory depths, where the FIR's input samples lie in a hole.
+     - ``make gate`` passes on the synthesized full-size netlist of either
+       build. The routed netlist has not been simulated, because it is
+       built at reduced memory depths, where the FIR's input samples lie
+       in a hole.
 
 Weaknesses
 ----------
@@ -179,6 +131,33 @@ Weaknesses
        what the halting line left. The random debug test checks it after
        halts that follow an RTI or an interrupt entry. No test halts right
        after a line with an MTS to STATUS, which takes the same path.
+   * - four-block build options
+     - The four-block build is built and tested with FP and the cache only
+       (``rtl/smg_core_b4.f``). BLOCKS = 4 with FPU_EN or ICACHE_EN cleared
+       is neither linted nor simulated.
+   * - programs for both builds
+     - The random programs run on both builds in the generator's mode for
+       programs legal in both, which leaves out PAIR, MOVP, the quarter
+       route and reads of CORE_ID. The random programs keep their data in
+       banks 0 to 2 and their DMA traffic in bank 3, so no random program
+       makes the core and DMA contend for a bank (BANK_DMA stays 0), and
+       only tb-b4-same-case_bank_contend compares bank contention between
+       the builds.
+   * - uncached loads in random programs
+     - A load from an external address that no earlier store wrote returns
+       a value that the model derives from the address, not a random one.
+   * - error-correction flips on four blocks
+     - tb-random-ecc-b4 takes a flip as certain 24 cycles after a halt and
+       outside 128 bytes of the last eight DAB loads of each port. Both
+       rules held in eight programs and are not proved. How many corrected
+       words reach Z or W depends on the seed (3 at seed 22).
+   * - result area of the directed programs
+     - The testbench takes up to 234 result triples from 0x104 up to the
+       case words at 0x0C00, a layout of the test programs that no chapter
+       of the manual gives. The exception cases keep words at 0x400 and the
+       half-precision FIR kernels at 0x800, which a program with more than
+       63 or 155 results would overwrite before the limit fails. The
+       reduced-depth testbench keeps a limit of 200.
    * - lockstep
      - The monitor stops at the first mismatch, so later checks of a
        failing run are skipped.
@@ -246,7 +225,12 @@ Weaknesses
        because the driver has no burst tasks. The boot test compares every
        written register with the model running alone, which cannot know a
        counter value read by MFS, so the random programs clear J24 to J27,
-       where such reads land, before they end.
+       where such reads land, before they end. The four-block FIR stores
+       counter values, so the boot test runs the model twice with different
+       counter values and compares only the words and registers that end
+       the same; the three counter words are checked for plausibility
+       alone. The boot test prints the four-block FIR's rate and leaves its
+       goal to tb-fir-q15-b4.
    * - half-precision vectors
      - Packed BF16 results in test-mac and in the model both come from the
        project's rational reference, which is itself checked against
@@ -280,6 +264,22 @@ Weaknesses
        lines against test-imem, which builds the program memory without
        the cache, so a live row on the cache would survive there. Its one
        such row (m37) has lost its line.
+   * - mutants on the four-block lines
+     - The four-block rows are drawn from lines that test the block count
+       for four, lie in a branch that only the four-block build takes, or
+       lie in a loop bounded by the block count. Code of the four-block
+       build outside such lines is not drawn, as the pair-1 load functions
+       of the package, which is a support file of every unit. Only the
+       four-block unit's rows are linted with BLOCKS at 4. m68 is caught by
+       a design assertion on the MAC count, not by the test's own check of
+       the counter.
+   * - four-block cover points
+     - The points of a BR on ZF and on WF after the compare and of debug
+       access to Z and W are each reached by one case only. The quarter
+       load points count each size with both pairs' load registers, not
+       each port. The decoder's default class branch is never reached,
+       because the case names all eight class values, and it holds no
+       exclusion.
    * - sweep against the plan
      - The architecture plan lets no lock start while a sweep runs and
        starts the sweep once no half-bank holds a lock. The design lets a

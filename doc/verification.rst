@@ -818,9 +818,9 @@ runs the four-block 16-bit FIR of tb-boot-b4 with the same checks. The
 netlist's outputs reach the testbench 0.2 ns late, because without delays
 they change in the same time step as the clock edge. ``make gate-rand``
 runs the same test from a random start state instead of X, and does not
-replace it. The two-block runs below were made before the BTB and the cache
-tags moved into the register-file macros, whose models are in ``dv/gate``,
-and have not been repeated on a netlist of this revision.
+replace it. The random-start run below was made before the BTB and the
+cache tags moved into the register-file macros, whose models are in
+``dv/gate``, and has not been repeated on a netlist of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -829,11 +829,11 @@ and have not been repeated on a netlist of this revision.
    * - Netlist
      - Result
      - Run time
-   * - synthesized, 552,242 cells
+   * - synthesized, 542,270 cells
      - passes: every control output known from the release of reset on,
-       the pass word 3,322 cycles after RESUME, 1,536 data words (521
+       the pass word 3,367 cycles after RESUME, 1,536 data words (521
        written by the program) and 134 registers equal to the model
-     - 24 s, compile included
+     - 41 s, compile included
    * - synthesized four-block core (``make gate BLOCKS=4``), 873,893 cells
      - passes: every control output known from the release of reset on,
        the pass word 1,762 cycles after RESUME, the kernel in 1,650 cycles
