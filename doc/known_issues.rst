@@ -149,8 +149,16 @@ Weaknesses
    * - error-correction flips on four blocks
      - tb-random-ecc-b4 takes a flip as certain 24 cycles after a halt and
        outside 128 bytes of the last eight DAB loads of each port. Both
-       rules held in eight programs and are not proved. How many corrected
-       words reach Z or W depends on the seed (3 at seed 22).
+       rules held in eight programs and are not proved. Whether a corrected
+       word reaches Z or W through a quarter load depends on the program,
+       because the debugger flips words near recent loads rather than
+       those that later loads read. tb-random-ecc-b4-irq fails for that
+       reason alone: since the random programs make uncached accesses under
+       a pair prefix, its program (random_irq, seed 22) reads 3 corrected
+       words through quarter loads, none on Z or W, and the test's check
+       that the path was reached fails, with every record equal to the
+       model. Seed 24 fails the same way and seed 23 passes.
+       tb-case-ecc_pair reaches that path by design.
    * - result area of the directed programs
      - The testbench takes up to 234 result triples from 0x104 up to the
        case words at 0x0C00, a layout of the test programs that no chapter

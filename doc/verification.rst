@@ -553,9 +553,9 @@ waits.
        reached. Seeds 5 and 13, and seeds 11 and 14 with random interrupts
      - passes: 39 to 49 accesses to Z, W, ZA and WA and 1 to 7 refused
        files per run
-   * - tb-random-ecc-b4
+   * - tb-random-ecc-b4, tb-random-ecc-b4-irq
      - the random programs of tb-random-ecc (seed 21, and seed 22 with
-       interrupts) on the four-block build, EN set and single bits flipped
+       interrupts in tb-random-ecc-b4-irq) on the four-block build, EN set and single bits flipped
        now and then as there. Every 400 to 800 cycles the debugger also
        halts the core, waits 24 cycles so that the store queue and any
        repair have drained, reads ECCSTAT and ECCADDR against the model,
@@ -570,11 +570,15 @@ waits.
        quarter or pair-1 load covers it and its line certainly reported a
        CE. Each program fails unless such words reached Z or W through a
        quarter load and through a load into pair 1
-     - passes with 14 and 12 rounds and 1,130 and 914 words flipped as
-       certain. Quarter loads read 38 and 7 of them back corrected (15 and
-       3 on Z or W), loads into pair 1 read 16 and 32, and 121 and 95 rises
-       of the outputs were checked. Seeds 23 to 25 of both programs were
-       also run once outside the suite and passed
+     - tb-random-ecc-b4 passes with 15 rounds and 1,174 words flipped as
+       certain, of which quarter loads read 33 back corrected (13 on Z or
+       W) and loads into pair 1 read 17. tb-random-ecc-b4-irq fails its
+       reach check, with no difference from the model: since the
+       four-block random programs make uncached accesses under a pair
+       prefix, the program of seed 22 reads 3 corrected words through
+       quarter loads, none of them on Z or W (known issues). Of seeds 23 and
+       24, run once outside the suite, 23 passes and 24 fails the same
+       way
    * - tb-case-ecc_pair
      - bits flipped by backdoor under loads of the four-block build, each
        load in a row of its own and ECCSTAT and ECCADDR read by MFS after

@@ -272,11 +272,13 @@ ECC_B4_SAME := fir_fp32 fir_q15 fir_fp32_dma fir_q15_dma $(addprefix case_,dma_s
   irq_latency mispredict)
 ECC_B4_SAME_TARGETS := $(addprefix tb-b4-same-ecc-,$(ECC_B4_SAME))
 
-TESTS += tb-random-ecc-b4 tb-case-ecc_pair $(ECC_B4_SAME_TARGETS)
-.PHONY: tb-random-ecc-b4 tb-case-ecc_pair $(ECC_B4_SAME_TARGETS)
+TESTS += tb-random-ecc-b4 tb-random-ecc-b4-irq tb-case-ecc_pair $(ECC_B4_SAME_TARGETS)
+.PHONY: tb-random-ecc-b4 tb-random-ecc-b4-irq tb-case-ecc_pair $(ECC_B4_SAME_TARGETS)
 
 tb-random-ecc-b4:
 	$(call tb_run,b4,random,21,+ecc +ecc_pair)
+
+tb-random-ecc-b4-irq:
 	$(call tb_run,b4,random_irq,22,+ecc +ecc_pair)
 
 tb-case-ecc_pair:
