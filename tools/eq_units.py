@@ -26,6 +26,11 @@ PARAM_RE = re.compile(r"\.(\w+)\(([^)]*)\)")
 # beside the others, each with the free disk space less DISK_RESERVE_GB as its budget.
 LARGE_CELLS = 100000
 DISK_RESERVE_GB = 3
+# A new pin that copies no other pin through buffers may still compute the same function as one.
+# The PROOF_TRIES pins whose cones share most cut nets with its own are tried, and cones of more
+# than CONE_CELLS cells are left out.
+CONE_CELLS = 5000
+PROOF_TRIES = 8
 
 
 def split_modules(netlist):
@@ -128,9 +133,10 @@ def split_items(expr):
     return items
 
 
-def liberty_outputs(files):
-    """Cell name to its output pins and buses, from Liberty files."""
-    outputs = {}
+def liberty_cells(files):
+    """Cell name to its output pins and buses, and cell name to its file for the cells whose
+    outputs are all functions of their inputs."""
+    outputs, functions, stateful, places = {}, {}, set(), {}
     for path in files:
         opener = gzip.open if path.endswith(".gz") else open
         cell = pin = None
@@ -139,14 +145,21 @@ def liberty_outputs(files):
                 m = re.match(r"\s*(cell|pin|bus)\s*\(\s*\"?([^\")\s]+)\"?\s*\)", line)
                 if m:
                     if m.group(1) == "cell":
-                        cell = m.group(2)
+                        cell, pin = m.group(2), None
                         outputs.setdefault(cell, set())
+                        places[cell] = path
                     else:
                         pin = re.sub(r"\[\d+\]$", "", m.group(2))
                     continue
+                if cell and re.match(r"\s*(ff|latch|statetable)\s*\(", line):
+                    stateful.add(cell)
+                if cell and pin and re.match(r"\s*function\s*:", line):
+                    functions.setdefault(cell, set()).add(pin)
                 if cell and pin and re.match(r"\s*direction\s*:\s*\"?output", line):
                     outputs[cell].add(pin)
-    return outputs
+    logic = {cell: places[cell] for cell, pins in outputs.items()
+             if pins and cell not in stateful and pins <= functions.get(cell, set())}
+    return outputs, logic
 
 
 class Module:
@@ -274,7 +287,9 @@ class Prover:
         self.details = {}
         self.cache = {}
         self.reads = {}
-        self.outputs = liberty_outputs(args.lib)
+        self.outputs, self.logic = liberty_cells(args.lib)
+        self.gates = {}
+        self.synthesized = {}
 
     def log(self, text):
         print(text, flush=True)
@@ -325,7 +340,8 @@ class Prover:
                     else:
                         loads.update(b for b in bits if b)
             # a port taken back from a kept instance above is a wire assigned from the bit it
-            # copies, and a pin below may copy it in turn, so the assignment counts as a buffer
+            # copies, and a pin below may copy it in turn, so the assignment counts as a buffer and
+            # its source as read
             for m in ASSIGN_RE.finditer(module.text):
                 target, invert, source = m.group(1), m.group(2), m.group(3)
                 try:
@@ -335,6 +351,7 @@ class Prover:
                 if len(target_bits) == 1 and len(source_bits) == 1 and target_bits[0] is not None \
                         and source_bits[0] is not None and target_bits[0] not in drivers:
                     drivers[target_bits[0]] = ("INV" if invert else "BUF", {"A": (source, 0, 0)})
+                    loads.add(source_bits[0])
             self.cache[name] = (module, loads, drivers, kept_loads)
         return self.cache[name]
 
@@ -381,7 +398,8 @@ class Prover:
 
     def copied_pin(self, parent, inst, pin):
         """The pin bit of the same instance that a new input pin copies, through buffers and
-        inverters of the parent, as (pin, position, inverted), or None."""
+        inverters of the parent or as a proved equal function there, as (pin, position, inverted,
+        how, net), or None. A net is given where the pin bit must be connected to it first."""
         module, _, drivers, _ = self.parsed(parent)
         kind, name, pins, _, _ = inst
         bits = module.bits(pins[pin][0])
@@ -389,6 +407,7 @@ class Prover:
             return None
         target = self.root(module, drivers, bits[0])
         child = self.parsed(kind)[0]
+        others = []
         for other, (expr, _, _) in sorted(pins.items()):
             if other == pin or child.ports.get(other) != "input":
                 continue
@@ -397,31 +416,163 @@ class Prover:
                     continue
                 source, inverted = self.root(module, drivers, bit)
                 if source == target[0]:
-                    return other, position, inverted != target[1]
+                    return other, position, inverted != target[1], "copy", None
+                others.append((other, position, bit))
+        return self.proved_pin(parent, bits[0], others) or self.moved_pin(parent, inst, bits[0], others)
+
+    def cone(self, parent, bit):
+        """The logic cells behind a net of a netlist module and the nets where the cone is cut,
+        at registers, macros, kept instances and ports, or None past CONE_CELLS cells."""
+        module = self.parsed(parent)[0]
+        if parent not in self.gates:
+            self.gates[parent] = {}
+            for index, (kind, _, pins, _, _) in enumerate(module.instances):
+                if kind in self.logic:
+                    for pin in self.outputs[kind] & set(pins):
+                        self.gates[parent].update((out, index) for out in module.bits(pins[pin][0]) if out)
+        gates = self.gates[parent]
+        cells, cut, stack = set(), set(), [bit]
+        while stack:
+            net = stack.pop()
+            if net not in gates:
+                cut.add(net)
+            elif gates[net] not in cells:
+                cells.add(gates[net])
+                if len(cells) > CONE_CELLS:
+                    return None
+                kind, _, pins, _, _ = module.instances[gates[net]]
+                for pin, (expr, _, _) in pins.items():
+                    if pin not in self.outputs[kind]:
+                        stack += [b for b in module.bits(expr) if b]
+        return cells, cut
+
+    def proved_pin(self, parent, bit, others):
+        """The first of the other pin bits whose net a SAT proof shows equal to bit, or its
+        inverse, as a function of the cut nets of both cones, tried in order of shared cut nets."""
+        target = self.cone(parent, bit)
+        if target is None:
+            return None
+        ranked = []
+        for other, position, net in others:
+            found = self.cone(parent, net)
+            if found and found[1] & target[1]:
+                ranked.append((-len(found[1] & target[1]), len(found[1] ^ target[1]), other, position, net, found))
+        for _, _, other, position, net, found in sorted(ranked, key=lambda r: r[:4])[:PROOF_TRIES]:
+            for inverted in (False, True):
+                if self.prove_equal(parent, bit, net, target[0] | found[0], inverted):
+                    return other, position, inverted, "proved", None
         return None
+
+    def moved_pin(self, parent, inst, bit, others):
+        """An input bit that the kept module no longer reads and whose net in the synthesized
+        netlist a SAT proof shows equal to the new pin's net, or its inverse, as in copied_pin.
+
+        The layout can move every load of a port bit onto the new pin and drop the bit's driver.
+        Connecting a bit that the module does not read to any net is harmless, so the bit is given
+        its net of the synthesized netlist back, and the parent's own proof checks that net."""
+        if not self.args.synthesized:
+            return None
+        if parent not in self.synthesized:
+            text = open(self.args.synthesized).read()
+            start = re.search(rf"^module\s+{re.escape(parent)}\s*\(", text, re.M)
+            self.synthesized[parent] = start and Module(text[start.start():text.index("endmodule", start.start())])
+        synthesized = self.synthesized[parent]
+        kind, name, _, _, _ = inst
+        old = [i for i in synthesized.instances if i[1] == name] if synthesized else []
+        target = self.cone(parent, bit)
+        if len(old) != 1 or target is None:
+            return None
+        child = self.parsed(kind)[0]
+        for other, position, _ in others:
+            if other not in old[0][2] or self.read(kind, child.port_bits(other)[position]):
+                continue
+            nets = synthesized.bits(old[0][2][other][0])
+            net = nets[position] if len(nets) == len(child.port_bits(other)) else None
+            found = self.cone(parent, net) if net in self.gates[parent] else None
+            for inverted in (False, True):
+                if found and self.prove_equal(parent, bit, net, target[0] | found[0], inverted):
+                    return other, position, inverted, "moved", net
+        return None
+
+    def prove_equal(self, parent, first, second, cells, inverted):
+        """Whether a SAT proof in Yosys shows two nets of the parent equal, or inverse, over the
+        given logic cells with every other net free."""
+        module = self.parsed(parent)[0]
+        names = {}
+
+        def net(bit):
+            return names.setdefault(bit, f"n{len(names)}")
+
+        body, files = [], set()
+        for index in sorted(cells):
+            kind, _, pins, _, _ = module.instances[index]
+            files.add(self.logic[kind])
+            links = []
+            for pin, (expr, _, _) in sorted(pins.items()):
+                bits = module.bits(expr)
+                links.append(f".{pin}({net(bits[0]) if bits and bits[0] else expr.strip()})")
+            body.append(f"  {kind} g{index} ({', '.join(links)});")
+        net(first), net(second)
+        driven = {b for b, i in self.gates[parent].items() if i in cells}
+        inputs = [name for bit, name in names.items() if bit not in driven]
+        text = ["module cone (" + ", ".join(inputs + ["same"]) + ");", "  output same;"]
+        text += [f"  input {name};" for name in inputs]
+        text += [f"  wire {name};" for bit, name in names.items() if bit in driven]
+        text += body + [f"  assign same = {names[first]} {'^' if inverted else '~^'} {names[second]};",
+                        "endmodule"]
+        folder = os.path.join(self.args.work, "pins")
+        os.makedirs(folder, exist_ok=True)
+        path = os.path.join(folder, "_".join(clean(render(b)) for b in (first, second)) + f"_{int(inverted)}")
+        open(path + ".v", "w").write("\n".join(text) + "\n")
+        script = [f"read_liberty -ignore_miss_func {lib}" for lib in sorted(files)]
+        script += [f"read_verilog {path}.v", "hierarchy -top cone", "flatten",
+                   "sat -prove same 1 -verify -timeout 120"]
+        with open(path + ".log", "w") as log:
+            try:
+                code = subprocess.run(["yosys", "-p", "; ".join(script)], stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=300).returncode
+            except (OSError, subprocess.TimeoutExpired):
+                return False
+        return code == 0
 
     def drop_new_ports(self, net_module, box_ports, ref_types):
         """Takes back the input ports that layout gave a kept instance beyond those of its box,
-        where each copies another input bit of the same instance through buffers or inverters."""
+        where each copies another input bit of the same instance through buffers or inverters or
+        is proved equal to one."""
         module = self.parsed(net_module)[0]
         edits, notes = [], []
         for kind, name, pins, open_at, close_at in module.instances:
             if name not in ref_types:
                 continue
             new = sorted(set(pins) - box_ports[ref_types[name]])
+            moved = {}
             for pin in new:
                 child = self.parsed(kind)[0]
-                copies = {self.copied_pin(parent, inst, pin) for parent, inst in self.parents(kind)}
+                places = self.parents(kind)
+                copies = {self.copied_pin(parent, inst, pin) for parent, inst in places}
                 copy = copies.pop() if len(copies) == 1 else None
+                if copy and copy[3] == "moved" and len(places) > 1:
+                    copy = None
                 if child.ports.get(pin) != "input" or pin in child.widths or copy is None:
                     raise RuntimeError(f"instance {name} has the new pin {pin}, which copies no other pin")
-                other, position, inverted = copy
+                other, position, inverted, how, net = copy
                 source = render(child.port_bits(other)[position])
                 self.retire_port(kind, pin, ("~" if inverted else "") + source)
                 note = f"new pin {name}.{pin} = {'~' if inverted else ''}{source}"
+                if how == "proved":
+                    note += " (proved equal in the parent by a Yosys SAT proof)"
+                if how == "moved":
+                    bits = module.bits(moved.get(other, pins[other][0]))
+                    if None in bits:
+                        raise RuntimeError(f"instance {name} has a constant in {other}, which takes the new pin {pin}")
+                    bits[position] = net
+                    moved[other] = "{" + ", ".join(render(b) for b in bits) + "}"
+                    note += (f" ({name}.{source} was not read and had no driver, and is connected again to"
+                             f" {render(net)}, which a Yosys SAT proof shows equal to the new pin's net)")
                 notes.append((note, note))
             if new:
-                links = ",\n    ".join(f".{pin}({expr})" for pin, (expr, _, _) in pins.items() if pin not in new)
+                links = ",\n    ".join(f".{pin}({moved.get(pin, expr)})" for pin, (expr, _, _) in pins.items()
+                                     if pin not in new)
                 edits.append((open_at, close_at, links))
         if edits:
             text = module.text
@@ -709,6 +860,7 @@ def main():
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--hints")
+    parser.add_argument("--synthesized", help="the synthesized netlist, by default 1_2_yosys.v beside --netlist")
     parser.add_argument("--plain-controls", action="append", default=[])
     parser.add_argument("--budget", type=int, default=1200)
     parser.add_argument("--threads", type=int, default=2)
@@ -716,6 +868,9 @@ def main():
     parser.add_argument("sources", nargs="+")
     args = parser.parse_args()
     args.work = os.path.abspath(args.work)
+    beside = os.path.join(os.path.dirname(os.path.abspath(args.netlist)), "1_2_yosys.v")
+    if args.synthesized is None and os.path.exists(beside):
+        args.synthesized = beside
     args.sources = [os.path.abspath(s) for s in args.sources]
     sys.exit(Prover(args).run())
 
