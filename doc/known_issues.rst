@@ -25,6 +25,17 @@ Sign-off
        behind the word enable of a repair or merge write, a net of 57 loads
        that synthesis leaves unbuffered. The full-size memories have not
        been laid out.
+   * - four-block build at 360 MHz
+     - Met at reduced memory depths by the routed layout of the four-block
+       core (``make pnr BLOCKS=4``), with +21.7 ps of setup slack at WC on
+       the load path from the LSU's pair-1 register into block Z, and
+       +27.1 ps of hold slack at BC. Ten input port bits have less than
+       250 ps of setup slack in that layout, the least +144.4 ps
+       (``axi_s_req_i[344]`` into the DMA slave's W slice, and APB request
+       bits into the debug unit's PREADY register from +153.9 ps), where
+       the default build's layout has none. The full-size four-block core
+       is synthesized only, with 6 ps to spare by the synthesis tool's
+       estimate.
    * - layout repeatability
      - Layouts of nearly the same netlist can land far apart. On the
        previous revision's RTL a change of the commit unit's halt logic
@@ -65,6 +76,18 @@ Weaknesses
        or a synchronizer's last stage through buffers and inverters takes
        its place. The proofs compare the routed netlist with the RTL at the
        layout's reduced memory depths only.
+   * - new ports of kept modules
+     - Where the layout's repair gives a kept module a new input port, the
+       proof script takes it back only as a copy of another input bit
+       through buffers and inverters, or after a SAT proof of the parent's
+       combinational cones shows it equal to another input bit or to the
+       net that an unread bit carried in the synthesized netlist. That last
+       rule relies on net names that survive from synthesis to the routed
+       netlist, tries at most eight candidate bits and skips cones of more
+       than 5,000 cells; a port it cannot match stops the proof. Before
+       this revision a bit that only fed a taken-back port counted as
+       unread and could be tied low on both sides of its parent's proof.
+       Earlier layouts were not checked for that.
    * - logic that nothing reads
      - The commit record and the unit outputs that only fill it are built
        in simulation only, and a lint pass of the synthesis view flags a

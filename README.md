@@ -6,23 +6,23 @@ compute blocks and two address units. The blocks are fed from a 256 KB
 four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
-This revision is release 1.0 with single-error-correct, double-error-detect
-protection of the data memory and its patrol scrub added, and with the RTL
-and tests of a four-block build. It holds every feature of the first
-release and packed FP16 and BF16, and it is not yet a release of its own,
-because its whole-core layout misses hold. The best layout (`make pnr`), at
-256 rows per data memory half-bank, 256 rows of program TCM and 128 cache
-sets with all logic at full size and the check bits in their own macros,
-routes every net with no DRC violation, meets setup at both corners, proves
-all 39 kept modules equal to their RTL, the core's own included, and meets
-hold at WC. Hold is missed by 20.6 ps at BC on an APB output
-(`doc/known_issues.rst`). That layout, the full-size synthesis
-(`make synth`) and the netlist run of the booted FIR from X (`make gate`)
-were made on the RTL before the four-block build was merged, and the
-four-block core has been neither synthesized nor laid out. The four-block
-build (`BLOCKS = 4`) runs its random tests, directed cases and kernels in
-lockstep with the model. The figures are in the table below and in
-`syn/README.rst`, and what is missing or weak is in `doc/known_issues.rst`.
+This revision is release 1.1: release 1.0 with single-error-correct,
+double-error-detect protection of the data memory and its patrol scrub, and
+with a four-block build. It holds every feature of the first release and
+packed FP16 and BF16. The layout of the default build (`make pnr`), at 256
+rows per data memory half-bank, 256 rows of program TCM and 128 cache sets
+with all logic at full size and the check bits in their own macros, routes
+every net with no DRC violation, meets setup and hold at both corners, and
+proves all 39 kept modules equal to their RTL, the core's own included. The
+full-size synthesis (`make synth`) and the netlist run of the booted FIR
+from X (`make gate`) pass on the same RTL. The four-block build
+(`BLOCKS = 4`) runs its random tests, directed cases and kernels in
+lockstep with the model, and gives the same results and cycle counts as
+the default build on every program of the tests that is legal in both. Its
+synthesis and netlist run pass, and its layout (`make pnr BLOCKS=4`)
+passes as well, with all 57 kept modules proved. The figures are in the
+table below and in `syn/README.rst`, and what is missing or weak is in
+`doc/known_issues.rst`.
 
 ```
                  +--------------------------------------------------+
@@ -100,7 +100,7 @@ summary line of `make test`.
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller and AXI master, and the same properties in the simulator |
-| `make mutants` | the 51 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 57 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
 Each stage runs its own jobs in parallel, with these limits:
@@ -115,24 +115,27 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone of this revision's code with an empty home folder it took
-23 min 6 s on an eight-core machine with 24 GB, beside one single-threaded
-proof run. That run passed lint and elab on all five builds, 200 of 200
-tests, all six proofs and their six testbenches, and all 51 mutants (49
-caught, 2 waived), and its 114 coverage runs reached 97.8% of lines and
-96.4% of branches with all 20 cover points hit. The coverage runs take the
-two-block builds only. The previous revision's run, with 116 tests, took
-15 min 14 s on the same machine with nothing else running.
+clean clone of this revision, before the last change of the layout's proof
+script (which `make ci` does not run) and of the documents, with an empty
+home folder, it took 20 min 17 s on an eight-core machine with 24 GB,
+beside a sign-off and proof run of the layout. That run passed lint and
+elab on all five builds, 217 tests with one known failure
+(tb-random-ecc-b4-irq, `doc/known_issues.rst`), all six proofs and their
+six testbenches, and all 57 mutants (55 caught, 2 waived), and its 128
+coverage runs, the four-block build's included, reached 98.3% of lines and
+97.1% of branches with all 49 cover points hit. The previous revision's
+run, with 200 tests and the two-block builds alone in coverage, took
+23 min 6 s.
 
 Outside CI:
 
 | Target | What it does |
 |---|---|
 | `make model` | the Murphi models of the data-memory ordering, the scrub unit's repairs and the sweep |
-| `make synth` | synthesis of the full-size core, with the worst path into each unit |
+| `make synth` | synthesis of the full-size core, with the worst path into each unit; `BLOCKS=4` for the four-block core, as for `make gate` and `make pnr` |
 | `make synth-unit SYNTH_TOP=...` | synthesis of one module alone |
 | `make pnr` | layout of the whole core at reduced memory depths with the units' hierarchy kept, sign-off timing at both corners, and an equivalence proof of every module (`syn/README.rst`); `PNR_REUSE=1` reruns sign-off and the proofs on a finished layout |
-| `make gate` | the netlist of `make synth` in the simulator from X: every output known after reset, and the 16-bit FIR booted through the ports against the model |
+| `make gate` | the netlist of `make synth` in the simulator from X: every output known after reset, and the 16-bit FIR (the four-block FIR with `BLOCKS=4`) booted through the ports against the model |
 | `make gate-rand` | the same FIR on the netlist from a random start state |
 
 The simulator, synthesis, layout and equivalence tools and their versions
@@ -156,7 +159,7 @@ they ran on.
 | four-block build: FP32 product of two 64 x 64 matrices | at least 85% of 16 FMAs a cycle (the specification's goal) | 99.42% (16,479 cycles) | tb-matmul-fp32-b4 |
 | four-block build: FP32 50-tap FIR, 1,024 samples | no goal, rate reported | 95.38% of 16 FMAs a cycle counted (3,460 cycles) | tb-fir-fp32-b4 |
 | four-block build: FIR slowdown with DMA streaming into another bank | at most 3% | -0.06% (1,649 cycles against 1,650) | tb-fir-dma-b4 |
-| four-block build: programs legal in both builds | same results and cycle counts | 61 of 61 two-block tests equal on both builds | tb-b4-compat |
+| four-block build: programs legal in both builds | same results and cycle counts | equal on both builds: 61 of 61 kernels and directed tests, 3 of 3 random programs and 9 of 9 release figures with the code on | tb-b4-compat, tb-b4-same-random_compat, tb-b4-same-random_irq_compat, tb-b4-same-random_long_compat, tb-b4-same-ecc-TEST |
 | first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.8 and 11.0 at commit, as a cross-check) | tb-case-irq_latency |
 | the same behind a full store queue and a load waiting on it | at most 20 cycles | 15 running, 11 from IDLE | tb-case-irq_latency_stores |
 | mispredict penalty | at most 6 cycles | 5, or 6 when the target straddles two fetch blocks | tb-case-mispredict |
@@ -174,9 +177,9 @@ they ran on.
 | half-precision datapath against the model's FP16 and BF16 lanes | all pass | 224,722 checks, 0 failures | test-fma-half |
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
-| boot through the ports, FIR and a random program, full and minimal builds | results equal to the model | 65,536 data words and 134 or 291 registers equal | tb-boot-full, tb-boot-min |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 34 s, on the netlist of the synthesis row below | gate |
-| one-line RTL faults | each caught or waived | 49 of 51 caught, 2 waived with their reasons; m57 on the data-memory code, m62 on the BTB and m65 and m67 on the four-block control path survived their draws and are caught since tests were added or named | mutants |
+| boot through the ports, FIR and a random program, full, minimal and four-block builds | results equal to the model | 65,536 data words and 134 or 291 registers equal; on four blocks 337 and 451 registers | tb-boot-full, tb-boot-min, tb-boot-b4 |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 41 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 59 s | gate, gate BLOCKS=4 |
+| one-line RTL faults | each caught or waived | 55 of 57 caught, 2 waived with their reasons; m57 on the data-memory code, m62 on the BTB and m65 and m67 on the four-block control path survived their draws and are caught since tests were added or named; m68 to m73 on the four-block lines caught by the tests named before their run | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
 | DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
@@ -185,9 +188,11 @@ they ran on.
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
 | error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
-| E3 load path with the decoders, full size, ideal clock | 2,780 ps | +899.5 ps (+1,716 ps without the code) | synth |
+| E3 load path with the decoders, full size, ideal clock | 2,780 ps | +908.5 ps (+1,716 ps without the code) | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, two-block builds | 90% | 97.8% of lines, 96.4% of branches, 5 exclusions with reasons; 20 of 20 cover points | coverage |
+| RTL line and branch coverage, every build | 90% | 98.3% of lines, 97.1% of branches, 5 exclusions with reasons; 49 of 49 cover points, 29 of them of the four-block build | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis, RTL before the four-block build | 2,780 ps | met with 29 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,568.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered (worst MAC path -275.2 ps, E3 load path +899.5 ps); 543,257 cells, 53,113 registers | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place, RTL before the DLEVEL capture and the four-block build | every net routed, no DRC, no negative slack, every module equal to its RTL | every net routed, 0 DRC, setup +114.7 ps at WC and +800.3 ps at BC, hold +32.7 ps at WC and -20.6 ps at BC (missed, see known issues), no input port within 250 ps of setup, worst path into either compute block +182.5 ps at WC; 39 of 39 modules proved equal to their RTL | pnr |
+| clock, slow corner, full-size synthesis | 2,780 ps | met with 17 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,798.7 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered (worst MAC path -336.4 ps, E3 load path +908.5 ps); 542,270 cells, 53,122 registers | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place | every net routed, no DRC, no negative slack, every module equal to its RTL | all met: every net routed, 0 DRC, setup +185.4 ps at WC and +836.5 ps at BC, hold +77.5 ps at WC and +25.2 ps at BC, no input port within 250 ps of setup, worst path into either compute block +185.4 ps at WC; 39 of 39 modules proved equal to their RTL | pnr |
+| four-block build: clock, slow corner, full-size synthesis | 2,780 ps | met with 6 ps by the synthesis tool's layout estimate; 873,893 cells, 77,278 registers | synth BLOCKS=4 |
+| four-block build: whole-core layout at the same depths | as for the default build | every net routed, 0 DRC, setup +21.7 ps at WC and +674.7 ps at BC, hold +52.7 ps at WC and +27.1 ps at BC; 57 of 57 modules proved equal to their RTL; 10 input port bits within 250 ps of setup, the least +144.4 ps | pnr BLOCKS=4 |
