@@ -33,6 +33,8 @@ package smg_pkg;
   localparam logic [31:0] PTCM_BASE = 32'h0008_0000;
   localparam logic [31:0] PTCM_SIZE = 32'h0001_0000;
   localparam logic [31:0] RESET_PC = PTCM_BASE;
+  // external data below this address may be cached, at or above it is a device
+  localparam logic [31:0] DEVICE_BASE = 32'h8000_0000;
 
   // data memory geometry
   localparam int unsigned BANKS = 4;
@@ -42,6 +44,10 @@ package smg_pkg;
   localparam int unsigned PTCM_ROWS = 2048;
   localparam int unsigned PTCM_ROW_AW = 11;
   localparam int unsigned ICACHE_SETS = 128;
+
+  // data cache geometry: two ways of 32-byte lines, one line per RAM row
+  localparam int unsigned DCACHE_SETS = 256;
+  localparam int unsigned DCACHE_WAYS = 2;
 
   // A build at reduced depth keeps the address map. Rows at or above the depth are holes that
   // every requester refuses, because the RAMs would otherwise alias them onto the rows below.
@@ -522,6 +528,7 @@ package smg_pkg;
   localparam sysreg_idx_t SR_ECCCTL = 8'h31;
   localparam sysreg_idx_t SR_ECCSTAT = 8'h32;
   localparam sysreg_idx_t SR_ECCADDR = 8'h33;
+  localparam sysreg_idx_t SR_DCCTL = 8'h34;
   localparam sysreg_idx_t SR_CYCLE_LO = 8'h40;
   localparam sysreg_idx_t SR_CYCLE_HI = 8'h41;
   localparam sysreg_idx_t SR_LINES = 8'h42;
@@ -534,6 +541,7 @@ package smg_pkg;
   localparam sysreg_idx_t SR_FMA_OPS = 8'h49;
   localparam sysreg_idx_t SR_MAC_OPS = 8'h4A;
   localparam sysreg_idx_t SR_HFMA_OPS = 8'h4B;
+  localparam sysreg_idx_t SR_DC_REFILL = 8'h4C;
   localparam sysreg_idx_t SR_CORE_ID = 8'h7F;
 
   localparam int unsigned PERF_NUM = 12;

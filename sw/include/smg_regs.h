@@ -6,6 +6,7 @@
 #define SMG_DMEM_SIZE 0x00040000u
 #define SMG_PTCM_BASE 0x00080000u
 #define SMG_PTCM_SIZE 0x00010000u
+#define SMG_DEVICE_BASE 0x80000000u
 #define SMG_DMEM_BANK(addr) (((addr) >> 16) & 0x3u)
 
 /* system registers (MTS / MFS index) */
@@ -36,6 +37,7 @@
 #define SMG_SR_ECCCTL 0x31u
 #define SMG_SR_ECCSTAT 0x32u
 #define SMG_SR_ECCADDR 0x33u
+#define SMG_SR_DCCTL 0x34u
 #define SMG_SR_CYCLE_LO 0x40u
 #define SMG_SR_CYCLE_HI 0x41u
 #define SMG_SR_LINES 0x42u
@@ -48,12 +50,18 @@
 #define SMG_SR_FMA_OPS 0x49u
 #define SMG_SR_MAC_OPS 0x4Au
 #define SMG_SR_HFMA_OPS 0x4Bu
+#define SMG_SR_DC_REFILL 0x4Cu
 #define SMG_SR_CORE_ID 0x7Fu
 
 /* CORE_ID fields */
 #define SMG_CORE_ID_FPU (1u << 0)
 #define SMG_CORE_ID_ICACHE (1u << 1)
 #define SMG_CORE_ID_BLOCKS4 (1u << 2)
+#define SMG_CORE_ID_DCACHE (1u << 3)
+
+/* DCCTL fields */
+#define SMG_DCCTL_EN (1u << 0)
+#define SMG_DCCTL_INV (1u << 1)
 
 /* FLAGS nibbles (ZF and WF read 0 in the two-block build) */
 #define SMG_FLAGS_XF_SHIFT 0
