@@ -15,3 +15,5 @@ TESTS :=
 -include dv/model/half_ref.mk
 -include dv/model/half.mk
 -include dv/tb/tb.mk
+-include dv/tb/dcache_cases.mk
+-include dv/tb/dcache_random.mk
