@@ -16,8 +16,12 @@ defaults of the ``smg_core`` parameters.
    * - 0x0008_0000 to 0x0008_FFFF
      - program TCM
      - fetch, DMA, debug
-   * - all other addresses
-     - external
+   * - other addresses below 0x8000_0000 (``DEVICE_BASE``)
+     - external, cacheable
+     - fetch through the instruction cache; data loads and stores over the
+       AXI master, through the data cache while DCCTL.EN is set; debug
+   * - 0x8000_0000 (``DEVICE_BASE``) and above
+     - external, device
      - fetch through the instruction cache; uncached data loads and stores
        over the AXI master; debug
 
@@ -50,11 +54,441 @@ other load.
 External accesses
 -----------------
 
-A data access to an external address is uncached. It is made when its line
-is the oldest in the pipeline, the store queue is empty and the line can
-raise no other exception, as one single-beat AXI transfer with ID 1. It must
-not cross a 32-byte boundary, and a line may hold only one. An error
-response faults the line with cause AXI, and the line commits nothing.
+An external data access must not cross a 32-byte boundary. It is *cached*
+when its address is cacheable, DCCTL.EN is set and the build has the data
+cache, and *uncached* otherwise. Cached accesses are described in the next
+section.
+
+An uncached access is made when its line is the oldest in the pipeline, the
+store queue is empty and the line can raise no other exception, as one
+single-beat AXI transfer with ID 1. The pipeline is frozen until its
+response. An error response faults the line with cause AXI, and the line
+commits nothing. Every uncached access has side effects, and so does every
+store to an external address, cached or not. A line may make at most one
+access with side effects, and a line that holds two faults before either is
+made (:doc:`exceptions`).
+
+Data cache
+----------
+
+The data cache holds copies of cacheable external memory beside the data
+memory in the load-store path. It is 16 KB, two-way set associative, with
+256 sets of 32-byte cache lines, so a cache line is one AXI beat and one RAM
+row. Address bits 12:5 select the set and bits 31:13 form the 19-bit tag. An
+external access never crosses 32 bytes, so every cached access lies in one
+cache line. The cache is write-through with no write-allocate, and it
+carries no error code. Fetch, the instruction cache, DMA and the data memory
+do not use it.
+
+.. list-table:: How an external data access is made
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Address
+     - DCCTL.EN
+     - Access
+   * - cacheable, below ``DEVICE_BASE``
+     - set
+     - cached: a load is served from the cache or refilled, and a store is
+       made on the bus and updates the cache line when it is present
+   * - cacheable, below ``DEVICE_BASE``
+     - clear
+     - uncached, as in a build without the cache; the cache is neither
+       read nor changed
+   * - device, at or above ``DEVICE_BASE``
+     - either
+     - uncached
+
+EN is taken when the line is in E1, from its committed value. An MTS that
+changes DCCTL refetches every younger line, so all lines in flight see the
+same EN. With EN clear, and in a build without the cache
+(``DCACHE_EN = 0``), every external access is made as in the release before
+the cache, and programs and figures of that release are unchanged.
+
+Hits
+~~~~
+
+The cache RAMs are one more resource beside the half-banks. A cached access
+requests them in E1 with its half-bank request, the grant is registered, the
+RAMs are read in E2 (the data of both ways and both tags) and E3 compares
+the tags and selects the way ahead of the alignment rotate. A load that hits
+has result delay 3 and its destinations are ready as those of a
+data-memory load. It makes no bus transfer. A DAB load of a cached address
+is served from the cache in the same way and neither fills nor reads its
+DAB.
+
+The cache reads one set a cycle. Two cached accesses of one line in the same
+set are served by the same read, whether they fall in one cache line or in
+the two ways. When they fall in different sets, port 0 is served first and
+port 1 waits one cycle in E2, as for two ports in one half-bank. A cached
+load waits in E2 while an older line that stores to the same cache line is
+in E2, E3 or E4, and goes on once that line has committed, so the load sees
+the stored words.
+
+Misses and refills
+~~~~~~~~~~~~~~~~~~
+
+A miss is found in E3, when no valid way holds the tag. It is handled when
+the line is in E4 and can raise no other exception, and it does not wait for
+the store queue. The cache line is then refilled by one AXI read with ID 1,
+ARLEN 0, ARSIZE 32 bytes, ARBURST INCR and the address of the cache line
+(bits 4:0 zero). The pipeline is frozen until the beat returns. An OKAY beat
+writes the data, tag and valid bit of the victim way in one cycle and enters
+E4's load register, and the line then commits. An error response writes
+nothing into the cache and faults the line with cause AXI, as an uncached
+load does (:doc:`exceptions`). DC_REFILL counts every refill read, whatever
+its response (:doc:`sysregs`).
+
+When both ports of one line miss on the same cache line, one refill serves
+both, and port 1 takes its words from port 0's beat. Otherwise each miss has
+its own refill.
+
+Order within a line
+~~~~~~~~~~~~~~~~~~~
+
+A line's bus accesses are made from E4 one at a time, with at most one data
+transfer outstanding on the bus. Each waits for the response of the one
+before it. A line that reaches E4 with no fault takes these steps in order:
+
+#. Its cached loads, port 0 and then port 1. A load that finds its cache
+   line present, in the contents left by every older line and by the steps
+   before it, reads its words. A load that does not find it refills it. A
+   refill with an error response ends the line with the AXI fault, and no
+   later step is taken.
+#. Its access with side effects, if it has one: an uncached access, or a
+   store to a cacheable address with EN set. Such a store is made on the bus
+   as an uncached store is. At an OKAY response its words are written into
+   its cache line if that line is present at that point. At an error
+   response the cache line, if present, is invalidated, and the line faults
+   with cause AXI.
+#. The line commits. Each cached load of the line that found its cache line
+   present in step 1 makes the way in which it found it most recent, port 0
+   and then port 1.
+
+A line that faults in step 1 or 2 commits nothing, but its refills and the
+invalidation of step 2 stay in the cache. A line with a fault of any other
+cause takes none of the steps, so it makes no refill and changes no LRU bit.
+
+Replacement
+~~~~~~~~~~~
+
+Each set has one LRU bit that names its least recently used way. A refill
+writes into way 0 when way 0 is invalid, else into way 1 when way 1 is
+invalid, else into the way the LRU bit names, and the filled way becomes
+most recent when it is written. A store update makes its way most recent
+when it is written, and a load hit makes its way most recent when its line
+commits. A way is made most recent by setting the LRU bit to name the other
+way. An invalidation, by a store's error response, by INV or by setting EN,
+leaves the LRU bits as they are.
+
+Note that a load hit changes the LRU bit only at commit. When port 0 of a
+line hits the way that the LRU bit names and port 1 misses in the same set
+on another cache line, port 1's refill replaces the cache line that port 0
+has just read. Port 0 still returns the words it read.
+
+Stale lookups
+~~~~~~~~~~~~~
+
+The cache's contents and LRU bits change only in E4, by the line there. A
+lookup of a younger line can therefore be overtaken by a refill of an older
+line, or of an earlier port of its own line, into the same set. Every fill
+records its set. A lookup made in E2 or E3, or held by a line waiting in E2,
+before a fill of its own set is stale. Its line reads the tags of that set
+again in E4 and then hits, reading its data, or refills. A store's update
+goes into the way that its lookup found, or, when the lookup is stale, into
+the way that the second read finds. A lookup that is not stale is used as it
+is, hit or miss. E4 reads the cache RAMs only in a cycle in which no granted
+read of a younger line drives them, so never in the first cycle of a freeze.
+
+As a result no set holds one cache line in two ways, a store never updates a
+way that holds another cache line, and the cache's contents, its LRU bits,
+every hit and miss and every refill are those of a cache that took the steps
+above for the committed and faulting lines in program order. The reference
+model keeps the cache in that way.
+
+Maintenance
+~~~~~~~~~~~
+
+DCCTL (:doc:`sysregs`) has two bits. A write of 1 to INV, or a write that
+sets EN while it is clear, clears every valid bit in the cycle after the MTS
+commits. The MTS then refetches the younger lines, as every MTS does, so no
+lookup made before the invalidation is used. The invalidation on setting EN
+is needed because stores and debug writes made while EN is clear do not
+update the cache. A write that clears EN keeps the contents, which are not
+used until EN is set again, and that invalidates them. A line's own
+accesses take effect before its MTS, so a refill of the line that writes INV
+is invalidated with the rest.
+
+The cache does not see DMA or other masters. Software that lets another
+master change cacheable memory writes INV after that change and before it
+reads the new data.
+
+A debugger write of DCCTL while the core is halted acts as an MTS does. In
+a build without the cache DCCTL reads as 0 and ignores writes.
+
+Debug access
+~~~~~~~~~~~~
+
+A debug read of an external address is made on the bus as a one-word
+uncached read, with EN set or clear. It looks up nothing, fills nothing and
+is not counted in DC_REFILL. A debug write of an external address is made
+on the bus as a one-word store. With EN set and the address cacheable, an
+OKAY response writes the word into its cache line if that line is present
+and makes the way most recent, and an error response invalidates the cache
+line if present and ends the APB transfer with PSLVERR. With EN clear a
+debug write does not touch the cache.
+
+Reset
+~~~~~
+
+``rst_ni`` clears every valid bit and every LRU bit (way 0 least recent),
+DCCTL and DC_REFILL. A refill in flight is abandoned with the rest of the
+AXI master's traffic (:doc:`interface`), and nothing of it is written into
+the cache. The data and tag RAMs are not reset. ``dbg_rst_ni`` leaves the
+cache as it is.
+
+Where cache accesses meet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Unless a row says otherwise, EN is set and every address is cacheable. Set
+s holds cache line L in way 0 and cache line M in way 1, and its LRU bit
+names way 0. N and P are two other cache lines of set s, and Q is a cache
+line of another set that is not present. Lines A, B and C follow each other
+in program order, and "refill X" is one AXI read of cache line X as given
+above. DC_REFILL counts each refill once, and a row that gives no count
+makes no refill. A fault's detail is the port, and its address is the first
+byte of that port's access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 60
+
+   * - ID
+     - Case
+     - Outcome
+   * - DC1
+     - A loads from L
+     - Hit. L's words are returned and no bus transfer is made. After A
+       commits the LRU bit names way 1.
+   * - DC2
+     - A loads from Q, whose set holds no valid way
+     - Miss. Refill Q into way 0 of its set, whose LRU bit then names way
+       1. The beat's words are returned. DC_REFILL rises by 1.
+   * - DC3
+     - A loads from N
+     - Miss. Refill N into way 0, replacing L. The LRU bit names way 1.
+       DC_REFILL rises by 1, and a later load from L misses.
+   * - DC4
+     - A loads from L on both ports
+     - Both hit from one read of the set, with no wait and no bus transfer.
+       The LRU bit names way 1.
+   * - DC5
+     - A loads from L on port 0 and from M on port 1
+     - Both hit from one read of the set, with no wait. At commit way 0 and
+       then way 1 become most recent, so the LRU bit names way 0.
+   * - DC6
+     - A loads from L on port 0 and from a present cache line of another
+       set on port 1
+     - Both hit. Port 1 waits one cycle in E2. No bus transfer.
+   * - DC7
+     - A loads from N on both ports, to the same or different words
+     - One refill of N into way 0 serves both ports. DC_REFILL rises by 1
+       and the LRU bit names way 1.
+   * - DC8
+     - A loads from N on port 0 and from P on port 1
+     - Refill N into way 0, then, after N's beat, refill P into way 1,
+       replacing M. DC_REFILL rises by 2 and the LRU bit names way 0.
+   * - DC9
+     - A loads from N on port 0 and from Q on port 1
+     - Refill N, then refill Q. DC_REFILL rises by 2.
+   * - DC10
+     - A loads from L on port 0 and from N on port 1
+     - Port 0 hits and returns L's words. Refill N into way 0, replacing L,
+       because port 0's hit has not yet changed the LRU bit. At commit way 0
+       is made most recent again. The set holds N and M, the LRU bit names
+       way 1, and DC_REFILL rises by 1.
+   * - DC11
+     - A loads from N on port 0 and from L on port 1
+     - Refill N into way 0, replacing L. Port 1's lookup is stale, and its
+       second read misses, so refill L into way 1, replacing M. DC_REFILL
+       rises by 2. The set holds N and L and the LRU bit names way 0.
+   * - DC12
+     - A loads from N and B, right behind it, loads from L; B's lookup hits
+       way 0 before A's refill
+     - Refill N into way 0, replacing L. B's lookup is stale. B misses and
+       refills L into way 1, replacing M, and returns the words of its own
+       refill. The bus carries refill N and then refill L. DC_REFILL rises
+       by 2, the set holds N and L, and the LRU bit names way 0.
+   * - DC13
+     - A loads from N and B loads another word of N; B's lookup misses
+       before A's refill
+     - Refill N into way 0. B's lookup is stale, and its second read hits
+       way 0, so B makes no bus transfer. DC_REFILL rises by 1 and the LRU
+       bit names way 1.
+   * - DC14
+     - A loads from N and B loads from P; B's lookup misses before A's
+       refill
+     - Refill N into way 0, then refill P into way 1, replacing M.
+       DC_REFILL rises by 2 and the LRU bit names way 0.
+   * - DC15
+     - A loads from N and B stores to L; B's lookup hits way 0 before A's
+       refill
+     - Refill N into way 0, replacing L. B's store is made on the bus, and
+       its second read of the tags finds no L, so no way is updated and way
+       0 keeps N's words. A later load from L misses and its refill returns
+       B's data from memory.
+   * - DC16
+     - A loads from N and B stores to N; B's lookup misses before A's
+       refill
+     - Refill N into way 0. B's store is made on the bus, and at its OKAY
+       response its words are written into way 0, which stays most recent.
+       A later load of those words hits and returns B's data.
+   * - DC17
+     - A stores to L, answered OKAY
+     - One write of the store's bytes (AW and W with ID 1, then B). At the
+       OKAY response the words are written into way 0 and the LRU bit names
+       way 1. A later load of those words hits and returns the new data.
+   * - DC18
+     - A stores to Q
+     - One write on the bus. Nothing is allocated, and a later load from Q
+       misses.
+   * - DC19
+     - A stores to L and B loads the same words
+     - B waits in E2 until A has committed, then hits and returns A's data.
+       No read is made on the bus.
+   * - DC20
+     - A stores to a word of N on port 0 and loads the same word on port 1
+     - Refill N into way 0, then the write. Port 1 returns the word as it
+       was before A. At the OKAY response the stored word is written into
+       way 0, so the cache holds A's data.
+   * - DC21
+     - A stores to L, answered SLVERR or DECERR
+     - AXI fault on the store's port. A commits nothing, L is invalidated
+       and the LRU bit is unchanged. A later load from L misses.
+   * - DC22
+     - A stores to Q, answered with an error
+     - AXI fault on the store's port. The cache is unchanged.
+   * - DC23
+     - A loads from N and the refill is answered SLVERR or DECERR
+     - One refill, DC_REFILL rises by 1, and nothing is written into the
+       cache. AXI fault on the load's port. A later load from N refills N
+       again.
+   * - DC24
+     - A loads from N on both ports and the refill is answered with an
+       error
+     - One refill, DC_REFILL rises by 1. AXI fault on port 0.
+   * - DC25
+     - A loads from N on port 0, answered OKAY, and from Q on port 1,
+       answered with an error
+     - Refill N into way 0, then refill Q. DC_REFILL rises by 2. AXI fault
+       on port 1. A commits nothing, and N stays in way 0 as most recent.
+   * - DC26
+     - A loads from N on port 1 and makes a device access on port 0
+     - Refill N, then the device access. When the refill fails, the line
+       faults on port 1 and the device access is not made. When the device
+       access fails, the line faults on port 0 and N stays in the cache.
+   * - DC27
+     - A holds two accesses with side effects: two device accesses, a
+       device access and a store to a cacheable address, two stores to
+       cacheable addresses, or, with EN clear, any two external accesses
+     - ACCESS fault on port 1 before either access is made. No bus
+       transfer.
+   * - DC28
+     - A loads from N and has a fault of another cause (a misaligned or
+       watched access on the other port, an enabled FP flag)
+     - That fault is taken. No refill, no bus transfer and no change to
+       the cache or the LRU bit.
+   * - DC29
+     - A loads from a device address
+     - One uncached read, made as in a build without the cache. Nothing is
+       looked up or changed in the cache, and the destinations are ready
+       only at commit.
+   * - DC30
+     - EN is clear and A loads from L
+     - One uncached read, which returns the data on the bus. The cache is
+       neither read nor changed, and L stays valid.
+   * - DC31
+     - A DAB load of words of L
+     - Hit, served from the cache. The port's DAB is neither read nor
+       changed.
+   * - DC32
+     - A writes 1 to INV, with loads from L and M in the lines behind it
+     - Every valid bit is clear from the cycle after A commits, and the
+       lines behind A are fetched again. Their loads from L and M miss and
+       refill. The LRU bits are unchanged.
+   * - DC33
+     - A loads from N and writes 1 to INV
+     - Refill N, and A returns N's words. DC_REFILL rises by 1. After A
+       commits no cache line is valid.
+   * - DC34
+     - A writes DCCTL with EN set while EN is already set, and INV clear
+     - Nothing is invalidated.
+   * - DC35
+     - A loads from L. An MTS clears EN, a store writes new data to those
+       words, and an MTS sets EN. B then loads the same words
+     - The store is uncached and does not change L. Setting EN invalidates
+       every cache line, so B misses, refills L and returns the new data.
+   * - DC36
+     - As DC35, with a debug write of one of the words while the core is
+       halted with EN clear, in place of the store
+     - The debug write does not change L. B misses, refills L and returns
+       the debugger's word.
+   * - DC37
+     - A loads from L and writes DCCTL, clearing EN in one case and
+       setting it, from clear, in the other
+     - A's load uses EN as it was before A. When A clears EN the load hits
+       and L stays valid. When A sets EN the load is an uncached read, and
+       every cache line is invalid after A commits.
+   * - DC38
+     - A debug read of a word of L
+     - One uncached one-word read on the bus, whose data the APB transfer
+       returns. The cache and DC_REFILL are unchanged.
+   * - DC39
+     - A debug write of a word of L
+     - One write on the bus. At an OKAY response the word is written into
+       way 0 and the LRU bit names way 1. At an error response the APB
+       transfer ends with PSLVERR and L is invalidated.
+   * - DC40
+     - A debug write of a word of Q
+     - One write on the bus. The cache is unchanged.
+   * - DC41
+     - An interrupt qualifies while A is frozen on a refill of N
+     - The refill completes, A commits with N's words and N is in the
+       cache as in DC3. The interrupt is placed, as usual, in front of the
+       oldest line that has neither reached E3 nor been granted its memory
+       access, and the lines ahead of it commit first.
+   * - DC42
+     - A debug halt is requested while A is frozen on a refill of N
+     - The refill completes and A commits. The core halts after A, and DPC
+       holds the PC of the line after A. DC_REFILL has risen by 1.
+   * - DC43
+     - A core reset while A's refill has been accepted on AR and not
+       answered, with an access at a core port in the first cycle after the
+       reset
+     - Nothing of the refill is written into the cache and no response to
+       it is taken. After the reset EN is clear, no cache line is valid,
+       every LRU bit names way 0 and DC_REFILL is 0. The access in the
+       first cycle is handled as :doc:`interface` states for its port. The
+       first cached load after the program sets EN again misses and makes
+       a new refill.
+   * - DC44
+     - A misses on N, and C, two lines younger, is granted the cache in the
+       cycle in which A enters E4 and the freeze starts
+     - C's read of the cache RAMs is made in that cycle, and A reads them in
+       E4 only in a later cycle. When C loads from a present cache line of
+       another set, C hits and returns that line's words. When C loads from
+       L, refill N replaces L, C's lookup is stale, and C misses and
+       refills L. The freeze of A meets the limit of
+       :doc:`microarchitecture`.
+   * - DC45
+     - A loads X3 from N and misses. C, in E1 during the freeze, reads X3
+       as an ALU operand, as store data, as a branch condition or through a
+       J pointer, also with an E2 wait of the line ahead of C holding C in
+       E1 in the cycle in which A commits
+     - C takes the refilled value of X3 in every case.
+   * - DC46
+     - A loads from N and reads DC_REFILL by MFS
+     - The value read includes A's own refill.
 
 Instruction cache
 -----------------
@@ -660,14 +1094,24 @@ cache replacement state are flip-flops.
      - 2048 rows of 256 bits, written in whole rows
      - ``smg_ram_sp``
      - 8 of fakeram7_256x256
-   * - cache data
+   * - instruction cache data
      - 4 ways of 256 rows of 256 bits, one row per half line
      - ``smg_ram_sp``
      - 4 of fakeram7_256x256, one per way
-   * - cache tags
+   * - instruction cache tags
      - 128 sets of four 19-bit tags
      - ``smg_ram_2p``
      - 4 of fakeregfile_64x64, two rows of 64 sets by two columns
+   * - data cache data
+     - 2 ways of 256 rows of 256 bits, one row per cache line, one write
+       enable per 32-bit word
+     - ``smg_ram_sp``
+     - 16 of fakeram7_256x32, 8 in each way
+   * - data cache tags
+     - 256 sets of two 19-bit tags, both tags of a set in one row, bit
+       write mask
+     - ``smg_ram_2p``
+     - 4 of fakeregfile_64x64, four rows of 64 sets
    * - BTB
      - 4 ways of 64 entries of 58 bits
      - ``smg_ram_2p``
@@ -678,10 +1122,10 @@ cache replacement state are flip-flops.
      - ``smg_ram_2p``
      - 64 of fakeregfile_128x64, 8 in each half-bank
 
-The single-port macros have no write mask. The data memory, which takes
-word writes, is therefore built from 32-bit-wide macros, and the program
-TCM and the cache data, which are written in whole rows, from 256-bit-wide
-ones. A DMA or debug write that covers only part of a program TCM row is
+The single-port macros have no write mask. The data memory and the data
+cache, which take word writes, are therefore built from 32-bit-wide macros,
+and the program TCM and the instruction cache data, which are written in
+whole rows, from 256-bit-wide ones. A DMA or debug write that covers only part of a program TCM row is
 made by read-modify-write, and the RAM is held for both cycles.
 
 Single-port wrapper
@@ -767,7 +1211,7 @@ With the macros, the parameter MACRO_DEPTH chooses ``fakeregfile_64x64``
 MACRO_DEPTH must be a multiple of it and is built from rows of macros, with
 the read row chosen by a register of the read address. The width is split
 into 64-bit columns, the last one padded, and a column whose mask bits are
-all clear is not written. The BTB and the cache tags use the 64-row macro
+all clear is not written. The BTB and the tags of both caches use the 64-row macro
 and the check arrays of the data memory the 128-row one. The power rails of
 the 128-row macro run 0.024 um from its pin column, too close for the router
 to reach the pins from above, so the layout blocks M5 over that column and
@@ -827,6 +1271,14 @@ when its refill starts, and the line becomes valid once both beats have been
 written. The 512 valid bits and the pseudo-LRU trees, three bits per set,
 are flip-flops, so an invalidate clears every line in one cycle.
 
+The data cache reads both tags of a set, and the data of both ways, in E2
+with a registered address. A refill writes the tag of its way through the
+bit mask in the cycle in which it writes the data, and sets the valid bit
+at the same edge. A read of the row in that cycle returns the old tags,
+which is why a lookup made then is stale. The 512 valid bits and the 256
+LRU bits are flip-flops, so an invalidation clears every cache line in one
+cycle.
+
 Memory depths
 -------------
 
@@ -848,6 +1300,9 @@ the sizes above, and only a layout trial builds anything smaller.
    * - ``ICACHE_SETS``, sets of the instruction cache
      - 128
      - a power of two from 16 to 128, exactly 128 with the ASAP7 macros
+   * - ``DCACHE_SETS``, sets of the data cache
+     - 256
+     - a power of two from 16 to 256, exactly 256 with the ASAP7 macros
 
 A reduced depth leaves the address map as it is. Each bank keeps its 64 KB
 range, of which the first ``HB_ROWS`` times 64 bytes are built, and the
@@ -863,4 +1318,6 @@ RAM would take it to a lower row:
   whole;
 * a debug memory access ends with PSLVERR.
 
-The cache depth changes only the tag width and does not change the map.
+The depth of either cache does not change the map. A data cache of
+``DCACHE_SETS`` sets takes its set from the address bits above bit 4 and
+its tag from the bits above the set.
