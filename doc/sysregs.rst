@@ -118,6 +118,12 @@ their read values from the commit record.
      - 0
      - bits 17:2 word of the logged error, bits 24:18 its syndrome, bit 31
        set for a UE (read only, volatile)
+   * - 0x34
+     - DCCTL
+     - 0
+     - bit 0 EN (cacheable external accesses use the data cache), bit 1
+       INV (writing 1 invalidates every line of the data cache, reads as
+       0); without the cache the register reads as 0 and ignores writes
    * - 0x40, 0x41
      - CYCLE_LO, CYCLE_HI
      - 0
@@ -168,12 +174,17 @@ their read values from the commit record.
      - committed half lanes of packed FP16 and BF16 multiplies and
        multiply-adds (FMUL, FMA, FMS, FNMA, FNMS and their B forms), two per
        word, over every block (volatile)
+   * - 0x4C
+     - DC_REFILL
+     - 0
+     - refill reads of the data cache made on the bus, whatever their
+       response (not volatile)
    * - 0x7F
      - CORE_ID
      - build
      - bit 0 FPU present (binary32 and the half-precision class HFP), bit 1
        instruction cache present, bit 2 four compute blocks
-       (``BLOCKS = 4``)
+       (``BLOCKS = 4``), bit 3 data cache present
 
 Counters count while the core is not halted and wrap at 2^32 (the cycle
 counter at 2^64). In one cycle FMA_OPS can rise by at most 8, MAC_OPS by 16
@@ -214,3 +225,30 @@ set, from the cycle after the report of the event that sets them
 (:doc:`memory`). ``rst_ni`` returns the three registers to their reset values, and
 ``dbg_rst_ni`` leaves them as they are. The debugger reads and writes them
 as system registers.
+
+Data cache
+----------
+
+DCCTL controls the data cache, whose rules are given in :doc:`memory`. EN
+applies to the lines after the MTS that writes it, because that MTS
+refetches them, and a line takes EN as it was when the line was in E1. A
+write of 1 to INV, or a write that sets EN while it is clear, clears every
+valid bit of the cache in the cycle after the MTS commits. A write that
+leaves EN set, or clears it, with INV clear, invalidates nothing. A
+debugger write of DCCTL while the core is halted has the same effects. The
+commit record lists an MTS of DCCTL with the value stored, INV as 0, and
+does not list it in a build without the cache.
+
+DC_REFILL counts the refill reads of the data cache, one for each AR, so a
+beat that serves both ports of a line counts once and a refill answered
+with an error counts as well. A refill is counted once its beat has been
+taken and before its line commits, so an MFS of DC_REFILL sees the refills
+of every older line and of its own line. The count is not volatile, so
+the reference model predicts it and checks every read. Like the other counters
+it counts only while the core is not halted, wraps at 2^32, and is set by a
+write. A refill is made only by the line in E4 and ends before that line
+commits, so no refill is counted in the cycle of a write, and an MTS of
+DC_REFILL in a line that refills leaves the value written. Cycles in which
+the pipeline is frozen on a refill count in STALL_FRZ. ``rst_ni`` clears
+DCCTL and DC_REFILL, and ``dbg_rst_ni`` leaves them as they are. In a build
+without the cache DC_REFILL stays at 0 unless it is written.
