@@ -37,7 +37,7 @@ younger line and enters the exception handler.
      - ACCESS
      - a data access not entirely inside the data memory and not entirely
        external, one touching the program TCM, an external access crossing a
-       32-byte boundary, or a line with two external accesses
+       32-byte boundary, or a line with two accesses with side effects
    * - 6
      - FP
      - an FP lane or half lane of the line raised a flag whose FPCR.EN bit
@@ -47,7 +47,8 @@ younger line and enters the exception handler.
      - TRAP
    * - 8
      - AXI
-     - an external data access answered with an error
+     - an external data access, or a refill of the data cache, answered
+       with an error
    * - 9
      - MEMERR
      - with ECCCTL.EN set, a data-memory load of the line found an
@@ -55,19 +56,35 @@ younger line and enters the exception handler.
        from a DAB (:doc:`memory`)
 
 When a line has several faults, the highest in the table is taken, and for
-data faults of equal rank port 0 before port 1. A line with two external
-accesses reports ACCESS for port 1 with port 1's address. Fetch from the
+data faults of equal rank port 0 before port 1. Fetch from the
 data-memory range raises FETCH. The fault address of a watchpoint, access,
-misalignment or AXI fault is the first byte of the access. An AXI fault can only arise
-on a line with no other fault, because the external access is made only
-then.
+misalignment or AXI fault is the first byte of the access. An AXI fault can
+only arise on a line with no other fault, because external accesses and
+refills are made only then.
+
+A line may make at most one bus access with side effects. Such an access
+is a device access, a store to an external address whether cached or not,
+or, with DCCTL.EN clear or in a build without the data cache, any external
+access. Cached loads do not count, whether they hit or refill. A line with
+two accesses with side effects reports ACCESS for port 1 with port 1's
+address, found before E4, so neither access is made and no refill of the
+line is made either.
+
+A line's bus accesses are made from E4 in the order that :doc:`memory`
+gives: its refills, port 0 first, then its access with side effects. The
+first error response ends the line with AXI for the port of that access,
+and later accesses of the line are not made. When both ports are served by
+one refill that fails, the fault is reported for port 0. A refill that
+fails writes nothing into the cache, but a refill of the same line that
+completed before it stays there, and a store answered with an error
+invalidates its cache line if it is present (:doc:`memory`).
 
 MEMERR ranks below every other cause, AXI included. Its fault address is
 the byte address of the lowest-addressed UE word of the faulting port's
 access, which is word aligned and can lie below the first byte of a DAB
 load. Like any faulting line, a line with MEMERR commits nothing, its stores
-included, and it makes no external access, because a UE is known before an
-external access would be made. A load with a MISALIGN or ACCESS fault
+included, and it makes no external access or refill, because a UE is
+known before either would be made. A load with a MISALIGN or ACCESS fault
 reads nothing and so cannot raise MEMERR. A load with a watchpoint fault
 does read its rows, but its words are not classified: the line reports
 WATCH, and the load neither counts nor queues an error.
@@ -124,7 +141,9 @@ taken or the debugger halts it. The interrupt's return PC is the line after
 the IDLE line.
 
 With an idle bus, the first line of a handler issues at most 20 cycles after
-the source input changes (Requirements, Targets).
+the source input changes (Requirements, Targets). A refill of the data
+cache that is in progress when the interrupt arrives completes first, as an
+uncached access does, and its time adds to that figure.
 
 Reset
 -----
