@@ -34,6 +34,48 @@ Parameters
    * - PTCM_BASE
      - 0x0008_0000
      - program TCM base (64 KB, aligned to its size)
+   * - DCACHE_EN
+     - 1
+     - 0 removes the data cache; every external data access is then
+       uncached, DCCTL reads as 0 and CORE_ID bit 3 as 0
+   * - DCACHE_SETS
+     - 256
+     - sets of the data cache (:doc:`memory`, Memory depths)
+   * - DEVICE_BASE
+     - 0x8000_0000
+     - lowest device address; external data addresses below it are
+       cacheable. A multiple of 32
+
+Builds
+------
+
+The file lists in ``rtl/`` name the builds that lint, elab and test run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Build
+     - Parameters
+     - Run by
+   * - full
+     - defaults: FP, both caches, two blocks
+     - lint, elab, test, synthesis, layout
+   * - nofpu
+     - ``FPU_EN = 0``
+     - lint, elab, test
+   * - noicache
+     - ``ICACHE_EN = 0``
+     - lint, elab, test
+   * - min
+     - ``FPU_EN = 0``, ``ICACHE_EN = 0``, ``DCACHE_EN = 0``
+     - lint, elab, test
+   * - b4
+     - ``BLOCKS = 4``, with the data cache
+     - lint, elab, test, synthesis, layout
+   * - nodcache
+     - ``DCACHE_EN = 0``
+     - lint, elab
 
 Ports
 -----
@@ -71,7 +113,7 @@ Ports
    * - axi_m_req_o
      - out
      - axi_req_t
-     - AXI4 master, 256-bit data: instruction refill (ID 0) and uncached
+     - AXI4 master, 256-bit data: instruction refill (ID 0) and external
        data (ID 1)
    * - axi_m_rsp_i
      - in
@@ -128,13 +170,36 @@ valid is low.
 AXI master
 ----------
 
-The master issues single-beat reads and writes for uncached data (ID 1)
-and wrapping two-beat reads for instruction refill, critical beat first
-(ID 0). At most one transaction of each ID is outstanding. Data transfers
-carry the address of the first byte and, as AxSIZE, the smallest aligned
-block of 4 to 32 bytes that holds the access; write strobes mark the bytes
-written. A response other than OKAY
-faults the line (data) or marks the refilled blocks (fetch).
+The master issues wrapping two-beat reads for instruction refill, critical
+beat first, with ID 0, and single-beat reads and writes for external data
+with ID 1. At most one transaction of each ID is outstanding, so the next
+data transfer starts only after the R or B handshake of the one before it.
+
+.. list-table:: Data transfers (ID 1)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Transfer
+     - Channels and fields
+   * - uncached load, debug read
+     - AR with the address of the first byte and, as ARSIZE, the smallest
+       aligned block of 4 to 32 bytes that holds the access; ARLEN 0,
+       ARBURST INCR
+   * - store, cached or not, and debug write
+     - AW as for an uncached load, one W beat whose strobes mark the bytes
+       written, then B
+   * - refill of the data cache
+     - AR with the address of the 32-byte cache line (bits 4:0 zero),
+       ARSIZE 32 bytes, ARLEN 0, ARBURST INCR; the R beat carries the whole
+       cache line
+
+ARPROT and AWPROT are 0 for data and 4 (instruction) for refills of the
+instruction cache. A data response other than OKAY faults the line with
+cause AXI, and an instruction refill response other than OKAY marks the
+refilled blocks. The order of a line's data transfers is given in
+:doc:`memory`. A store to a cacheable address is made on the bus in the
+same way whether or not EN is set, so the bus shows no difference between
+a cached and an uncached store.
 
 AXI slave
 ---------
@@ -568,8 +633,18 @@ Where requests meet
    * - fetch, DMA and debug on the program TCM
      - fetch first, then debug, then DMA; DMA that has waited three cycles
        goes first
-   * - refill and uncached data on the AXI master
+   * - instruction refill and data on the AXI master
      - separate IDs; their order on the bus is free
+   * - data cache refills and other data transfers of one line
+     - one at a time on ID 1: the refills, port 0 first, then the access
+       with side effects; an error ends the line and no later transfer of
+       it is made
+   * - cached accesses of the two ports, and older and younger lines, on
+       one cache line or one set
+     - the outcomes are given in :doc:`memory` (Where cache accesses meet)
+   * - data cache invalidate and lookups in flight
+     - the lines after the MTS are fetched again, so no lookup made before
+       the invalidate is used
    * - cache invalidate and a fetch lookup in the same cycle
      - the lookup sees every line invalid
    * - cache invalidate and a refill in flight
@@ -579,3 +654,9 @@ Where requests meet
      - rst_ni ends every AXI transaction of both interfaces; after the
        reset nothing from before it is answered or written, and the
        peers are reset with the core
+   * - reset in mid-refill of the data cache
+     - as for any read of the master: ARVALID is low from the assertion,
+       RREADY is low until the first clock edge after the release, the
+       refill writes nothing into the cache, every cache line is invalid
+       and DCCTL.EN is clear after the reset, and the next data transfer
+       is one that the restarted program makes
