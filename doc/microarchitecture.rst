@@ -33,16 +33,17 @@ Pipeline
        blocks
    * - E1
      - bypass into operands, branch and loop resolution, address generation
-       and post-modify, store-overlap check, half-bank arbitration with the
-       grant registered, ALU and MAC first stage
+       and post-modify, store-overlap check, half-bank and data cache
+       arbitration with the grant registered, ALU and MAC first stage
    * - E2
-     - the granted address drives the SRAM, ALU and shifter results, MAC
-       second stage, FP add and leading-zero count
+     - the granted address drives the SRAM and the data cache RAMs, ALU and
+       shifter results, MAC second stage, FP add and leading-zero count
    * - E3
-     - SRAM data, load alignment and routing, MAC accumulate, FP normalize
-       and round
+     - SRAM data, data cache tag compare and way select, load alignment and
+       routing, MAC accumulate, FP normalize and round
    * - E4
-     - MAC and FP results from flip-flops, exception resolution, commit
+     - MAC and FP results from flip-flops, exception resolution, external
+       accesses and data cache refills, commit
 
 A result is forwarded from the stage register that holds it to the operand
 inputs of E1. ALU and shifter results are forwarded from E3 and E4, load data
@@ -182,8 +183,10 @@ stage register when the line arrives: an address-unit result from E2 on, an
 ALU or shifter result from E3 on, a load from E4, and a long result (MAC,
 FP, accumulator read, external load, system register read) only after
 commit. Because the rule depends only on position, it holds under every
-pattern of stalls. A load whose address turns out to be external is
-reclassed as long from E2 on.
+pattern of stalls. A load whose address turns out to be external and not
+cached is reclassed as long from E2 on. A cached load keeps the delay of a
+data-memory load, hit or miss, because a miss freezes its consumers until
+the refilled words reach the bypass.
 
 In the four-block build the scoreboard covers the registers of Z and W and
 the flag registers ZF and WF as well, six flag registers in all. ZF and WF
@@ -209,15 +212,27 @@ Stalls
    * - interlock
      - the line waits in IS and a bubble enters E1
    * - wait in E2
-     - a memory access that lost arbitration, or a load that overlaps an
-       older store, is flagged in a register; the line waits in E2 and asks
-       again; E1, IS and the front end wait with it and a bubble enters E3,
-       while older lines commit; a line held in E1 keeps the operands it
-       selected in its first E1 cycle
+     - a memory access that lost arbitration at a half-bank or at the data
+       cache, or a load that overlaps an older store, is flagged in a
+       register; the line waits in E2 and asks again; E1, IS and the front
+       end wait with it and a bubble enters E3, while older lines commit
    * - freeze
      - a line in E4 that cannot commit yet (store queue without room, an
-       external access in progress) stops the whole pipeline; a frozen
-       pipeline makes no new half-bank request, so the queue drains
+       external access or a data cache refill in progress) stops the whole
+       pipeline; a frozen pipeline makes no new half-bank or cache request,
+       so the queue drains
+
+A line held in E1, by a freeze or by a wait in E2, takes the actions of E1
+(memory requests, branch and loop resolution, the BTB update and
+post-modify) only in the cycle in which it leaves E1. It
+forms each operand again from the bypass in every cycle in which that
+operand's producer is still in E2, E3 or E4, the producer's commit cycle
+included, and keeps the value once the producer has left. A producer can
+change its value while it stays in one stage, as a load frozen in E4 does
+when its refilled words arrive, and it can move on while the consumer is
+held, as it does under a wait in E2. A consumer held in E1 therefore takes
+the refilled words, which reach the bypass in the commit cycle of the
+missing line, even when a wait in E2 still holds E1 in that cycle.
 
 Control flow
 ------------
@@ -462,6 +477,142 @@ worst slack of the run, -1,748 ps, before buffering. The synthesis tool's
 estimate of the layout, which sizes and buffers such nets, meets the clock
 with 29 ps to spare over the whole core. The routed figure at the layout's
 depths is in the synthesis README.
+
+Data cache path
+---------------
+
+The data cache (:doc:`memory`) sits in the load-store unit beside the
+half-bank ports. In E1 a line's access is classed as cached when its
+address is external and below ``DEVICE_BASE``, the committed DCCTL.EN is
+set and the build has the cache. The cache request joins the half-bank
+requests of E1 and its grant is registered with them. The only new compare
+on that path is the equality of the two ports' set bits, which decides
+whether port 1 waits in E2. The overlap check of E1 gains the compare of a
+cached load's cache line against the external stores of older lines in E2,
+E3 and E4.
+
+In E2 the registered grant drives the address of both ways' data RAMs and
+of the tag RAM. In E3 the two tags are compared with the address, each
+match is ANDed with its valid bit, and the hit way's row is selected. The
+cache carries no code, so its words join the data-memory path after the
+error decoders, ahead of the alignment rotate, and the cache path runs
+beside the decoders rather than behind them. The hit and the way are
+registered into E4 with the line, where a frozen line holds them.
+
+The E3 budget below adds the cache to the data-memory path measured above.
+The cache rows are worked from the access time of the macro library and
+about 25 ps for each gate level, and are to be confirmed by ``make synth``.
+
+.. list-table:: E3 load path with the data cache, slow corner, ideal clock (budget)
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Step
+     - Time (ps)
+     - Arrival (ps)
+   * - cache data and tag macro read (clock to ``rd_out``)
+     - 218
+     - 218
+   * - tag row select among the four rows of tag macros
+     - 50
+     - 268
+   * - 19-bit tag compare and AND with the valid bit
+     - 125
+     - 393
+   * - way select of 256 bits, with the buffering of the hit
+     - 175
+     - 568
+   * - data-memory path to the corrected words (table above)
+     -
+     - 1,381
+   * - join of the cache words after the decoders, one AND-OR level
+     - 35
+     - 1,416
+   * - alignment rotate and the hold of a frozen line
+     - 424
+     - 1,840
+   * - setup of the E4 load register
+     - 61
+     - 1,901
+
+The cache words arrive about 800 ps ahead of the corrected words, so the
+path that sets the clock is still the data-memory one, which the join
+lengthens by one gate level. It keeps about 880 ps of slack with ideal
+clocks. The tightest copy of this path is the one into pair 1's load
+register in the four-block build, which the routed layout of that build
+met with 34.3 ps to spare (the synthesis README gives the run). The join
+costs about as much as that margin. The four-block layout must therefore
+place the cache macros and the join so that the data-memory wires into pair
+1's register do not lengthen, and a miss there is fixed in the RTL, for
+example by a join of its own in front of each copy of the register.
+
+Refill and freeze
+~~~~~~~~~~~~~~~~~
+
+A miss found in E3 is registered into E4. With an idle bus and L the
+latency from the AR handshake to the R handshake, in cycles, a load of line
+A that misses runs as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Action
+   * - 0
+     - A is in E3 and finds no valid way that holds its tag
+   * - 1
+     - A enters E4 and the pipeline is frozen; a younger line granted in
+       cycle 0 reads the cache RAMs; A's refill request is registered once
+       the line can raise no other exception
+   * - 2
+     - the AXI master takes the request into its AR register
+   * - 3
+     - ARVALID is high and the AR handshake takes place
+   * - 3 + L
+     - the R handshake; the master registers the beat
+   * - 4 + L
+     - the beat writes data, tag and valid bit of the victim way and enters
+       E4's load register (and pair 1's in the four-block build)
+   * - 5 + L
+     - A commits and the pipeline moves; the refilled words reach the
+       bypass of a consumer in E1 in this cycle
+
+The freeze of a plain miss lasts L + 4 cycles. A miss whose lookup is stale
+cannot read the tags again in cycle 1, because a younger line's granted read
+drives the RAMs then. It reads them in cycle 2, compares in cycle 3 and
+registers the request then, which moves every later step two cycles on.
+That freeze lasts L + 6 cycles. Both ports missing on one cache line take
+one refill and the same time as one port. The limit is therefore a freeze
+of at most 6 cycles beyond L, for one port and for both ports on one cache
+line, counted as the rise of STALL_FRZ over the miss. A stale lookup that hits on its second read
+freezes the pipeline for 3 cycles.
+
+A store to a cacheable address is made as an uncached store is. Its update
+of the cache is written in the cycle in which the master passes on the OKAY
+response, into the way that its lookup or its second read found, and the
+line commits in the next cycle.
+
+The requirements give no rate for the cache. The goals below are the
+specification's, measured with the core's counters at the top level in
+lockstep with the model.
+
+.. list-table:: Data cache goals
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Goal
+   * - 16-bit 50-tap FIR over 1,024 samples with its coefficients in
+       cacheable external memory, EN set, the cache warmed by one earlier
+       pass
+     - at least 80% of 16 MACs a cycle
+   * - freeze of a miss on an idle bus, one port or both ports on one
+       cache line
+     - at most 6 cycles beyond the AR-to-R latency
+   * - every figure of the fixed figures below
+     - met with EN clear, and with EN set where the kernel's data sit in
+       the data memory
 
 Four-block build
 ----------------
