@@ -56,7 +56,7 @@ Registers
      - 32 bits each
      - Status, FP control and status, exception state, interrupt return
        registers, loop registers, interrupt controller, error correction of
-       the data memory, counters (see :doc:`sysregs`)
+       the data memory, cache control, counters (see :doc:`sysregs`)
 
 The default build has two compute blocks, X and Y. The four-block build
 (``BLOCKS = 4``, :doc:`interface`) adds blocks Z and W, each with the
@@ -129,10 +129,10 @@ they change timing only. Software can use them to schedule code.
    * - ALU and shifter results, ALU compare flags, register transfers into a
        compute block
      - 2
-   * - Loads from data memory
+   * - Loads from data memory, cached loads of external memory
      - 3
-   * - MAC, FP, accumulator reads, FP compare flags, external loads, system
-       register reads
+   * - MAC, FP, accumulator reads, FP compare flags, uncached external
+       loads, system register reads
      - 4
 
 The delays are the same for every block and every flag register, ZF and
@@ -144,6 +144,23 @@ accumulation into the same accumulators runs every line without a wait.
 
 Sequential semantics hold in every other respect: a line reads what the
 previous line wrote, whatever the delay.
+
+External memory
+---------------
+
+External data below ``DEVICE_BASE`` can be cached once software sets
+DCCTL.EN, and device addresses are never cached (:doc:`memory`). The cache
+is write-through, so memory always holds what the core has stored, but it
+does not see writes by DMA or by other masters of the SoC. Software that
+lets another master change cacheable memory writes 1 to DCCTL.INV after the
+change is complete and before it reads the new data. A peripheral's
+registers belong in the device window, where every access reaches the bus
+in program order.
+
+A line may make only one bus access with side effects: a device access or a
+store to external memory, or any external access while EN is clear
+(:doc:`exceptions`). Cached loads are not limited, so a line can load from
+two cacheable addresses while EN is set.
 
 Programs for both builds
 ------------------------
