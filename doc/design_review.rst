@@ -508,6 +508,95 @@ build, as it is. Two timing risks were left open without a failing case:
 the E3 path into pair 1's copy of the load result register, and the decode
 path through the pair prefix in front of the scoreboard lookup.
 
+Data cache
+----------
+
+The plan's data cache for external memory was reviewed in the same way
+before its design work, by a reviewer who had the requirements, the whole
+plan and the memory, microarchitecture, exception, ordering and
+system-register chapters. The reviewer worked cases of the cache through
+the pipeline and reported the four faults below. The tests named for them
+are described in :doc:`verification`, and the cases they run are rows of
+the table of cache cases in :doc:`memory`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - The plan had the line that missed read its tags again in E4 as
+       soon as the freeze began. In a loop that loads cached data every
+       line, a load misses while a line two behind it is granted the cache
+       in E1. In the first frozen cycle that younger line's registered grant
+       drives the single-port data RAMs and the tag read port, so one of the
+       two reads returns the wrong row. The younger load can then hit with
+       the words of another address, or the older line can miss on a cache
+       line just filled and fill it into the second way as well. A store
+       reading its tags again meets the same clash. Both ports missing on
+       one cache line also cost two refills, which broke the freeze goal.
+     - major
+     - A lookup is used as it is unless a fill of its own set came after it,
+       so a plain miss needs no second read. E4 reads the cache RAMs only in
+       a cycle in which no younger line's granted read drives them, which
+       excludes the first cycle of a freeze. One refill serves both ports
+       when they miss on the same cache line.
+     - tb-case-dc_busy_freeze (DC44, DC7)
+   * - D2
+     - Clearing EN and setting it again left stale data in the cache. A
+       load with EN set fills cache line X. EN is cleared, a store writes
+       new data to X on the bus without touching the cache, and EN is set
+       again. The next load of X hits and returns the old data. A debug
+       write made while EN is clear does the same. A model written from the
+       same rule would agree with the RTL, so lockstep could not see it.
+     - major
+     - A write that sets EN while it is clear invalidates every cache line,
+       as a write of INV does.
+     - tb-case-dc_en_toggle (DC35, DC36, DC37)
+   * - D3
+     - A consumer in E1 kept a wrong operand when a wait in E2 held it past
+       a refill. Line A loads a register from a cache line that misses, B
+       follows, W makes two loads from one half-bank, and C reads A's
+       register. C enters E1 during A's freeze and forms the operand from a
+       load register that does not yet hold the refilled words. The words
+       arrive at the end of the freeze and A commits, but W's registered
+       wait still holds E1. Under the rule of the time, which kept the
+       operands of the first E1 cycle, C then went on with the old value.
+     - major
+     - A line held in E1, by a freeze or by a wait in E2, forms each
+       operand again from the bypass in every cycle in which its producer
+       is still in E2 to E4, the commit cycle included, and keeps the value
+       once the producer has left (:doc:`microarchitecture`, Stalls).
+     - tb-case-dc_operand_wait (DC45)
+   * - D4
+     - Hits taken from lookups that a refill had overtaken left the cache
+       different from the model's. In one set, way 0 holds L and is least
+       recent and way 1 holds M. Line 1 loads from N of the same set and
+       misses. Line 2, right behind, loads from L and hits way 0 in E3.
+       Line 1's refill puts N in way 0 and evicts L, and line 2 still
+       commits L's correct words and makes way 0 most recent. Taken in
+       program order, line 2 misses and refills L over M, so from then on
+       the RTL holds N and M and the model N and L, and their hits, misses
+       and bus reads differ.
+     - medium
+     - Every fill records its set. A lookup made before a fill of its own
+       set is stale, and its line reads the set's tags again in E4 and then
+       hits or refills. A store updates the way that a lookup made after the
+       last fill found. The cache then holds what a cache that served the
+       committed lines in program order would hold.
+     - tb-case-dc_stale_hit (DC11 to DC16)
+
+The reviewer recomputed the budgets and found them reachable: the E3 load
+path with the tag compare and way select beside the half-bank rows, the
+clock, the macro counts, the DMA bound, the FIR goal with its coefficients
+in the cache, and the interrupt limit with the data in the data memory. The
+freeze goal of 6 cycles beyond the AR-to-R latency failed only when both
+ports missed on one cache line, which the shared beat of D1 fixes.
+
 Gaps closed after the reviews
 -----------------------------
 
