@@ -193,8 +193,10 @@ The cache's contents and LRU bits change only in E4, by the line there. A
 lookup of a younger line can therefore be overtaken by a refill of an older
 line, or of an earlier port of its own line, into the same set. Every fill
 records its set. A lookup made in E2 or E3, or held by a line waiting in E2,
-before a fill of its own set is stale. Its line reads the tags of that set
-again in E4 and then hits, reading its data, or refills. A store's update
+before a fill of its own set is stale, and so is one that reads the tags in
+the cycle in which a fill writes them, because it sees the old tags. The
+line of a stale lookup reads the tags of that set again in E4 and then
+hits, reading its data, or refills. A store's update
 goes into the way that its lookup found, or, when the lookup is stale, into
 the way that the second read finds. A lookup that is not stale is used as it
 is, hit or miss. E4 reads the cache RAMs only in a cycle in which no granted
@@ -453,8 +455,8 @@ byte of that port's access.
      - One write on the bus. The cache is unchanged.
    * - DC41
      - An interrupt qualifies while A is frozen on a refill of N
-     - The refill completes, A commits with N's words and N is in the
-       cache as in DC3. The interrupt is placed, as usual, in front of the
+     - The refill completes, A commits with N's words, N is in the cache as
+       in DC3 and DC_REFILL rises by 1. The interrupt is placed, as usual, in front of the
        oldest line that has neither reached E3 nor been granted its memory
        access, and the lines ahead of it commit first.
    * - DC42
@@ -462,15 +464,16 @@ byte of that port's access.
      - The refill completes and A commits. The core halts after A, and DPC
        holds the PC of the line after A. DC_REFILL has risen by 1.
    * - DC43
-     - A core reset while A's refill has been accepted on AR and not
-       answered, with an access at a core port in the first cycle after the
-       reset
+     - A core reset while A's refill of N has been accepted on AR and not
+       answered, with a DMA burst and an APB access offered in the first
+       cycle after ``rst_ni`` rises
      - Nothing of the refill is written into the cache and no response to
        it is taken. After the reset EN is clear, no cache line is valid,
-       every LRU bit names way 0 and DC_REFILL is 0. The access in the
-       first cycle is handled as :doc:`interface` states for its port. The
-       first cached load after the program sets EN again misses and makes
-       a new refill.
+       every LRU bit names way 0 and DC_REFILL is 0. The DMA burst is
+       accepted once its ready rises (:doc:`interface`), and an APB access
+       that needs the core ends with PSLVERR until the debug port sees the
+       reset end (:doc:`debug`). The first cached load after the program
+       sets EN again misses and makes a new refill, even of N.
    * - DC44
      - A misses on N, and C, two lines younger, is granted the cache in the
        cycle in which A enters E4 and the freeze starts
