@@ -329,7 +329,8 @@ only the registers stated in :doc:`exceptions`, which the record does not
 list. An MTS is listed with the value the register holds after the write,
 reserved bits cleared. An MTS of ICCTL is listed instead with the INV bit as
 written, so that every invalidate shows in the record, and is not listed in
-a build without the cache. MFS reads of volatile registers return their values
+a build without the cache. MTS of ECCCTL and of DCCTL are listed as
+:doc:`sysregs` gives. MFS reads of volatile registers return their values
 in ``wr``.
 
 Error-correction signals between units

@@ -56,7 +56,9 @@ A compute block chooses its bypass sources while the line is still in IS.
 The lines in E2 and E3 will be in E3 and E4 when the line enters E1, so their
 destination groups give the stage, the unit and the data word of the youngest
 producer of every operand word. The choice is made again in every cycle that
-the line waits in IS and is registered with the line as a one-hot select.
+the line waits in IS and is registered with the line as a one-hot select,
+and it is updated in every cycle in which the line is held in E1, by the
+rule given under Stalls.
 E1 then holds only an AND-OR mux in front of the ALU, shifter, MAC and FP
 lanes, the stores and the operands passed to the other block and the address
 units. Operand groups are aligned to their size, so each operand word reads
@@ -224,8 +226,7 @@ Stalls
 
 A line held in E1, by a freeze or by a wait in E2, takes the actions of E1
 (memory requests, branch and loop resolution, the BTB update and
-post-modify) only in the cycle in which it leaves E1. It
-forms each operand again from the bypass in every cycle in which that
+post-modify) only in the cycle in which it leaves E1. It forms each operand again from the bypass in every cycle in which that
 operand's producer is still in E2, E3 or E4, the producer's commit cycle
 included, and keeps the value once the producer has left. A producer can
 change its value while it stays in one stage, as a load frozen in E4 does
