@@ -315,32 +315,32 @@ byte of that port's access.
        second read misses, so refill L into way 1, replacing M. DC_REFILL
        rises by 2. The set holds N and L and the LRU bit names way 0.
    * - DC12
-     - A loads from N and B, right behind it, loads from L; B's lookup hits
+     - A loads from N and B, right behind it, loads from L. B's lookup hits
        way 0 before A's refill
      - Refill N into way 0, replacing L. B's lookup is stale. B misses and
        refills L into way 1, replacing M, and returns the words of its own
        refill. The bus carries refill N and then refill L. DC_REFILL rises
        by 2, the set holds N and L, and the LRU bit names way 0.
    * - DC13
-     - A loads from N and B loads another word of N; B's lookup misses
+     - A loads from N and B loads another word of N. B's lookup misses
        before A's refill
      - Refill N into way 0. B's lookup is stale, and its second read hits
        way 0, so B makes no bus transfer. DC_REFILL rises by 1 and the LRU
        bit names way 1.
    * - DC14
-     - A loads from N and B loads from P; B's lookup misses before A's
+     - A loads from N and B loads from P. B's lookup misses before A's
        refill
      - Refill N into way 0, then refill P into way 1, replacing M.
        DC_REFILL rises by 2 and the LRU bit names way 0.
    * - DC15
-     - A loads from N and B stores to L; B's lookup hits way 0 before A's
+     - A loads from N and B stores to L. B's lookup hits way 0 before A's
        refill
      - Refill N into way 0, replacing L. B's store is made on the bus, and
        its second read of the tags finds no L, so no way is updated and way
        0 keeps N's words. A later load from L misses and its refill returns
        B's data from memory.
    * - DC16
-     - A loads from N and B stores to N; B's lookup misses before A's
+     - A loads from N and B stores to N. B's lookup misses before A's
        refill
      - Refill N into way 0. B's store is made on the bus, and at its OKAY
        response its words are written into way 0, which stays most recent.
