@@ -19,6 +19,7 @@ module smg_perf_counters
     input  logic        [fma_ops_w(BLOCKS)-1:0] ev_fma_ops_i,
     input  logic        [mac_ops_w(BLOCKS)-1:0] ev_mac_ops_i,
     input  logic        [mac_ops_w(BLOCKS)-1:0] ev_hfma_ops_i,
+    input  logic                                ev_refill_i,
     input  logic                                sr_we_i,
     input  sysreg_idx_t                         sr_idx_i,
     input  word_t                               sr_wdata_i,
@@ -26,11 +27,11 @@ module smg_perf_counters
     output word_t       [         PERF_NUM-1:0] counters_o
 );
 
-  localparam int unsigned SLOT_W = $clog2(PERF_NUM);
+  localparam int unsigned SLOT_W = $clog2(PERF_SLOTS);
 
-  word_t [PERF_NUM-1:0] count_d, count_q, shown;
-  word_t [PERF_NUM-1:0] pending;
-  logic [PERF_NUM-1:0] slot_we, written_q;
+  word_t [PERF_SLOTS-1:0] count_d, count_q, shown;
+  word_t [PERF_SLOTS-1:0] pending;
+  logic [PERF_SLOTS-1:0] slot_we, written_q;
   logic cycle_carry;
   logic hi_hold_d, hi_hold_q;
   word_t                         hi_value_q;
@@ -48,6 +49,7 @@ module smg_perf_counters
   logic  [fma_ops_w(BLOCKS)-1:0] fma_ops_q;
   logic  [mac_ops_w(BLOCKS)-1:0] mac_ops_q;
   logic  [mac_ops_w(BLOCKS)-1:0] hfma_ops_q;
+  logic                          refill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,6 +63,7 @@ module smg_perf_counters
       fma_ops_q    <= '0;
       mac_ops_q    <= '0;
       hfma_ops_q   <= '0;
+      refill_q     <= 1'b0;
       written_q    <= '0;
     end else begin
       line_q       <= count_en_i && ev_line_i;
@@ -73,6 +76,7 @@ module smg_perf_counters
       fma_ops_q    <= count_en_i ? ev_fma_ops_i : '0;
       mac_ops_q    <= count_en_i ? ev_mac_ops_i : '0;
       hfma_ops_q   <= count_en_i ? ev_hfma_ops_i : '0;
+      refill_q     <= count_en_i && ev_refill_i;
       written_q    <= slot_we;
     end
   end
@@ -90,18 +94,19 @@ module smg_perf_counters
     pending[PERF_FMA_OPS] = word_t'(fma_ops_q);
     pending[PERF_MAC_OPS] = word_t'(mac_ops_q);
     pending[PERF_HFMA_OPS] = word_t'(hfma_ops_q);
-    for (int i = 0; i < PERF_NUM; i++) begin
+    pending[PERF_DC_REFILL] = word_t'(refill_q);
+    for (int i = 0; i < PERF_SLOTS; i++) begin
       if (written_q[i]) pending[i] = '0;
     end
   end
 
   always_comb begin
-    for (int i = 0; i < PERF_NUM; i++) shown[i] = count_q[i] + pending[i];
+    for (int i = 0; i < PERF_SLOTS; i++) shown[i] = count_q[i] + pending[i];
   end
 
   always_comb begin
     slot_we = '0;
-    for (int i = 0; i < PERF_NUM; i++) begin
+    for (int i = 0; i < PERF_SLOTS; i++) begin
       slot_we[i] = sr_we_i && sr_idx_i == SR_CYCLE_LO + sysreg_idx_t'(i);
     end
   end
@@ -120,7 +125,7 @@ module smg_perf_counters
     end
 
     // a write wins over the count of its own cycle
-    for (int i = 0; i < PERF_NUM; i++) begin
+    for (int i = 0; i < PERF_SLOTS; i++) begin
       if (slot_we[i] && SLOT_W'(i) != SLOT_W'(PERF_CYCLE_HI)) count_d[i] = sr_wdata_i;
     end
   end
@@ -141,15 +146,16 @@ module smg_perf_counters
 
   always_comb begin
     sr_rdata_o = '0;
-    for (int i = 0; i < PERF_NUM; i++) begin
+    for (int i = 0; i < PERF_SLOTS; i++) begin
       if (sr_idx_i == SR_CYCLE_LO + sysreg_idx_t'(i)) sr_rdata_o = shown[i];
     end
   end
 
-  assign counters_o = shown;
+  assign counters_o = shown[PERF_NUM-1:0];
 
   `SMG_ASSERT_STATIC(SlotOrder_S, SR_MAC_OPS == SR_CYCLE_LO + sysreg_idx_t'(PERF_MAC_OPS))
   `SMG_ASSERT_STATIC(LastSlot_S, SR_HFMA_OPS == SR_CYCLE_LO + sysreg_idx_t'(PERF_NUM - 1))
+  `SMG_ASSERT_STATIC(RefillSlot_S, SR_DC_REFILL == SR_CYCLE_LO + sysreg_idx_t'(PERF_DC_REFILL))
   `SMG_ASSERT_KNOWN(CountKnown_A, shown)
   `SMG_ASSERT(HaltedFrozen_A, !count_en_i && !sr_we_i |=> $stable(shown))
   `SMG_ASSERT(OneWrite_A, $onehot0(slot_we))

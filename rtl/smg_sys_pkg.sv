@@ -42,7 +42,11 @@ package smg_sys_pkg;
     PERF_MISPRED,
     PERF_FMA_OPS,
     PERF_MAC_OPS,
-    PERF_HFMA_OPS
+    PERF_HFMA_OPS,
+    PERF_DC_REFILL
   } perf_slot_e;
+
+  // the debug port shows the first PERF_NUM counters, DC_REFILL is reached by MFS and MTS only
+  localparam int unsigned PERF_SLOTS = PERF_NUM + 1;
 
 endpackage

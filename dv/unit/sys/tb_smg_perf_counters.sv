@@ -22,6 +22,8 @@ module tb_smg_perf_counters #(
   localparam int unsigned FMA_OPS = 9;
   localparam int unsigned MAC_OPS = 10;
   localparam int unsigned HFMA_OPS = 11;
+  localparam int unsigned DC_REFILL = 12;
+  localparam int unsigned SLOTS = DC_REFILL + 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -36,6 +38,7 @@ module tb_smg_perf_counters #(
   logic [FMA_W-1:0] ev_fma_ops = '0;
   logic [MAC_W-1:0] ev_mac_ops = '0;
   logic [MAC_W-1:0] ev_hfma_ops = '0;
+  logic ev_refill = 1'b0;
   logic sr_we = 1'b0;
   sysreg_idx_t sr_idx = '0;
   word_t sr_wdata = '0;
@@ -63,6 +66,7 @@ module tb_smg_perf_counters #(
       .ev_fma_ops_i   (ev_fma_ops),
       .ev_mac_ops_i   (ev_mac_ops),
       .ev_hfma_ops_i  (ev_hfma_ops),
+      .ev_refill_i    (ev_refill),
       .sr_we_i        (sr_we),
       .sr_idx_i       (sr_idx),
       .sr_wdata_i     (sr_wdata),
@@ -81,15 +85,15 @@ module tb_smg_perf_counters #(
 
   // reference model of the counter registers: each counts its event while the core is not
   // halted, CYCLE_LO and CYCLE_HI form one 64-bit count, a write sets a counter, and a write to
-  // CYCLE_HI is held until the next carry out of CYCLE_LO
-  word_t model[PERF_NUM];
+  // CYCLE_HI is held until the next carry out of CYCLE_LO; the debug port shows all but DC_REFILL
+  word_t model[SLOTS];
   bit held;
   word_t held_value;
   int held_carries = 0;
   int plain_carries = 0;
 
   function automatic bit is_counter(sysreg_idx_t idx);
-    return idx >= SR_CYCLE_LO && idx < SR_CYCLE_LO + sysreg_idx_t'(PERF_NUM);
+    return idx >= SR_CYCLE_LO && idx < SR_CYCLE_LO + sysreg_idx_t'(SLOTS);
   endfunction
 
   always @(posedge clk) begin
@@ -97,7 +101,7 @@ module tb_smg_perf_counters #(
       foreach (model[i]) model[i] = '0;
       held = 1'b0;
     end else begin
-      word_t next[PERF_NUM];
+      word_t next[SLOTS];
       next = model;
       if (count_en) begin
         next[LO] = model[LO] + 1;
@@ -111,6 +115,7 @@ module tb_smg_perf_counters #(
         next[FMA_OPS] = model[FMA_OPS] + word_t'(ev_fma_ops);
         next[MAC_OPS] = model[MAC_OPS] + word_t'(ev_mac_ops);
         next[HFMA_OPS] = model[HFMA_OPS] + word_t'(ev_hfma_ops);
+        next[DC_REFILL] = model[DC_REFILL] + word_t'(ev_refill);
         if (model[LO] == '1) begin
           if (held) held_carries++;
           else plain_carries++;
@@ -155,8 +160,9 @@ module tb_smg_perf_counters #(
     ev_fma_ops = FMA_W'($urandom_range(0, 4 * BLOCKS));
     ev_mac_ops = MAC_W'($urandom_range(0, 8 * BLOCKS));
     ev_hfma_ops = MAC_W'($urandom_range(0, 8 * BLOCKS));
+    ev_refill = $urandom_range(0, 3) == 0;
     sr_we = 1'b0;
-    sr_idx = SR_CYCLE_LO + sysreg_idx_t'($urandom_range(0, PERF_NUM - 1));
+    sr_idx = SR_CYCLE_LO + sysreg_idx_t'($urandom_range(0, SLOTS - 1));
     sr_wdata = $urandom;
   endtask
 
@@ -219,7 +225,7 @@ module tb_smg_perf_counters #(
       compare("random");
       enable = $urandom_range(0, 9) != 0;
       write = $urandom_range(0, 9) == 0;
-      idx = SR_CYCLE_LO + sysreg_idx_t'($urandom_range(0, PERF_NUM - 1));
+      idx = SR_CYCLE_LO + sysreg_idx_t'($urandom_range(0, SLOTS - 1));
       data = $urandom;
       if (idx == SR_CYCLE_LO && $urandom_range(0, 1) == 1) data[31:8] = '1;
       if (idx == SR_CYCLE_HI && $urandom_range(0, 3) != 0) write = 1'b0;
@@ -229,32 +235,110 @@ module tb_smg_perf_counters #(
     end
   endtask
 
-  // the last counter and the index past it, which is no counter
+  // the last counter and the index past it, which is no counter; the debug port ends at HFMA_OPS
   task automatic test_last_slot();
-    word_t saved[PERF_NUM];
+    word_t saved[SLOTS];
     check(PERF_NUM == HFMA_OPS + 1 && SR_HFMA_OPS == SR_CYCLE_LO + sysreg_idx_t'(HFMA_OPS),
-          "HFMA_OPS is the last counter");
-    cycle("last", 1'b0, 1'b1, SR_HFMA_OPS, 32'hFFFF_FFF0);
+          "HFMA_OPS is the last counter of the debug port");
+    check(SR_DC_REFILL == SR_CYCLE_LO + sysreg_idx_t'(DC_REFILL), "DC_REFILL follows HFMA_OPS");
+    cycle("last", 1'b0, 1'b1, SR_DC_REFILL, 32'hFFFF_FFF0);
     @(negedge clk);
     compare("last");
     sr_we  = 1'b0;
-    sr_idx = SR_HFMA_OPS;
+    sr_idx = SR_DC_REFILL;
     #0.1;
-    check(sr_rdata == 32'hFFFF_FFF0, $sformatf("HFMA_OPS reads %h after a write", sr_rdata));
+    check(sr_rdata == 32'hFFFF_FFF0, $sformatf("DC_REFILL reads %h after a write", sr_rdata));
 
     saved = model;
     sr_we = 1'b1;
-    sr_idx = SR_HFMA_OPS + 8'd1;
+    sr_idx = SR_DC_REFILL + 8'd1;
     sr_wdata = 32'h5A5A_5A5A;
     #0.1;
     check(sr_rdata == '0, $sformatf("index %h past the counters reads %h", sr_idx, sr_rdata));
     @(negedge clk);
     compare("last");
     for (int i = 0; i < PERF_NUM; i++) check(counters[i] == saved[i], "write past the counters");
+    sr_we  = 1'b0;
+    sr_idx = SR_DC_REFILL;
+    #0.1;
+    check(sr_rdata == saved[DC_REFILL], "DC_REFILL after a write past the counters");
 
     drive(1'b1, 1'b0, '0, '0);
     run("last", 10, 1'b1);
-    check(counters[HFMA_OPS] != 32'hFFFF_FFF0, "HFMA_OPS counts");
+    check(counters[HFMA_OPS] != saved[HFMA_OPS], "HFMA_OPS counts");
+  endtask
+
+  // Refill pulses: each counts from the cycle after it, a write drops the pulse of its own cycle,
+  // and nothing counts while halted.
+  task automatic read_refill(output word_t value);
+    sr_idx = SR_DC_REFILL;
+    #0.1;
+    value = sr_rdata;
+  endtask
+
+  task automatic refill_cycle(input bit enable, input bit pulse, input bit write = 1'b0,
+                              input word_t data = '0);
+    @(negedge clk);
+    compare("refill");
+    drive_events();
+    count_en  = enable;
+    ev_refill = pulse;
+    sr_we     = write;
+    sr_idx    = write ? SR_DC_REFILL : SR_LINES;
+    sr_wdata  = data;
+  endtask
+
+  task automatic test_refill();
+    word_t start, seen;
+    int pulses;
+
+    refill_cycle(1'b1, 1'b0, 1'b1, 32'd1000);
+    refill_cycle(1'b1, 1'b0);
+    read_refill(start);
+    check(start == 32'd1000, $sformatf("DC_REFILL written to 1000 reads %0d", start));
+
+    // a single pulse shows one cycle later
+    refill_cycle(1'b1, 1'b1);
+    read_refill(seen);
+    check(seen == start, $sformatf("DC_REFILL %0d in the cycle of the pulse", seen));
+    refill_cycle(1'b1, 1'b0);
+    read_refill(seen);
+    check(seen == start + 1, $sformatf(
+          "DC_REFILL %0d the cycle after a pulse, %0d before", seen, start));
+
+    // pulses back to back
+    pulses = 0;
+    for (int c = 0; c < 40; c++) begin
+      bit pulse;
+      pulse = c % 3 != 1;
+      pulses += int'(pulse);
+      refill_cycle(1'b1, pulse);
+    end
+    refill_cycle(1'b1, 1'b0);
+    read_refill(seen);
+    check(seen == start + 1 + 32'(pulses), $sformatf(
+          "DC_REFILL %0d after %0d more pulses, %0d before", seen, pulses, start + 1));
+
+    // a write in the cycle of a pulse sets the value, and that pulse is lost
+    refill_cycle(1'b1, 1'b1, 1'b1, 32'd77);
+    refill_cycle(1'b1, 1'b0);
+    read_refill(seen);
+    check(seen == 32'd77, $sformatf("DC_REFILL %0d after a write of 77 beside a pulse", seen));
+    refill_cycle(1'b1, 1'b1);
+    refill_cycle(1'b1, 1'b0);
+    read_refill(seen);
+    check(seen == 32'd78, $sformatf("DC_REFILL %0d after one more pulse", seen));
+
+    // halted: pulses do not count, a write still sets it
+    repeat (10) refill_cycle(1'b0, 1'b1);
+    refill_cycle(1'b0, 1'b0);
+    read_refill(seen);
+    check(seen == 32'd78, $sformatf("DC_REFILL %0d after pulses while halted", seen));
+    refill_cycle(1'b0, 1'b1, 1'b1, 32'hFFFF_FFFF);
+    refill_cycle(1'b1, 1'b1);
+    refill_cycle(1'b1, 1'b0);
+    read_refill(seen);
+    check(seen == 32'd0, $sformatf("DC_REFILL %0d after a write while halted and a pulse", seen));
   endtask
 
   initial begin
@@ -265,13 +349,17 @@ module tb_smg_perf_counters #(
     rst_n = 1'b1;
     run("reset", 2, 1'b0);
     for (int i = 0; i < PERF_NUM; i++) check(counters[i] == '0, "counter zero after reset");
+    sr_idx = SR_DC_REFILL;
+    #0.1;
+    check(sr_rdata == '0, "DC_REFILL zero after reset");
     run("count", 300, 1'b1);
     run("halted", 100, 1'b0);
-    for (int i = 0; i < PERF_NUM; i++) begin
+    for (int i = 0; i < SLOTS; i++) begin
       cycle("write", 1'b1, 1'b1, SR_CYCLE_LO + sysreg_idx_t'(i), $urandom);
     end
     run("write", 5, 1'b1);
     test_last_slot();
+    test_refill();
     test_held_high();
     test_random(RANDOM_CYCLES);
     @(negedge clk);
