@@ -6,6 +6,7 @@ module smg_commit
 #(
     parameter bit                 FPU_EN    = 1'b1,
     parameter bit                 ICACHE_EN = 1'b1,
+    parameter bit                 DCACHE_EN = 1'b1,
     parameter int unsigned        BLOCKS    = 2,
     /* verilator lint_off VARHIDDEN */
     parameter logic        [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
@@ -23,7 +24,7 @@ module smg_commit
     output logic                                      hold_o,
     input  ctrl_line_t                                e1_line_i,
     input  logic                                      e1_redirect_i,
-    input  logic         [                  1:0]      e2_uncached_i,
+    input  logic         [                  1:0]      e2_external_i,
     // the line in E4
     input  fault_t       [                  1:0]      e4_fault_i,
     input  logic         [                  1:0]      e4_wp_halt_i,
@@ -58,6 +59,8 @@ module smg_commit
     output word_t                                     loop_wr_data_o,
     input  loop_regs_t                                commit_loop_i,
     output logic                                      icache_inv_o,
+    output logic                                      dc_en_o,
+    output logic                                      dc_inv_o,
     // interrupt controller and counters
     input  logic                                      irq_req_i,
     input  logic         [                  5:0]      irq_src_i,
@@ -151,7 +154,7 @@ module smg_commit
       if (!freeze) begin
         e3_q <= e2_q;
         e3_q.valid <= e2_q.valid && e1_adv && !kill[1];
-        e3_q.unc <= e2_q.mem_valid & e2_uncached_i;
+        e3_q.ext <= e2_q.mem_valid & e2_external_i;
       end else if (kill[2]) begin
         e3_q.valid <= 1'b0;
       end
@@ -234,8 +237,9 @@ module smg_commit
     bp_hit &= e4_q.valid && !bp_skip_q;
   end
 
-  // the external access goes once nothing else can stop the line; a load of the line that read an
-  // uncorrectable word stops it too, so a line that faults makes no access outside the core
+  // the bus accesses of the line, refills and cached stores among them, go once nothing else can
+  // stop the line; a load of the line that read an uncorrectable word stops it too, so a line
+  // that faults makes no access outside the core
   logic memerr_any;
 
   always_comb begin
@@ -245,7 +249,7 @@ module smg_commit
     end
   end
 
-  assign e4_unc_go_o = e4_q.valid && |e4_q.unc && !halted_q && !bp_hit && !fault_pre_axi.valid &&
+  assign e4_unc_go_o = e4_q.valid && |e4_q.ext && !halted_q && !bp_hit && !fault_pre_axi.valid &&
       !memerr_any;
 
   // events at the line boundary
@@ -466,6 +470,7 @@ module smg_commit
   smg_commit_sysregs #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN),
+      .DCACHE_EN(DCACHE_EN),
       .BLOCKS   (BLOCKS),
       .PTCM_BASE(PTCM_BASE)
   ) u_sysregs (
@@ -506,7 +511,9 @@ module smg_commit
       .ivbase_o     (ivbase),
       .reti_o       (reti),
       .act_top_o    (act_top),
-      .icache_inv_o (icache_inv_o)
+      .icache_inv_o (icache_inv_o),
+      .dc_en_o      (dc_en_o),
+      .dc_inv_o     (dc_inv_o)
   );
 
   assign status_o = status;

@@ -2,9 +2,11 @@
 
 module smg_commit_sysregs
   import smg_pkg::*;
+  import smg_sys_pkg::*;
 #(
     parameter bit                 FPU_EN    = 1'b1,
     parameter bit                 ICACHE_EN = 1'b1,
+    parameter bit                 DCACHE_EN = 1'b1,
     parameter int unsigned        BLOCKS    = 2,
     /* verilator lint_off VARHIDDEN */
     parameter logic        [31:0] PTCM_BASE = smg_pkg::PTCM_BASE
@@ -53,7 +55,9 @@ module smg_commit_sysregs
     output word_t                        ivbase_o,
     output word_t       [IRQ_LEVELS-1:0] reti_o,
     output logic        [           2:0] act_top_o,
-    output logic                         icache_inv_o
+    output logic                         icache_inv_o,
+    output logic                         dc_en_o,
+    output logic                         dc_inv_o
 );
 
   localparam word_t EVEC_RESET = PTCM_BASE + 32'h40;
@@ -69,6 +73,7 @@ module smg_commit_sysregs
   word_t [IRQ_LEVELS-1:0] reti_q;
   flags_t [BLOCKS+1:0] flags_q;
   word_t flags_word;
+  logic dc_wr, dc_en_q, dc_inv_q;
 
   // highest active level
   always_comb begin
@@ -97,7 +102,7 @@ module smg_commit_sysregs
       [SR_LC0 : SR_LE1], SR_EPC, SR_EADDR, [SR_RETI0 : SR_RETI0 + 8'd7]: ;
       [SR_IEN0 : SR_IPEND1]: ;
       [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: wr_rec_data_o = wr_data_i & 32'h7777_7777;
-      [SR_CYCLE_LO : SR_HFMA_OPS]: ;
+      [SR_CYCLE_LO : SR_DC_REFILL]: ;
       SR_ECCCTL: begin
         wr_rec_data_o = {19'd0, wr_data_i[12:8], 6'd0, wr_data_i[1:0]};
         if (wr_data_i[12:8] < 5'd4) wr_rec_data_o[12:8] = 5'd4;
@@ -107,6 +112,10 @@ module smg_commit_sysregs
       SR_ICCTL: begin
         wr_rec_o = wr_i && ICACHE_EN;
         wr_rec_data_o = {31'd0, wr_data_i[0]};
+      end
+      SR_DCCTL: begin
+        wr_rec_o = wr_i && DCACHE_EN;
+        wr_rec_data_o = {31'd0, wr_data_i[DCCTL_EN]};
       end
       default: wr_rec_o = 1'b0;
     endcase
@@ -190,9 +199,10 @@ module smg_commit_sysregs
       SR_LE0, SR_LE1: rd_data_o = loop_i.le[rd_idx_i[0]];
       SR_FLAGS: rd_data_o = flags_word;
       [SR_IEN0 : SR_IPEND1], [SR_IPRIO0 : SR_IPRIO0 + 8'd7]: rd_data_o = intc_rdata_i;
-      [SR_CYCLE_LO : SR_HFMA_OPS]: rd_data_o = perf_rdata_i;
+      [SR_CYCLE_LO : SR_DC_REFILL]: rd_data_o = perf_rdata_i;
       [SR_ECCCTL : SR_ECCADDR]: rd_data_o = ecc_rdata_i;
-      SR_CORE_ID: rd_data_o = {29'd0, BLOCKS == 4, ICACHE_EN, FPU_EN};
+      SR_DCCTL: rd_data_o = {31'd0, dc_en_q};
+      SR_CORE_ID: rd_data_o = {28'd0, DCACHE_EN, BLOCKS == 4, ICACHE_EN, FPU_EN};
       default: rd_data_o = '0;
     endcase
   end
@@ -217,7 +227,25 @@ module smg_commit_sysregs
 
   assign icache_inv_o = icache_inv_q;
 
+  // data cache control
+  assign dc_wr = DCACHE_EN && wr_i && (wr_idx_i == SR_DCCTL);
+
+  // Setting EN also invalidates, because stores made while it was clear left the lines stale.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_en_q  <= 1'b0;
+      dc_inv_q <= 1'b0;
+    end else begin
+      if (dc_wr) dc_en_q <= wr_data_i[DCCTL_EN];
+      dc_inv_q <= dc_wr && (wr_data_i[DCCTL_INV] || (wr_data_i[DCCTL_EN] && !dc_en_q));
+    end
+  end
+
+  assign dc_en_o  = dc_en_q;
+  assign dc_inv_o = dc_inv_q;
+
   `SMG_ASSERT(one_entry_at_a_time, $onehot0({exc_i, irq_i, rti_i, rte_i}))
   `SMG_ASSERT(status_reserved_zero, status_q.reserved == '0)
+  `SMG_ASSERT(dcache_absent_off, DCACHE_EN || (!dc_en_q && !dc_inv_q))
 
 endmodule

@@ -147,7 +147,7 @@ package smg_ctrl_pkg;
     loop_fx_t    loop_fx;
     logic        has_fp;
     logic [1:0]  mem_valid;
-    logic [1:0]  unc;
+    logic [1:0]  ext;
   } ctrl_line_t;
 
   typedef enum logic [1:0] {

@@ -17,6 +17,10 @@ package smg_sys_pkg;
   localparam int unsigned WPCTRL_FIELD = 4;
   localparam logic [APB_AW-1:0] DBG_PERF_LAST = DBG_PERF0 + APB_AW'(4 * (PERF_NUM - 1));
 
+  // DCCTL fields
+  localparam int unsigned DCCTL_EN = 0;
+  localparam int unsigned DCCTL_INV = 1;
+
   // debug port transfer state
   typedef enum logic [2:0] {
     DBG_ST_IDLE,
