@@ -8,7 +8,7 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/gate.mk
 
-RTL_BUILDS := full nofpu noicache min b4
+RTL_BUILDS := full nofpu noicache nodcache min b4
 core_flist = rtl/smg_core$(if $(filter full,$(1)),,_$(1)).f
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(RTL_BUILDS))

@@ -7,6 +7,7 @@ module smg_core
 #(
     parameter bit                 FPU_EN      = 1'b1,
     parameter bit                 ICACHE_EN   = 1'b1,
+    parameter bit                 DCACHE_EN   = 1'b1,
     // compute blocks, 2 (X and Y) or 4 (X, Y, Z and W)
     parameter int unsigned        BLOCKS      = 2,
     // the build parameters keep the names of the package defaults they override
@@ -16,7 +17,9 @@ module smg_core
     // memory depths, reduced only for layout trials
     parameter int unsigned        HB_ROWS     = smg_pkg::HB_ROWS,
     parameter int unsigned        PTCM_ROWS   = smg_pkg::PTCM_ROWS,
-    parameter int unsigned        ICACHE_SETS = smg_pkg::ICACHE_SETS
+    parameter int unsigned        ICACHE_SETS = smg_pkg::ICACHE_SETS,
+    parameter int unsigned        DCACHE_SETS = smg_pkg::DCACHE_SETS,
+    parameter logic        [31:0] DEVICE_BASE = smg_pkg::DEVICE_BASE
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                   clk_i,
@@ -468,6 +471,10 @@ module smg_core
   logic                                lsu_freeze;
   fault_t       [           1:0]       e4_fault;
   logic                                e4_unc_go;
+  logic         [           1:0]       e2_external;
+  logic                                dc_en;
+  logic                                dc_inv;
+  logic                                perf_refill;
   logic         [    WP_NUM-1:0][31:0] wp_lo;
   logic         [    WP_NUM-1:0][31:0] wp_hi;
   logic         [    WP_NUM-1:0]       wp_en;
@@ -517,10 +524,13 @@ module smg_core
   assign ecc_evt[ECC_SRC_PATROL] = dmem_ecc_evt[1];
 
   smg_lsu #(
-      .DMEM_ADDR(DMEM_BASE),
-      .PTCM_ADDR(PTCM_BASE),
-      .DMEM_ROWS(HB_ROWS),
-      .BLOCKS   (BLOCKS)
+      .DMEM_ADDR  (DMEM_BASE),
+      .PTCM_ADDR  (PTCM_BASE),
+      .DMEM_ROWS  (HB_ROWS),
+      .BLOCKS     (BLOCKS),
+      .DCACHE_EN  (DCACHE_EN),
+      .DCACHE_SETS(DCACHE_SETS),
+      .DEVICE_BASE(DEVICE_BASE)
   ) u_lsu (
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
@@ -538,6 +548,7 @@ module smg_core
       .e1_st_ag_i          (e1_ag_st),
       .e2_wait_o           (lsu_e2_wait),
       .e2_uncached_o       (e2_uncached),
+      .e2_external_o       (e2_external),
       .e4_fault_o          (e4_fault),
       .e4_ld_o             (e4_ld),
       .e4_ld_pair1_o       (e4_ld_pair1),
@@ -548,6 +559,9 @@ module smg_core
       .sq_empty_o          (sq_empty),
       .e4_unc_go_i         (e4_unc_go),
       .e4_exc_i            (e4_exc),
+      .dc_en_i             (dc_en),
+      .dc_inv_i            (dc_inv),
+      .perf_refill_o       (perf_refill),
       .freeze_o            (lsu_freeze),
       .wp_lo_i             (wp_lo),
       .wp_hi_i             (wp_hi),
@@ -678,6 +692,7 @@ module smg_core
   smg_commit #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN),
+      .DCACHE_EN(DCACHE_EN),
       .BLOCKS   (BLOCKS),
       .PTCM_BASE(PTCM_BASE)
   ) u_commit (
@@ -692,7 +707,7 @@ module smg_core
       .hold_o          (hold),
       .e1_line_i       (e1_line),
       .e1_redirect_i   (e1_redirect.valid),
-      .e2_uncached_i   (e2_uncached),
+      .e2_external_i   (e2_external),
       .e4_fault_i      (e4_fault),
       .e4_wp_halt_i    (e4_wp_halt),
       .e4_unc_go_o     (e4_unc_go),
@@ -724,6 +739,8 @@ module smg_core
       .loop_wr_data_o  (loop_wr_data),
       .commit_loop_i   (commit_loop),
       .icache_inv_o    (icache_inv),
+      .dc_en_o         (dc_en),
+      .dc_inv_o        (dc_inv),
       .irq_req_i       (irq_req),
       .irq_src_i       (irq_src),
       .irq_prio_i      (irq_prio),
@@ -793,6 +810,7 @@ module smg_core
       .ev_fma_ops_i   (ev_fma_ops),
       .ev_mac_ops_i   (ev_mac_ops),
       .ev_hfma_ops_i  (ev_hfma_ops),
+      .ev_refill_i    (perf_refill),
       .sr_we_i        (sr_we),
       .sr_idx_i       (sr_idx),
       .sr_wdata_i     (sr_wdata),
@@ -878,5 +896,11 @@ module smg_core
   `SMG_ASSERT_STATIC(
       icache_sets_fit,
       ICACHE_SETS >= 16 && ICACHE_SETS <= 128 && (ICACHE_SETS & (ICACHE_SETS - 1)) == 0)
+  `SMG_ASSERT_STATIC(
+      dcache_sets_fit,
+      DCACHE_SETS >= 2 && DCACHE_SETS <= smg_pkg::DCACHE_SETS && (DCACHE_SETS & (DCACHE_SETS - 1)) == 0)
+
+  // a cache line is either wholly cacheable or wholly device memory
+  `SMG_ASSERT_STATIC(device_base_aligned, DEVICE_BASE[4:0] == '0)
 
 endmodule

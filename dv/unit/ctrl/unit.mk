@@ -10,14 +10,16 @@
 #                     breakpoints, register access, double fault, halt on reset), ext (uncached
 #                     accesses and an AXI error), fp (FPSR, FP trap, FP without FP), hfp (class 6
 #                     results, HFMA_OPS and FMA_OPS, class 6 without FP), stall (the same records
-#                     under DMA, external delays and random interrupts in nested loops)
+#                     under DMA, external delays and random interrupts in nested loops), dcctl
+#                     (DCCTL writes, reads and invalidate pulses, CORE_ID, with and without the
+#                     data cache)
 
 CTRL_UNIT_DIR := dv/unit/ctrl
 CTRL_PKGS := -Irtl rtl/smg_pkg.sv rtl/smg_ctrl_pkg.sv
 CTRL_SB_SOURCES := $(CTRL_PKGS) rtl/smg_scoreboard.sv $(CTRL_UNIT_DIR)/tb_scoreboard.sv
 CTRL_DEC_SOURCES := $(CTRL_PKGS) rtl/smg_decode_slot.sv rtl/smg_decode.sv $(CTRL_UNIT_DIR)/tb_decode.sv
 CTRL_CORE_SOURCES := -F rtl/smg_core.f $(CTRL_UNIT_DIR)/tb_enc_pkg.sv
-CTRL_CORE_TESTS := smoke events debug ext fp hfp stall
+CTRL_CORE_TESTS := smoke events debug ext fp hfp stall dcctl
 
 TESTS += test-ctrl
 
@@ -34,7 +36,7 @@ test-decode:
 	$(call sim_run,$(CTRL_DEC_SOURCES) -GBLOCKS=4,tb_decode,$(SEED))
 	$(call sim_run,$(CTRL_DEC_SOURCES) -GFPU_EN=0 -GBLOCKS=4,tb_decode,$(SEED))
 
-$(addprefix test-core-,$(filter-out fp hfp,$(CTRL_CORE_TESTS))): test-core-%:
+$(addprefix test-core-,$(filter-out fp hfp dcctl,$(CTRL_CORE_TESTS))): test-core-%:
 	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_$*.sv,tb_core_$*,$(SEED))
 
 test-core-fp:
@@ -44,3 +46,7 @@ test-core-fp:
 test-core-hfp:
 	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_hfp.sv,tb_core_hfp,$(SEED))
 	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_hfp.sv -GFPU_EN=0,tb_core_hfp,$(SEED))
+
+test-core-dcctl:
+	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_dcctl.sv,tb_core_dcctl,$(SEED))
+	$(call sim_run,$(CTRL_CORE_SOURCES) $(CTRL_UNIT_DIR)/tb_core_dcctl.sv -GDCACHE_EN=0,tb_core_dcctl,$(SEED))

@@ -1,0 +1,2 @@
+-F smg_files.f
+-GDCACHE_EN=0
