@@ -7,7 +7,12 @@ module smg_lsu
     parameter word_t DMEM_ADDR = smg_pkg::DMEM_BASE,
     parameter word_t PTCM_ADDR = smg_pkg::PTCM_BASE,
     parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS,
-    parameter int unsigned BLOCKS = 2
+    parameter int unsigned BLOCKS = 2,
+    parameter bit DCACHE_EN = 1'b1,
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned DCACHE_SETS = smg_pkg::DCACHE_SETS,
+    parameter word_t DEVICE_BASE = smg_pkg::DEVICE_BASE
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -25,6 +30,7 @@ module smg_lsu
     input  vec_t         [           1:0]       e1_st_ag_i,
     output logic                                e2_wait_o,
     output logic         [           1:0]       e2_uncached_o,
+    output logic         [           1:0]       e2_external_o,
     output fault_t       [           1:0]       e4_fault_o,
     // load results of block pair 0 and 1, each with the route within its pair
     output ld_data_t     [           1:0]       e4_ld_o,
@@ -35,6 +41,9 @@ module smg_lsu
 `endif
     input  logic                                e4_unc_go_i,
     input  logic                                e4_exc_i,
+    input  logic                                dc_en_i,
+    input  logic                                dc_inv_i,
+    output logic                                perf_refill_o,
     output logic                                freeze_o,
     output logic                                sq_empty_o,
     input  logic         [           1:0][31:0] wp_lo_i,
@@ -966,8 +975,14 @@ module smg_lsu
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       e2_uncached_o[p] = e2_valid_q[p] && e2_acc_q[p].ext;
+      e2_external_o[p] = e2_valid_q[p] && e2_acc_q[p].ext;
     end
   end
+
+  assign perf_refill_o = 1'b0;
+
+  logic unused_dcache;
+  assign unused_dcache = ^{dc_en_i, dc_inv_i, DCACHE_EN, DCACHE_SETS, DEVICE_BASE};
 
   // checks
 

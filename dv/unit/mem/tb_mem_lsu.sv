@@ -34,6 +34,8 @@ module tb_mem_lsu;
   vec_t [1:0] e1_st_x, e1_st_y, e1_st_ag;
   logic e2_wait;
   logic [1:0] e2_uncached;
+  logic [1:0] e2_external;
+  logic perf_refill;
   fault_t [1:0] e4_fault;
   ld_data_t [1:0] e4_ld;
   st_rec_t [1:0] e4_st;
@@ -89,11 +91,15 @@ module tb_mem_lsu;
       .e1_st_ag_i          (e1_st_ag),
       .e2_wait_o           (e2_wait),
       .e2_uncached_o       (e2_uncached),
+      .e2_external_o       (e2_external),
       .e4_fault_o          (e4_fault),
       .e4_ld_o             (e4_ld),
       .e4_st_o             (e4_st),
       .e4_unc_go_i         (e4_unc_go),
       .e4_exc_i            (e4_exc),
+      .dc_en_i             (1'b0),
+      .dc_inv_i            (1'b0),
+      .perf_refill_o       (perf_refill),
       .freeze_o            (freeze),
       .sq_empty_o          (sq_empty),
       .wp_lo_i             (wp_lo),
