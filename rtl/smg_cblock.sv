@@ -525,19 +525,31 @@ module smg_cblock
   assign e1_byp_check = e1_valid_q.line && !e1_valid_q.dead && !ctrl_i.kill[0];
 `endif
 
-  // A held line takes its operand register alone from its second E1 cycle on,
-  // because its producers move on while it waits.
+  // A held line selects again in every cycle while its producer is in E3 or E4, because a
+  // load register can still be written during a freeze. Its operand register holds the value
+  // of the cycle before, which stands once the producer has committed.
   for (genvar i = 0; i < RD_WORDS; i++) begin : gen_bypass
     localparam int unsigned POS = (i >= RD_ST && i < RD_XY) ? (i - RD_ST) % VEC_WORDS :
         (i >= RD_PEER) ? (i - RD_PEER) % QUAD_WORDS : (i >= RD_AG) ? 0 : i % QUAD_WORDS;
     localparam byp_sel_t CAND = byp_cand_table(POS, BLOCK_Y);
 
     byp_sel_t is_sel;
+    byp_sel_t held_sel;
     byp_sel_t e1_sel_q;
     logic     e1_keep_q;
     word_t    e1_opnd_q;
 
     assign is_sel = byp_select(is_byp_pos, is_idx[i], CAND);
+
+    // a freeze keeps every producer in place; an E2 wait moves E3 to E4 and commits E4
+    always_comb begin
+      held_sel = e1_sel_q;
+      if (!ctrl_i.freeze) begin
+        held_sel             = '0;
+        held_sel[BYP_E4_ALU] = e1_sel_q[BYP_E3_ALU] & CAND[BYP_E4_ALU];
+        held_sel[BYP_E4_SHF] = e1_sel_q[BYP_E3_SHF] & CAND[BYP_E4_SHF];
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -547,8 +559,8 @@ module smg_cblock
         e1_sel_q  <= is_sel;
         e1_keep_q <= is_sel == '0;
       end else begin
-        e1_sel_q  <= '0;
-        e1_keep_q <= 1'b1;
+        e1_sel_q  <= held_sel;
+        e1_keep_q <= held_sel == '0;
       end
     end
 
@@ -569,20 +581,31 @@ module smg_cblock
     `SMG_ASSERT(SelectOnehot_A, $onehot({e1_keep_q, e1_sel_q}))
 
 `ifndef SYNTHESIS
-    cb_idx_t e1_idx_q;
-    logic    e1_first_q;
+    // Once an E2 wait has moved an E3 load into E4, the load can match an operand word that
+    // no instruction of the line reads, so only the other sources are compared.
+    localparam byp_sel_t CHECK_LATE = {
+      {((BYP_SRCS - BYP_LD0) * VEC_WORDS) {1'b0}}, {(BYP_LD0 * VEC_WORDS) {1'b1}}
+    };
+
+    cb_idx_t  e1_idx_q;
+    logic     e1_loads_exact_q;
+    byp_sel_t check_mask;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) e1_first_q <= 1'b0;
-      else e1_first_q <= advance;
+      if (!rst_ni) e1_loads_exact_q <= 1'b0;
+      else e1_loads_exact_q <= advance || (e1_loads_exact_q && ctrl_i.freeze);
     end
 
     always_ff @(posedge clk_i) begin
       if (advance) e1_idx_q <= is_idx[i];
     end
 
+    assign check_mask = e1_loads_exact_q ? '1 : CHECK_LATE;
+
     `SMG_ASSERT(SelectMatchesStage_A,
-                e1_first_q && e1_byp_check |-> e1_sel_q == byp_select(e1_byp_pos, e1_idx_q, CAND))
+                e1_byp_check |-> (e1_sel_q & check_mask) == (byp_select(
+                    e1_byp_pos, e1_idx_q, CAND
+                ) & check_mask))
 `endif
   end
 
