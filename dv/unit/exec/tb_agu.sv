@@ -2,7 +2,11 @@ module tb_agu;
   import smg_pkg::*;
 
   localparam int unsigned LINES = 3000;
-  localparam int unsigned MAX_LINES = LINES + 600;
+  // lines whose loads reach the load register only at the end of a freeze, as a refill does
+  localparam int unsigned LATE_FIRST = LINES + 600;
+  localparam int unsigned LATE_DIRECTED = 16;
+  localparam int unsigned LATE_LINES = 1500;
+  localparam int unsigned MAX_LINES = LATE_FIRST + LATE_DIRECTED + LATE_LINES;
   localparam int unsigned FLAG_BIT = 48;
   localparam int unsigned B_BASE = 32;
   localparam int unsigned L_BASE = 40;
@@ -111,6 +115,9 @@ module tb_agu;
   logic        exp_cb_v    [MAX_LINES] [ 2];
   word_t       exp_seq     [MAX_LINES];
   int          exp_seq_u   [MAX_LINES];
+  logic        prog_late   [MAX_LINES] [ 2];
+  int          prog_refill [MAX_LINES];
+  int          prog_wait   [MAX_LINES];
   int unsigned prog_len;
 
   // R0..R31, B0..B7 at 32, L0..L7 at 40
@@ -538,6 +545,13 @@ module tb_agu;
   int kill_pct;
   int fault_pct;
 
+  // refill of the late loads of the line in E4, and the E2 waits that follow it
+  int refill_line;
+  int refill_left;
+  int wait_left;
+  int late_reads_held;
+  int late_reads_left;
+
   function automatic bit ready(int id);
     for (int u = 0; u < 2; u++) begin
       reg_mask_t open;
@@ -686,11 +700,14 @@ module tb_agu;
   task automatic run(int first, int last);
     int cycles;
     for (int s = 1; s <= 4; s++) stage[s] = -1;
-    next_issue = first;
-    committed  = first;
-    cycles     = 0;
+    next_issue  = first;
+    committed   = first;
+    cycles      = 0;
+    refill_line = -1;
+    refill_left = 0;
+    wait_left   = 0;
     while (committed < last && cycles < 40 * (last - first) + 100) begin
-      bit freeze, wait_e2, fault, issue, adv, commit;
+      bit freeze, wait_e2, fault, issue, adv, commit, refill;
       logic [2:0] kill;
       int oldest_killed;
 
@@ -700,6 +717,21 @@ module tb_agu;
       wait_e2 = $urandom_range(0, 99) < wait_pct;
       kill    = '0;
       fault   = 1'b0;
+
+      // a line enters E4 once; a late line refetched after a fault finds its data at once
+      if (stage[4] >= 0 && stage[4] != refill_line &&
+          (prog_late[stage[4]][0] || prog_late[stage[4]][1])) begin
+        refill_line = stage[4];
+        refill_left = prog_refill[stage[4]];
+        wait_left   = prog_wait[stage[4]];
+      end
+      refill = stage[4] >= 0 && stage[4] == refill_line && refill_left > 0;
+      if (refill) freeze = 1'b1;
+      else if (wait_left > 0) begin
+        wait_e2 = 1'b1;
+        wait_left--;
+      end
+
       if (!freeze && stage[4] >= 0 && $urandom_range(0, 999) < fault_pct) begin
         fault = 1'b1;
         kill  = 3'b111;
@@ -730,6 +762,9 @@ module tb_agu;
           e4_ld[p].reg_idx = prog[stage[4]].mem[p].reg_idx;
           e4_ld[p].n       = prog[stage[4]].mem[p].n;
           e4_ld[p].data    = prog_ld[stage[4]][p];
+          if (refill && prog_late[stage[4]][p]) begin
+            for (int i = 0; i < VEC_WORDS; i++) e4_ld[p].data[i] = $urandom;
+          end
         end
       end
 
@@ -748,8 +783,18 @@ module tb_agu;
         end
       end
 
+      // E1 values are checked once every load they depend on has its data
       #1;
-      if (stage[1] >= 0) check_e1(stage[1]);
+      if (stage[1] >= 0 && !refill) check_e1(stage[1]);
+      if (stage[1] >= 0 && stage[4] == refill_line && !refill && !fault) begin
+        bit reads;
+        reads = 1'b0;
+        for (int u = 0; u < 2; u++) begin
+          if ((rd_mask[stage[1]][u] & wr_ld[stage[4]][u]) != '0) reads = 1'b1;
+        end
+        if (reads && wait_e2) late_reads_held++;
+        if (reads && adv && kill == '0) late_reads_left++;
+      end
       if (commit) begin
         check(stage[4] == committed, $sformatf(
               "commit order: line %0d, expected %0d", stage[4], committed));
@@ -774,6 +819,7 @@ module tb_agu;
         n2 = adv ? (kill[0] ? -1 : stage[1]) : (kill[1] ? -1 : stage[2]);
         n1 = adv ? (issue ? next_issue : -1) : (kill[0] ? -1 : stage[1]);
         if (fault) n4 = -1;
+        if (refill) refill_left--;
         stage[1] = n1;
         stage[2] = n2;
         stage[3] = n3;
@@ -871,6 +917,79 @@ module tb_agu;
     end
     for (int i = first; i < id; i++) finish_line(i);
     run(first, id);
+  endtask
+
+  function automatic seq_dec_t jump_reg(int rreg);
+    seq_dec_t q;
+    q          = '0;
+    q.valid    = 1'b1;
+    q.op       = SEQ_JUMPR;
+    q.rreg     = ag_idx_t'(rreg);
+    q.reg_file = 1'b0;
+    return q;
+  endfunction
+
+  function automatic alu_dec_t move_from(alu_op_e op, int rs1);
+    alu_dec_t a;
+    a       = '0;
+    a.valid = 1'b1;
+    a.op    = op;
+    a.rs1   = cb_idx_t'(rs1);
+    return a;
+  endfunction
+
+  // A late load in E4 freezes the pipeline while its reader sits in E1 three lines behind
+  // it. The line in E2 may then wait as the load commits, holding the reader. The second line
+  // of a group gives the reader an address-unit result where it has one.
+  task automatic make_late_lines(int first);
+    for (int i = 0; i < LATE_DIRECTED; i++) begin
+      prog[first+i] = empty_line(first + i);
+      set_extras(first + i);
+      for (int p = 0; p < 2; p++) begin
+        for (int k = 0; k < 8; k++)
+        prog_ld[first+i][p][k] = 32'h0001_0000 * (p + 1) + 32'(64 * i + 4 * k);
+      end
+    end
+
+    // J2, J3 late and K4 from data memory, then two waits; the reader takes J3 as its pointer,
+    // J2 into an add and a jump, and K4 as store data
+    prog[first+0].mem[0] = mem_op(1'b0, SZ_PAIR, ROUTE_J, 2, 10, AM_OFFS_IMM, 0, '0);
+    prog[first+0].mem[1] = mem_op(1'b0, SZ_SINGLE, ROUTE_K, 4, 10, AM_OFFS_IMM, 0, '0);
+    prog_late[first+0][0] = 1'b1;
+    prog_refill[first+0] = 3;
+    prog_wait[first+0] = 2;
+    prog[first+1].agu[0] = agu_op(AGU_MOV, 7, 0, 0, 1'b1, 32'h0000_0040);
+    prog[first+3].mem[0] = mem_op(1'b0, SZ_SINGLE, ROUTE_X, 0, 3, AM_POST_REG, 7, '0);
+    prog[first+3].mem[1] = mem_op(1'b1, SZ_SINGLE, ROUTE_K, 4, 11, AM_OFFS_IMM, 0, 32'd8);
+    prog[first+3].agu[0] = agu_op(AGU_ADD, 5, 2, 7, 1'b0, '0);
+    prog[first+3].seq = jump_reg(2);
+
+    // K8 to K11 late; the reader leaves as the load commits
+    prog[first+4].mem[1] = mem_op(1'b0, SZ_QUAD, ROUTE_K, 8, 12, AM_OFFS_IMM, 0, '0);
+    prog_late[first+4][1] = 1'b1;
+    prog_refill[first+4] = 2;
+    prog[first+7].agu[0] = agu_op(AGU_XFER, 6, 9, 0, 1'b0, '0);
+    prog[first+7].agu[1] = agu_op(AGU_SUB, 13, 3, 9, 1'b0, '0);
+    prog[first+7].mem[1] = mem_op(1'b0, SZ_SINGLE, ROUTE_X, 0, 10, AM_POST_IMM, 0, 32'd4);
+    prog[first+7].alu[1] = move_from(ALU_MOVK, 11);
+
+    // J20 late, then one wait; an address-unit result and the late value meet in one address
+    prog[first+8].mem[0] = mem_op(1'b0, SZ_SINGLE, ROUTE_J, 20, 10, AM_OFFS_IMM, 0, '0);
+    prog_late[first+8][0] = 1'b1;
+    prog_refill[first+8] = 1;
+    prog_wait[first+8] = 1;
+    prog[first+9].agu[0] = agu_op(AGU_MOV, 21, 0, 0, 1'b1, 32'h0000_3000);
+    prog[first+11].mem[0] = mem_op(1'b0, SZ_SINGLE, ROUTE_X, 0, 21, AM_OFFS_REG, 20, '0);
+    prog[first+11].alu[0] = move_from(ALU_MOVJ, 20);
+    prog[first+11].seq = jump_reg(20);
+
+    // J24 to J27 late, then three waits; the reader stores them through a late pointer
+    prog[first+12].mem[0] = mem_op(1'b0, SZ_QUAD, ROUTE_J, 24, 10, AM_OFFS_IMM, 0, '0);
+    prog_late[first+12][0] = 1'b1;
+    prog_refill[first+12] = 4;
+    prog_wait[first+12] = 3;
+    prog[first+15].mem[0] = mem_op(1'b1, SZ_QUAD, ROUTE_J, 24, 26, AM_POST_IMM, 0, 32'd2);
+    prog[first+15].agu[1] = agu_op(AGU_XFER, 5, 27, 0, 1'b0, '0);
   endtask
 
   task automatic directed_circular();
@@ -976,6 +1095,11 @@ module tb_agu;
       model_flags[u] = '0;
       for (int r = 0; r < 48; r++) set_reg(u, r, $urandom);
     end
+    for (int i = 0; i < MAX_LINES; i++) begin
+      prog_late[i]   = '{1'b0, 1'b0};
+      prog_refill[i] = 0;
+      prog_wait[i]   = 0;
+    end
 
     freeze_pct = 0;
     wait_pct   = 0;
@@ -1003,7 +1127,7 @@ module tb_agu;
         set_reg(u, i, base + 4 * $urandom_range(0, len / 4 - 1));
       end
     end
-    for (int i = 600; i < MAX_LINES; i++) begin
+    for (int i = 600; i < LATE_FIRST; i++) begin
       make_random_line(i);
       finish_line(i);
     end
@@ -1015,7 +1139,46 @@ module tb_agu;
     run(600 + LINES / 3, 600 + 2 * LINES / 3);
     kill_pct  = 40;
     fault_pct = 40;
-    run(600 + 2 * LINES / 3, MAX_LINES);
+    run(600 + 2 * LINES / 3, LATE_FIRST);
+    check_final_state();
+
+    // late loads: the directed groups, three of them held by waits as the load commits
+    make_late_lines(LATE_FIRST);
+    for (int i = LATE_FIRST; i < LATE_FIRST + LATE_DIRECTED; i++) finish_line(i);
+    freeze_pct      = 0;
+    wait_pct        = 0;
+    kill_pct        = 0;
+    fault_pct       = 0;
+    late_reads_held = 0;
+    late_reads_left = 0;
+    run(LATE_FIRST, LATE_FIRST + LATE_DIRECTED);
+    check(late_reads_held == 3 && late_reads_left == 1, $sformatf(
+          "late directed: %0d readers held and %0d leaving at the load's commit, expected 3 and 1",
+          late_reads_held,
+          late_reads_left
+          ));
+    check_final_state();
+
+    // random lines, half their loads late by one to four cycles, some followed by waits
+    for (int i = LATE_FIRST + LATE_DIRECTED; i < MAX_LINES; i++) begin
+      make_random_line(i);
+      finish_line(i);
+      for (int p = 0; p < 2; p++) begin
+        prog_late[i][p] = prog[i].mem[p].valid && !prog[i].mem[p].store && $urandom_range(0, 1);
+      end
+      prog_refill[i] = $urandom_range(1, 4);
+      prog_wait[i]   = $urandom_range(0, 3) == 0 ? $urandom_range(1, 2) : 0;
+    end
+    freeze_pct      = 5;
+    wait_pct        = 15;
+    kill_pct        = 10;
+    fault_pct       = 10;
+    late_reads_held = 0;
+    late_reads_left = 0;
+    run(LATE_FIRST + LATE_DIRECTED, MAX_LINES);
+    $display("late loads: %0d readers held and %0d leaving at the load's commit", late_reads_held,
+             late_reads_left);
+    check(late_reads_held >= 20 && late_reads_left >= 20, "too few readers of late loads");
     check_final_state();
 
     $display("%0d passed, %0d failed", passed, failed);

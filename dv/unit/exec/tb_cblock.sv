@@ -5,7 +5,11 @@ module tb_cblock #(
 
   localparam int unsigned LINES = 3000;
   localparam int unsigned DIRECTED = 8;
-  localparam int unsigned MAX_LINES = LINES + DIRECTED;
+  // lines whose loads reach the load register only at the end of a freeze, as a refill does
+  localparam int unsigned LATE_FIRST = DIRECTED + LINES;
+  localparam int unsigned LATE_DIRECTED = 17;
+  localparam int unsigned LATE_LINES = 1500;
+  localparam int unsigned MAX_LINES = LATE_FIRST + LATE_DIRECTED + LATE_LINES;
   localparam int unsigned FLAG_BIT = 64;
 
   typedef logic [FLAG_BIT:0] reg_mask_t;
@@ -102,6 +106,9 @@ module tb_cblock #(
   int                 exp_xy_n    [MAX_LINES] [ 2];
   word_t              exp_ag      [MAX_LINES] [ 2];
   logic               exp_ag_v    [MAX_LINES] [ 2];
+  logic               prog_late   [MAX_LINES] [ 2];
+  int                 prog_refill [MAX_LINES];
+  int                 prog_wait   [MAX_LINES];
   int unsigned        prog_len;
 
   word_t              model_rf    [        2] [64];
@@ -843,6 +850,101 @@ module tb_cblock #(
     prog_flag_rd[first+7] = 1'b1;
   endtask
 
+  function automatic mac_dec_t mac_op(mac_op_e op, grp_size_e sz, int rd, int rs1, int rs2);
+    mac_dec_t m;
+    m       = '0;
+    m.valid = 1'b1;
+    m.op    = op;
+    m.sz    = sz;
+    m.rd    = cb_idx_t'(rd);
+    m.rs1   = cb_idx_t'(rs1);
+    m.rs2   = cb_idx_t'(rs2);
+    return m;
+  endfunction
+
+  // A late load in E4 freezes the pipeline while its reader sits in E1 three lines behind
+  // it. The line in E2 may then wait as the load commits, holding the reader. The second line
+  // of a group gives the reader an ALU result where it has one.
+  task automatic make_late_lines(int first);
+    for (int i = 0; i < LATE_DIRECTED; i++) begin
+      prog[first+i]         = '0;
+      prog[first+i].valid   = 1'b1;
+      prog_flag_rd[first+i] = 1'b0;
+      prog_j[first+i]       = 32'h0BAD_0000 + 32'(i);
+      prog_k[first+i]       = 32'h0BAD_1000 + 32'(i);
+      for (int p = 0; p < 2; p++)
+      for (int k = 0; k < 8; k++)
+      prog_ld[first+i][p][k] = 32'h1000_0000 * (p + 1) + 32'(16 * i + k);
+    end
+
+    // broadcast pair into X2, X3 and Y2, Y3, then two waits
+    prog[first+0].mem[0] = mem_op(1'b0, SZ_PAIR, ROUTE_BCAST, 2);
+    prog_late[first+0][0] = 1'b1;
+    prog_refill[first+0] = 3;
+    prog_wait[first+0] = 2;
+    prog[first+1].alu[0] = alu_op(ALU_MOVI, SZ_SINGLE, 7, 0, 0, 32'h0000_0077);
+    prog[first+3].alu = '{
+        alu_op(ALU_ADD_W, SZ_SINGLE, 5, 3, 7, '0),
+        alu_op(ALU_MOVXY, SZ_SINGLE, 10, 3, 0, '0)
+    };
+    prog[first+3].mem[1] = mem_op(1'b1, SZ_PAIR, ROUTE_X, 2);
+    prog[first+3].agu[0].valid = 1'b1;
+    prog[first+3].agu[0].op = AGU_MOVX;
+    prog[first+3].agu[0].xreg = cb_idx_t'(3);
+
+    // X4 on port 1 beside a data-memory load into Y8 on port 0; the reader leaves as the
+    // load commits
+    prog[first+4].mem[0] = mem_op(1'b0, SZ_SINGLE, ROUTE_Y, 8);
+    prog[first+4].mem[1] = mem_op(1'b0, SZ_SINGLE, ROUTE_X, 4);
+    prog_late[first+4][1] = 1'b1;
+    prog_refill[first+4] = 2;
+    prog[first+7].alu = '{
+        alu_op(ALU_SUB_W, SZ_SINGLE, 8, 4, 3, '0),
+        alu_op(ALU_ADD_W, SZ_SINGLE, 9, 8, 8, '0)
+    };
+    prog[first+7].shf[0] = '{
+        valid: 1'b1,
+        op: SHF_SHLI_W,
+        sz: SZ_SINGLE,
+        rd: cb_idx_t'(6),
+        rs1: cb_idx_t'(4),
+        rs2: cb_idx_t'(1)
+    };
+    prog[first+7].mem[0] = mem_op(1'b1, SZ_SINGLE, ROUTE_X, 4);
+
+    // split quad into X16, X17 and Y16, Y17, then one wait
+    prog[first+8].mem[1] = mem_op(1'b0, SZ_QUAD, ROUTE_SPLIT, 16);
+    prog_late[first+8][1] = 1'b1;
+    prog_refill[first+8] = 1;
+    prog_wait[first+8] = 1;
+    prog[first+9].alu[1] = alu_op(ALU_MOVI, SZ_SINGLE, 20, 0, 0, 32'h0000_0100);
+    prog[first+11].alu = '{
+        alu_op(ALU_MOVXY, SZ_PAIR, 22, 16, 0, '0),
+        alu_op(ALU_ADDS_H, SZ_PAIR, 18, 16, 20, '0)
+    };
+    prog[first+11].mem[0] = mem_op(1'b1, SZ_QUAD, ROUTE_SPLIT, 16);
+    prog[first+11].agu[1].valid = 1'b1;
+    prog[first+11].agu[1].op = AGU_MOVY;
+    prog[first+11].agu[1].xreg = cb_idx_t'(17);
+
+    // X24, X25 into a MAC and the third shifter operand, then three waits
+    prog[first+12].mem[0] = mem_op(1'b0, SZ_PAIR, ROUTE_X, 24);
+    prog_late[first+12][0] = 1'b1;
+    prog_refill[first+12] = 4;
+    prog_wait[first+12] = 3;
+    prog[first+13].alu[0] = alu_op(ALU_MOVI, SZ_SINGLE, 26, 0, 0, 32'h5A5A_5A5A);
+    prog[first+15].mac[0] = mac_op(MAC_MPY_SS, SZ_SINGLE, 0, 25, 24);
+    prog[first+15].shf[0] = '{
+        valid: 1'b1,
+        op: SHF_BSEL,
+        sz: SZ_SINGLE,
+        rd: cb_idx_t'(26),
+        rs1: cb_idx_t'(24),
+        rs2: cb_idx_t'(25)
+    };
+    prog[first+16].mac[0] = mac_op(MAC_ACCRD_L, SZ_PAIR, 12, 0, 0);
+  endtask
+
   // pipeline driver with its own scoreboard
 
   int stage[1:4];
@@ -857,6 +959,13 @@ module tb_cblock #(
   int fault_pct;
   int hold_pct;
   bit scripted;
+
+  // refill of the late loads of the line in E4, and the E2 waits that follow it
+  int refill_line;
+  int refill_left;
+  int wait_left;
+  int late_reads_held;
+  int late_reads_left;
   // the youngest producer of each source decides: ALU class from E2 on,
   // loads from E3 on, MAC results only from E4
   function automatic bit ready(int id);
@@ -989,12 +1098,15 @@ module tb_cblock #(
   task automatic run(int first, int last);
     int cycles;
     for (int s = 1; s <= 4; s++) stage[s] = -1;
-    next_issue = first;
-    committed  = first;
-    e1_cycles  = 0;
-    cycles     = 0;
+    next_issue  = first;
+    committed   = first;
+    e1_cycles   = 0;
+    cycles      = 0;
+    refill_line = -1;
+    refill_left = 0;
+    wait_left   = 0;
     while (committed < last && cycles < 40 * (last - first) + 100) begin
-      bit freeze, wait_e2, fault, hold, issue, adv, commit;
+      bit freeze, wait_e2, fault, hold, issue, adv, commit, refill;
       logic [2:0] kill;
       int oldest_killed;
 
@@ -1014,6 +1126,21 @@ module tb_cblock #(
         if (stage[1] == first + 4 && e1_cycles < 1) freeze = 1'b1;
         else if (stage[1] == first + 4 && e1_cycles < 3) wait_e2 = 1'b1;
       end
+
+      // a line enters E4 once; a late line refetched after a fault finds its data at once
+      if (stage[4] >= 0 && stage[4] != refill_line &&
+          (prog_late[stage[4]][0] || prog_late[stage[4]][1])) begin
+        refill_line = stage[4];
+        refill_left = prog_refill[stage[4]];
+        wait_left   = prog_wait[stage[4]];
+      end
+      refill = stage[4] >= 0 && stage[4] == refill_line && refill_left > 0;
+      if (refill) freeze = 1'b1;
+      else if (wait_left > 0) begin
+        wait_e2 = 1'b1;
+        wait_left--;
+      end
+
       if (!freeze && stage[4] >= 0 && $urandom_range(0, 999) < fault_pct) begin
         fault = 1'b1;
         kill  = 3'b111;
@@ -1044,11 +1171,24 @@ module tb_cblock #(
           e4_ld[p].reg_idx = prog[stage[4]].mem[p].reg_idx;
           e4_ld[p].n       = prog[stage[4]].mem[p].n;
           e4_ld[p].data    = prog_ld[stage[4]][p];
+          if (refill && prog_late[stage[4]][p]) begin
+            for (int i = 0; i < VEC_WORDS; i++) e4_ld[p].data[i] = $urandom;
+          end
         end
       end
 
+      // E1 values are checked once every load they depend on has its data
       #1;
-      if (stage[1] >= 0) check_e1(stage[1]);
+      if (stage[1] >= 0 && !refill) check_e1(stage[1]);
+      if (stage[1] >= 0 && stage[4] == refill_line && !refill && !fault) begin
+        bit reads;
+        reads = 1'b0;
+        for (int b = 0; b < 2; b++) begin
+          if ((rd_mask[stage[1]][b] & wr_ld_mask[stage[4]][b]) != '0) reads = 1'b1;
+        end
+        if (reads && wait_e2) late_reads_held++;
+        if (reads && adv && kill == '0) late_reads_left++;
+      end
       if (commit) begin
         check(stage[4] == committed, $sformatf(
               "commit order: line %0d, expected %0d", stage[4], committed));
@@ -1072,6 +1212,7 @@ module tb_cblock #(
         n2 = adv ? (kill[0] ? -1 : stage[1]) : (kill[1] ? -1 : stage[2]);
         n1 = adv ? (issue ? next_issue : -1) : (kill[0] ? -1 : stage[1]);
         if (fault) n4 = -1;
+        if (refill) refill_left--;
         e1_cycles = (n1 >= 0 && n1 == stage[1]) ? e1_cycles + 1 : 0;
         stage[1]  = n1;
         stage[2]  = n2;
@@ -1153,6 +1294,11 @@ module tb_cblock #(
 
     init_state();
     for (int b = 0; b < 2; b++) model_flags[b] = '0;
+    for (int i = 0; i < MAX_LINES; i++) begin
+      prog_late[i]   = '{1'b0, 1'b0};
+      prog_refill[i] = 0;
+      prog_wait[i]   = 0;
+    end
 
     // directed: dependent lines with scripted E2 waits and freezes
     make_directed_lines(0);
@@ -1168,7 +1314,7 @@ module tb_cblock #(
     check_final_state();
 
     // random lines in three stall regimes
-    for (int i = DIRECTED; i < MAX_LINES; i++) begin
+    for (int i = DIRECTED; i < LATE_FIRST; i++) begin
       make_random_line(i);
       finish_line(i);
     end
@@ -1179,7 +1325,48 @@ module tb_cblock #(
     run(DIRECTED + LINES / 3, DIRECTED + 2 * LINES / 3);
     kill_pct  = 40;
     fault_pct = 40;
-    run(DIRECTED + 2 * LINES / 3, MAX_LINES);
+    run(DIRECTED + 2 * LINES / 3, LATE_FIRST);
+    check_final_state();
+
+    // late loads: the directed groups, three of them held by waits as the load commits
+    make_late_lines(LATE_FIRST);
+    for (int i = LATE_FIRST; i < LATE_FIRST + LATE_DIRECTED; i++) finish_line(i);
+    freeze_pct      = 0;
+    wait_pct        = 0;
+    kill_pct        = 0;
+    fault_pct       = 0;
+    hold_pct        = 0;
+    late_reads_held = 0;
+    late_reads_left = 0;
+    run(LATE_FIRST, LATE_FIRST + LATE_DIRECTED);
+    check(late_reads_held == 3 && late_reads_left == 1, $sformatf(
+          "late directed: %0d readers held and %0d leaving at the load's commit, expected 3 and 1",
+          late_reads_held,
+          late_reads_left
+          ));
+    check_final_state();
+
+    // random lines, half their loads late by one to four cycles, some followed by waits
+    for (int i = LATE_FIRST + LATE_DIRECTED; i < MAX_LINES; i++) begin
+      make_random_line(i);
+      finish_line(i);
+      for (int p = 0; p < 2; p++) begin
+        prog_late[i][p] = prog[i].mem[p].valid && !prog[i].mem[p].store && $urandom_range(0, 1);
+      end
+      prog_refill[i] = $urandom_range(1, 4);
+      prog_wait[i]   = $urandom_range(0, 3) == 0 ? $urandom_range(1, 2) : 0;
+    end
+    freeze_pct      = 5;
+    wait_pct        = 15;
+    hold_pct        = 10;
+    kill_pct        = 10;
+    fault_pct       = 10;
+    late_reads_held = 0;
+    late_reads_left = 0;
+    run(LATE_FIRST + LATE_DIRECTED, MAX_LINES);
+    $display("late loads: %0d readers held and %0d leaving at the load's commit", late_reads_held,
+             late_reads_left);
+    check(late_reads_held >= 20 && late_reads_left >= 20, "too few readers of late loads");
     check_final_state();
     check_acc_debug();
 
