@@ -883,10 +883,8 @@ module tb_cblock #(
     prog_refill[first+0] = 3;
     prog_wait[first+0] = 2;
     prog[first+1].alu[0] = alu_op(ALU_MOVI, SZ_SINGLE, 7, 0, 0, 32'h0000_0077);
-    prog[first+3].alu = '{
-        alu_op(ALU_ADD_W, SZ_SINGLE, 5, 3, 7, '0),
-        alu_op(ALU_MOVXY, SZ_SINGLE, 10, 3, 0, '0)
-    };
+    prog[first+3].alu[0] = alu_op(ALU_ADD_W, SZ_SINGLE, 5, 3, 7, '0);
+    prog[first+3].alu[1] = alu_op(ALU_MOVXY, SZ_SINGLE, 10, 3, 0, '0);
     prog[first+3].mem[1] = mem_op(1'b1, SZ_PAIR, ROUTE_X, 2);
     prog[first+3].agu[0].valid = 1'b1;
     prog[first+3].agu[0].op = AGU_MOVX;
@@ -898,10 +896,8 @@ module tb_cblock #(
     prog[first+4].mem[1] = mem_op(1'b0, SZ_SINGLE, ROUTE_X, 4);
     prog_late[first+4][1] = 1'b1;
     prog_refill[first+4] = 2;
-    prog[first+7].alu = '{
-        alu_op(ALU_SUB_W, SZ_SINGLE, 8, 4, 3, '0),
-        alu_op(ALU_ADD_W, SZ_SINGLE, 9, 8, 8, '0)
-    };
+    prog[first+7].alu[0] = alu_op(ALU_SUB_W, SZ_SINGLE, 8, 4, 3, '0);
+    prog[first+7].alu[1] = alu_op(ALU_ADD_W, SZ_SINGLE, 9, 8, 8, '0);
     prog[first+7].shf[0] = '{
         valid: 1'b1,
         op: SHF_SHLI_W,
@@ -918,10 +914,8 @@ module tb_cblock #(
     prog_refill[first+8] = 1;
     prog_wait[first+8] = 1;
     prog[first+9].alu[1] = alu_op(ALU_MOVI, SZ_SINGLE, 20, 0, 0, 32'h0000_0100);
-    prog[first+11].alu = '{
-        alu_op(ALU_MOVXY, SZ_PAIR, 22, 16, 0, '0),
-        alu_op(ALU_ADDS_H, SZ_PAIR, 18, 16, 20, '0)
-    };
+    prog[first+11].alu[0] = alu_op(ALU_MOVXY, SZ_PAIR, 22, 16, 0, '0);
+    prog[first+11].alu[1] = alu_op(ALU_ADDS_H, SZ_PAIR, 18, 16, 20, '0);
     prog[first+11].mem[0] = mem_op(1'b1, SZ_QUAD, ROUTE_SPLIT, 16);
     prog[first+11].agu[1].valid = 1'b1;
     prog[first+11].agu[1].op = AGU_MOVY;

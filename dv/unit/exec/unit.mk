@@ -1,6 +1,6 @@
 # compute blocks and address units: every ALU and shifter operation, bypass and hold of both
 # blocks, and address generation of J and K, each against a sequential model of the
-# instruction set under random stalls, kills and faults
+# instruction set under random stalls, kills, faults and loads whose data arrive late in E4
 
 EXEC_UNIT_DIR := dv/unit/exec
 EXEC_BUILD := $(BUILD_DIR)/exec
