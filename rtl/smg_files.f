@@ -18,6 +18,7 @@ smg_commit.sv
 smg_commit_sysregs.sv
 smg_core.sv
 smg_dab.sv
+smg_dcache.sv
 smg_debug.sv
 smg_decode.sv
 smg_decode_slot.sv

@@ -142,6 +142,7 @@ package smg_mem_pkg;
     logic              load;     // aligned data-memory load, which asks for its rows
     logic              dmem;
     logic              ext;
+    logic              cached;   // external below the device range, with the cache on
     grp_size_e         n;
     route_e            route;
     cb_idx_t           reg_idx;
@@ -149,6 +150,16 @@ package smg_mem_pkg;
     fault_t            fault;
     logic [WP_NUM-1:0] wp_halt;
   } mem_acc_t;
+
+  // data cache: one line a RAM row, two ways
+  localparam int unsigned DC_LINE_W = 5;
+
+  // what a lookup of the data cache found
+  typedef struct packed {
+    logic hit;
+    logic way;
+    logic stale;  // a fill of its set came after it
+  } dc_look_t;
 
   // rows an access of up to eight words touches, one per half
   typedef struct packed {
