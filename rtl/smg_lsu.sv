@@ -81,18 +81,29 @@ module smg_lsu
   mem_acc_t [1:0] e1_acc, e2_acc_q, e2_acc;
   row_pair_t [1:0] e1_rows;
   vec_t [1:0] e1_st, st_x, st_y;
-  logic e2_two_ext;
+  logic [1:0] e2_side;
+  logic e2_two_side;
   logic [1:0][1:0] e3_pair, e4_pair;
 
-  // a line with two external accesses makes neither, and port 1 reports it
-  assign e2_two_ext = e2_acc_q[0].valid && e2_acc_q[0].ext && e2_acc_q[1].valid && e2_acc_q[1].ext;
+  // A line with two bus accesses that have side effects makes neither, and port 1 reports it.
+  // Cached loads have none.
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      e2_side[p] = e2_acc_q[p].valid && e2_acc_q[p].ext &&
+                   !(e2_acc_q[p].cached && !e2_acc_q[p].store);
+    end
+  end
+
+  assign e2_two_side = &e2_side;
 
   for (genvar p = 0; p < 2; p++) begin : g_port
     smg_lsu_port #(
         .PORT     (1'(p)),
         .DMEM_ADDR(DMEM_ADDR),
         .PTCM_ADDR(PTCM_ADDR),
-        .DMEM_ROWS(DMEM_ROWS)
+        .DMEM_ROWS(DMEM_ROWS),
+        .DCACHE_EN(DCACHE_EN),
+        .DEV_ADDR (DEVICE_BASE)
     ) u_port (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -102,11 +113,12 @@ module smg_lsu
         .st_x_i       (st_x[p]),
         .st_y_i       (st_y[p]),
         .st_ag_i      (e1_st_ag_i[p]),
+        .dc_en_i      (dc_en_i),
         .acc_o        (e1_acc[p]),
         .rows_o       (e1_rows[p]),
         .st_data_o    (e1_st[p]),
         .e2_acc_i     (e2_acc_q[p]),
-        .e2_two_ext_i (p == 1 && e2_two_ext),
+        .e2_two_side_i(p == 1 && e2_two_side),
         .wp_lo_i      (wp_lo_i),
         .wp_hi_i      (wp_hi_i),
         .wp_en_i      (wp_en_i),
@@ -154,6 +166,8 @@ module smg_lsu
   logic dbg_port_req;
   port_req_t dbg_req_rows;
 
+  logic [1:0] c_need, c_gnt, c_overlap;
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       r_acc[p]  = from_e2 ? e2_acc_q[p] : e1_acc[p];
@@ -161,6 +175,7 @@ module smg_lsu
       r_done[p] = from_e2 && e2_done_q[p];
       r_load[p] = r_acc[p].load;
       r_need[p] = r_load[p] && !r_done[p] && active && !(from_e2 && r_overlap[p]);
+      c_need[p] = r_acc[p].cached && !r_done[p] && active && !(from_e2 && c_overlap[p]);
     end
   end
 
@@ -207,10 +222,52 @@ module smg_lsu
     end
   end
 
+  // cached loads against older external stores of the same line
+  typedef logic [XLEN-1:DC_LINE_W] line_t;
+
+  function automatic logic line_hits(logic valid, logic store, logic ext, line_t st_line,
+                                     line_t ld_line);
+    return valid && store && ext && st_line == ld_line;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      c_overlap[p] = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (!from_e2 && line_hits(
+                e2_valid_q[s],
+                e2_acc_q[s].store,
+                e2_acc_q[s].ext,
+                e2_acc_q[s].addr[XLEN-1:DC_LINE_W],
+                r_acc[p].addr[XLEN-1:DC_LINE_W]
+            ))
+          c_overlap[p] = 1'b1;
+        if (line_hits(
+                e3_valid_q[s],
+                e3_acc_q[s].store,
+                e3_acc_q[s].ext,
+                e3_acc_q[s].addr[XLEN-1:DC_LINE_W],
+                r_acc[p].addr[XLEN-1:DC_LINE_W]
+            ))
+          c_overlap[p] = 1'b1;
+        if (line_hits(
+                e4_valid_q[s],
+                e4_acc_q[s].store,
+                e4_acc_q[s].ext,
+                e4_acc_q[s].addr[XLEN-1:DC_LINE_W],
+                r_acc[p].addr[XLEN-1:DC_LINE_W]
+            ))
+          c_overlap[p] = 1'b1;
+      end
+      if (r_acc[p].store) c_overlap[p] = 1'b0;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       r_gnt_all[p] = (dmem_port_gnt_i[p] & pipe_req[p].hb) == pipe_req[p].hb;
-      r_ok[p] = !r_load[p] || r_done[p] || (active && r_gnt_all[p] && !r_overlap[p]);
+      if (r_acc[p].cached) r_ok[p] = r_done[p] || (active && c_gnt[p] && !c_overlap[p]);
+      else r_ok[p] = !r_load[p] || r_done[p] || (active && r_gnt_all[p] && !r_overlap[p]);
     end
   end
 
@@ -368,6 +425,22 @@ module smg_lsu
     assign unused_pair = ^{is_issue_i, is_mem_pair_i, e1_st_z_i, e1_st_w_i};
   end
 
+  // data cache
+
+  logic dc_reread, dc_reread_ok, dc_reread_valid;
+  word_t dc_reread_addr;
+  logic [1:0] dc_reread_ports;
+  dc_look_t dc_reread_look;
+  row_data_t dc_reread_row;
+  logic [1:0] dc_e3_hit;
+  row_data_t [1:0] dc_e3_row;
+  dc_look_t [1:0] e4_look;
+  logic dc_fill, dc_update, dc_update_ok, dc_update_way;
+  word_t dc_fill_addr, dc_update_addr;
+  wmask_t dc_update_mask;
+  logic [1:0] dc_touch, dc_touch_way;
+  word_t [1:0] dc_touch_addr;
+
   // e3 load data
 
   // what a load found in the words it uses, word k counted from the start of the row of its
@@ -433,8 +506,12 @@ module smg_lsu
       end
     end
 
-    assign first = e3_acc_q[p].addr[5] ? row_fixed[1] : row_fixed[0];
-    assign second = e3_acc_q[p].addr[5] ? row_fixed[0] : row_fixed[1];
+    // The cache row joins after the decoders under a registered select, so the decoders and
+    // the tag compare run side by side.
+    assign first = e3_acc_q[p].cached ? dc_e3_row[p] :
+                   e3_acc_q[p].addr[5] ? row_fixed[1] : row_fixed[0];
+    assign second = e3_acc_q[p].cached ? dc_e3_row[p] :
+                    e3_acc_q[p].addr[5] ? row_fixed[0] : row_fixed[1];
     assign e3_result[p] = align_rows(first, second, e3_acc_q[p].addr[4:1]);
     assign e3_data[p] = e3_first_q ? e3_result[p] : e3_hold_q[p];
 
@@ -490,8 +567,13 @@ module smg_lsu
 
   vec_t [1:0] e4_data_q, e4_st_q;
   load_ecc_t [1:0] e4_ecc_q;
-  logic [1:0] e4_ext, e4_dmem_st, e4_memerr;
-  logic e4_ext_need, e4_unc_port;
+  logic [1:0] e4_side, e4_dmem_st, e4_memerr;
+  logic e4_ext_need, e4_side_port;
+  logic unc_port_q, unc_refill_q;
+  logic [1:0] e4_fill;
+  row_data_t e4_fill_row;
+  logic [1:0] e4_todo;
+  logic e4_load_port, refill_start, side_start;
   logic [SQ_AW:0] sq_count;
   logic sq_empty;
   logic [2:0] sq_free;
@@ -536,7 +618,8 @@ module smg_lsu
       assign e4_view[q] = pair_load(e4_acc_q[p].route, e4_acc_q[p].n, e4_pair[p], 1'(q), BLOCKS);
     end
 
-    assign e4_ext[p] = e4_valid_q[p] && e4_acc_q[p].ext && !e4_acc_q[p].fault.valid;
+    assign e4_side[p] = e4_valid_q[p] && e4_acc_q[p].ext && !e4_acc_q[p].fault.valid &&
+                        !(e4_acc_q[p].cached && !e4_acc_q[p].store);
     assign e4_dmem_st[p] = e4_valid_q[p] && e4_acc_q[p].store && e4_acc_q[p].dmem &&
                            !e4_acc_q[p].fault.valid;
     assign e4_memerr[p] = e4_valid_q[p] && e4_ecc_q[p].ue;
@@ -555,9 +638,8 @@ module smg_lsu
     logic unc_fill;
     vec_t unc_data;
 
-    assign unc_fill = unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid && !unc_dbg_q &&
-                      e4_unc_port == 1'(p);
-    assign unc_data = align_rows(unc_rsp_i.rdata, unc_rsp_i.rdata, e4_acc_q[p].addr[4:1]);
+    assign unc_fill = e4_fill[p];
+    assign unc_data = align_rows(e4_fill_row, e4_fill_row, e4_acc_q[p].addr[4:1]);
 
     always_ff @(posedge clk_i) begin
       if (active) begin
@@ -586,7 +668,7 @@ module smg_lsu
       e4_fault_o[p] = '0;
       if (e4_valid_q[p]) begin
         e4_fault_o[p] = e4_acc_q[p].fault;
-        if (e4_ext[p] && unc_state_q == UNC_DONE && !unc_dbg_q && unc_err_q) begin
+        if (unc_port_q == 1'(p) && unc_state_q == UNC_DONE && !unc_dbg_q && unc_err_q) begin
           e4_fault_o[p].valid = 1'b1;
           e4_fault_o[p].cause = EXC_AXI;
         end else if (e4_memerr[p]) begin
@@ -643,9 +725,9 @@ module smg_lsu
     end
   end
 
-  assign e4_unc_port = !e4_ext[0];
   // A load error stops the line, so an external access of the same line is never made.
-  assign e4_ext_need = |e4_ext && !(|e4_memerr);
+  assign e4_side_port = !e4_side[0];
+  assign e4_ext_need = (|e4_todo || |e4_side) && !(|e4_memerr);
   assign e4_wp_halt_o = (e4_valid_q[0] ? e4_acc_q[0].wp_halt : '0) |
                         (e4_valid_q[1] ? e4_acc_q[1].wp_halt : '0);
 
@@ -654,7 +736,7 @@ module smg_lsu
   assign freeze_sq = (3'(e4_dmem_st[0]) + 3'(e4_dmem_st[1])) > sq_free;
 
   assign freeze_unc = e4_ext_need && unc_state_q != UNC_DONE &&
-                      (e4_unc_go_i || unc_state_q != UNC_IDLE);
+                      (e4_unc_go_i || unc_state_q != UNC_IDLE || dc_reread_valid);
   assign freeze_o = freeze_sq || freeze_unc;
 
   // external accesses, from E4 or from debug
@@ -692,6 +774,11 @@ module smg_lsu
     return req;
   endfunction
 
+  // A refill ends in UNC_IDLE unless it fails, so the line can go on to its next access.
+  unc_state_e unc_end;
+
+  assign unc_end = (unc_refill_q && !unc_rsp_i.err) ? UNC_IDLE : UNC_DONE;
+
   always_comb begin
     unc_state_d = unc_state_q;
     unc_req_d   = unc_req_q;
@@ -700,26 +787,30 @@ module smg_lsu
         if (dbg_unc_start) begin
           unc_state_d = UNC_REQ;
           unc_req_d   = unc_of(dbg_req_i.write, dbg_req_i.addr, 4'd1, vec_t'(dbg_req_i.wdata));
-        end else if (e4_ext_need && e4_unc_go_i && sq_empty) begin
+        end else if (refill_start) begin
+          unc_state_d = UNC_REQ;
+          unc_req_d = unc_of(1'b0, {e4_acc_q[e4_load_port].addr[XLEN-1:DC_LINE_W], DC_LINE_W'(0)},
+                             4'd8, '0);
+        end else if (side_start) begin
           unc_state_d = UNC_REQ;
           unc_req_d = unc_of(
-            e4_acc_q[e4_unc_port].store,
-            e4_acc_q[e4_unc_port].addr,
+            e4_acc_q[e4_side_port].store,
+            e4_acc_q[e4_side_port].addr,
             grp_count(
-              e4_acc_q[e4_unc_port].n
+              e4_acc_q[e4_side_port].n
             ),
-            e4_st_q[e4_unc_port]
+            e4_st_q[e4_side_port]
           );
         end
       end
       UNC_REQ: begin
         if (unc_gnt_i) begin
-          unc_state_d     = unc_rsp_i.valid ? UNC_DONE : UNC_RSP;
+          unc_state_d     = unc_rsp_i.valid ? unc_end : UNC_RSP;
           unc_req_d.valid = 1'b0;
         end
       end
       UNC_RSP: begin
-        if (unc_rsp_i.valid) unc_state_d = UNC_DONE;
+        if (unc_rsp_i.valid) unc_state_d = unc_end;
       end
       UNC_DONE: begin
         if (unc_dbg_q || active) unc_state_d = UNC_IDLE;
@@ -734,10 +825,16 @@ module smg_lsu
       unc_req_q.valid <= 1'b0;
       unc_dbg_q       <= 1'b0;
       unc_err_q       <= 1'b0;
+      unc_port_q      <= 1'b0;
+      unc_refill_q    <= 1'b0;
     end else begin
       unc_state_q <= unc_state_d;
       unc_req_q   <= unc_req_d;
-      if (unc_state_q == UNC_IDLE && unc_state_d == UNC_REQ) unc_dbg_q <= dbg_unc_start;
+      if (unc_state_q == UNC_IDLE && unc_state_d == UNC_REQ) begin
+        unc_dbg_q    <= dbg_unc_start;
+        unc_refill_q <= !dbg_unc_start && refill_start;
+        unc_port_q   <= refill_start ? e4_load_port : e4_side_port;
+      end
       if ((unc_state_q == UNC_REQ || unc_state_q == UNC_RSP) && unc_rsp_i.valid) begin
         unc_err_q <= unc_rsp_i.err;
       end
@@ -749,6 +846,202 @@ module smg_lsu
       unc_rdata_q <= unc_rsp_i.rdata;
     end
   end
+
+  // cache work of the line in E4: the refills of its cached loads one at a time, port 0 first,
+  // then its access with side effects
+
+  logic [1:0] e4_cload, e4_fresh, served_q, filled_q, share;
+  logic e4_same_line, side_stale, e4_stale_load, rr_issue, rr_check, e4_go;
+  logic rr_dbg_q;
+  logic dbg_dc_q, dbg_dc_hit_q, dbg_dc_way_q, dbg_dc_look_q;
+  logic refill_rsp, update_rsp;
+
+  assign e4_same_line = e4_acc_q[0].addr[XLEN-1:DC_LINE_W] == e4_acc_q[1].addr[XLEN-1:DC_LINE_W];
+  assign e4_go = e4_unc_go_i && !(|e4_memerr);
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      e4_cload[p] = e4_valid_q[p] && e4_acc_q[p].cached && !e4_acc_q[p].store &&
+                    !e4_acc_q[p].fault.valid;
+      e4_fresh[p] = e4_look[p].hit && !e4_look[p].stale;
+      e4_todo[p] = e4_cload[p] && !served_q[p] && !e4_fresh[p];
+    end
+  end
+
+  assign e4_load_port = !e4_todo[0];
+  assign e4_stale_load = |e4_todo && e4_look[e4_load_port].stale;
+  assign side_stale = |e4_side && e4_acc_q[e4_side_port].cached && e4_look[e4_side_port].stale;
+
+  // port 1 takes its words from port 0's beat or second read when both are of one line
+  assign share[0] = 1'b0;
+  assign share[1] = !e4_load_port && e4_todo[1] && e4_same_line;
+
+  // second read of a stale lookup, answered in the next cycle
+  assign rr_check = dc_reread_valid && !rr_dbg_q;
+  assign rr_issue = e4_go && unc_state_q == UNC_IDLE && !dbg_unc_start && !rr_check &&
+                    (|e4_todo ? e4_stale_load : side_stale);
+
+  assign refill_start = e4_go && |e4_todo &&
+                        (rr_check ? !dc_reread_look.hit : !e4_look[e4_load_port].stale &&
+                                                          !e4_look[e4_load_port].hit);
+  assign side_start = e4_ext_need && e4_unc_go_i && sq_empty && !(|e4_todo) && !side_stale &&
+                      !rr_check;
+
+  always_comb begin
+    dc_reread = rr_issue;
+    dc_reread_addr = e4_acc_q[|e4_todo?e4_load_port : e4_side_port].addr;
+    dc_reread_ports = '0;
+    if (|e4_todo) begin
+      dc_reread_ports[e4_load_port] = 1'b1;
+      dc_reread_ports[1] = dc_reread_ports[1] || share[1];
+    end else begin
+      dc_reread_ports[e4_side_port] = 1'b1;
+    end
+    if (dbg_dc_look_q) begin
+      dc_reread = 1'b1;
+      dc_reread_addr = dbg_addr_q;
+      dc_reread_ports = '0;
+    end
+  end
+
+  // beats and second reads that serve a load
+  assign refill_rsp  = unc_refill_q && unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid;
+  assign e4_fill_row = rr_check ? dc_reread_row : unc_rsp_i.rdata;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      e4_fill[p] = unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid && !unc_dbg_q &&
+                   (unc_port_q == 1'(p) || (unc_refill_q && share[p]));
+      if (rr_check && dc_reread_look.hit && e4_todo[p] && (e4_load_port == 1'(p) || share[p])) begin
+        e4_fill[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_q <= '0;
+      filled_q <= '0;
+      rr_dbg_q <= 1'b0;
+    end else begin
+      rr_dbg_q <= dc_reread_ok && dbg_dc_look_q;
+      if (active) begin
+        served_q <= '0;
+        filled_q <= '0;
+      end else begin
+        if (e4_cload[0] && e4_fresh[0]) served_q[0] <= 1'b1;
+        if (e4_cload[1] && e4_fresh[1] && !e4_todo[0]) served_q[1] <= 1'b1;
+        for (int p = 0; p < 2; p++) begin
+          if (e4_fill[p] && e4_todo[p] && !(refill_rsp && unc_rsp_i.err)) begin
+            served_q[p] <= 1'b1;
+            filled_q[p] <= refill_rsp;
+          end
+        end
+      end
+    end
+  end
+
+  // a refill writes the victim; a store's or debug write's response updates the way it found
+  logic update_store;
+
+  assign update_store = !unc_dbg_q && !unc_refill_q && e4_side[unc_port_q] &&
+                        e4_acc_q[unc_port_q].cached && e4_acc_q[unc_port_q].store &&
+                        e4_look[unc_port_q].hit;
+  assign update_rsp = unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid &&
+                      (unc_dbg_q ? dbg_dc_q && dbg_dc_hit_q : update_store);
+
+  always_comb begin
+    dc_fill = refill_rsp && !unc_rsp_i.err;
+    dc_fill_addr = unc_req_q.addr;
+    dc_update = update_rsp;
+    dc_update_ok = !unc_rsp_i.err;
+    dc_update_addr = unc_req_q.addr;
+    dc_update_way = unc_dbg_q ? dbg_dc_way_q : e4_look[unc_port_q].way;
+    for (int w = 0; w < ROW_WORDS; w++) dc_update_mask[w] = unc_req_q.strb[4*w];
+  end
+
+  // hits make their way most recent as the line commits
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      dc_touch[p] = ctrl_i.commit && e4_cload[p] && !filled_q[p];
+      dc_touch_addr[p] = e4_acc_q[p].addr;
+      dc_touch_way[p] = e4_look[p].way;
+    end
+  end
+
+  assign perf_refill_o = refill_rsp;
+
+  if (DCACHE_EN) begin : g_dcache
+    word_t [1:0] look_addr;
+
+    always_comb begin
+      for (int p = 0; p < 2; p++) look_addr[p] = r_acc[p].addr;
+    end
+
+    smg_dcache #(
+        .SETS(DCACHE_SETS)
+    ) u_dcache (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .look_req_i    (c_need),
+        .look_addr_i   (look_addr),
+        .look_gnt_o    (c_gnt),
+        .e3_first_i    (e3_first_q),
+        .e4_load_i     (active),
+        .e3_hit_o      (dc_e3_hit),
+        .e3_row_o      (dc_e3_row),
+        .e4_look_o     (e4_look),
+        .reread_i      (dc_reread),
+        .reread_addr_i (dc_reread_addr),
+        .reread_ports_i(dc_reread_ports),
+        .reread_ok_o   (dc_reread_ok),
+        .reread_valid_o(dc_reread_valid),
+        .reread_look_o (dc_reread_look),
+        .reread_row_o  (dc_reread_row),
+        .fill_i        (dc_fill),
+        .fill_addr_i   (dc_fill_addr),
+        .fill_data_i   (unc_rsp_i.rdata),
+        .update_i      (dc_update),
+        .update_ok_i   (dc_update_ok),
+        .update_addr_i (dc_update_addr),
+        .update_way_i  (dc_update_way),
+        .update_mask_i (dc_update_mask),
+        .update_data_i (unc_req_q.wdata),
+        .touch_i       (dc_touch),
+        .touch_addr_i  (dc_touch_addr),
+        .touch_way_i   (dc_touch_way),
+        .inv_i         (dc_inv_i)
+    );
+  end else begin : g_no_dcache
+    logic unused_dcache;
+
+    assign c_gnt = '0;
+    assign dc_reread_ok = 1'b0;
+    assign dc_reread_valid = 1'b0;
+    assign dc_reread_look = '0;
+    assign dc_reread_row = '0;
+    assign dc_e3_hit = '0;
+    assign dc_e3_row = '0;
+    assign e4_look = '0;
+    assign unused_dcache = ^{
+      c_need,
+      dc_reread,
+      dc_reread_addr,
+      dc_reread_ports,
+      dc_fill,
+      dc_fill_addr,
+      dc_update,
+      dc_update_ok,
+      dc_update_way,
+      dc_update_mask,
+      dc_touch,
+      dc_touch_addr,
+      dc_touch_way,
+      dc_inv_i,
+      DCACHE_SETS
+    };
+  end
+
 
   assign unc_req_o = unc_req_q;
 
@@ -861,6 +1154,35 @@ module smg_lsu
     end
   end
 
+  // A debug write of a cached line finds its way by a second read while the bus write is made,
+  // and the write response updates or invalidates that way.
+  logic dbg_cacheable;
+
+  assign dbg_cacheable = DCACHE_EN && dc_en_i && dbg_ext && dbg_req_i.write &&
+                         dbg_req_i.addr < DEVICE_BASE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_dc_q      <= 1'b0;
+      dbg_dc_look_q <= 1'b0;
+      dbg_dc_hit_q  <= 1'b0;
+      dbg_dc_way_q  <= 1'b0;
+    end else begin
+      if (dbg_unc_start) begin
+        dbg_dc_q      <= dbg_cacheable;
+        dbg_dc_look_q <= dbg_cacheable;
+        dbg_dc_hit_q  <= 1'b0;
+      end else if (dbg_state_q == DBG_EXT && unc_state_q == UNC_DONE) begin
+        dbg_dc_q <= 1'b0;
+      end
+      if (dc_reread_ok && dbg_dc_look_q) dbg_dc_look_q <= 1'b0;
+      if (dc_reread_valid && rr_dbg_q) begin
+        dbg_dc_hit_q <= dc_reread_look.hit;
+        dbg_dc_way_q <= dc_reread_look.way;
+      end
+    end
+  end
+
   // store queue
 
   logic [1:0] enq;
@@ -956,7 +1278,9 @@ module smg_lsu
     ecc_ctrl_i.scrub,
     ecc_ctrl_i.ilog,
     check_fixed,
-    dbg_check
+    dbg_check,
+    dc_e3_hit,
+    dc_reread_look.stale
   };
 
   assign sq_empty_o = sq_empty;
@@ -974,15 +1298,12 @@ module smg_lsu
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      e2_uncached_o[p] = e2_valid_q[p] && e2_acc_q[p].ext;
+      e2_uncached_o[p] = e2_valid_q[p] && e2_acc_q[p].ext &&
+                         !(e2_acc_q[p].cached && !e2_acc_q[p].store);
       e2_external_o[p] = e2_valid_q[p] && e2_acc_q[p].ext;
     end
   end
 
-  assign perf_refill_o = 1'b0;
-
-  logic unused_dcache;
-  assign unused_dcache = ^{dc_en_i, dc_inv_i, DCACHE_EN, DCACHE_SETS, DEVICE_BASE};
 
   // checks
 
@@ -994,7 +1315,7 @@ module smg_lsu
                               (unc_req_o))
   `SMG_ASSERT(UncRspExpected_A, unc_rsp_i.valid |-> unc_state_q inside {UNC_REQ, UNC_RSP})
   `SMG_ASSERT(UncHoldsE4_A, unc_state_q inside {UNC_REQ, UNC_RSP} && !unc_dbg_q |-> freeze_o)
-  `SMG_ASSERT(OneExternal_A, !(e4_ext[0] && e4_ext[1]))
+  `SMG_ASSERT(OneSideEffect_A, !(e4_side[0] && e4_side[1]))
   `SMG_ASSERT(DbgPortFree_A, dbg_port_req |-> pipe_req[0].hb == '0)
   `SMG_ASSERT(DbgReadData_A, dbg_state_q == DBG_RD_DATA |-> dmem_port_rvalid_i[0][dbg_addr_q[5]])
   `SMG_ASSERT(DbgEnqAlone_A, dbg_accept && dbg_req_i.write |-> !(ctrl_i.commit && |e4_dmem_st))

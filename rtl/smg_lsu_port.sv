@@ -7,7 +7,9 @@ module smg_lsu_port
     parameter logic        PORT      = 1'b0,
     parameter word_t       DMEM_ADDR = smg_pkg::DMEM_BASE,
     parameter word_t       PTCM_ADDR = smg_pkg::PTCM_BASE,
-    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS
+    parameter int unsigned DMEM_ROWS = smg_pkg::HB_ROWS,
+    parameter bit          DCACHE_EN = 1'b1,
+    parameter word_t       DEV_ADDR  = smg_pkg::DEVICE_BASE
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -17,11 +19,12 @@ module smg_lsu_port
     input  vec_t                         st_x_i,
     input  vec_t                         st_y_i,
     input  vec_t                         st_ag_i,
+    input  logic                         dc_en_i,
     output mem_acc_t                     acc_o,
     output row_pair_t                    rows_o,
     output vec_t                         st_data_o,
     input  mem_acc_t                     e2_acc_i,
-    input  logic                         e2_two_ext_i,
+    input  logic                         e2_two_side_i,
     input  logic      [WP_NUM-1:0][31:0] wp_lo_i,
     input  logic      [WP_NUM-1:0][31:0] wp_hi_i,
     input  logic      [WP_NUM-1:0]       wp_en_i,
@@ -69,6 +72,7 @@ module smg_lsu_port
     acc_o.addr    = addr_i;
     acc_o.dmem    = start_dmem && !(crosses_row && last_row) && !hole;
     acc_o.ext     = !start_dmem && !start_ptcm;
+    acc_o.cached  = DCACHE_EN && dc_en_i && acc_o.ext && addr_i < DEV_ADDR;
     acc_o.load    = mem_i.valid && !mem_i.store && acc_o.dmem && !misalign;
   end
 
@@ -145,7 +149,7 @@ module smg_lsu_port
       e2_acc_o.fault.valid = e2_acc_i.valid;
       e2_acc_o.fault.cause = EXC_MISALIGN;
     end else if (e2_start_ptcm || (e2_crosses_row && !e2_acc_i.dmem) ||
-                 (!e2_acc_i.dmem && !e2_acc_i.ext) || e2_two_ext_i) begin
+                 (!e2_acc_i.dmem && !e2_acc_i.ext) || e2_two_side_i) begin
       e2_acc_o.fault.valid = e2_acc_i.valid;
       e2_acc_o.fault.cause = EXC_ACCESS;
     end

@@ -8,8 +8,8 @@ MEM_BUILD := $(BUILD_DIR)/mem
 MEM_PKGS := -Irtl rtl/smg_pkg.sv rtl/smg_mem_pkg.sv rtl/smg_ecc_enc.sv rtl/smg_ecc_dec.sv
 MEM_RTL := $(MEM_PKGS) rtl/smg_ram_sp.sv rtl/smg_mem_fifo.sv rtl/smg_ram_2p.sv \
   rtl/smg_bank_arb.sv rtl/smg_scrub.sv rtl/smg_dmem.sv \
-  rtl/smg_store_queue.sv rtl/smg_dab.sv rtl/smg_lsu_port.sv rtl/smg_lsu.sv rtl/smg_skid_buf.sv \
-  rtl/smg_dma_slave.sv
+  rtl/smg_store_queue.sv rtl/smg_dab.sv rtl/smg_dcache.sv rtl/smg_lsu_port.sv rtl/smg_lsu.sv \
+  rtl/smg_skid_buf.sv rtl/smg_dma_slave.sv
 MEM_ARB_SOURCES := $(MEM_PKGS) rtl/smg_bank_arb.sv $(MEM_UNIT_DIR)/tb_mem_arb.sv
 MEM_SQ_SOURCES := $(MEM_PKGS) rtl/smg_store_queue.sv $(MEM_UNIT_DIR)/tb_mem_sq.sv
 MEM_LSU_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu.sv
