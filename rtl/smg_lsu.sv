@@ -853,7 +853,7 @@ module smg_lsu
   logic [1:0] e4_cload, e4_fresh, served_q, filled_q, share;
   logic e4_same_line, side_stale, e4_stale_load, rr_issue, rr_check, e4_go;
   logic rr_dbg_q;
-  logic dbg_dc_q, dbg_dc_hit_q, dbg_dc_way_q, dbg_dc_look_q;
+  logic dbg_dc_q, dbg_dc_hit_q, dbg_dc_way_q, dbg_cacheable;
   logic refill_rsp, update_rsp;
 
   assign e4_same_line = e4_acc_q[0].addr[XLEN-1:DC_LINE_W] == e4_acc_q[1].addr[XLEN-1:DC_LINE_W];
@@ -897,9 +897,9 @@ module smg_lsu
     end else begin
       dc_reread_ports[e4_side_port] = 1'b1;
     end
-    if (dbg_dc_look_q) begin
+    if (dbg_unc_start && dbg_cacheable) begin
       dc_reread = 1'b1;
-      dc_reread_addr = dbg_addr_q;
+      dc_reread_addr = dbg_req_i.addr;
       dc_reread_ports = '0;
     end
   end
@@ -924,7 +924,7 @@ module smg_lsu
       filled_q <= '0;
       rr_dbg_q <= 1'b0;
     end else begin
-      rr_dbg_q <= dc_reread_ok && dbg_dc_look_q;
+      rr_dbg_q <= dbg_unc_start && dbg_cacheable;
       if (active) begin
         served_q <= '0;
         filled_q <= '0;
@@ -1154,28 +1154,23 @@ module smg_lsu
     end
   end
 
-  // A debug write of a cached line finds its way by a second read while the bus write is made,
-  // and the write response updates or invalidates that way.
-  logic dbg_cacheable;
-
+  // A debug write of a cached line reads its set as it is accepted, with the pipeline empty, and
+  // the write response updates or invalidates the way it found.
   assign dbg_cacheable = DCACHE_EN && dc_en_i && dbg_ext && dbg_req_i.write &&
                          dbg_req_i.addr < DEVICE_BASE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dbg_dc_q      <= 1'b0;
-      dbg_dc_look_q <= 1'b0;
-      dbg_dc_hit_q  <= 1'b0;
-      dbg_dc_way_q  <= 1'b0;
+      dbg_dc_q     <= 1'b0;
+      dbg_dc_hit_q <= 1'b0;
+      dbg_dc_way_q <= 1'b0;
     end else begin
       if (dbg_unc_start) begin
-        dbg_dc_q      <= dbg_cacheable;
-        dbg_dc_look_q <= dbg_cacheable;
-        dbg_dc_hit_q  <= 1'b0;
+        dbg_dc_q     <= dbg_cacheable;
+        dbg_dc_hit_q <= 1'b0;
       end else if (dbg_state_q == DBG_EXT && unc_state_q == UNC_DONE) begin
         dbg_dc_q <= 1'b0;
       end
-      if (dc_reread_ok && dbg_dc_look_q) dbg_dc_look_q <= 1'b0;
       if (dc_reread_valid && rr_dbg_q) begin
         dbg_dc_hit_q <= dc_reread_look.hit;
         dbg_dc_way_q <= dc_reread_look.way;
@@ -1280,7 +1275,8 @@ module smg_lsu
     check_fixed,
     dbg_check,
     dc_e3_hit,
-    dc_reread_look.stale
+    dc_reread_look.stale,
+    dc_reread_ok
   };
 
   assign sq_empty_o = sq_empty;
@@ -1316,6 +1312,13 @@ module smg_lsu
   `SMG_ASSERT(UncRspExpected_A, unc_rsp_i.valid |-> unc_state_q inside {UNC_REQ, UNC_RSP})
   `SMG_ASSERT(UncHoldsE4_A, unc_state_q inside {UNC_REQ, UNC_RSP} && !unc_dbg_q |-> freeze_o)
   `SMG_ASSERT(OneSideEffect_A, !(e4_side[0] && e4_side[1]))
+  `SMG_ASSERT(DbgReadFree_A, dbg_unc_start && dbg_cacheable |-> dc_reread_ok || !DCACHE_EN)
+  `SMG_ASSERT(DbgLookBeforeResponse_A, rr_dbg_q |-> !unc_rsp_i.valid)
+  `SMG_ASSERT(CommitServed_A, ctrl_i.commit |-> e4_todo == '0)
+  `SMG_ASSERT(
+      SharedBeat_A,
+      refill_rsp && !unc_rsp_i.err && !unc_port_q && e4_todo[1] && e4_same_line |=> e4_todo == '0)
+  `SMG_ASSERT(RereadOnIdleBus_A, rr_issue |-> unc_state_q == UNC_IDLE)
   `SMG_ASSERT(DbgPortFree_A, dbg_port_req |-> pipe_req[0].hb == '0)
   `SMG_ASSERT(DbgReadData_A, dbg_state_q == DBG_RD_DATA |-> dmem_port_rvalid_i[0][dbg_addr_q[5]])
   `SMG_ASSERT(DbgEnqAlone_A, dbg_accept && dbg_req_i.write |-> !(ctrl_i.commit && |e4_dmem_st))

@@ -72,7 +72,7 @@ module smg_lsu_port
     acc_o.addr    = addr_i;
     acc_o.dmem    = start_dmem && !(crosses_row && last_row) && !hole;
     acc_o.ext     = !start_dmem && !start_ptcm;
-    acc_o.cached  = DCACHE_EN && dc_en_i && acc_o.ext && addr_i < DEV_ADDR;
+    acc_o.cached  = DCACHE_EN && dc_en_i && mem_i.valid && acc_o.ext && addr_i < DEV_ADDR;
     acc_o.load    = mem_i.valid && !mem_i.store && acc_o.dmem && !misalign;
   end
 
