@@ -15,6 +15,7 @@ MEM_SQ_SOURCES := $(MEM_PKGS) rtl/smg_store_queue.sv $(MEM_UNIT_DIR)/tb_mem_sq.s
 MEM_LSU_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu.sv
 MEM_DMA_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_dma.sv
 MEM_SCRUB_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_scrub.sv
+MEM_LSU_DCACHE_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu_dcache.sv
 MEM_DCACHE_SOURCES := $(MEM_PKGS) rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_dcache.sv \
   $(MEM_UNIT_DIR)/tb_mem_dcache.sv
 MEM_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_DMA_SOURCES) \
@@ -26,12 +27,12 @@ MEM_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
   --x-assign unique --x-initial unique
 
 TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache
+  test-mem-dcache test-mem-lsu-dcache
 
 .PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-verilator
+  test-mem-dcache test-mem-lsu-dcache test-mem-verilator
 test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-verilator
+  test-mem-dcache test-mem-lsu-dcache test-mem-verilator
 
 test-mem-arb:
 	$(call sim_run,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED))
@@ -55,6 +56,12 @@ test-mem-scrub:
 test-mem-dcache:
 	$(call sim_run,$(MEM_DCACHE_SOURCES),tb_mem_dcache,$(SEED))
 
+# the load-store unit with the cache on external memory: hits, refills and the bus accesses of
+# each line against a model of the cache, stores, errors, EN and INV, debug accesses and a reset
+# in mid-refill
+test-mem-lsu-dcache:
+	$(call sim_run,$(MEM_LSU_DCACHE_SOURCES),tb_mem_lsu_dcache,$(SEED))
+
 # the DMA testbench on the tiled macros, with the testbench's own models of them
 test-mem-macros:
 	$(call sim_run,$(MEM_MACRO_SOURCES),tb_mem_dma,$(SEED))
@@ -72,3 +79,4 @@ test-mem-verilator:
 	$(call mem_vl_run,$(MEM_DMA_SOURCES),tb_mem_dma)
 	$(call mem_vl_run,$(MEM_SCRUB_SOURCES),tb_mem_scrub)
 	$(call mem_vl_run,$(MEM_DCACHE_SOURCES),tb_mem_dcache)
+	$(call mem_vl_run,$(MEM_LSU_DCACHE_SOURCES),tb_mem_lsu_dcache)
