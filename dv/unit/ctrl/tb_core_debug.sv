@@ -49,6 +49,11 @@ module tb_core_debug;
   word_t j1_seen;
   word_t last_pc, last_next_pc;
   int passed, failed;
+  int dc_inv_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.dc_inv) dc_inv_pulses++;
+  end
 
   always @(posedge clk) begin
     commit_rec_t r;
@@ -133,6 +138,7 @@ module tb_core_debug;
     lines = 0;
     halt_records = 0;
     exc_records = 0;
+    dc_inv_pulses = 0;
     axi_m_rsp = '0;
     axi_s_req = '0;
     apb_req = '0;
@@ -170,6 +176,31 @@ module tb_core_debug;
     apb_read(DBG_REGDATA, value);
     check(value == 32'd1000, $sformatf("J1 written, reads %0d", value));
     check(lines == lines_before, "nothing commits while halted");
+
+    // DCCTL, CORE_ID and DC_REFILL through the debugger
+    apb_write(DBG_REGSEL, {16'd0, SR_CORE_ID, 8'(DREG_SYS)});
+    apb_read(DBG_REGDATA, value);
+    check(value == 32'hB, $sformatf("CORE_ID reads %h", value));
+    apb_write(DBG_REGSEL, {16'd0, SR_DCCTL, 8'(DREG_SYS)});
+    apb_read(DBG_REGDATA, value);
+    check(value == 32'd0 && dc_inv_pulses == 0, $sformatf(
+          "DCCTL reads %h, %0d invalidates", value, dc_inv_pulses));
+    apb_write(DBG_REGDATA, 32'd1);
+    apb_read(DBG_REGDATA, value);
+    check(value == 32'd1 && dut.dc_en && dc_inv_pulses == 1, $sformatf(
+          "DCCTL reads %h after the debugger set EN, %0d invalidates", value, dc_inv_pulses));
+    apb_write(DBG_REGDATA, 32'd1);
+    check(dc_inv_pulses == 1, $sformatf("%0d invalidates after EN set again", dc_inv_pulses));
+    apb_write(DBG_REGDATA, 32'd2);
+    apb_read(DBG_REGDATA, value);
+    check(value == 32'd0 && !dut.dc_en && dc_inv_pulses == 2, $sformatf(
+          "DCCTL reads %h after INV alone, %0d invalidates", value, dc_inv_pulses));
+    apb_write(DBG_REGSEL, {16'd0, SR_DC_REFILL, 8'(DREG_SYS)});
+    apb_write(DBG_REGDATA, 32'd5);
+    repeat (20) @(negedge clk);
+    apb_read(DBG_REGDATA, value);
+    check(value == 32'd5, $sformatf("DC_REFILL reads %0d while halted after a write of 5", value));
+    apb_write(DBG_REGSEL, {16'd0, 8'd1, 8'(DREG_J)});
 
     // one step
     apb_write(DBG_CTRL, 32'h4);
