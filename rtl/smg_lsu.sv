@@ -1032,6 +1032,7 @@ module smg_lsu
       dc_fill_addr,
       dc_update,
       dc_update_ok,
+      dc_update_addr,
       dc_update_way,
       dc_update_mask,
       dc_touch,
