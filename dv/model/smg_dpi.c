@@ -35,7 +35,21 @@ static struct {
   double bound;
   int exact_mismatches;
   int checked;
+  long dc_hits;
+  long dc_misses;
+  long dc_stale;
+  long bus_checked;
 } D;
+
+/* data transfers seen on the AXI master and not yet matched to a line or a debug access */
+#define BUS_SEEN_MAX 64
+
+static struct {
+  smg_bus_t t[BUS_SEEN_MAX];
+  long long cycle[BUS_SEEN_MAX];
+  int head;
+  int n;
+} B;
 
 /* the debug unit as the debugger set it: kept across a core reset, cleared by the debug reset */
 enum { R_NONE, R_REQ, R_STEP, R_BREAK, R_WATCH, R_DOUBLE, R_RESET };
@@ -195,6 +209,75 @@ static int build_blocks = 2;
 
 void smg_dpi_blocks(int blocks) { build_blocks = blocks; }
 
+/* data cache of the core under test; none until the testbench says */
+static int build_dcache_en;
+static uint32_t build_dcache_sets = SMG_DCACHE_SETS;
+static uint32_t build_device_base = SMG_DEVICE_BASE;
+
+void smg_dpi_dcache(int en, int sets, unsigned int device_base) {
+  build_dcache_en = en;
+  build_dcache_sets = sets > 0 ? (uint32_t)sets : SMG_DCACHE_SETS;
+  build_device_base = device_base;
+}
+
+void smg_dpi_bus(int write, unsigned int addr, int size, long long cycle) {
+  if (B.n == BUS_SEEN_MAX) {
+    fprintf(stderr, "MISMATCH test %s seed %d cycle %lld: more than %d AXI data transfers belong to no line\n", D.test,
+            D.seed, cycle, BUS_SEEN_MAX);
+    D.mismatches++;
+    B.head = (B.head + 1) % BUS_SEEN_MAX;
+    B.n--;
+  }
+  int i = (B.head + B.n++) % BUS_SEEN_MAX;
+  B.t[i].write = write;
+  B.t[i].refill = 0;
+  B.t[i].addr = addr;
+  B.t[i].size = size;
+  B.cycle[i] = cycle;
+}
+
+static void bus_name(const smg_bus_t *t, char *buf, size_t len) {
+  snprintf(buf, len, "%s %08x size %d", t->write ? "write" : t->refill ? "refill read" : "read", t->addr, t->size);
+}
+
+/* matches the transfers a line or debug access made against the oldest ones seen; a transfer seen
+   before the record's cycle and left over was made by no line */
+static int bus_match(const smg_bus_t *want, int n, long long before, char *msg, size_t len) {
+  char a[64], b[64];
+  for (int k = 0; k < n; k++) {
+    bus_name(&want[k], a, sizeof(a));
+    if (!B.n) {
+      snprintf(msg, len, "AXI data transfer %d of %d (%s) was not made", k + 1, n, a);
+      return 1;
+    }
+    const smg_bus_t *t = &B.t[B.head];
+    if (t->write != want[k].write || t->addr != want[k].addr || t->size != want[k].size) {
+      bus_name(t, b, sizeof(b));
+      snprintf(msg, len, "AXI data transfer %d of %d: made %s, expected %s", k + 1, n, b, a);
+      return 1;
+    }
+    B.head = (B.head + 1) % BUS_SEEN_MAX;
+    B.n--;
+    D.bus_checked++;
+  }
+  if (B.n && B.cycle[B.head] < before) {
+    bus_name(&B.t[B.head], b, sizeof(b));
+    snprintf(msg, len, "AXI data transfer (%s in cycle %lld) belongs to no line", b, B.cycle[B.head]);
+    return 1;
+  }
+  return 0;
+}
+
+int smg_dpi_bus_left(void) {
+  if (B.n) {
+    char b[64];
+    bus_name(&B.t[B.head], b, sizeof(b));
+    fprintf(stderr, "MISMATCH test %s seed %d: %d AXI data transfers belong to no line, the first %s in cycle %lld\n",
+            D.test, D.seed, B.n, b, B.cycle[B.head]);
+  }
+  return B.n;
+}
+
 int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
   smg_gen_stats_t gs;
   int rc = -1;
@@ -211,6 +294,9 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     return -1;
   }
   smg_set_blocks(D.img, build_blocks);
+  smg_set_dcache(D.img, build_dcache_en, build_dcache_sets, build_device_base);
+  D.dc_hits = D.dc_misses = D.dc_stale = D.bus_checked = 0;
+  memset(&B, 0, sizeof(B));
   snprintf(D.test, sizeof(D.test), "%s", test);
   D.seed = seed;
   D.done = 0;
@@ -499,6 +585,10 @@ int smg_dpi_rec_end(void) {
   for (int k = 0; k < info.nacc; k++) recent_access[recent_next++ % RECENT_ACCESSES] = info.acc[k].addr;
   if (exp.kind == SMG_REC_COMMIT) known_from(&exp);
   int bad = smg_compare(&exp, &D.seen, msg, sizeof(msg));
+  if (!bad) bad = bus_match(info.bus, info.nbus, D.seen.cycle, msg, sizeof(msg));
+  D.dc_hits += info.dc_hits;
+  D.dc_misses += info.dc_misses;
+  D.dc_stale += info.dc_stale;
   if (!bad && s->fetch_undefined) {
     snprintf(msg, sizeof(msg),
              "fetch of external word %08x, which a store changed after the last cache invalidate "
@@ -555,6 +645,14 @@ int smg_dpi_result(const char *key, double *value) {
     *value = (double)D.st->hfma_ops;
   else if (!strcmp(key, "mac_ops"))
     *value = (double)D.st->mac_ops;
+  else if (!strcmp(key, "dc_hits"))
+    *value = (double)D.dc_hits;
+  else if (!strcmp(key, "dc_misses"))
+    *value = (double)D.dc_misses;
+  else if (!strcmp(key, "dc_stale"))
+    *value = (double)D.dc_stale;
+  else if (!strcmp(key, "bus_checked"))
+    *value = (double)D.bus_checked;
   else if (!strcmp(key, "useful_ops") && D.kind != T_RANDOM)
     *value = (double)D.kern.useful_ops;
   else if (!strcmp(key, "peak_per_cycle") && D.kind != T_RANDOM)
@@ -734,6 +832,17 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
     D.mismatches++;
     bad = 1;
   }
+  // an access of an external word while halted is one transfer of its 4 bytes, and never a refill
+  if (addr == A_MEMDATA && check && s && G.halted && G.memaddr_known && core_reset == 0 && smg_is_ext(G.memaddr)) {
+    smg_bus_t t = {write, 0, G.memaddr, 2};
+    char m[256];
+    if (bus_match(&t, 1, 0, m, sizeof(m))) {
+      fprintf(stderr, "MISMATCH test %s seed %d debug port %s %08x: %s\n", D.test, D.seed, write ? "write" : "read",
+              G.memaddr, m);
+      D.mismatches++;
+      bad = 1;
+    }
+  }
   if (err) return bad;
 
   if (write) {
@@ -783,7 +892,10 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
       else if (acc)
         *acc = (*acc & 0xFF00000000ull) | wdata;
     } else if (s && G.halted && addr == A_MEMDATA && G.memaddr_known) {
-      smg_wr32(s, G.memaddr, wdata);
+      if (smg_is_ext(G.memaddr))
+        smg_dbg_ext_write(s, G.memaddr, wdata);
+      else
+        smg_wr32(s, G.memaddr, wdata);
     }
     return bad;
   }

@@ -22,7 +22,8 @@
  * 0x0003_FFFF), which DMA traffic may use freely. External data lives at
  * 0x4000_0000 (4 KB) and external code at 0x2000_0000; every external byte
  * reads as smg_dpi_ext_word until written. External addresses 0xE000_0000 to
- * 0xEFFF_FFFF answer with an AXI error (SLVERR) for fetch and data.
+ * 0xEFFF_FFFF (device) and 0x7000_0000 to 0x7FFF_FFFF (cacheable) answer with
+ * an AXI error for fetch and data.
  *
  * Lockstep: for every commit record call smg_dpi_rec_begin, then rec_wr for
  * each valid wr entry, rec_acc for each block with a nonzero mask, rec_st for
@@ -60,6 +61,20 @@ void smg_dpi_depths(int hb_rows, int ptcm_rows);
    which refuses any other value. Random programs of a four-block build use blocks Z and W, the
    pair prefix, MOVP and the quarter route. */
 void smg_dpi_blocks(int blocks);
+
+/* void smg_dpi_dcache(int en, int sets, int unsigned device_base); the core's DCACHE_EN, DCACHE_SETS
+   and DEVICE_BASE; applies from the next smg_dpi_init. Until it is called the model has no data
+   cache. */
+void smg_dpi_dcache(int en, int sets, unsigned int device_base);
+
+/* void smg_dpi_bus(int write, int unsigned addr, int size, longint cycle); a data transfer (ID 1) at
+   its AR or AW handshake, with AxSIZE, while the lockstep runs. The model matches these in order
+   against the transfers that each record and each debug access of an external word must have
+   made: refill reads of 32 bytes, device accesses, and stores. */
+void smg_dpi_bus(int write, unsigned int addr, int size, long long cycle);
+
+/* int smg_dpi_bus_left(); transfers seen and matched to nothing (printed) */
+int smg_dpi_bus_left(void);
 
 /* int unsigned smg_dpi_boot(); */
 unsigned int smg_dpi_boot(void);

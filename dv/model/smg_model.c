@@ -31,7 +31,9 @@ uint32_t smg_ext_default(uint32_t addr) {
   return x;
 }
 
-int smg_ext_error(uint32_t addr) { return addr >= SMG_ERR_LO && addr <= SMG_ERR_HI; }
+int smg_ext_error(uint32_t addr) {
+  return (addr >= SMG_ERR_LO && addr <= SMG_ERR_HI) || (addr >= SMG_CERR_LO && addr <= SMG_CERR_HI);
+}
 
 static int ext_find(const smg_ext_t *e, uint32_t tag) {
   for (int i = 0; i < e->n; i++)
@@ -133,7 +135,8 @@ void smg_icache_invalidate(smg_state_t *s) { ext_clear(&s->fetch_old); }
 int smg_blocks(const smg_state_t *s) { return s->blocks == 4 ? 4 : 2; }
 
 static uint32_t core_id(const smg_state_t *s) {
-  return (s->fpu_en ? 1u : 0u) | (s->icache_en ? 2u : 0u) | (smg_blocks(s) == 4 ? 4u : 0u);
+  return (s->fpu_en ? 1u : 0u) | (s->icache_en ? 2u : 0u) | (smg_blocks(s) == 4 ? 4u : 0u) |
+         (s->dcache_en ? SMG_CORE_ID_DCACHE : 0u);
 }
 
 void smg_set_blocks(smg_state_t *s, int blocks) {
@@ -144,6 +147,8 @@ void smg_set_blocks(smg_state_t *s, int blocks) {
 void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
   uint32_t hb_rows = s->hb_rows, ptcm_rows = s->ptcm_rows;
   int blocks = s->blocks;
+  int dcache_en = s->dcache_en;
+  uint32_t dcache_sets = s->dcache_sets, device_base = s->device_base;
   ext_clear(&s->ext);
   ext_clear(&s->fetch_old);
   free(s->ecc.flips);
@@ -158,6 +163,9 @@ void smg_reset(smg_state_t *s, uint32_t boot_pc, int fpu_en, int icache_en) {
   s->fpu_en = fpu_en;
   s->icache_en = icache_en;
   s->blocks = blocks;
+  s->dcache_en = dcache_en;
+  s->dcache_sets = dcache_sets;
+  s->device_base = device_base;
   s->sr[SMG_SR_CORE_ID] = core_id(s);
 }
 
@@ -199,6 +207,8 @@ static uint32_t sr_mask(int i) {
     case SMG_SR_EVEC: return 0xFFFFFFFCu;
     case SMG_SR_IVBASE: return 0xFFFFFFF0u;
     case SMG_SR_ECCCTL: return 0x00001F03u;
+    case SMG_SR_DCCTL: return SMG_DCCTL_EN;
+    case SMG_SR_DC_REFILL: return 0xFFFFFFFFu;
     case SMG_SR_IEN0:
     case SMG_SR_IEN1:
     case SMG_SR_IMODE0:
@@ -223,6 +233,14 @@ static uint32_t sr_read(const smg_state_t *s, int i) {
 
 uint32_t smg_sr_read(const smg_state_t *s, int index) { return sr_read(s, index & 0xFF); }
 
+/* INV, or EN set while it was clear, invalidates every line; without the cache the write is ignored */
+static void dcctl_write(smg_state_t *s, uint32_t value) {
+  if (!s->dcache_en) return;
+  int was_en = (s->sr[SMG_SR_DCCTL] & SMG_DCCTL_EN) != 0;
+  if ((value & SMG_DCCTL_INV) || ((value & SMG_DCCTL_EN) && !was_en)) smg_dcache_invalidate(s);
+  s->sr[SMG_SR_DCCTL] = value & SMG_DCCTL_EN;
+}
+
 /* a write as by MTS: reserved bits cleared, read-only, unlisted and volatile registers unchanged */
 void smg_sr_write(smg_state_t *s, int index, uint32_t value) {
   index &= 0xFF;
@@ -230,6 +248,8 @@ void smg_sr_write(smg_state_t *s, int index, uint32_t value) {
     smg_ecc_ctl_write(s, s->sr[index], value);
   else if (index == SMG_SR_ECCSTAT)
     smg_ecc_stat_write(s, value);
+  else if (index == SMG_SR_DCCTL)
+    dcctl_write(s, value);
   else if (!smg_sr_volatile(index))
     s->sr[index] = value & sr_mask(index);
 }
@@ -257,6 +277,16 @@ typedef struct {
   int ext_n;
   int ext_valid[2];
   uint32_t ext_addr[2];
+  int ext_store[2];
+  int ext_cached[2];
+  uint32_t ext_bytes[2];
+  /* the way each port's cached load hit, made most recent at commit */
+  int hit_way[2];
+  /* record entry of an MFS of DC_REFILL plus one, and the refills the line made */
+  int refill_mfs;
+  uint32_t refills;
+  int dcctl_wr;
+  uint32_t dcctl_val;
   smg_info_t *info;
   uint32_t pc;
   int count;
@@ -1099,6 +1129,9 @@ static void exec_mem(line_t *l, uint32_t w, int pf, uint32_t immx, int has_immx)
       l->ext_n++;
       l->ext_valid[u] = 1;
       l->ext_addr[u] = addr;
+      l->ext_store[u] = st;
+      l->ext_cached[u] = smg_cached(s, addr);
+      l->ext_bytes[u] = bytes;
     }
   }
 
@@ -1275,6 +1308,11 @@ static void exec_seq(line_t *l, uint32_t w, int pf, uint32_t immx, int has_immx)
       else if (idx == SMG_SR_ICCTL && s->icache_en) {
         wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v & SMG_ICCTL_INV;
         l->icache_inv = (v & SMG_ICCTL_INV) != 0;
+      } else if (idx == SMG_SR_DCCTL) {
+        if (!s->dcache_en) break;
+        wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v & SMG_DCCTL_EN;
+        l->dcctl_wr = 1;
+        l->dcctl_val = v;
       } else if (mk)
         wr_add(l, SMG_RF_SYS, 0, idx, 1, 1)->data[0] = v & mk;
       break;
@@ -1292,6 +1330,7 @@ static void exec_seq(line_t *l, uint32_t w, int pf, uint32_t immx, int has_immx)
         }
         if (seen && idx == SMG_SR_ECCADDR) smg_ecc_addr_check(s, v);
       }
+      if (idx == SMG_SR_DC_REFILL) l->refill_mfs = l->r->nwr + 1;
       wr_add(l, SMG_RF_J, 0, (int)(pay & 31), 1, 1)->data[0] = v;
       break;
     }
@@ -1442,6 +1481,72 @@ static void ecc_line_events(smg_state_t *s, line_t *l, int reads_sure) {
     smg_ecc_event(s, ce, reads_sure && l->ecc_ce[u] == 2, ue, reads_sure, a, syn);
     if (ce) smg_ecc_row_found(s, l->ecc_ce_addr[u]);
   }
+}
+
+/* data cache and bus */
+
+static uint32_t dc_set(const smg_state_t *s, uint32_t a) { return (a / SMG_DCACHE_LINE) & (s->dcache_sets - 1u); }
+
+static void bus_add(line_t *l, int write, int refill, uint32_t addr, uint32_t bytes) {
+  smg_info_t *in = l->info;
+  if (in->nbus >= SMG_BUS_MAX) return;
+  smg_bus_t *b = &in->bus[in->nbus++];
+  b->write = write;
+  b->refill = refill;
+  b->addr = addr;
+  b->size = smg_bus_size(addr, bytes);
+}
+
+/* A line's transfers in the order E4 makes them: the refills of its cached loads, port 0 first, then
+   its one access with side effects. A fill stays when a later transfer of the line faults. */
+static int bus_line(line_t *l) {
+  smg_state_t *s = l->s;
+  int filled = -1;
+  uint32_t filled_line = 0;
+  for (int u = 0; u < 2; u++) {
+    if (!l->ext_valid[u] || l->ext_store[u] || !l->ext_cached[u]) continue;
+    uint32_t a = l->ext_addr[u], set = dc_set(s, a), line = a / SMG_DCACHE_LINE;
+    if (filled >= 0) {
+      if (line == filled_line) continue;
+      if ((uint32_t)filled == set) l->info->dc_stale++;
+    }
+    int w = smg_dcache_way(s, a);
+    if (w >= 0) {
+      l->hit_way[u] = w;
+      l->info->dc_hits++;
+      continue;
+    }
+
+    // miss: one line-aligned read of 32 bytes, counted whatever its response
+    l->info->dc_misses++;
+    bus_add(l, 0, 1, line * SMG_DCACHE_LINE, SMG_DCACHE_LINE);
+    l->refills++;
+    s->sr[SMG_SR_DC_REFILL]++;
+    if (smg_ext_error(a)) {
+      fault(l, SMG_EXC_AXI, u, a);
+      return 1;
+    }
+    int v = !s->dc.valid[set][0] ? 0 : !s->dc.valid[set][1] ? 1 : s->dc.lru[set];
+    s->dc.valid[set][v] = 1;
+    s->dc.line[set][v] = line;
+    s->dc.lru[set] = (uint8_t)(v ^ 1);
+    filled = (int)set;
+    filled_line = line;
+  }
+
+  for (int u = 0; u < 2; u++) {
+    if (!l->ext_valid[u] || (!l->ext_store[u] && l->ext_cached[u])) continue;
+    uint32_t a = l->ext_addr[u];
+    bus_add(l, l->ext_store[u], 0, a, l->ext_bytes[u]);
+    int w = l->ext_store[u] && l->ext_cached[u] ? smg_dcache_way(s, a) : -1;
+    if (smg_ext_error(a)) {
+      if (w >= 0) s->dc.valid[dc_set(s, a)][w] = 0;
+      fault(l, SMG_EXC_AXI, u, a);
+      return 1;
+    }
+    if (w >= 0) s->dc.lru[dc_set(s, a)] = (uint8_t)(w ^ 1);
+  }
+  return 0;
 }
 
 static void enter_exception(smg_state_t *s, smg_rec_t *r) {
@@ -1595,8 +1700,10 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
     info->watch_halt_either = s->watch_alt_on && ahalt != whalt;
   }
 
-  // a second external access faults on port 1
-  if (l.ext_n >= 2) fault(&l, SMG_EXC_ACCESS, 1, l.ext_addr[1]);
+  // a second access with side effects faults on port 1; cached loads have none
+  int side = 0;
+  for (int u = 0; u < 2; u++) side += l.ext_valid[u] && (l.ext_store[u] || !l.ext_cached[u]);
+  if (side >= 2) fault(&l, SMG_EXC_ACCESS, 1, l.ext_addr[1]);
 
   // an uncorrectable word ranks below every other cause, port 0 first, and stops the line's
   // external access, so it never meets an AXI fault
@@ -1605,9 +1712,10 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
     if (l.ecc_ue[u]) fault(&l, SMG_EXC_MEMERR, u, l.ecc_ue_addr[u]);
   ecc_line_events(s, &l, memerr_only);
 
-  // a single external access is made only when nothing else faults
-  for (int u = 0; u < 2 && !l.fcause; u++)
-    if (l.ext_valid[u] && smg_ext_error(l.ext_addr[u])) fault(&l, SMG_EXC_AXI, u, l.ext_addr[u]);
+  // the bus is used only when nothing else faults
+  l.hit_way[0] = l.hit_way[1] = -1;
+  if (!l.fcause) bus_line(&l);
+  if (l.refill_mfs) r->wr[l.refill_mfs - 1].data[0] += l.refills;
 
   if (l.fcause) {
     int cause = l.fcause;
@@ -1669,7 +1777,14 @@ int smg_step(smg_state_t *s, const smg_rec_t *seen, smg_rec_t *r, smg_info_t *in
   r->next_pc = next;
 
   uint32_t ctl_old = s->sr[SMG_SR_ECCCTL];
+  uint32_t ctl_dc_old = s->sr[SMG_SR_DCCTL];
   apply(s, r);
+  for (int u = 0; u < 2; u++)
+    if (l.hit_way[u] >= 0) s->dc.lru[dc_set(s, l.ext_addr[u])] = (uint8_t)(l.hit_way[u] ^ 1);
+  if (l.dcctl_wr) {
+    s->sr[SMG_SR_DCCTL] = ctl_dc_old;
+    dcctl_write(s, l.dcctl_val);
+  }
   if (l.ecc_ctl_wr) smg_ecc_ctl_write(s, ctl_old, l.ecc_ctl_val);
   if (l.icache_inv) smg_icache_invalidate(s);
   s->pc = next;

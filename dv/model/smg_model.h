@@ -14,6 +14,19 @@ extern "C" {
 #define SMG_PTCM_SIZE 0x00010000u
 #define SMG_ERR_LO 0xE0000000u
 #define SMG_ERR_HI 0xEFFFFFFFu
+/* error region of the cacheable window, for refill and store errors */
+#define SMG_CERR_LO 0x70000000u
+#define SMG_CERR_HI 0x7FFFFFFFu
+
+/* data cache */
+#define SMG_DEVICE_BASE 0x80000000u
+#define SMG_DCACHE_SETS 256u
+#define SMG_DCACHE_SETS_MAX 1024u
+#define SMG_DCACHE_WAYS 2
+#define SMG_DCACHE_LINE 32u
+#define SMG_DCCTL_EN 0x1u
+#define SMG_DCCTL_INV 0x2u
+#define SMG_CORE_ID_DCACHE 0x8u
 
 #define SMG_REC_WR_MAX 32
 
@@ -80,6 +93,7 @@ enum {
   SMG_SR_ECCCTL = 0x31,
   SMG_SR_ECCSTAT = 0x32,
   SMG_SR_ECCADDR = 0x33,
+  SMG_SR_DCCTL = 0x34,
   SMG_SR_CYCLE_LO = 0x40,
   SMG_SR_CYCLE_HI = 0x41,
   SMG_SR_LINES = 0x42,
@@ -92,6 +106,7 @@ enum {
   SMG_SR_FMA_OPS = 0x49,
   SMG_SR_MAC_OPS = 0x4A,
   SMG_SR_HFMA_OPS = 0x4B,
+  SMG_SR_DC_REFILL = 0x4C,
   SMG_SR_CORE_ID = 0x7F
 };
 
@@ -186,6 +201,25 @@ typedef struct {
   char why[200];
 } smg_ecc_t;
 
+/* tags, valid and LRU bits of the data cache; lru names the least recently used way. The data are
+   those of external memory, because the cache is written through and nothing but the core writes
+   the cacheable window. */
+typedef struct {
+  uint8_t valid[SMG_DCACHE_SETS_MAX][SMG_DCACHE_WAYS];
+  uint32_t line[SMG_DCACHE_SETS_MAX][SMG_DCACHE_WAYS];
+  uint8_t lru[SMG_DCACHE_SETS_MAX];
+} smg_dcache_t;
+
+/* a data transfer on the AXI master: AxSIZE as log2 of the bytes */
+typedef struct {
+  int write;
+  int refill;
+  uint32_t addr;
+  int size;
+} smg_bus_t;
+
+#define SMG_BUS_MAX 4
+
 /* data watchpoints as the debugger set them (WPnLO, WPnHI, WPCTRL) */
 typedef struct {
   uint32_t lo[2];
@@ -209,6 +243,11 @@ typedef struct {
   int icache_en;
   /* BLOCKS of the build, set by smg_set_blocks and kept by smg_reset (0 reads as 2) */
   int blocks;
+  /* data cache of the build: DCACHE_EN, DCACHE_SETS and DEVICE_BASE, kept by smg_reset */
+  int dcache_en;
+  uint32_t dcache_sets;
+  uint32_t device_base;
+  smg_dcache_t dc;
   /* rows built at a reduced memory depth (HB_ROWS, PTCM_ROWS), kept by smg_reset; 0 is the full depth */
   uint32_t hb_rows;
   uint32_t ptcm_rows;
@@ -247,6 +286,12 @@ typedef struct {
   int fp_flags;
   int watch_halt;
   int watch_halt_either;
+  /* data transfers on the AXI master in order, and the data cache's hits and misses */
+  int nbus;
+  smg_bus_t bus[SMG_BUS_MAX];
+  int dc_hits;
+  int dc_misses;
+  int dc_stale;
 } smg_info_t;
 
 /* model */
@@ -265,6 +310,15 @@ uint32_t smg_sr_read(const smg_state_t *s, int index);
 void smg_sr_write(smg_state_t *s, int index, uint32_t value);
 void smg_icache_invalidate(smg_state_t *s);
 
+/* data cache */
+void smg_set_dcache(smg_state_t *s, int en, uint32_t sets, uint32_t device_base);
+int smg_cacheable(const smg_state_t *s, uint32_t addr);
+int smg_cached(const smg_state_t *s, uint32_t addr);
+int smg_dcache_way(const smg_state_t *s, uint32_t addr);
+void smg_dcache_invalidate(smg_state_t *s);
+int smg_bus_size(uint32_t addr, uint32_t bytes);
+void smg_dbg_ext_write(smg_state_t *s, uint32_t addr, uint32_t value);
+
 /* memory */
 uint32_t smg_ext_default(uint32_t addr);
 uint8_t smg_ext_rd8(const smg_ext_t *e, uint32_t addr);
@@ -272,6 +326,7 @@ void smg_ext_wr8(smg_ext_t *e, uint32_t addr, uint8_t v);
 uint32_t smg_rd32(const smg_state_t *s, uint32_t addr);
 void smg_wr32(smg_state_t *s, uint32_t addr, uint32_t v);
 int smg_ext_error(uint32_t addr);
+int smg_is_ext(uint32_t addr);
 int smg_in_hole(const smg_state_t *s, uint32_t addr);
 void smg_set_ext_volatile(int on);
 

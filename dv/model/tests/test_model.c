@@ -1121,6 +1121,7 @@ static int replay(const char *test, int seed, int fpu, int icache, int corrupt, 
       if (ref.idle && !taken) return -3;
     }
     smg_step(&ref, NULL, &r, &in);
+    for (int k = 0; k < in.nbus; k++) smg_dpi_bus(in.bus[k].write, in.bus[k].addr, in.bus[k].size, n);
     if (corrupt && n >= corrupt && r.kind == SMG_REC_COMMIT && r.nwr) {
       r.wr[0].data[0] ^= 0x10;
       corrupt = -1;
@@ -1195,7 +1196,9 @@ static void test_dpi(void) {
   CHECK("register read back", smg_dpi_dbg_access(0, 0x054, 0, 0xCAFE0001u, 0, 0, 1) == 0);
   CHECK("wrong register value refused", smg_dpi_dbg_access(0, 0x054, 0, 0xCAFE0000u, 0, 0, 1) != 0);
   CHECK("memory read of the error region faults", smg_dpi_dbg_access(1, 0x060, 0xE0000000u, 0, 0, 0, 1) == 0 &&
+                                                      (smg_dpi_bus(0, 0xE0000000u, 2, 0), 1) &&
                                                       smg_dpi_dbg_access(0, 0x064, 0, 0, 1, 0, 1) == 0);
+  CHECK("memory read made on the bus", smg_dpi_dbg_access(0, 0x064, 0, 0, 1, 0, 1) != 0);
   CHECK("unlisted offset faults", smg_dpi_dbg_access(0, 0x044, 0, 0, 0, 0, 1) != 0);
   CHECK("HFMA_OPS is the last perf slot", smg_dpi_dbg_access(0, 0x0AC, 0, 0, 0, 0, 1) == 0 &&
                                              smg_dpi_dbg_access(0, 0x0B0, 0, 0, 0, 0, 1) != 0);
