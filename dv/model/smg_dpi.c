@@ -321,7 +321,12 @@ int smg_dpi_init(const char *test, int seed, int fpu_en, int icache_en) {
     rc = smg_gen_random_compat(D.img, (uint32_t)seed, 12000, fpu_en, icache_en, 0, &gs);
   else if (!strcmp(test, "random_irq_compat"))
     rc = smg_gen_random_compat(D.img, (uint32_t)seed, 2000, fpu_en, icache_en, 1, &gs);
-  else if ((!strcmp(test, "fir_fp32") || !strcmp(test, "fir_fp32_dma")) && fpu_en) {
+  else if (!strncmp(test, "random_dcache", 13)) {
+    const char *mode = test + 13;
+    int compat = strlen(mode) >= 7 && !strcmp(mode + strlen(mode) - 7, "_compat");
+    int lines = !strncmp(mode, "_long", 5) ? 12000 : 2000;
+    rc = smg_gen_random_dcache(D.img, (uint32_t)seed, lines, fpu_en, icache_en, !strncmp(mode, "_irq", 4), compat, &gs);
+  } else if ((!strcmp(test, "fir_fp32") || !strcmp(test, "fir_fp32_dma")) && fpu_en) {
     D.kind = T_FIR_FP32;
     smg_reset(D.img, SMG_BOOT_PC, fpu_en, icache_en);
     rc = smg_fir_fp32_build(D.img, (uint32_t)seed, &D.kern);

@@ -13,6 +13,13 @@
  *                source enabled in edge mode with a random priority, and IDLE
  *                lines; the testbench raises interrupts at random and must
  *                raise one while idle_o is high
+ *   random_dcache, random_dcache_irq, random_dcache_long
+ *                the random programs with the data cache's segments: EN and
+ *                INV by MTS, both ports on lines of a few sets of the
+ *                cacheable window at 0x5000_0000, device accesses at
+ *                0x9000_0000, and refill, write and device errors
+ *   random_dcache_compat, random_dcache_irq_compat, random_dcache_long_compat
+ *                the same in the mode for programs legal in both builds
  *   fir_fp32     50-tap FP32 FIR over 1,024 samples (needs FPU_EN)
  *   fir_q15      50-tap 16-bit FIR over 1,024 samples
  *   fft256       256-point radix-2 complex FFT in FP32 (needs FPU_EN)

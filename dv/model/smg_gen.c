@@ -35,6 +35,9 @@ typedef struct {
   int irq;
   int blocks;
   int compat;
+  int dcache;
+  int dc_way;
+  int dc_set;
   uint8_t safe[SMG_PTCM_SIZE / 16];
   hist_t hist[6];
   int hpos;
@@ -93,6 +96,13 @@ static const char *cov_names[SMG_COV_NUM] = {
     "f_pair_br_jk", "f_pair_quarter", "f_pair_other", "ext_pair_load", "ext_pair_store", "ext_quarter"};
 
 const char *smg_gen_cov_name(int i) { return i >= 0 && i < SMG_COV_NUM ? cov_names[i] : "?"; }
+
+static const char *dc_cov_names[SMG_DC_COV_NUM] = {
+    "dc_same_line", "dc_same_set", "dc_two_sets", "dc_one_port", "dc_device", "dc_load_store", "dc_dab", "dc_en_set",
+    "dc_en_clear", "dc_inv", "dc_mts_in_line", "dc_refill_write", "dc_f_refill", "dc_f_refill_p1", "dc_f_write",
+    "dc_f_device", "dc_f_two_side"};
+
+const char *smg_gen_dc_cov_name(int i) { return i >= 0 && i < SMG_DC_COV_NUM ? dc_cov_names[i] : "?"; }
 
 /* line assembly */
 
@@ -494,7 +504,9 @@ static int gen_seq(gen_t *g) {
   static const int regs[] = {0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x06, 0x07, 0x08, 0x10, 0x11, 0x12, 0x14,
                              0x16, 0x20, 0x22, 0x24, 0x28, 0x40, 0x42, 0x43, 0x48, 0x49, 0x4A, 0x4B, 0x7F, 0x30};
   g->wag[0] |= 1u << sink;
-  int r = regs[rnd(g, (int)(sizeof(regs) / sizeof(regs[0])))];
+  int nregs = (int)(sizeof(regs) / sizeof(regs[0]));
+  int pick = rnd(g, nregs + (g->dcache ? 2 : 0));
+  int r = pick < nregs ? regs[pick] : pick == nregs ? SMG_SR_DCCTL : SMG_SR_DC_REFILL;
   while (g->compat && r == SMG_SR_CORE_ID) r = regs[rnd(g, (int)(sizeof(regs) / sizeof(regs[0])))];
   put(g, smg_e_mfs(sink, r));
   return 1;
@@ -578,11 +590,17 @@ static void rollback(gen_t *g, const seg_t *s) {
   cov(g, SMG_COV_RETRY);
 }
 
-static int access_ok(const smg_info_t *in) {
+static int in_window(uint32_t a, uint32_t b, uint32_t lo, uint32_t size) { return a - lo < size && a - lo + b <= size; }
+
+static int access_ok(const gen_t *g, const smg_info_t *in) {
   for (int k = 0; k < in->nacc; k++) {
     uint32_t a = in->acc[k].addr, b = in->acc[k].bytes;
     if (in->acc[k].ext) {
-      if (a - SMG_EXT_DATA >= SMG_EXT_DATA_SIZE || a - SMG_EXT_DATA + b > SMG_EXT_DATA_SIZE) return 0;
+      int ok = in_window(a, b, SMG_EXT_DATA, SMG_EXT_DATA_SIZE);
+      if (g->dcache)
+        ok |= in_window(a, b, SMG_DC_WIN, SMG_DC_WIN_LINES * SMG_DC_WAY_STRIDE) ||
+              in_window(a, b, SMG_DEV_WIN, SMG_DEV_WIN_SIZE);
+      if (!ok) return 0;
     } else if (a < SMG_WIN_LO || a + b > SMG_WIN_HI) {
       return 0;
     }
@@ -607,7 +625,7 @@ static int seg_end_at(gen_t *g, seg_t *s, uint32_t end, int final) {
       }
       continue;
     }
-    if (!final && !access_ok(&info)) {
+    if (!final && !access_ok(g, &info)) {
       steps = 1 << 30;
       break;
     }
@@ -1144,6 +1162,195 @@ static void seg_idle(gen_t *g) {
   smg_line1(g->p, smg_e_idle());
 }
 
+/* data-cache segments */
+
+static void dc_cov(gen_t *g, int i) { g->st->dc_cov[i]++; }
+
+/* EN as the committed lines left it; the segments run once, outside loops and subroutines */
+static int dc_on(gen_t *g) { return g->sim->dcache_en && (g->sim->sr[SMG_SR_DCCTL] & SMG_DCCTL_EN); }
+
+static uint32_t dc_line(int way, int set) {
+  return SMG_DC_WIN + SMG_DC_WAY_STRIDE * (uint32_t)way + SMG_DCACHE_LINE * (uint32_t)set;
+}
+
+static int dc_hot_set(gen_t *g) { return chance(g, 75) ? rnd(g, 2) : rnd(g, SMG_DC_WIN_SETS); }
+
+/* often the line of the last access, else mostly three lines of a hot set, so that hits, misses and
+   evictions all stay common */
+static void dc_pick(gen_t *g, int *way, int *set) {
+  if (!chance(g, 35)) {
+    g->dc_way = chance(g, 70) ? rnd(g, 3) : rnd(g, SMG_DC_WIN_LINES);
+    g->dc_set = dc_hot_set(g);
+  }
+  *way = g->dc_way;
+  *set = g->dc_set;
+}
+
+/* n words inside a line, at a halfword past a word for a DAB load */
+static uint32_t dc_addr(gen_t *g, uint32_t line, int n, int dab) {
+  if (dab) return line + 2u + 4u * (uint32_t)rnd(g, 8 - n);
+  return line + 4u * (uint32_t)rnd(g, 9 - n);
+}
+
+static uint32_t dev_addr(gen_t *g, int n) {
+  return SMG_DEV_WIN + SMG_DCACHE_LINE * (uint32_t)rnd(g, SMG_DEV_WIN_SIZE / SMG_DCACHE_LINE) + 4u * (uint32_t)rnd(g, 9 - n);
+}
+
+/* a load or store of port u through its R_TMP */
+static void dc_access(gen_t *g, int u, int st, int n, int dab) {
+  int route = st ? rnd(g, 2) : rnd(g, 4), reg;
+  if (st && n >= 2 && chance(g, 30)) route = SMG_RT_SPLIT;
+  if (route == SMG_RT_SPLIT && n < 2) route = SMG_RT_X;
+  if (st) {
+    int half = route == SMG_RT_SPLIT ? n / 2 : n;
+    reg = pick_src(g, route == SMG_RT_Y ? 2 : 1, half);
+  } else {
+    int half = route == SMG_RT_SPLIT ? n / 2 : n;
+    reg = pick_dst(g, route == SMG_RT_X ? 1 : route == SMG_RT_Y ? 2 : 3, half, half);
+    if (reg < 0) reg = 0;
+  }
+  g->used[U_J + u] = 1;
+  put(g, smg_e_mem(u, st, n, route, dab, reg, R_TMP, SMG_AM_OFF, 0));
+}
+
+static void dc_fill_line(gen_t *g) {
+  int target = g->nlb + rnd(g, 3);
+  gen_line_words(g, target > 4 ? 4 : target);
+}
+
+/* both ports, or one, on lines of the window: one line, one set, two sets, or beside a device access */
+static void seg_dcache(gen_t *g) {
+  int en = dc_on(g), pattern = rnd(g, 5), way0, set0;
+  dc_pick(g, &way0, &set0);
+  int way1 = way0, set1 = set0, two = 1, dev = 0;
+  switch (pattern) {
+    case 0: dc_cov(g, SMG_DC_COV_SAME_LINE); break;
+    case 1:
+      way1 = (way0 + 1 + rnd(g, SMG_DC_WIN_LINES - 1)) % SMG_DC_WIN_LINES;
+      dc_cov(g, SMG_DC_COV_SAME_SET);
+      break;
+    case 2:
+      way1 = rnd(g, SMG_DC_WIN_LINES);
+      set1 = (set0 + 1 + rnd(g, SMG_DC_WIN_SETS - 1)) % SMG_DC_WIN_SETS;
+      dc_cov(g, SMG_DC_COV_TWO_SETS);
+      break;
+    case 3:
+      two = 0;
+      dc_cov(g, SMG_DC_COV_ONE_PORT);
+      break;
+    default:
+      dev = 1;
+      dc_cov(g, SMG_DC_COV_DEVICE);
+      break;
+  }
+
+  // with EN clear every access has side effects, so a line holds one
+  if (!en) two = 0;
+  int first = rnd(g, 2), n[2], st[2] = {0, 0}, dab[2] = {0, 0};
+  uint32_t a[2];
+  for (int k = 0; k < 2; k++) n[k] = 1 << rnd(g, 4);
+  if (two && !dev && chance(g, 40)) {
+    st[rnd(g, 2)] = 1;
+    dc_cov(g, SMG_DC_COV_LOAD_STORE);
+  }
+  if (!two) st[0] = chance(g, 40);
+  if (dev) st[1] = chance(g, 40);
+  for (int k = 0; k < 2; k++)
+    if (en && !st[k] && n[k] < 8 && !(dev && k == 1) && chance(g, 15)) {
+      dab[k] = 1;
+      dc_cov(g, SMG_DC_COV_DAB);
+    }
+  a[0] = dc_addr(g, dc_line(way0, set0), n[0], dab[0]);
+  a[1] = dev ? dev_addr(g, n[1]) : dc_addr(g, dc_line(way1, set1), n[1], dab[1]);
+  if (dev && !two) a[0] = a[1], st[0] = st[1];
+
+  // access k goes on port first ^ k
+  for (int k = 0; k < 1 + two; k++) set_tmp(g, first ^ k, a[k]);
+  line_begin(g);
+  for (int k = 0; k < 1 + two; k++) dc_access(g, first ^ k, st[k], n[k], dab[k]);
+  dc_fill_line(g);
+  line_end(g, g->p);
+  if (chance(g, 60)) gen_line(g, g->p);
+}
+
+/* EN and INV by MTS, now and then beside a load of the same line, and reads of DCCTL and DC_REFILL */
+static void seg_dcctl(gen_t *g) {
+  static const uint32_t values[] = {SMG_DCCTL_EN, SMG_DCCTL_EN, SMG_DCCTL_EN, SMG_DCCTL_EN | SMG_DCCTL_INV,
+                                    SMG_DCCTL_EN | SMG_DCCTL_INV, 0, 0, SMG_DCCTL_INV};
+  uint32_t v = values[rnd(g, 8)];
+  int load = dc_on(g) && chance(g, 40);
+  dc_cov(g, (v & SMG_DCCTL_INV) ? SMG_DC_COV_INV : v ? SMG_DC_COV_EN_SET : SMG_DC_COV_EN_CLEAR);
+  set_tmp(g, SMG_J, v);
+  if (load) set_tmp(g, SMG_K, dc_addr(g, dc_line(rnd(g, SMG_DC_WIN_LINES), dc_hot_set(g)), 1, 0));
+  line_begin(g);
+  g->used[U_SEQ] = 1;
+  put(g, smg_e_mts(SMG_SR_DCCTL, R_TMP));
+  if (load) {
+    dc_access(g, SMG_K, 0, 1, 0);
+    dc_cov(g, SMG_DC_COV_MTS_IN_LINE);
+  }
+  dc_fill_line(g);
+  line_end(g, g->p);
+  if (g->sim->dcache_en && chance(g, 15)) {
+    dc_cov(g, SMG_DC_COV_REFILL_WRITE);
+    set_tmp(g, SMG_J, (uint32_t)rnd(g, 1000));
+    smg_line1(g->p, smg_e_mts(SMG_SR_DC_REFILL, R_TMP));
+  }
+  if (chance(g, 40)) smg_line1(g->p, smg_e_mfs(R_SINK + rnd(g, 2), SMG_SR_DC_REFILL));
+  if (chance(g, 20)) smg_line1(g->p, smg_e_mfs(R_SINK + 2 + rnd(g, 2), SMG_SR_DCCTL));
+}
+
+/* refill, write and device errors, and lines with two accesses with side effects */
+static void seg_dcache_fault(gen_t *g) {
+  int kind = rnd(g, 5), u = rnd(g, 2), n0 = 1 << rnd(g, 4), n1 = 1 << rnd(g, 4);
+  uint32_t bad = SMG_CERR_LO + SMG_DCACHE_LINE * (uint32_t)rnd(g, 1 << 16);
+  uint32_t a0 = 0, a1 = 0;
+  int st0 = 0, st1 = 0, two = 1;
+  switch (kind) {
+    case 0:
+      a0 = dc_addr(g, bad, n0, 0);
+      two = 0;
+      dc_cov(g, SMG_DC_COV_F_REFILL);
+      break;
+    case 1:
+      a0 = dc_addr(g, dc_line(rnd(g, SMG_DC_WIN_LINES), dc_hot_set(g)), n0, 0);
+      a1 = dc_addr(g, bad, n1, 0);
+      dc_cov(g, SMG_DC_COV_F_REFILL_P1);
+      break;
+    case 2:
+      a0 = dc_addr(g, bad, n0, 0);
+      st0 = 1;
+      a1 = dc_addr(g, dc_line(rnd(g, SMG_DC_WIN_LINES), dc_hot_set(g)), n1, 0);
+      two = chance(g, 50);
+      dc_cov(g, SMG_DC_COV_F_WRITE);
+      break;
+    case 3:
+      a0 = SMG_ERR_LO + SMG_DCACHE_LINE * (uint32_t)rnd(g, 1 << 16) + 4u * (uint32_t)rnd(g, 9 - n0);
+      st0 = chance(g, 50);
+      a1 = dc_addr(g, dc_line(rnd(g, SMG_DC_WIN_LINES), dc_hot_set(g)), n1, 0);
+      two = chance(g, 50);
+      dc_cov(g, SMG_DC_COV_F_DEVICE);
+      break;
+    default:
+      a0 = chance(g, 50) ? dev_addr(g, n0) : dc_addr(g, dc_line(rnd(g, SMG_DC_WIN_LINES), dc_hot_set(g)), n0, 0);
+      a1 = chance(g, 50) ? dev_addr(g, n1) : dc_addr(g, dc_line(rnd(g, SMG_DC_WIN_LINES), dc_hot_set(g)), n1, 0);
+      st0 = a0 < SMG_DEVICE_BASE || chance(g, 50);
+      st1 = a1 < SMG_DEVICE_BASE || chance(g, 50);
+      dc_cov(g, SMG_DC_COV_F_TWO_SIDE);
+      break;
+  }
+  set_tmp(g, u, a0);
+  if (two) set_tmp(g, u ^ 1, a1);
+  fault_slot(g);
+  uint32_t start = smg_here(g->p);
+  line_begin(g);
+  dc_access(g, u, st0, n0, 0);
+  if (two) dc_access(g, u ^ 1, st1, n1, 0);
+  dc_fill_line(g);
+  line_end(g, g->p);
+  fault_close(g, start);
+}
+
 /* frame, prologue, end */
 
 void smg_gen_frame(smg_prog_t *p, int main_label) {
@@ -1360,7 +1567,7 @@ static void subroutines(gen_t *g) {
 }
 
 static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq, int compat,
-                      smg_gen_stats_t *st) {
+                      int dcache, smg_gen_stats_t *st) {
   static gen_t g;
   smg_prog_t p, xp;
   memset(&g, 0, sizeof(g));
@@ -1371,6 +1578,7 @@ static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, in
   g.icache = icache_en;
   g.irq = irq;
   g.compat = compat;
+  g.dcache = dcache;
   g.st = st;
   smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
   g.blocks = compat ? 2 : smg_blocks(img);
@@ -1388,6 +1596,10 @@ static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, in
   smg_gen_frame(&p, main_label);
   smg_bind(&p, main_label);
   prologue(&g, img);
+  if (g.dcache) {
+    set_tmp(&g, SMG_J, SMG_DCCTL_EN);
+    smg_line1(&p, smg_e_mts(SMG_SR_DCCTL, R_TMP));
+  }
   subroutines(&g);
 
   smg_copy(g.sim, img);
@@ -1397,10 +1609,18 @@ static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, in
 
   while (ok && g.st->lines < lines && smg_here(&p) < SMG_PTCM_BASE + SMG_PTCM_SIZE - 0x800u) {
     int k = rnd(&g, 100);
+    int dk = g.dcache && chance(&g, 40) ? rnd(&g, 100) : -1;
     int done = 0;
     for (int t = 0; t < 12 && !done; t++) {
       seg_begin(&g, &s);
-      if (k < 30)
+      if (dk >= 0) {
+        if (dk < 60)
+          for (int i = 1 + rnd(&g, 4); i > 0; i--) seg_dcache(&g);
+        else if (dk < 75)
+          seg_dcctl(&g);
+        else
+          seg_dcache_fault(&g);
+      } else if (k < 30)
         seg_straight(&g);
       else if (k < 44)
         seg_loop(&g);
@@ -1431,7 +1651,7 @@ static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, in
       else
         seg_straight(&g);
       done = seg_end(&g, &s);
-      if (!done && t >= 8) k = 0;
+      if (!done && t >= 8) k = 0, dk = -1;
     }
     if (!done) {
       seg_begin(&g, &s);
@@ -1463,10 +1683,15 @@ static int gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, in
 
 int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
                    smg_gen_stats_t *st) {
-  return gen_random(img, seed, lines, fpu_en, icache_en, irq, 0, st);
+  return gen_random(img, seed, lines, fpu_en, icache_en, irq, 0, 0, st);
 }
 
 int smg_gen_random_compat(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
                           smg_gen_stats_t *st) {
-  return gen_random(img, seed, lines, fpu_en, icache_en, irq, 1, st);
+  return gen_random(img, seed, lines, fpu_en, icache_en, irq, 1, 0, st);
+}
+
+int smg_gen_random_dcache(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq, int compat,
+                          smg_gen_stats_t *st) {
+  return gen_random(img, seed, lines, fpu_en, icache_en, irq, compat, 1, st);
 }

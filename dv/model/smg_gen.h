@@ -22,6 +22,15 @@ extern "C" {
 #define SMG_EXT_DATA 0x40000000u
 #define SMG_EXT_DATA_SIZE 0x00001000u
 
+/* windows of the data-cache programs: six lines in each of eight sets of the cacheable window, most
+   accesses in the first two sets, and a device window */
+#define SMG_DC_WIN 0x50000000u
+#define SMG_DC_WAY_STRIDE (SMG_DCACHE_SETS * SMG_DCACHE_LINE)
+#define SMG_DC_WIN_LINES 6
+#define SMG_DC_WIN_SETS 8
+#define SMG_DEV_WIN 0x90000000u
+#define SMG_DEV_WIN_SIZE 0x00001000u
+
 /* program frame in the program TCM */
 #define SMG_BOOT_PC 0x00080000u
 #define SMG_EVEC_PC 0x00080040u
@@ -106,8 +115,31 @@ enum {
   SMG_COV_NUM
 };
 
+/* points of the data-cache programs, counted apart so that the other programs' lists stay as they are */
+enum {
+  SMG_DC_COV_SAME_LINE,
+  SMG_DC_COV_SAME_SET,
+  SMG_DC_COV_TWO_SETS,
+  SMG_DC_COV_ONE_PORT,
+  SMG_DC_COV_DEVICE,
+  SMG_DC_COV_LOAD_STORE,
+  SMG_DC_COV_DAB,
+  SMG_DC_COV_EN_SET,
+  SMG_DC_COV_EN_CLEAR,
+  SMG_DC_COV_INV,
+  SMG_DC_COV_MTS_IN_LINE,
+  SMG_DC_COV_REFILL_WRITE,
+  SMG_DC_COV_F_REFILL,
+  SMG_DC_COV_F_REFILL_P1,
+  SMG_DC_COV_F_WRITE,
+  SMG_DC_COV_F_DEVICE,
+  SMG_DC_COV_F_TWO_SIDE,
+  SMG_DC_COV_NUM
+};
+
 typedef struct {
   long cov[SMG_COV_NUM];
+  long dc_cov[SMG_DC_COV_NUM];
   int lines;
   int words;
   int sim_lines;
@@ -123,6 +155,13 @@ int smg_gen_random(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int i
    quarter load, even as an illegal line, and no MFS of CORE_ID */
 int smg_gen_random_compat(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq,
                           smg_gen_stats_t *st);
+
+/* the program of smg_gen_random or smg_gen_random_compat with the data cache's segments added: EN and
+   INV written at random points, both ports on lines of a few sets, device accesses, and refill,
+   write and device errors at fault slots */
+int smg_gen_random_dcache(smg_state_t *img, uint32_t seed, int lines, int fpu_en, int icache_en, int irq, int compat,
+                          smg_gen_stats_t *st);
+const char *smg_gen_dc_cov_name(int i);
 
 /* frame shared with the kernels: boot jump to main, exception handler, interrupt vectors */
 void smg_gen_frame(smg_prog_t *p, int main_label);

@@ -359,6 +359,73 @@ static void test_dpi_bus(void) {
   smg_dpi_dcache(0, 256, SMG_DEVICE_BASE);
 }
 
+/* runs a generated program to its end; hits, misses, stale lookups, transfers and exceptions summed */
+static long totals[5];
+
+static int run_program(smg_state_t *img) {
+  static smg_state_t s;
+  smg_copy(&s, img);
+  for (long n = 0; n < 400000 && !s.halted; n++) {
+    smg_rec_t r;
+    smg_info_t in;
+    uint32_t pc = s.pc;
+    smg_step(&s, NULL, &r, &in);
+    totals[0] += in.dc_hits;
+    totals[1] += in.dc_misses;
+    totals[2] += in.dc_stale;
+    totals[3] += in.nbus;
+    totals[4] += r.kind == SMG_REC_EXCEPTION && r.cause == SMG_EXC_AXI;
+    if (r.kind == SMG_REC_COMMIT && r.next_pc == pc && in.count == 1 && (in.words[0] & 0x7FFFFFFFu) == 0x01000000u)
+      return smg_rd32(&s, SMG_RESULT_ADDR) == SMG_PASS_WORD;
+  }
+  return 0;
+}
+
+static void test_generator(void) {
+  static smg_state_t img, other;
+  smg_gen_stats_t st, total;
+  char name[96];
+  memset(&total, 0, sizeof(total));
+  memset(totals, 0, sizeof(totals));
+  for (int seed = 1; seed <= 12; seed++) {
+    int irq = seed % 3 == 0, compat = seed % 4 == 0;
+    smg_set_blocks(&img, seed % 2 ? 2 : 4);
+    smg_set_dcache(&img, 1, 256, SMG_DEVICE_BASE);
+    int rc = smg_gen_random_dcache(&img, (uint32_t)seed, 2000, 1, 1, irq, compat, &st);
+    snprintf(name, sizeof(name), "data-cache program seed %d ends with the pass word", seed);
+    CHECK(name, rc == 0 && run_program(&img));
+    for (int i = 0; i < SMG_DC_COV_NUM; i++) total.dc_cov[i] += st.dc_cov[i];
+  }
+  printf("data-cache generator points over 12 programs:");
+  for (int i = 0; i < SMG_DC_COV_NUM; i++) printf("%s%s=%ld", i % 6 ? " " : "\n  ", smg_gen_dc_cov_name(i), total.dc_cov[i]);
+  printf("\nmodel: %ld hits, %ld misses, %ld lookups after a fill of their set, %ld transfers, %ld AXI faults\n", totals[0],
+         totals[1], totals[2], totals[3], totals[4]);
+  for (int i = 0; i < SMG_DC_COV_NUM; i++) CHECK(smg_gen_dc_cov_name(i), total.dc_cov[i] > 0);
+  CHECK("programs hit, miss, look up stale sets and fault on the bus",
+        totals[0] > 1000 && totals[1] > 500 && totals[2] > 20 && totals[4] > 50);
+
+  // the mode for both builds gives one program to two and four blocks
+  smg_set_blocks(&img, 2);
+  smg_set_dcache(&img, 1, 256, SMG_DEVICE_BASE);
+  smg_set_blocks(&other, 4);
+  smg_set_dcache(&other, 1, 256, SMG_DEVICE_BASE);
+  int a = smg_gen_random_dcache(&img, 5, 2000, 1, 1, 1, 1, &st);
+  int b = smg_gen_random_dcache(&other, 5, 2000, 1, 1, 1, 1, &st);
+  CHECK("both-build program is the same on two and four blocks",
+        a == 0 && b == 0 && !memcmp(img.ptcm, other.ptcm, SMG_PTCM_SIZE) && !memcmp(img.dmem, other.dmem, SMG_DMEM_SIZE));
+
+  // without the cache the same seeds keep one access with side effects a line
+  for (int seed = 1; seed <= 3; seed++) {
+    smg_set_blocks(&img, 2);
+    smg_set_dcache(&img, 0, 256, SMG_DEVICE_BASE);
+    int rc = smg_gen_random_dcache(&img, (uint32_t)seed, 2000, 1, 1, 0, 0, &st);
+    snprintf(name, sizeof(name), "data-cache program seed %d ends without the cache", seed);
+    CHECK(name, rc == 0 && run_program(&img));
+  }
+  smg_free(&img);
+  smg_free(&other);
+}
+
 int main(void) {
   test_reset_and_registers();
   test_en_clear();
@@ -371,6 +438,7 @@ int main(void) {
   test_same_set_one_line();
   test_sets();
   test_dpi_bus();
+  test_generator();
   smg_free(&S);
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
