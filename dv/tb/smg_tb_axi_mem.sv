@@ -193,6 +193,13 @@ module smg_tb_axi_mem
         reads[req_i.ar.id[0]].push_back(b);
         outstanding_rd[req_i.ar.id[0]]++;
       end
+      // data transfers go to the model in the order they are accepted
+      if (lockstep_on && !stop_request) begin
+        if (req_i.ar_valid && rsp_q.ar_ready && req_i.ar.id == AXI_ID_DATA)
+          smg_dpi_bus(0, req_i.ar.addr, int'(req_i.ar.size), cycle);
+        if (req_i.aw_valid && rsp_q.aw_ready) smg_dpi_bus(1, req_i.aw.addr, int'(req_i.aw.size), cycle);
+      end
+
       if (req_i.aw_valid && rsp_q.aw_ready) begin
         writes.push_back(req_i.aw);
         outstanding_wr++;

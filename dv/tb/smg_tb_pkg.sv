@@ -10,6 +10,18 @@ package smg_tb_pkg;
     input int icache_en
   );
   import "DPI-C" function void smg_dpi_blocks(input int blocks);
+  import "DPI-C" function void smg_dpi_dcache(
+    input int en,
+    input int sets,
+    input int unsigned device_base
+  );
+  import "DPI-C" function void smg_dpi_bus(
+    input int write,
+    input int unsigned addr,
+    input int size,
+    input longint cycle
+  );
+  import "DPI-C" function int smg_dpi_bus_left();
   import "DPI-C" function int unsigned smg_dpi_boot();
   import "DPI-C" function int unsigned smg_dpi_tcm_word(input int unsigned byte_offset);
   import "DPI-C" function int unsigned smg_dpi_dmem_word(input int unsigned byte_addr);

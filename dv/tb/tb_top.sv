@@ -4,7 +4,10 @@ module tb_top
 #(
     parameter bit FPU_EN = 1'b1,
     parameter bit ICACHE_EN = 1'b1,
-    parameter int unsigned BLOCKS = 2
+    parameter int unsigned BLOCKS = 2,
+    parameter bit DCACHE_EN = 1'b1,
+    parameter int unsigned DCACHE_SETS = smg_pkg::DCACHE_SETS,
+    parameter logic [31:0] DEVICE_BASE = smg_pkg::DEVICE_BASE
 );
 
   localparam realtime Period = 2.778ns;
@@ -309,6 +312,7 @@ module tb_top
   task automatic load_program();
     int rc;
     smg_dpi_blocks(int'(BLOCKS));
+    smg_dpi_dcache(int'(DCACHE_EN), int'(DCACHE_SETS), DEVICE_BASE);
     rc = smg_dpi_init(program_name, seed, int'(FPU_EN), int'(ICACHE_EN));
     check(rc == 0, $sformatf("the model builds program %s", program_name));
     if (rc != 0) finish();
@@ -433,6 +437,7 @@ module tb_top
     end
     check(bus_writes.size() == 0, $sformatf(
           "%0d AXI master writes belong to no committed store", bus_writes.size()));
+    check(smg_dpi_bus_left() == 0, "every AXI data transfer belongs to a line or a debug access");
   endtask
 
   // Triples run from RESULT_BASE + 4 up to the case words at 0x0C00 that the pair cases and the
@@ -555,11 +560,73 @@ module tb_top
     $display("%s: counters at the halt: %s", test_name, text);
   endtask
 
+  // With +axi_vary the AXI memory changes its shape every few hundred cycles: eager (ready with no
+  // latency), fast, the usual backpressure, heavy backpressure, slow responses, long latency.
+  bit axi_varying = 1'b0;
+  int axi_shapes[6];
+
+  task automatic axi_vary();
+    axi_varying = 1'b1;
+    fork
+      while (axi_varying && !stop_request) begin
+        int shape;
+        shape = $urandom_range(5);
+        axi_shapes[shape]++;
+        u_axi_mem.slow = 1'b0;
+        case (shape)
+          0: begin
+            u_axi_mem.eager_left = $urandom_range(400, 50);
+            u_axi_mem.ready_pct = 100;
+            u_axi_mem.latency_max = 0;
+          end
+          1: begin
+            u_axi_mem.ready_pct = 100;
+            u_axi_mem.latency_max = 1;
+          end
+          2: begin
+            u_axi_mem.ready_pct = 70;
+            u_axi_mem.latency_max = 6;
+          end
+          3: begin
+            u_axi_mem.ready_pct = $urandom_range(40, 15);
+            u_axi_mem.latency_max = 3;
+          end
+          4: begin
+            u_axi_mem.ready_pct = 50;
+            u_axi_mem.slow = 1'b1;
+          end
+          default: begin
+            u_axi_mem.ready_pct = 90;
+            u_axi_mem.latency_max = 30;
+          end
+        endcase
+        repeat ($urandom_range(1500, 100)) @(posedge clk);
+      end
+    join_none
+  endtask
+
+  // the data cache's hits and misses as the model served them, and the refill counter of the core
+  task automatic report_dcache();
+    real hits;
+    real misses;
+    real stale;
+    real transfers;
+    void'(smg_dpi_result("dc_hits", hits));
+    void'(smg_dpi_result("dc_misses", misses));
+    void'(smg_dpi_result("dc_stale", stale));
+    void'(smg_dpi_result("bus_checked", transfers));
+    $display("%s: data cache %0d hits, %0d misses, %0d lookups after a fill of their set; %0d AXI data transfers checked",
+             test_name, longint'(hits), longint'(misses), longint'(stale), longint'(transfers));
+    if (DCACHE_EN) check(hits > 0 && misses > 0, "the program hit and missed in the data cache");
+    check(transfers > 0, "AXI data transfers were checked against the model");
+  endtask
+
   task automatic run_random();
     int done;
     bit irq_on;
     bit ecc_on;
-    irq_on = program_name inside {"random_irq", "random_irq_compat"};
+    irq_on = program_name inside {"random_irq", "random_irq_compat", "random_dcache_irq",
+                                  "random_dcache_irq_compat"};
     ecc_on = $test$plusargs("ecc");
     power_on();
     load_program();
@@ -576,7 +643,9 @@ module tb_top
     join_none
     release_core();
     if (ecc_on) ecc_random_start();
+    if ($test$plusargs("axi_vary")) axi_vary();
     wait_done(done);
+    axi_varying = 1'b0;
     ecc_flipping = 1'b0;
     if (ecc_on) $display("%s: %0d bits flipped with EN set", test_name, ecc_flips);
     u_irq.random_on = 1'b0;
@@ -585,6 +654,12 @@ module tb_top
     end_of_program(done);
     if (halted) report_counters();
     $display("%s: record checksum %08h", test_name, record_checksum);
+    if ($test$plusargs("axi_vary")) begin
+      $display("%s: AXI shapes eager %0d, fast %0d, usual %0d, backpressure %0d, slow %0d, long %0d",
+               test_name, axi_shapes[0], axi_shapes[1], axi_shapes[2], axi_shapes[3], axi_shapes[4],
+               axi_shapes[5]);
+    end
+    if (program_name.substr(0, 12) == "random_dcache") report_dcache();
     check(u_dma.beats_checked > 0, "DMA traffic ran alongside the program");
     if (irq_on) check(interrupts > 0, "interrupts were taken");
   endtask
@@ -1966,7 +2041,8 @@ module tb_top
       "random_debug", "random_debug_irq": run_random_debug();
       "reset_full": run_reset_full();
       "smoke", "random", "random_irq", "random_long", "random_compat", "random_irq_compat",
-          "random_long_compat":
+          "random_long_compat", "random_dcache", "random_dcache_irq", "random_dcache_long",
+          "random_dcache_compat", "random_dcache_irq_compat", "random_dcache_long_compat":
       run_random();
       default: run_case();
     endcase
