@@ -848,6 +848,8 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
       bad = 1;
     }
   }
+  if (err && write && addr == A_MEMDATA && s && G.halted && G.memaddr_known && smg_is_ext(G.memaddr))
+    smg_dbg_ext_write(s, G.memaddr, wdata, 1);
   if (err) return bad;
 
   if (write) {
@@ -898,7 +900,7 @@ int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rda
         *acc = (*acc & 0xFF00000000ull) | wdata;
     } else if (s && G.halted && addr == A_MEMDATA && G.memaddr_known) {
       if (smg_is_ext(G.memaddr))
-        smg_dbg_ext_write(s, G.memaddr, wdata);
+        smg_dbg_ext_write(s, G.memaddr, wdata, 0);
       else
         smg_wr32(s, G.memaddr, wdata);
     }

@@ -317,7 +317,7 @@ int smg_cached(const smg_state_t *s, uint32_t addr);
 int smg_dcache_way(const smg_state_t *s, uint32_t addr);
 void smg_dcache_invalidate(smg_state_t *s);
 int smg_bus_size(uint32_t addr, uint32_t bytes);
-void smg_dbg_ext_write(smg_state_t *s, uint32_t addr, uint32_t value);
+void smg_dbg_ext_write(smg_state_t *s, uint32_t addr, uint32_t value, int error);
 
 /* memory */
 uint32_t smg_ext_default(uint32_t addr);

@@ -40,14 +40,14 @@ int smg_bus_size(uint32_t a, uint32_t bytes) {
 
 /* A debug write is made as a store: with EN set, an OKAY writes a present line and makes it the
    most recent, and an error invalidates it. */
-void smg_dbg_ext_write(smg_state_t *s, uint32_t a, uint32_t value) {
+void smg_dbg_ext_write(smg_state_t *s, uint32_t a, uint32_t value, int error) {
   if (smg_cached(s, a)) {
     int w = smg_dcache_way(s, a);
     uint32_t set = set_of(s, a);
-    if (w >= 0 && smg_ext_error(a))
+    if (w >= 0 && error)
       s->dc.valid[set][w] = 0;
     else if (w >= 0)
       s->dc.lru[set] = (uint8_t)(w ^ 1);
   }
-  smg_wr32(s, a, value);
+  if (!error) smg_wr32(s, a, value);
 }

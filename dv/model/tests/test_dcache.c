@@ -93,232 +93,340 @@ static void test_reset_and_registers(void) {
   CHECK("without the cache DCCTL reads 0", mfs(SMG_SR_DCCTL) == 0);
 }
 
-static void test_en_clear(void) {
+/* The table of cache cases in the memory chapter: set s holds L in way 0 and M in way 1 with the LRU
+   bit naming way 0; N and P are other lines of s, and Q is a line of another set, not present. */
+#define L A
+#define M B
+#define N C
+#define P (A + 3u * 256u * 32u)
+#define Q (A + 32u)
+
+static uint32_t refills0;
+
+static void table_start(void) {
   build(1, 256);
-  ptrs(A + 4u, 0);
+  dcctl(SMG_DCCTL_EN);
+  ptrs(L, 0);
+  line1(ld(0, 1));
+  ptrs(M, 0);
+  line1(ld(0, 1));
+  refills0 = S.sr[SMG_SR_DC_REFILL];
+}
+
+static int lru_names(int way) { return S.dc.lru[set_of(L)] == way; }
+static uint32_t refills(void) { return S.sr[SMG_SR_DC_REFILL] - refills0; }
+
+static void test_table_loads(void) {
+  table_start();
+  CHECK("table start: L in way 0, M in way 1, LRU way 0", holds(L, 0) && holds(M, 1) && lru_names(0));
+
+  ptrs(L + 4u, 0);
   line1(ld(0, 2));
-  CHECK("EN clear: a cacheable load is one read of its bytes", I.nbus == 1 && bus_is(0, 0, A + 4u, 4));
-  CHECK("EN clear: nothing filled", smg_dcache_way(&S, A) < 0 && I.dc_misses == 0);
-  ptrs(A, E);
-  CHECK("EN clear: two cacheable loads fault on port 1",
-        line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_ACCESS && R.detail == 1 &&
-            R.fault_addr == E && I.nbus == 0);
-}
+  CHECK("DC1 hit, no transfer, LRU names way 1", I.nbus == 0 && S.cb[0][9] == smg_rd32(&S, L + 8u) && lru_names(1));
 
-static void test_hits_misses_victims(void) {
-  build(1, 256);
-  dcctl(SMG_DCCTL_EN);
-
-  // first load of A misses and fills way 0
-  ptrs(A + 8u, 0);
+  table_start();
+  ptrs(Q, 0);
   line1(ld(0, 1));
-  CHECK("miss: one line-aligned read of 32 bytes", I.nbus == 1 && bus_is(0, 0, A, 5) && I.bus[0].refill);
-  CHECK("miss: fills way 0 and makes it most recent", holds(A, 0) && S.dc.lru[set_of(A)] == 1);
-  CHECK("miss: loads the memory word", S.cb[0][8] == smg_rd32(&S, A + 8u));
-  CHECK("miss: DC_REFILL counts it", mfs(SMG_SR_DC_REFILL) == 1);
+  CHECK("DC2 refill Q into way 0 of an empty set", bus_is(0, 0, Q, 5) && I.nbus == 1 && holds(Q, 0) &&
+                                                       S.dc.lru[set_of(Q)] == 1 && refills() == 1);
 
-  // hit: no transfer
-  ptrs(A + 28u, 0);
+  table_start();
+  ptrs(N + 12u, 0);
   line1(ld(0, 1));
-  CHECK("hit: no transfer", I.nbus == 0 && I.dc_hits == 1 && S.cb[0][8] == smg_rd32(&S, A + 28u));
+  CHECK("DC3 refill N into way 0, replacing L", bus_is(0, 0, N, 5) && holds(N, 0) && smg_dcache_way(&S, L) < 0 &&
+                                                    lru_names(1) && refills() == 1);
 
-  // B fills way 1, then A hits and C evicts B
-  ptrs(B, 0);
-  line1(ld(0, 8));
-  CHECK("second line of the set fills way 1", holds(B, 1) && holds(A, 0) && S.dc.lru[set_of(A)] == 0);
-  ptrs(A, 0);
-  line1(ld(0, 1));
-  CHECK("a hit on way 0 makes way 1 least recent", S.dc.lru[set_of(A)] == 1 && I.nbus == 0);
-  ptrs(C, 0);
-  line1(ld(0, 4));
-  CHECK("third line evicts the least recent way", holds(C, 1) && smg_dcache_way(&S, B) < 0 && holds(A, 0) &&
-                                                      bus_is(0, 0, C, 5) && S.dc.lru[set_of(A)] == 0);
-  ptrs(B, 0);
-  line1(ld(0, 1));
-  CHECK("B again evicts A", holds(B, 0) && holds(C, 1) && smg_dcache_way(&S, A) < 0);
-  CHECK("DC_REFILL counts four refills", mfs(SMG_SR_DC_REFILL) == 4);
-}
+  table_start();
+  ptrs(L, L + 16u);
+  line2(ld(0, 1), ld(1, 4));
+  CHECK("DC4 both ports hit L", I.nbus == 0 && lru_names(1));
 
-static void test_stores(void) {
-  build(1, 256);
-  dcctl(SMG_DCCTL_EN);
-  ptrs(A, B);
+  table_start();
+  ptrs(L, M);
   line2(ld(0, 1), ld(1, 1));
-  CHECK("two lines of one set fill both ways, port 0 first", I.nbus == 2 && bus_is(0, 0, A, 5) && bus_is(1, 0, B, 5) &&
-                                                                holds(A, 0) && holds(B, 1) && I.dc_stale == 1);
-  CHECK("way 0 least recent after port 1's fill", S.dc.lru[set_of(A)] == 0);
+  CHECK("DC5 hits on both ways, port 1 most recent last", I.nbus == 0 && lru_names(0));
 
-  // store hit: written through, the way becomes most recent
-  S.cb[0][16] = 0x11223344u;
-  S.cb[0][17] = 0x55667788u;
-  ptrs(A + 8u, 0);
-  line1(st(0, 2));
-  CHECK("store hit: one write of its bytes", I.nbus == 1 && bus_is(0, 1, A + 8u, 3));
-  CHECK("store hit: line kept and most recent", holds(A, 0) && S.dc.lru[set_of(A)] == 1);
-  CHECK("store hit: memory written", smg_rd32(&S, A + 12u) == 0x55667788u);
-  ptrs(A + 8u, 0);
-  line1(ld(0, 2));
-  CHECK("load after the store hits the new data", I.nbus == 0 && S.cb[0][9] == 0x55667788u);
+  table_start();
+  ptrs(Q, 0);
+  line1(ld(0, 1));
+  ptrs(L, Q + 8u);
+  line2(ld(0, 1), ld(1, 1));
+  CHECK("DC6 hits in two sets", I.nbus == 0 && I.dc_hits == 2);
 
-  // store miss allocates nothing
-  ptrs(C + 4u, 0);
-  line1(st(0, 1));
-  CHECK("store miss: a write and no fill", I.nbus == 1 && bus_is(0, 1, C + 4u, 2) && smg_dcache_way(&S, C) < 0 &&
-                                              holds(A, 0) && holds(B, 1));
-
-  // a load and a store of one line: the refill first, then the store
-  ptrs(E, E + 16u);
-  line2(ld(0, 1), st(1, 4));
-  CHECK("load miss and store of one line: refill then write", I.nbus == 2 && bus_is(0, 0, E, 5) &&
-                                                                   bus_is(1, 1, E + 16u, 4) && holds(E, 0));
-  CHECK("the load reads memory before the line's store", S.cb[0][8] == smg_rd32(&S, E) && R.kind == SMG_REC_COMMIT);
-
-  // the store of port 0 still goes after port 1's refill
-  ptrs(DEV, C);
-  line2(st(0, 1), ld(1, 1));
-  CHECK("refill of port 1 before the device store of port 0", I.nbus == 2 && bus_is(0, 0, C, 5) &&
-                                                                   bus_is(1, 1, DEV, 2));
-}
-
-static void test_side_effects(void) {
-  build(1, 256);
-  dcctl(SMG_DCCTL_EN);
-
-  ptrs(DEV, 0);
-  line1(ld(0, 8));
-  CHECK("device load: one read, nothing filled", I.nbus == 1 && bus_is(0, 0, DEV, 5) && smg_dcache_way(&S, DEV) < 0);
-  ptrs(A, DEV);
-  CHECK("cached load beside a device load is legal", line2(ld(0, 1), ld(1, 1)) == SMG_REC_COMMIT && I.nbus == 2 &&
-                                                           bus_is(0, 0, A, 5) && bus_is(1, 0, DEV, 2));
-  ptrs(A, B);
-  CHECK("two cached loads are legal", line2(ld(0, 1), ld(1, 1)) == SMG_REC_COMMIT);
-  ptrs(A, DEV);
-  CHECK("cached store and device load fault before either",
-        line2(st(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_ACCESS && R.detail == 1 &&
-            R.fault_addr == DEV && I.nbus == 0);
-  ptrs(A, B);
-  CHECK("two cached stores fault", line2(st(0, 1), st(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_ACCESS);
-}
-
-static void test_shared_and_errors(void) {
-  build(1, 256);
-  dcctl(SMG_DCCTL_EN);
-
-  // both ports miss on one line: one refill
-  ptrs(A, A + 16u);
+  table_start();
+  ptrs(N, N + 4u);
   line2(ld(0, 1), ld(1, 2));
-  CHECK("both ports on one missing line: one refill", I.nbus == 1 && bus_is(0, 0, A, 5) && I.dc_misses == 1);
-  CHECK("one shared refill counts once", mfs(SMG_SR_DC_REFILL) == 1);
+  CHECK("DC7 one refill of N serves both ports", I.nbus == 1 && bus_is(0, 0, N, 5) && holds(N, 0) && lru_names(1) &&
+                                                     refills() == 1);
 
-  // refill errors in the cacheable error region, port 0 and then port 1
-  uint32_t bad = SMG_CERR_LO + 0x40u;
-  ptrs(bad + 4u, B);
-  CHECK("refill error on port 0 faults with cause AXI",
-        line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_AXI && R.detail == 0 &&
-            R.fault_addr == bad + 4u && I.nbus == 1 && bus_is(0, 0, bad, 5));
-  CHECK("no fill from an error and port 1 never refilled", smg_dcache_way(&S, bad) < 0 && smg_dcache_way(&S, B) < 0);
-  ptrs(B, bad);
-  CHECK("refill error on port 1 after port 0's fill",
-        line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_AXI && R.detail == 1 &&
-            R.fault_addr == bad && I.nbus == 2 && smg_dcache_way(&S, B) >= 0);
-  CHECK("refills with errors are counted", mfs(SMG_SR_DC_REFILL) == 4);
-
-  // a store error invalidates a present line; the line is put there by hand, as no fill can be
-  S.dc.valid[set_of(bad)][1] = 1;
-  S.dc.line[set_of(bad)][1] = bad / 32u;
-  uint8_t lru = S.dc.lru[set_of(bad)];
-  ptrs(bad, 0);
-  CHECK("store error faults", line1(st(0, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_AXI && bus_is(0, 1, bad, 2));
-  CHECK("store error invalidates the line and leaves the LRU bit",
-        smg_dcache_way(&S, bad) < 0 && S.dc.lru[set_of(bad)] == lru);
-
-  // device errors keep the old region
-  ptrs(SMG_ERR_LO + 8u, 0);
-  CHECK("device error region", line1(ld(0, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_AXI && bus_is(0, 0, SMG_ERR_LO + 8u, 2));
-}
-
-static void test_counter_in_line(void) {
-  build(1, 256);
-  dcctl(SMG_DCCTL_EN);
-  ptrs(A, 0);
-  line2(ld(0, 1), smg_e_mfs(3, SMG_SR_DC_REFILL));
-  CHECK("an MFS of DC_REFILL sees its own line's refill", S.ag[0][3] == 1);
-  S.ag[0][2] = 100;
-  ptrs(B, 0);
-  line2(ld(0, 1), smg_e_mts(SMG_SR_DC_REFILL, 2));
-  CHECK("a write in the refill's line sets the count", mfs(SMG_SR_DC_REFILL) == 100);
-}
-
-static void test_maintenance(void) {
-  build(1, 256);
-  dcctl(SMG_DCCTL_EN);
-  ptrs(A, B);
+  table_start();
+  ptrs(N, P);
   line2(ld(0, 1), ld(1, 1));
-  uint8_t lru = S.dc.lru[set_of(A)];
-  dcctl(SMG_DCCTL_EN);
-  CHECK("EN written again while set keeps the lines", holds(A, 0) && holds(B, 1));
-  dcctl(SMG_DCCTL_EN | SMG_DCCTL_INV);
-  CHECK("INV clears every valid bit and leaves LRU", smg_dcache_way(&S, A) < 0 && smg_dcache_way(&S, B) < 0 &&
-                                                         S.dc.lru[set_of(A)] == lru);
+  CHECK("DC8 refill N into way 0, then P into way 1", I.nbus == 2 && bus_is(0, 0, N, 5) && bus_is(1, 0, P, 5) &&
+                                                          holds(N, 0) && holds(P, 1) && lru_names(0) && refills() == 2);
 
-  // a line's own load comes before its MTS
-  ptrs(A, 0);
+  table_start();
+  ptrs(N, Q);
+  line2(ld(0, 1), ld(1, 1));
+  CHECK("DC9 refill N, then Q", I.nbus == 2 && bus_is(0, 0, N, 5) && bus_is(1, 0, Q, 5) && refills() == 2);
+
+  table_start();
+  ptrs(L, N);
+  line2(ld(0, 1), ld(1, 1));
+  CHECK("DC10 port 1's refill replaces the line port 0 hit", I.nbus == 1 && bus_is(0, 0, N, 5) && holds(N, 0) &&
+                                                                 holds(M, 1) && lru_names(1) && refills() == 1 &&
+                                                                 S.cb[0][8] == smg_rd32(&S, L));
+
+  table_start();
+  ptrs(N, L);
+  line2(ld(0, 1), ld(1, 1));
+  CHECK("DC11 port 1's stale lookup refills L", I.nbus == 2 && bus_is(0, 0, N, 5) && bus_is(1, 0, L, 5) &&
+                                                    holds(N, 0) && holds(L, 1) && lru_names(0) && refills() == 2 &&
+                                                    I.dc_stale == 1);
+}
+
+/* rows with a younger line B: in program order the model serves A and then B */
+static void test_table_lines(void) {
+  table_start();
+  ptrs(N, 0);
+  line1(ld(0, 1));
+  ptrs(L, 0);
+  line1(ld(0, 1));
+  CHECK("DC12 B refills L into way 1 after A's refill of N", I.nbus == 1 && bus_is(0, 0, L, 5) && holds(N, 0) &&
+                                                                  holds(L, 1) && lru_names(0) && refills() == 2);
+
+  table_start();
+  ptrs(N, 0);
+  line1(ld(0, 1));
+  ptrs(N + 8u, 0);
+  line1(ld(0, 1));
+  CHECK("DC13 B hits N after A's refill", I.nbus == 0 && refills() == 1 && lru_names(1));
+
+  table_start();
+  ptrs(N, 0);
+  line1(ld(0, 1));
+  ptrs(P, 0);
+  line1(ld(0, 1));
+  CHECK("DC14 B refills P into way 1", bus_is(0, 0, P, 5) && holds(N, 0) && holds(P, 1) && lru_names(0) && refills() == 2);
+
+  table_start();
+  ptrs(N, 0);
+  line1(ld(0, 1));
+  S.cb[0][16] = 0xB0B0B0B0u;
+  ptrs(L, 0);
+  line1(st(0, 1));
+  CHECK("DC15 B's store finds no L and updates no way", I.nbus == 1 && bus_is(0, 1, L, 2) && holds(N, 0) &&
+                                                            smg_dcache_way(&S, L) < 0);
+  ptrs(L, 0);
+  line1(ld(0, 1));
+  CHECK("DC15 a later load of L refills B's data", bus_is(0, 0, L, 5) && S.cb[0][8] == 0xB0B0B0B0u);
+
+  table_start();
+  ptrs(N, 0);
+  line1(ld(0, 1));
+  S.cb[0][16] = 0x16161616u;
+  ptrs(N + 4u, 0);
+  line1(st(0, 1));
+  CHECK("DC16 B's store updates N in way 0", I.nbus == 1 && holds(N, 0) && lru_names(1));
+  ptrs(N + 4u, 0);
+  line1(ld(0, 1));
+  CHECK("DC16 a later load hits B's data", I.nbus == 0 && S.cb[0][8] == 0x16161616u);
+}
+
+static void test_table_stores(void) {
+  table_start();
+  S.cb[0][16] = 0x17171717u;
+  S.cb[0][17] = 0x17171718u;
+  ptrs(L + 8u, 0);
+  line1(st(0, 2));
+  CHECK("DC17 store hit: one write, way 0 most recent", I.nbus == 1 && bus_is(0, 1, L + 8u, 3) && holds(L, 0) &&
+                                                             lru_names(1));
+  ptrs(L + 12u, 0);
+  line1(ld(0, 1));
+  CHECK("DC17 a later load hits the new data", I.nbus == 0 && S.cb[0][8] == 0x17171718u);
+
+  table_start();
+  ptrs(Q + 4u, 0);
+  line1(st(0, 1));
+  CHECK("DC18 store miss allocates nothing", I.nbus == 1 && bus_is(0, 1, Q + 4u, 2) && smg_dcache_way(&S, Q) < 0);
+
+  table_start();
+  S.cb[0][16] = 0x19191919u;
+  ptrs(L, 0);
+  line1(st(0, 1));
+  ptrs(L, 0);
+  line1(ld(0, 1));
+  CHECK("DC19 B hits A's data", I.nbus == 0 && S.cb[0][8] == 0x19191919u);
+
+  table_start();
+  uint32_t before = smg_rd32(&S, N + 8u);
+  S.cb[0][16] = 0x20202020u;
+  ptrs(N + 8u, N + 8u);
+  line2(st(0, 1), ld(1, 1));
+  CHECK("DC20 refill N, then the write; port 1 reads the word before A",
+        I.nbus == 2 && bus_is(0, 0, N, 5) && bus_is(1, 1, N + 8u, 2) && S.cb[1][8] == before && holds(N, 0));
+
+  // DC21 needs L in an error region, so the line is put there by hand, as no refill can bring it
+  table_start();
+  uint32_t bad = SMG_CERR_LO + 0x100u;
+  S.dc.valid[set_of(bad)][0] = 1;
+  S.dc.line[set_of(bad)][0] = bad / 32u;
+  ptrs(bad + 4u, 0);
+  CHECK("DC21 store error invalidates L and keeps the LRU bit",
+        line1(st(0, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_AXI && R.detail == 0 && R.fault_addr == bad + 4u &&
+            smg_dcache_way(&S, bad) < 0 && S.dc.lru[set_of(bad)] == 0);
+
+  table_start();
+  ptrs(SMG_CERR_LO + 0x20u, 0);
+  CHECK("DC22 store error on a missing line changes nothing",
+        line1(st(0, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_AXI && holds(L, 0) && holds(M, 1));
+}
+
+static void test_table_errors(void) {
+  uint32_t bad = SMG_CERR_LO + 0x40u;
+
+  table_start();
+  ptrs(bad + 4u, 0);
+  CHECK("DC23 refill error: one refill, no fill, AXI on the load's port",
+        line1(ld(0, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_AXI && R.detail == 0 && R.fault_addr == bad + 4u &&
+            I.nbus == 1 && bus_is(0, 0, bad, 5) && refills() == 1 && smg_dcache_way(&S, bad) < 0);
+
+  table_start();
+  ptrs(bad + 8u, bad);
+  CHECK("DC24 one failing refill for both ports faults port 0",
+        line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.detail == 0 && R.fault_addr == bad + 8u && I.nbus == 1 &&
+            refills() == 1);
+
+  table_start();
+  ptrs(N, bad);
+  CHECK("DC25 refill N, then the failing refill on port 1",
+        line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.detail == 1 && R.fault_addr == bad && I.nbus == 2 &&
+            refills() == 2 && holds(N, 0) && lru_names(1));
+
+  table_start();
+  ptrs(DEV, bad);
+  CHECK("DC26 failing refill on port 1: no device access",
+        line2(st(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.detail == 1 && I.nbus == 1 && bus_is(0, 0, bad, 5));
+  ptrs(SMG_ERR_LO, N);
+  CHECK("DC26 failing device access on port 0 after the refill",
+        line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.detail == 0 && R.fault_addr == SMG_ERR_LO && I.nbus == 2 &&
+            bus_is(0, 0, N, 5) && bus_is(1, 0, SMG_ERR_LO, 2) && holds(N, 0));
+
+  table_start();
+  ptrs(DEV, DEV + 64u);
+  CHECK("DC27 two device accesses", line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_ACCESS &&
+                                        R.detail == 1 && R.fault_addr == DEV + 64u && I.nbus == 0);
+  ptrs(DEV, L);
+  CHECK("DC27 a device access and a cacheable store",
+        line2(ld(0, 1), st(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_ACCESS && I.nbus == 0);
+  ptrs(L, M);
+  CHECK("DC27 two cacheable stores", line2(st(0, 1), st(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_ACCESS);
+  dcctl(0);
+  ptrs(L, M);
+  CHECK("DC27 two loads with EN clear", line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_ACCESS &&
+                                            R.fault_addr == M && I.nbus == 0);
+
+  table_start();
+  ptrs(N, 0x1002u);
+  CHECK("DC28 a misaligned access on the other port: no refill",
+        line2(ld(0, 1), ld(1, 1)) == SMG_REC_EXCEPTION && R.cause == SMG_EXC_MISALIGN && I.nbus == 0 && refills() == 0 &&
+            holds(L, 0) && lru_names(0));
+}
+
+static void test_table_modes(void) {
+  table_start();
+  ptrs(DEV + 4u, 0);
+  line1(ld(0, 1));
+  CHECK("DC29 device load: one read, nothing changed", I.nbus == 1 && bus_is(0, 0, DEV + 4u, 2) && lru_names(0) &&
+                                                          smg_dcache_way(&S, DEV) < 0);
+
+  table_start();
+  dcctl(0);
+  ptrs(L + 4u, 0);
+  line1(ld(0, 1));
+  CHECK("DC30 EN clear: uncached read, L stays valid", I.nbus == 1 && bus_is(0, 0, L + 4u, 2) && holds(L, 0) &&
+                                                           lru_names(0));
+
+  table_start();
+  ptrs(L + 2u, 0);
+  line1(smg_e_mem(0, 0, 2, SMG_RT_X, 1, 8, 1, SMG_AM_OFF, 0));
+  CHECK("DC31 DAB load of L hits", R.kind == SMG_REC_COMMIT && I.nbus == 0 && I.dc_hits == 1);
+
+  table_start();
+  dcctl(SMG_DCCTL_EN | SMG_DCCTL_INV);
+  CHECK("DC32 INV clears every valid bit, LRU unchanged", smg_dcache_way(&S, L) < 0 && smg_dcache_way(&S, M) < 0 &&
+                                                              lru_names(0));
+  ptrs(L, 0);
+  line1(ld(0, 1));
+  CHECK("DC32 a load behind it refills", bus_is(0, 0, L, 5));
+
+  table_start();
+  ptrs(N, 0);
   S.ag[0][2] = SMG_DCCTL_EN | SMG_DCCTL_INV;
   line2(ld(0, 1), smg_e_mts(SMG_SR_DCCTL, 2));
-  CHECK("the line's refill, then its INV", I.nbus == 1 && smg_dcache_way(&S, A) < 0);
+  CHECK("DC33 the line's refill, then its INV", I.nbus == 1 && refills() == 1 && smg_dcache_way(&S, N) < 0 &&
+                                                    smg_dcache_way(&S, M) < 0);
 
-  // EN cleared and set again invalidates
-  ptrs(A, 0);
-  line1(ld(0, 1));
+  table_start();
+  dcctl(SMG_DCCTL_EN);
+  CHECK("DC34 EN written while set invalidates nothing", holds(L, 0) && holds(M, 1));
+
+  table_start();
   dcctl(0);
-  CHECK("EN clear keeps the lines", holds(A, 0));
-  ptrs(A, 0);
+  S.cb[0][16] = 0x35353535u;
+  ptrs(L, 0);
   line1(st(0, 1));
-  CHECK("a store with EN clear touches nothing", I.nbus == 1 && holds(A, 0));
+  CHECK("DC35 the store with EN clear does not change L", I.nbus == 1 && holds(L, 0));
   dcctl(SMG_DCCTL_EN);
-  CHECK("setting EN invalidates", smg_dcache_way(&S, A) < 0);
-
-  // debug access: a write updates a present line, a read never fills
-  ptrs(A, B);
-  line2(ld(0, 1), ld(1, 1));
-  smg_dbg_ext_write(&S, A + 4u, 0xCAFE0001u);
-  CHECK("debug write of a present line keeps it and makes it most recent",
-        holds(A, 0) && S.dc.lru[set_of(A)] == 1 && smg_rd32(&S, A + 4u) == 0xCAFE0001u);
-  smg_dbg_ext_write(&S, C, 0xCAFE0002u);
-  CHECK("debug write of a missing line fills nothing", smg_dcache_way(&S, C) < 0);
-  ptrs(A + 4u, 0);
+  ptrs(L, 0);
   line1(ld(0, 1));
-  CHECK("load after the debug write hits its value", I.nbus == 0 && S.cb[0][8] == 0xCAFE0001u);
+  CHECK("DC35 setting EN invalidates, so B refills the new data", bus_is(0, 0, L, 5) && S.cb[0][8] == 0x35353535u);
 
-  // core reset
+  table_start();
+  dcctl(0);
+  smg_dbg_ext_write(&S, L, 0x36363636u, 0);
+  CHECK("DC36 a debug write with EN clear does not change L", holds(L, 0) && lru_names(0));
+  dcctl(SMG_DCCTL_EN);
+  ptrs(L, 0);
+  line1(ld(0, 1));
+  CHECK("DC36 B refills the debugger's word", bus_is(0, 0, L, 5) && S.cb[0][8] == 0x36363636u);
+
+  table_start();
+  ptrs(L, 0);
+  S.ag[0][2] = 0;
+  line2(ld(0, 1), smg_e_mts(SMG_SR_DCCTL, 2));
+  CHECK("DC37 clearing EN: the line's load hits and L stays", I.nbus == 0 && holds(L, 0));
+  ptrs(L, 0);
+  S.ag[0][2] = SMG_DCCTL_EN;
+  line2(ld(0, 1), smg_e_mts(SMG_SR_DCCTL, 2));
+  CHECK("DC37 setting EN: the line's load is uncached, then every line is invalid",
+        I.nbus == 1 && bus_is(0, 0, L, 2) && smg_dcache_way(&S, L) < 0 && smg_dcache_way(&S, M) < 0);
+
+  table_start();
+  smg_dbg_ext_write(&S, L + 4u, 0x39393939u, 0);
+  CHECK("DC39 debug write OKAY: way 0 most recent", holds(L, 0) && lru_names(1) && smg_rd32(&S, L + 4u) == 0x39393939u);
+  table_start();
+  uint32_t old = smg_rd32(&S, L + 4u);
+  smg_dbg_ext_write(&S, L + 4u, 0x39393939u, 1);
+  CHECK("DC39 debug write error: L invalidated, memory kept", smg_dcache_way(&S, L) < 0 && smg_rd32(&S, L + 4u) == old);
+  table_start();
+  smg_dbg_ext_write(&S, Q, 0x40404040u, 0);
+  CHECK("DC40 debug write of Q changes nothing", smg_dcache_way(&S, Q) < 0 && holds(L, 0) && holds(M, 1));
+
+  table_start();
+  ptrs(N, 0);
+  line2(ld(0, 1), smg_e_mfs(3, SMG_SR_DC_REFILL));
+  CHECK("DC46 an MFS of DC_REFILL sees its own line's refill", S.ag[0][3] == refills0 + 1);
+  S.ag[0][2] = 100;
+  ptrs(P, 0);
+  line2(ld(0, 1), smg_e_mts(SMG_SR_DC_REFILL, 2));
+  CHECK("a write in the refill's line sets the count", mfs(SMG_SR_DC_REFILL) == 100);
+
+  table_start();
   smg_reset(&S, SMG_BOOT_PC, 1, 1);
-  CHECK("core reset clears valid and LRU bits and EN",
-        smg_dcache_way(&S, A) < 0 && S.dc.lru[set_of(A)] == 0 && !(S.sr[SMG_SR_DCCTL] & SMG_DCCTL_EN));
-  CHECK("core reset keeps the build", S.dcache_en && S.dcache_sets == 256);
-}
-
-static void test_same_set_one_line(void) {
-  build(1, 256);
-  dcctl(SMG_DCCTL_EN);
-  ptrs(A, 0);
-  line1(ld(0, 1));
-  ptrs(B, 0);
-  line1(ld(0, 1));
-  ptrs(A, 0);
-  line1(ld(0, 1));
-
-  // A in way 0 is most recent; B in way 1 is the victim of C on port 1, and port 0 hits B
-  ptrs(B, C);
-  line2(ld(0, 1), ld(1, 1));
-  CHECK("port 0 hits the way that port 1's refill takes", I.nbus == 1 && bus_is(0, 0, C, 5) && holds(C, 1) &&
-                                                               holds(A, 0) && I.dc_hits == 1);
-  CHECK("the hit makes its way most recent at commit", S.dc.lru[set_of(A)] == 0);
-
-  // port 1 looked up before port 0's refill of its set, and misses on the re-read
-  ptrs(B, A);
-  line2(ld(0, 1), ld(1, 1));
-  CHECK("a stale lookup of port 1 re-reads and refills", I.nbus == 2 && bus_is(0, 0, B, 5) && bus_is(1, 0, A, 5) &&
-                                                              holds(B, 0) && holds(A, 1) && I.dc_stale == 1);
+  CHECK("DC43 core reset: no valid line, LRU way 0, EN and DC_REFILL clear",
+        smg_dcache_way(&S, L) < 0 && smg_dcache_way(&S, M) < 0 && lru_names(0) && S.sr[SMG_SR_DC_REFILL] == 0 &&
+            !(S.sr[SMG_SR_DCCTL] & SMG_DCCTL_EN) && S.dcache_en && S.dcache_sets == 256);
 }
 
 static void test_sets(void) {
@@ -428,14 +536,11 @@ static void test_generator(void) {
 
 int main(void) {
   test_reset_and_registers();
-  test_en_clear();
-  test_hits_misses_victims();
-  test_stores();
-  test_side_effects();
-  test_shared_and_errors();
-  test_counter_in_line();
-  test_maintenance();
-  test_same_set_one_line();
+  test_table_loads();
+  test_table_lines();
+  test_table_stores();
+  test_table_errors();
+  test_table_modes();
   test_sets();
   test_dpi_bus();
   test_generator();
