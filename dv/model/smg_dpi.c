@@ -375,6 +375,8 @@ unsigned int smg_dpi_ext_word(unsigned int a) {
 
 int smg_dpi_ext_error(unsigned int a) { return smg_ext_error(a); }
 
+unsigned int smg_dpi_ext_now(unsigned int a) { return D.st ? smg_rd32(D.st, a & ~3u) : smg_dpi_ext_word(a); }
+
 void smg_dpi_rec_begin(long long cycle, int kind, unsigned int pc, unsigned int next_pc, int count, int cause,
                        int detail, unsigned int fault_addr, int irq_src, int irq_level) {
   memset(&D.seen, 0, sizeof(D.seen));

@@ -98,6 +98,10 @@ unsigned int smg_dpi_ext_word(unsigned int byte_addr);
 /* int smg_dpi_ext_error(int unsigned byte_addr); 1 in the AXI error region */
 int smg_dpi_ext_error(unsigned int byte_addr);
 
+/* int unsigned smg_dpi_ext_now(int unsigned byte_addr); external memory word after the lines and
+   debug writes checked so far */
+unsigned int smg_dpi_ext_now(unsigned int byte_addr);
+
 /* void smg_dpi_rec_begin(longint cycle, int kind, int unsigned pc, int unsigned next_pc, int count,
                           int cause, int detail, int unsigned fault_addr, int irq_src, int irq_level); */
 void smg_dpi_rec_begin(long long cycle, int kind, unsigned int pc, unsigned int next_pc, int count, int cause,
