@@ -27,6 +27,7 @@ package smg_tb_pkg;
   import "DPI-C" function int unsigned smg_dpi_dmem_word(input int unsigned byte_addr);
   import "DPI-C" function int unsigned smg_dpi_ext_word(input int unsigned byte_addr);
   import "DPI-C" function int smg_dpi_ext_error(input int unsigned byte_addr);
+  import "DPI-C" function int unsigned smg_dpi_ext_now(input int unsigned byte_addr);
   import "DPI-C" function void smg_dpi_rec_begin(
     input longint cycle,
     input int kind,

@@ -438,7 +438,32 @@ module tb_top
     check(bus_writes.size() == 0, $sformatf(
           "%0d AXI master writes belong to no committed store", bus_writes.size()));
     check(smg_dpi_bus_left() == 0, "every AXI data transfer belongs to a line or a debug access");
+    check(external_differences() == 0, "external memory holds the model's bytes");
   endtask
+
+  // every external word written on the AXI master against the model; reads change the pop window
+  function automatic int external_differences();
+    int bad;
+    int unsigned a;
+    word_t seen;
+    word_t want;
+    bad = 0;
+    if (u_axi_mem.mem.first(a)) begin
+      do begin
+        word_t w;
+        w = {a[31:2], 2'b00};
+        if (a[1:0] == 2'b00 && !(w >= u_axi_mem.pop_lo && w < u_axi_mem.pop_hi)) begin
+          for (int b = 0; b < 4; b++) seen[8*b+:8] = u_axi_mem.rd8(w + b);
+          want = smg_dpi_ext_now(w);
+          if (seen != want) begin
+            if (bad < 5) $display("  external %08h: %08h, model %08h", w, seen, want);
+            bad++;
+          end
+        end
+      end while (u_axi_mem.mem.next(a));
+    end
+    return bad;
+  endfunction
 
   // Triples run from RESULT_BASE + 4 up to the case words at 0x0C00 that the pair cases and the
   // four-block kernels keep, so 234 fit. A count past that fails, because the results would
