@@ -41,8 +41,11 @@ static struct {
   long bus_checked;
 } D;
 
-/* data transfers seen on the AXI master and not yet matched to a line or a debug access */
+/* data transfers seen on the AXI master and not yet matched to a line or a debug access. A record
+   may reach the monitor a cycle or two after its line committed, when the next line's transfer can
+   already be seen, so only a transfer older than that lag is taken as made by no line. */
 #define BUS_SEEN_MAX 64
+#define BUS_RECORD_LAG 4
 
 static struct {
   smg_bus_t t[BUS_SEEN_MAX];
@@ -592,7 +595,7 @@ int smg_dpi_rec_end(void) {
   for (int k = 0; k < info.nacc; k++) recent_access[recent_next++ % RECENT_ACCESSES] = info.acc[k].addr;
   if (exp.kind == SMG_REC_COMMIT) known_from(&exp);
   int bad = smg_compare(&exp, &D.seen, msg, sizeof(msg));
-  if (!bad) bad = bus_match(info.bus, info.nbus, D.seen.cycle, msg, sizeof(msg));
+  if (!bad) bad = bus_match(info.bus, info.nbus, D.seen.cycle - BUS_RECORD_LAG, msg, sizeof(msg));
   D.dc_hits += info.dc_hits;
   D.dc_misses += info.dc_misses;
   D.dc_stale += info.dc_stale;
