@@ -354,6 +354,11 @@ module smg_tb_axi_mem
       DataWriteShape,
       req_i.aw_valid |-> req_i.aw.id == AXI_ID_DATA && req_i.aw.len == 8'd0 && req_i.aw.size inside {[3'd2 : 3'd5]})
 
+  // data transfers, refills of the data cache among them, are INCR with ARPROT and AWPROT 0
+  `SMG_ASSERT(DataReadBurst,
+              req_i.ar_valid && req_i.ar.id == AXI_ID_DATA |-> req_i.ar.burst == AXI_BURST_INCR && req_i.ar.prot == '0)
+  `SMG_ASSERT(DataWriteBurst, req_i.aw_valid |-> req_i.aw.burst == AXI_BURST_INCR && req_i.aw.prot == '0)
+
   // one transaction of each ID outstanding
   `SMG_ASSERT(OneRefill, req_i.ar_valid && req_i.ar.id == AXI_ID_REFILL |-> outstanding_rd[0] == 0)
   `SMG_ASSERT(
