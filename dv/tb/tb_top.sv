@@ -640,7 +640,7 @@ module tb_top
     void'(smg_dpi_result("dc_misses", misses));
     void'(smg_dpi_result("dc_stale", stale));
     void'(smg_dpi_result("bus_checked", transfers));
-    $display("%s: data cache %0d hits, %0d misses, %0d lookups after a fill of their set; %0d AXI data transfers checked",
+    $display("%s: data cache %0d hits, %0d misses, %0d of port 1 after a refill of its set by port 0; %0d AXI data transfers checked",
              test_name, longint'(hits), longint'(misses), longint'(stale), longint'(transfers));
     if (DCACHE_EN) check(hits > 0 && misses > 0, "the program hit and missed in the data cache");
     check(transfers > 0, "AXI data transfers were checked against the model");

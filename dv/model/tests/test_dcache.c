@@ -506,7 +506,7 @@ static void test_generator(void) {
   }
   printf("data-cache generator points over 12 programs:");
   for (int i = 0; i < SMG_DC_COV_NUM; i++) printf("%s%s=%ld", i % 6 ? " " : "\n  ", smg_gen_dc_cov_name(i), total.dc_cov[i]);
-  printf("\nmodel: %ld hits, %ld misses, %ld lookups after a fill of their set, %ld transfers, %ld AXI faults\n", totals[0],
+  printf("\nmodel: %ld hits, %ld misses, %ld port 1 lookups after port 0 refilled their set, %ld transfers, %ld AXI faults\n", totals[0],
          totals[1], totals[2], totals[3], totals[4]);
   for (int i = 0; i < SMG_DC_COV_NUM; i++) CHECK(smg_gen_dc_cov_name(i), total.dc_cov[i] > 0);
   CHECK("programs hit, miss, look up stale sets and fault on the bus",
