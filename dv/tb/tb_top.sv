@@ -50,9 +50,12 @@ module tb_top
   end
 
   smg_core #(
-      .FPU_EN   (FPU_EN),
-      .ICACHE_EN(ICACHE_EN),
-      .BLOCKS   (BLOCKS)
+      .FPU_EN     (FPU_EN),
+      .ICACHE_EN  (ICACHE_EN),
+      .DCACHE_EN  (DCACHE_EN),
+      .BLOCKS     (BLOCKS),
+      .DCACHE_SETS(DCACHE_SETS),
+      .DEVICE_BASE(DEVICE_BASE)
   ) u_core (
       .clk_i      (clk),
       .rst_ni     (rst_n),
