@@ -212,8 +212,8 @@ static int build_blocks = 2;
 
 void smg_dpi_blocks(int blocks) { build_blocks = blocks; }
 
-/* data cache of the core under test; none until the testbench says */
-static int build_dcache_en;
+/* data cache of the core under test, by default that of the core's defaults */
+static int build_dcache_en = 1;
 static uint32_t build_dcache_sets = SMG_DCACHE_SETS;
 static uint32_t build_device_base = SMG_DEVICE_BASE;
 

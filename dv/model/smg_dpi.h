@@ -70,8 +70,8 @@ void smg_dpi_depths(int hb_rows, int ptcm_rows);
 void smg_dpi_blocks(int blocks);
 
 /* void smg_dpi_dcache(int en, int sets, int unsigned device_base); the core's DCACHE_EN, DCACHE_SETS
-   and DEVICE_BASE; applies from the next smg_dpi_init. Until it is called the model has no data
-   cache. */
+   and DEVICE_BASE; applies from the next smg_dpi_init. Until it is called the model takes the
+   core's defaults (1, 256, 0x8000_0000). */
 void smg_dpi_dcache(int en, int sets, unsigned int device_base);
 
 /* void smg_dpi_bus(int write, int unsigned addr, int size, longint cycle); a data transfer (ID 1) at
