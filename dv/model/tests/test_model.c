@@ -1092,6 +1092,7 @@ static int replay(const char *test, int seed, int fpu, int icache, int corrupt, 
   if (smg_dpi_init(test, seed, fpu, icache)) return -1;
   memset(&ref, 0, sizeof(ref));
   smg_set_blocks(&ref, blocks);
+  smg_set_dcache(&ref, 1, SMG_DCACHE_SETS, SMG_DEVICE_BASE);
   smg_reset(&ref, SMG_BOOT_PC, fpu, icache);
   smg_kernel_t k;
   if (!strncmp(test, "random", 6))
