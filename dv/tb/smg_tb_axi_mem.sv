@@ -193,6 +193,13 @@ module smg_tb_axi_mem
         reads[req_i.ar.id[0]].push_back(b);
         outstanding_rd[req_i.ar.id[0]]++;
       end
+      // data transfers go to the model in the order they are accepted
+      if (lockstep_on && !stop_request) begin
+        if (req_i.ar_valid && rsp_q.ar_ready && req_i.ar.id == AXI_ID_DATA)
+          smg_dpi_bus(0, req_i.ar.addr, int'(req_i.ar.size), cycle);
+        if (req_i.aw_valid && rsp_q.aw_ready) smg_dpi_bus(1, req_i.aw.addr, int'(req_i.aw.size), cycle);
+      end
+
       if (req_i.aw_valid && rsp_q.aw_ready) begin
         writes.push_back(req_i.aw);
         outstanding_wr++;
@@ -346,6 +353,11 @@ module smg_tb_axi_mem
   `SMG_ASSERT(
       DataWriteShape,
       req_i.aw_valid |-> req_i.aw.id == AXI_ID_DATA && req_i.aw.len == 8'd0 && req_i.aw.size inside {[3'd2 : 3'd5]})
+
+  // data transfers, refills of the data cache among them, are INCR with ARPROT and AWPROT 0
+  `SMG_ASSERT(DataReadBurst,
+              req_i.ar_valid && req_i.ar.id == AXI_ID_DATA |-> req_i.ar.burst == AXI_BURST_INCR && req_i.ar.prot == '0)
+  `SMG_ASSERT(DataWriteBurst, req_i.aw_valid |-> req_i.aw.burst == AXI_BURST_INCR && req_i.aw.prot == '0)
 
   // one transaction of each ID outstanding
   `SMG_ASSERT(OneRefill, req_i.ar_valid && req_i.ar.id == AXI_ID_REFILL |-> outstanding_rd[0] == 0)
