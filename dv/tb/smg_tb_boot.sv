@@ -5,6 +5,7 @@ module smg_tb_boot
 #(
     parameter bit FPU_EN = 1'b1,
     parameter bit ICACHE_EN = 1'b1,
+    parameter bit DCACHE_EN = 1'b1,
     parameter int unsigned BLOCKS = 2
 );
 
@@ -66,6 +67,7 @@ module smg_tb_boot
   smg_core #(
       .FPU_EN   (FPU_EN),
       .ICACHE_EN(ICACHE_EN),
+      .DCACHE_EN(DCACHE_EN),
       .BLOCKS   (BLOCKS)
   ) u_core (
       .clk_i      (clk),
@@ -618,6 +620,7 @@ module smg_tb_boot
 
     // the external memory model and the lockstep monitor take their image from the same program
     smg_dpi_blocks(int'(BLOCKS));
+    smg_dpi_dcache(int'(DCACHE_EN), int'(DCACHE_SETS), DEVICE_BASE);
     rc = smg_dpi_init(test_name, seed, int'(FPU_EN), int'(ICACHE_EN));
     check(rc == 0, "the lockstep model builds the same program");
     run_clear();
