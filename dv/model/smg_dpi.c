@@ -943,3 +943,70 @@ int smg_dpi_ecc_stat_check(unsigned int value) {
   fprintf(stderr, "MISMATCH test %s seed %d: %s\n", D.test, D.seed, D.st->ecc.why);
   return 1;
 }
+
+/* words that quarter loads will read into Z or W, found by running a copy of the model on from
+   the committed state. The copy takes no interrupts, so the list is only a likely one. */
+#define AHEAD_LINES_MAX 4096
+#define AHEAD_WORDS_MAX 64
+
+static uint32_t ahead_word[AHEAD_WORDS_MAX];
+static int ahead_words;
+
+static int ahead_listed(uint32_t a) {
+  for (int i = 0; i < ahead_words; i++)
+    if (ahead_word[i] == a) return 1;
+  return 0;
+}
+
+int smg_dpi_ahead_quarter(int lines) {
+  static smg_state_t *look;
+  static struct {
+    uint32_t addr;
+    uint32_t bytes;
+  } stores[2 * AHEAD_LINES_MAX];
+  int nstores = 0;
+  ahead_words = 0;
+  if (!D.st || build_blocks != 4) return 0;
+  if (!look) look = (smg_state_t *)calloc(1, sizeof(smg_state_t));
+  smg_copy(look, D.st);
+  if (lines > AHEAD_LINES_MAX) lines = AHEAD_LINES_MAX;
+
+  for (int n = 0; n < lines && ahead_words < AHEAD_WORDS_MAX; n++) {
+    smg_rec_t rec;
+    smg_info_t info;
+    uint32_t pc = look->pc;
+    int mem = 0;
+    if (look->idle || look->halted) break;
+    if (smg_step(look, NULL, &rec, &info) != SMG_REC_COMMIT) continue;
+    if (rec.next_pc == pc && info.count == 1 && (info.words[0] & 0x7FFFFFFFu) == 0x01000000u) break;
+    for (int i = 0; i < info.count; i++)
+      if (((info.words[i] >> 28) & 7u) == 5u) mem++;
+    if (mem != info.nacc) continue;
+
+    /* the line's accesses are in the order of its memory instructions */
+    mem = 0;
+    for (int i = 0; i < info.count && ahead_words < AHEAD_WORDS_MAX; i++) {
+      uint32_t w = info.words[i];
+      uint32_t first;
+      if (((w >> 28) & 7u) != 5u) continue;
+      first = info.acc[mem].addr & ~3u;
+      if (info.acc[mem].store) {
+        stores[nstores].addr = first;
+        stores[nstores].bytes = info.acc[mem].bytes;
+        nstores++;
+      } else if (((w >> 21) & 7u) == SMG_RT_QUARTER && !((w >> 20) & 1u) && !info.acc[mem].ext &&
+                 first - SMG_DMEM_BASE < SMG_DMEM_SIZE) {
+        for (uint32_t off = info.acc[mem].bytes / 2; off < info.acc[mem].bytes; off += 4) {
+          uint32_t a = first + off;
+          int written = 0;
+          for (int k = 0; k < nstores && !written; k++) written = a - stores[k].addr < stores[k].bytes;
+          if (!written && !ahead_listed(a) && ahead_words < AHEAD_WORDS_MAX) ahead_word[ahead_words++] = a;
+        }
+      }
+      mem++;
+    }
+  }
+  return ahead_words;
+}
+
+unsigned int smg_dpi_ahead_word(int k) { return k >= 0 && k < ahead_words ? ahead_word[k] : 0; }

@@ -174,6 +174,14 @@ void smg_dpi_ecc_dma_done(int epoch, int pend_ce, int pend_ue, int ce, int ce_ce
 /* int smg_dpi_ecc_stat_check(int unsigned value); an ECCSTAT value read elsewhere, 0 when within bounds */
 int smg_dpi_ecc_stat_check(unsigned int value);
 
+/* int smg_dpi_ahead_quarter(int lines); runs a copy of the model on for up to lines lines from the
+   committed state and returns how many data-memory words quarter loads read into Z or W there.
+   Words that an earlier line of that run stored are left out, and the two-block build finds none. */
+int smg_dpi_ahead_quarter(int lines);
+
+/* int unsigned smg_dpi_ahead_word(int k); the k-th of those words, in the order first read */
+unsigned int smg_dpi_ahead_word(int k);
+
 #ifdef __cplusplus
 }
 #endif

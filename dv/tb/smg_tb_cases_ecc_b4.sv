@@ -104,9 +104,10 @@ module smg_tb_cases_ecc_b4
   endtask
 
   // Random programs with +ecc_pair: the core is halted now and then, ECCSTAT and ECCADDR are read
-  // and sometimes cleared by the debugger, and single bits are flipped around the pointers and
-  // recent quarter loads and loads into pair 1. A flip is told to the model as certain only away
-  // from the rows of recent DAB loads, because a DAB may still hold the row as it was.
+  // and sometimes cleared by the debugger, and single bits are flipped in words that the coming
+  // quarter loads read into Z or W, around the pointers and around recent quarter loads and loads
+  // into pair 1. A flip is told to the model as certain only away from the rows of recent DAB
+  // loads, because a DAB may still hold the row as it was.
 
   typedef struct {
     word_t addr;
@@ -114,6 +115,10 @@ module smg_tb_cases_ecc_b4
     bit dab;
     int port;
   } access_t;
+
+  // the model runs this many lines ahead of a halt to find the coming quarter loads
+  localparam int AheadLines = 1000;
+  localparam int AheadFlips = 16;
 
   access_t pair_loads[$];
   access_t dab_loads[2][$];
@@ -221,10 +226,17 @@ module smg_tb_cases_ecc_b4
     end
   endfunction
 
-  // Words in and next to recent quarter and pair-1 loads, and around the pointer registers that
-  // the random programs use. Most of their accesses start at the pointer, so every word of an
-  // octet there is flipped, which puts a corrected word on Z and W under the next quarter load.
+  // Words that the coming quarter loads read into Z or W, words in and next to recent quarter and
+  // pair-1 loads, and words around the pointer registers that the random programs use. Most of
+  // their accesses start at the pointer, so every word of an octet there is flipped.
   function automatic void flip_near_loads(word_t pointers[16]);
+    int ahead;
+
+    // words near past loads need not be read again, so flips there alone can leave a program
+    // with no corrected word on Z or W
+    ahead = smg_dpi_ahead_quarter(AheadLines);
+    for (int k = 0; k < ahead && k < AheadFlips; k++) flip_word(smg_dpi_ahead_word(k));
+
     for (int k = 0; k < 16 && pair_loads.size() > 0; k++) begin
       access_t load;
       word_t base;

@@ -103,6 +103,8 @@ package smg_tb_pkg;
     output int quiet,
     output int cleared
   );
+  import "DPI-C" function int smg_dpi_ahead_quarter(input int lines);
+  import "DPI-C" function int unsigned smg_dpi_ahead_word(input int k);
 
   // directed programs write their marks and results here
   localparam word_t MARK_ADDR = 32'h0000_0080;

@@ -263,8 +263,9 @@ test-model-b4: $(B4_MODEL)
 	  fir_fp32_b4.txt matmul_fp32_b4.txt)
 
 # data-memory code on the four-block build: the random programs with single bits flipped, and
-# the debugger flipping bits beside recent quarter loads and loads into pair 1; a directed case of
-# such loads; the release figures with the code on, on both builds with the same lines
+# the debugger flipping bits under the coming quarter loads into Z and W and beside recent quarter
+# loads and loads into pair 1; a directed case of such loads; the release figures with the code
+# on, on both builds with the same lines
 TB_SV += $(TB_DIR)/smg_tb_cases_ecc_b4.sv
 TB_C += dv/tests/cases/smg_cases_ecc_b4.c
 
