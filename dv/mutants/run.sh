@@ -16,10 +16,14 @@ fi
 units=("$@")
 [ ${#units[@]} -gt 0 ] || mapfile -t units < <(grep -v '^#' dv/mutants/enabled.txt | grep .)
 build=$(realpath -m "${BUILD_DIR:-build}")/mutants
-# test-ctrl, the slowest target, runs twelve simulations in about 22 s on a loaded machine and
-# went past 30 s beside a second run. A time-out is no verdict, and the copies run beside each
-# other and beside the rest of CI, so the limit leaves room for a machine under full load.
-limit=${MUTANT_TIMEOUT:-150}
+# Each mutant gets MUTANT_TIME_FACTOR times the wall-clock time of its own target's baseline, and
+# at least MUTANT_TIME_FLOOR seconds. The baselines run beside the rest of CI, so their times
+# already carry the machine's load, and their own ceiling is there only to stop a hang. A hung
+# mutant is meant to be caught by the testbench's cycle watchdog, and a wall-clock time-out is
+# no verdict and fails the stage.
+baseline_limit=${MUTANT_BASELINE_LIMIT:-1800}
+factor=${MUTANT_TIME_FACTOR:-4}
+floor=${MUTANT_TIME_FLOOR:-120}
 seed=${SEED:-1}
 # each copy runs one simulation at a time, which takes up to two cores
 jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
@@ -71,12 +75,17 @@ locate() {
     }' "$file"
 }
 
-# a mutant can flood the log with failed assertions, so only its head and tail are kept
+# A mutant can flood the log with failed assertions, so only its head and tail are kept. The
+# run's wall-clock seconds are written to $dir/seconds.
 test_run() {
-  local target=$1 dir=$2
+  local target=$1 dir=$2 limit=$3 start rc
+  start=$(date +%s)
   (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout -k 10 "$limit" \
     make --no-print-directory "$target" BUILD_DIR="$dir/out" SEED="$seed") 2>&1 |
     { head -n 2000; tail -n 200; } >"$dir/test.log"
+  rc=$?
+  echo $(($(date +%s) - start)) >"$dir/seconds"
+  return $rc
 }
 
 first_fault() {
@@ -87,6 +96,7 @@ first_fault() {
 # every target first passes on the unchanged tree, and every drawn file lints, or its mutants
 # cannot be judged; the checks run side by side and their verdicts are read back in order
 declare -A baseline
+declare -A limit
 declare -A clean
 rows=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1')
 targets=()
@@ -111,7 +121,7 @@ for target in "${targets[@]}"; do
   (
     dir=$build/baseline-$target
     cp -a "$build/tree" "$dir"
-    test_run "$target" "$dir"
+    test_run "$target" "$dir" "$baseline_limit"
     echo $? >"$dir/rc"
   ) &
 done
@@ -127,8 +137,15 @@ wait
 
 for target in "${targets[@]}"; do
   dir=$build/baseline-$target
-  if [ "$(cat "$dir/rc" 2>/dev/null)" = 0 ]; then
+  rc=$(cat "$dir/rc" 2>/dev/null)
+  seconds=$(cat "$dir/seconds" 2>/dev/null || echo 0)
+  if [ "$rc" = 0 ]; then
     baseline[$target]=pass
+    limit[$target]=$((factor * seconds > floor ? factor * seconds : floor))
+    echo "baseline $target passes in ${seconds}s, its mutants get ${limit[$target]}s"
+  elif [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
+    baseline[$target]=fail
+    echo "baseline $target gives no verdict within ${baseline_limit}s"
   else
     baseline[$target]=fail
     echo "baseline $target fails: $(first_fault "$dir/test.log")"
@@ -156,7 +173,7 @@ judge() {
     note="kept from an earlier run"
   elif [ "${baseline[$target]}" != pass ]; then
     outcome=not-run
-    note="$target fails on the unchanged tree"
+    note="$target does not pass on the unchanged tree"
   elif [ "${clean[$unit:$file]}" != pass ]; then
     outcome=not-run
     note="$file fails lint on the unchanged tree"
@@ -176,7 +193,7 @@ judge() {
         outcome=no-build
         note=$(grep -m1 -i error "$dir/lint.log" | cut -c1-90)
       else
-        test_run "$target" "$dir"
+        test_run "$target" "$dir" "${limit[$target]}"
         rc=$?
         if [ $rc -eq 0 ]; then
           outcome=survived
@@ -187,7 +204,7 @@ judge() {
           fi
         elif [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
           outcome=timeout
-          note="no verdict within ${limit}s"
+          note="no verdict within ${limit[$target]}s"
         else
           outcome=killed
           note=$(first_fault "$dir/test.log")
@@ -200,14 +217,24 @@ judge() {
   mv "$dir/verdict.tmp" "$dir/verdict"
 }
 
+# the mutants of the slowest targets start first, so that they do not stretch the end of the run
 selected=()
 while IFS=$'\t' read -r id unit file line old new class target status; do
   [[ " ${units[*]} " == *" $unit "* ]] || continue
   selected+=("$id")
-  rm -rf "${build:?}/$id"
-  throttle
-  judge "$id" "$unit" "$file" "$line" "$old" "$new" "$status" "$target" &
 done <<<"$rows"
+order=$(while IFS=$'\t' read -r id unit file line old new class target status; do
+  [[ " ${selected[*]} " == *" $id "* ]] || continue
+  printf '%s\t%s\n' "$(cat "$build/baseline-$target/seconds" 2>/dev/null || echo 0)" "$id"
+done <<<"$rows" | sort -t $'\t' -k1,1nr -s | cut -f2)
+for next_id in $order; do
+  while IFS=$'\t' read -r id unit file line old new class target status; do
+    [ "$id" = "$next_id" ] || continue
+    rm -rf "${build:?}/$id"
+    throttle
+    judge "$id" "$unit" "$file" "$line" "$old" "$new" "$status" "$target" &
+  done <<<"$rows"
+done
 wait
 
 passed=0
