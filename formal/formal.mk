@@ -3,7 +3,8 @@
 # simulator under random stimulus
 
 FORMAL_BUILD := $(abspath $(BUILD_DIR))/formal
-FORMAL_BLOCKS := bank_arb store_queue dma_slave intc axi_master imem
+# the two long jobs first, so that they do not wait for a free job
+FORMAL_BLOCKS := store_queue dma_slave bank_arb intc axi_master imem
 SBY ?= sby
 
 FORMAL_JOBS ?= $(shell nproc)
