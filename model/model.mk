@@ -24,10 +24,12 @@ endef
 .PHONY: model model-tools model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 .PHONY: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
 .PHONY: model-sweep model-sweep-whole-words model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
+.PHONY: model-dcache model-dcache-trusted-stale model-dcache-own-fill-trusted model-dcache-reread-in-freeze model-dcache-operand-kept model-dcache-enable-keeps-lines
 
 model: model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 model: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
 model: model-sweep model-sweep-whole-words model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
+model: model-dcache model-dcache-trusted-stale model-dcache-own-fill-trusted model-dcache-reread-in-freeze model-dcache-operand-kept model-dcache-enable-keeps-lines
 
 model-tools:
 	@command -v $(RUMUR) > /dev/null || { apt-get update && apt-get install -y rumur; }
@@ -84,3 +86,26 @@ model-sweep-pending-locks: model-tools
 # a sweep bound of 5/3 x rows when every DMA beat is partial
 model-sweep-slow-figure: model-tools
 	$(call model_run,dmem_sweep,s/SweepLimit: 12;/SweepLimit: 10;/,a half-bank sweep ends within its bound)
+
+model-dcache: model-tools
+	$(call model_run,dcache_pipeline,,)
+
+# a lookup trusted even when a fill of its set came after it
+model-dcache-trusted-stale: model-tools
+	$(call model_run,dcache_pipeline,s/StaleLookups: true;/StaleLookups: false;/,no set holds one line in two valid ways)
+
+# a refill leaves the lookups of the other accesses of its own line trusted
+model-dcache-own-fill-trusted: model-tools
+	$(call model_run,dcache_pipeline,s/OwnFillStale: true;/OwnFillStale: false;/,the cache differs from the reference)
+
+# E4 reads the cache RAMs again in the first cycle of its freeze
+model-dcache-reread-in-freeze: model-tools
+	$(call model_run,dcache_pipeline,s/RereadAfterGrant: true;/RereadAfterGrant: false;/,two accesses to the cache RAMs in one cycle)
+
+# a line held in E1 by an E2 wait keeps the operand of its first cycle there
+model-dcache-operand-kept: model-tools
+	$(call model_run,dcache_pipeline,s/ReformHeldOperand: true;/ReformHeldOperand: false;/,a consumer does not take the value of its producer)
+
+# setting EN leaves the lines that stores made stale while it was clear
+model-dcache-enable-keeps-lines: model-tools
+	$(call model_run,dcache_pipeline,s/InvalidateOnEnable: true;/InvalidateOnEnable: false;/,a valid copy of A equals memory while EN is set)
