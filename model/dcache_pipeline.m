@@ -73,7 +73,6 @@ type
   -- registered grant, driving the cache RAMs in the next cycle
   Grant: record
     valid: boolean;
-    set: SetIndex;
     port: array [Port] of boolean;
   end;
 
@@ -611,7 +610,6 @@ begin
           requested := true;
           set := SetOf(s.address);
           grant.valid := true;
-          grant.set := set;
           for q: Port do grant.port[q] := false; end;
         end;
         -- an overlapping load still drives the RAMs, and its read is discarded

@@ -90,13 +90,15 @@ model-sweep-slow-figure: model-tools
 model-dcache: model-tools
 	$(call model_run,dcache_pipeline,,)
 
-# a lookup trusted even when a fill of its set came after it
+# a lookup trusted even when a fill of its set came after it, found by
+# whichever cache check the verifier threads reach first
 model-dcache-trusted-stale: model-tools
-	$(call model_run,dcache_pipeline,s/StaleLookups: true;/StaleLookups: false;/,no set holds one line in two valid ways)
+	$(call model_run,dcache_pipeline,s/StaleLookups: true;/StaleLookups: false;/,no set holds one line in two valid ways\|the reference)
 
-# a refill leaves the lookups of the other accesses of its own line trusted
+# a refill leaves the lookups of the other accesses of its own line trusted,
+# found by whichever cache check the verifier threads reach first
 model-dcache-own-fill-trusted: model-tools
-	$(call model_run,dcache_pipeline,s/OwnFillStale: true;/OwnFillStale: false;/,the cache differs from the reference)
+	$(call model_run,dcache_pipeline,s/OwnFillStale: true;/OwnFillStale: false;/,the reference\|a valid copy of A equals memory while EN is set)
 
 # E4 reads the cache RAMs again in the first cycle of its freeze
 model-dcache-reread-in-freeze: model-tools
