@@ -577,3 +577,245 @@ Sweep length with partial DMA writes
    Test: the INIT sweep with a DMA stream of partial-word writes into one
    half-bank. Expected: that half-bank's sweep ends within 2 x HB_ROWS
    cycles, and every DMA beat is granted within 4 cycles.
+
+Data cache model
+----------------
+
+The ordering of the data cache was model-checked before its RTL was
+written. ``dcache_pipeline.m`` holds execute stages E1 to E4 with the cache,
+its lookups, refills, store updates and invalidations, the overlap check and
+the freezes and waits of :doc:`microarchitecture`, one clock edge per
+transition. The AXI master makes one transfer at a time, and the response
+can come in any later cycle. Data is kept for one word of line A, with one
+bit per value, and the loads of that word write one register that a later
+line reads.
+
+Parts
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Size and behaviour
+   * - Cache
+     - One set of 2 ways holding lines A, B and C, with valid and tag bits,
+       the LRU bit and the watched word of A. Line D maps to a second set,
+       which is not kept, and always hits.
+   * - Lines
+     - Port 0 loads A, B or C or stores 0 or 1 to A. Port 1 holds nothing,
+       a load of A or a load of D. A consumer line reads the register that
+       loads of A write, and enters E1 exactly when its producer, a cached
+       load of A, enters E4.
+       An MTS writes DCCTL with EN set, with EN clear, or with EN and INV
+       set. With EN clear a line holds only one access, on port 0 and to A.
+       At most three lines are in E1 to E4 at once.
+   * - E1
+     - EN is taken from the committed value. The line requests the cache for
+       one set a cycle, port 0 first and port 1 with it when both are in
+       one set, and the grant is registered. A load whose line is stored by
+       an older line in E2, E3 or E4 is not granted, but its set is still
+       read. A consumer forms its operand from E4's load register or from
+       the register file.
+   * - E2
+     - The granted read takes the valid, tag and watched bits of both ways.
+       A line with an access left ungranted waits in E2 and requests from
+       there, checked against stores in E3 and E4. E1 waits with it and a
+       bubble enters E3.
+   * - E4
+     - One action a cycle. Loads are served in port order. A stale lookup is
+       read again first, in a cycle in which no granted read drives the
+       RAMs, and a miss is refilled. The store or uncached access comes
+       last. A cached store updates its way and its LRU bit at OKAY and
+       invalidates the way at an error. A fill marks every lookup of its
+       set that is made and not yet served as stale. Load hits make their
+       ways most recent at commit, port 0 first.
+   * - Freeze
+     - E4 freezes the pipeline while its line cannot commit. A frozen
+       pipeline makes no cache request.
+   * - MTS
+     - At commit, younger lines are flushed, and every valid bit is cleared
+       in the next cycle when INV is written or EN is set while clear. The
+       next line can enter E1 in the cycle after the commit. An MTS is
+       issued only into empty stages E1 to E3.
+   * - Bus
+     - Refills, stores and uncached loads of A read and write the memory
+       word. Cached transfers can end with an error, which faults the line
+       and flushes the younger ones. Another master can flip the memory
+       word in any cycle without a new line (switch ``OtherMaster``).
+   * - Reference cache
+     - Serves each line when it commits or faults, as one that looks up
+       afresh: its loads in port order, refilling on a miss, then its store,
+       then the LRU bits of its hits.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked
+   * - A load of A returns the latest accepted write
+     - when the load is served, against the memory word
+   * - A consumer takes the value of its producer
+     - at the consumer's commit, against the register
+   * - No set holds one line in two valid ways
+     - every state
+   * - A store update or invalidation lands in the way that holds its line
+     - at the write response
+   * - Tags, valid bits and the LRU bit equal the reference cache's, and
+       refills are made exactly where the reference misses
+     - when each line commits or faults
+   * - While EN is set, a valid copy of A equals the memory word
+     - every state outside the invalidation cycle
+   * - At most one access to the cache RAMs a cycle (granted read, re-read,
+       fill or store update)
+     - every cycle
+   * - Read data, beats and write responses arrive only for a line that
+       waits for them, and one bus transfer is outstanding at most
+     - at each arrival and each transfer
+   * - A line waits in E2 at most 4 cycles that are not frozen
+     - every state
+   * - E4 holds a line at most 7 cycles with no bus transfer outstanding
+     - every state
+
+With another master writing, a load of A and a cached copy of A are checked
+only until the first such write after the last invalidation, because
+software invalidates before it reads data that another master wrote. The
+two bounds stand in for deadlock detection. Together with a bus that
+answers, they let every line commit.
+
+Left out
+~~~~~~~~
+
+The model was cut to finish within five minutes. It keeps one set, so
+accesses in different sets only make the E2 wait. Port 1 has no stores and
+no loads of B or C, stores go only to A, and no line holds two stores. At
+most three lines are in flight, which still holds a refill in E4, a waiting
+line in E2 and a consumer in E1. An MTS holds no access and is never behind
+another line. There are no device addresses, uncached transfers always
+answer OKAY, and ``make model`` runs without the other master. The model
+has no data memory, store queue, DMA, DAB, half-bank arbitration,
+interrupts, debug access, core reset or exceptions other than bus errors.
+Counters and the 6-cycle miss goal are not checked.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Target
+   * - ``dcache_pipeline.m``
+     - 4,667,166
+     - 15,498,312
+     - 146 s
+     - ``model-dcache``
+
+It was measured with ``make model`` (2 verifier threads) on the same
+machine as the models above, and found no error. Its targets, with the
+five variants that must fail, take about 7 minutes. With another master
+writing (``OtherMaster`` set to true) the model was run once, outside
+``make model`` because it takes longer than five minutes. It found no error
+in 12,841,994 states and 59,734,578 rules fired, in 461 s.
+
+Rules settled by the cache model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+15. E4 serves a line's cached loads in port order. A load is served when it
+    holds a hit from a lookup that is not stale, or when its refill's beat
+    returns. Port 1 loading the line of port 0 shares its lookup, re-read
+    and beat, and makes no LRU update of its own.
+16. A fill makes stale every lookup of its set that has been read and not
+    yet served, including those of the other accesses of its own line. A
+    store is served last, so its lookup is stale after any refill of its
+    set by its own line (see Counterexamples).
+17. A re-read takes one cycle, in which the tags and data of the set are
+    read. It waits while the registered grant drives the RAMs, also when
+    the grant's read is discarded for an overlap.
+18. The overlap check uses the stages at the start of the cycle. A load
+    waits through the commit cycle of the store's line and is granted in
+    the next cycle, so its read follows the store's update.
+19. When both ports of a line hit different ways, port 1's way is most
+    recent after commit. Hits are applied after the line's store update.
+20. A line that faults on a refill keeps the fills made before it. A write
+    error invalidates the way that the store's lookup or re-read found.
+21. A consumer held in E1 by an E2 wait and a freeze at once re-forms its
+    operand from E4's load register in the commit cycle of its producer,
+    when that register holds the refilled word.
+
+Cache counterexamples
+~~~~~~~~~~~~~~~~~~~~~
+
+``make model`` runs each variant below and fails if its counterexample is
+no longer found. In the tests, lines C and A map to one set and line D to
+another, and every line named is a single line of the program.
+
+Stale miss trusted
+   Target ``model-dcache-trusted-stale``, in which a lookup is trusted even
+   when a fill of its set came after it. Two loads of B in consecutive
+   lines both miss in E2. The first refills B, and the second refills it
+   again into the other way. The two verifier threads can reach the case
+   of the next entry first, and either one passes the target.
+
+   Test: with the cache empty and EN set, load a word of line B in two
+   consecutive lines. Expected: one refill (DC_REFILL rises by 1), and both
+   loads return the word. A directed test of the review's case, a load
+   that hits a line which an older refill evicts, goes with it. Expected
+   there: the younger load refills its line into the other way, so
+   DC_REFILL rises by 2.
+
+Store lookup trusted after its own line's refill
+   Target ``model-dcache-own-fill-trusted``, in which a fill leaves the
+   lookups of its own line trusted. A line stores to A on port 0 and loads
+   A on port 1 with A absent. Port 1 refills A, and the store keeps its
+   miss. An error response to the store then leaves A valid, and with
+   OKAY the cached copy keeps the old word.
+
+   Test: with A absent, a line that stores a new word to A on port 0 and
+   loads that word on port 1, followed by a load of it. Expected: the
+   line's load returns the old word and its store updates the filled way,
+   so the next load hits and returns the new word. Where the memory model
+   can fail the write alone, the line faults and the next load misses.
+
+E4 re-read in the first cycle of a freeze
+   Target ``model-dcache-reread-in-freeze``, in which E4 reads the RAMs
+   again as soon as its line arrives. Line 1 loads C on port 0 and D on
+   port 1 and waits a cycle in E2. Line 2 loads A and misses. Line 3
+   follows after one line without memory access and loads A. Line 1's refill makes line 2's lookup stale. In
+   line 1's commit cycle line 3 is granted, and in the next cycle line 2
+   re-reads in E4 while line 3's read drives the RAMs.
+
+   Test: with the cache empty, the lines above with a line without memory
+   access between lines 2 and 3. Expected: line 2 re-reads in its second
+   frozen cycle and refills A, line 3's lookup is then stale and its
+   re-read hits, so DC_REFILL rises by 2, and both loads of A return its
+   word.
+
+Held operand kept
+   Target ``model-dcache-operand-kept``, in which a line held in E1 by an
+   E2 wait keeps the operand of its first such cycle. Line 1 loads A and
+   misses. Line 2 follows after one line without memory access and loads
+   B on port 0 and D on port 1. Line 3 reads line 1's destination and enters E1 as line 1 enters E4
+   and line 2 starts its E2 wait. Line 1 commits while the wait still
+   holds line 3, which then leaves E1 with the value it took before the
+   beat.
+
+   Test: the lines above with A absent, line 3 once as an ALU operand, once
+   as store data, once as a branch condition and once as a J pointer for
+   the next address. Expected: line 3 uses the word loaded by line 1.
+
+EN set without invalidation
+   Target ``model-dcache-enable-keeps-lines``, in which only INV
+   invalidates. A load fills A, an MTS clears EN, a store writes a new word
+   to A on the bus, and an MTS sets EN. A then holds the old word with EN
+   set.
+
+   Test: the sequence above followed by a load of A, and the same with a
+   debug write of A in place of the store. Expected: the last load misses
+   and returns the new word.
