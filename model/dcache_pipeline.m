@@ -19,6 +19,7 @@ const
   -- rule switches
   StaleLookups: true;
   OwnFillStale: true;
+  OverlapWait: true;
   RereadAfterGrant: true;
   ReformHeldOperand: true;
   InvalidateOnEnable: true;
@@ -563,7 +564,7 @@ end;
 -- an older store of the line in a later stage holds a cached load
 function Overlap(a: Address; fromE2: boolean): boolean;
 begin
-  return (!fromE2 & StoresLine(e2, a)) | StoresLine(e3, a) | StoresLine(e4, a);
+  return OverlapWait & ((!fromE2 & StoresLine(e2, a)) | StoresLine(e3, a) | StoresLine(e4, a));
 end;
 
 function Frozen(): boolean;
