@@ -719,7 +719,7 @@ Results
 
 It was measured with ``make model`` (2 verifier threads) on the same
 machine as the models above, and found no error. Its targets, with the
-five variants that must fail, take about 7 minutes. With another master
+six variants that must fail, take about 7 minutes. With another master
 writing (``OtherMaster`` set to true) the model was run once, outside
 ``make model`` because it takes longer than five minutes. It found no error
 in 12,841,994 states and 59,734,578 rules fired, in 461 s.
@@ -782,6 +782,17 @@ Store lookup trusted after its own line's refill
    line's load returns the old word and its store updates the filled way,
    so the next load hits and returns the new word. Where the memory model
    can fail the write alone, the line faults and the next load misses.
+
+Load granted past an older store
+   Target ``model-dcache-no-overlap-wait``, in which a cached load does not
+   wait for an older store of its line. Line 1 loads A on both ports and
+   refills it. Line 2 stores a new word to A, and line 3, right behind it,
+   loads A. Line 3 reads the cache in E2 while line 2 is in E3, before
+   line 2's OKAY update, and returns the old word.
+
+   Test: the three lines above with A absent at the start. Expected: line
+   3 waits in E2 until line 2 has committed, then hits and returns the new
+   word, with one refill in all.
 
 E4 re-read in the first cycle of a freeze
    Target ``model-dcache-reread-in-freeze``, in which E4 reads the RAMs
