@@ -786,6 +786,23 @@ static const case_entry_t cases[] = {
   {"case_pair_debug", case_pair_debug},
   {"case_pair_irq", case_pair_irq},
   {"case_pair_uncached", case_pair_uncached},
+  {"case_dc_fill_lru", case_dc_fill_lru},
+  {"case_dc_hit_delay", case_dc_hit_delay},
+  {"case_dc_two_ports", case_dc_two_ports},
+  {"case_dc_store_policy", case_dc_store_policy},
+  {"case_dc_inv_refill", case_dc_inv_refill},
+  {"case_dc_en_traffic", case_dc_en_traffic},
+  {"case_dc_device", case_dc_device},
+  {"case_dc_irq_refill", case_dc_irq_refill},
+  {"case_dc_halt_refill", case_dc_halt_refill},
+  {"case_dc_reset_refill", case_dc_reset_refill},
+  {"case_dc_debug_access", case_dc_debug_access},
+  {"case_dc_counters", case_dc_counters},
+  {"case_dc_miss_latency", case_dc_miss_latency},
+  {"case_dc_busy_freeze", case_dc_busy_freeze},
+  {"case_dc_en_toggle", case_dc_en_toggle},
+  {"case_dc_operand_wait", case_dc_operand_wait},
+  {"case_dc_stale_hit", case_dc_stale_hit},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */
@@ -796,6 +813,8 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
   if (scrub != 1) return scrub;
   int b4 = smg_b4_kernel_build(test, img, seed, fpu_en, icache_en);
   if (b4 != 1) return b4;
+  int dcache = smg_dcache_kernel_build(test, img, seed, fpu_en, icache_en);
+  if (dcache != 1) return dcache;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (strcmp(test, cases[i].name)) continue;
     smg_prog_t p;

@@ -100,6 +100,26 @@ void case_pair_irq(case_t *c);
 void case_pair_uncached(case_t *c);
 int smg_b4_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
 
+/* data-cache cases of smg_cases_dcache.c, and its FIR kernel under a case name */
+void case_dc_fill_lru(case_t *c);
+void case_dc_hit_delay(case_t *c);
+void case_dc_two_ports(case_t *c);
+void case_dc_store_policy(case_t *c);
+void case_dc_inv_refill(case_t *c);
+void case_dc_en_traffic(case_t *c);
+void case_dc_device(case_t *c);
+void case_dc_irq_refill(case_t *c);
+void case_dc_halt_refill(case_t *c);
+void case_dc_reset_refill(case_t *c);
+void case_dc_debug_access(case_t *c);
+void case_dc_counters(case_t *c);
+void case_dc_miss_latency(case_t *c);
+void case_dc_busy_freeze(case_t *c);
+void case_dc_en_toggle(case_t *c);
+void case_dc_operand_wait(case_t *c);
+void case_dc_stale_hit(case_t *c);
+int smg_dcache_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
+
 /* checks of the half-precision cases, read by the testbench over DPI */
 #ifdef __cplusplus
 extern "C" {

@@ -1,0 +1,53 @@
+# data cache: directed cases, the cached FIR, and release figures with EN set
+
+TB_SV += $(TB_DIR)/smg_tb_cases_dcache.sv
+TB_C += dv/tests/cases/smg_cases_dcache.c dv/model/kernels/fir_q15_dcache.c
+
+DC_CASES := dc_fill_lru dc_hit_delay dc_two_ports dc_store_policy dc_inv_refill dc_en_traffic dc_device \
+  dc_irq_refill dc_halt_refill dc_reset_refill dc_debug_access dc_counters dc_miss_latency \
+  dc_busy_freeze dc_en_toggle dc_operand_wait dc_stale_hit
+DC_TARGETS := $(addprefix tb-case-,$(DC_CASES))
+
+TESTS += $(DC_TARGETS) tb-fir-q15-dcache
+.PHONY: $(DC_TARGETS) tb-fir-q15-dcache
+
+$(DC_TARGETS): tb-case-%:
+	$(call tb_run,full,case_$*,1)
+
+tb-fir-q15-dcache:
+	@mkdir -p $(TB_BUILD)
+	$(call tb_run,full,case_fir_q15_dcache,1,+fir_dump=$(TB_BUILD)/fir_q15_dcache_core.txt)
+	$(PYTHON) dv/model/tests/check_b4.py $(TB_BUILD)/fir_q15_dcache_core.txt
+
+# Release figures whose data sit in the data memory, with EN set by the debugger before the run.
+# Each runs with EN clear and with EN set; the lines of its figures must be the same.
+DC_EN_DIR := $(TB_BUILD)/dc_en
+DC_EN_FIGURES := fir_fp32 fir_q15 fir_fp32_dma fir_q15_dma $(addprefix case_,dma_stream dma_limit dma_word \
+  irq_latency mispredict)
+DC_EN_TARGETS := $(addprefix tb-dc-en-,$(DC_EN_FIGURES))
+
+# $(call dc_en_same,TEST): the halts, records and last cycle differ by the debugger's halt and are left out
+DC_EN_SKIP := : seed |[0-9]+ records |last record in cycle|the debugger set
+dc_en_same = @mkdir -p $(DC_EN_DIR); \
+  $(foreach en,clear set,log=$(DC_EN_DIR)/$(1)_$(en).log; \
+    $(call tb_run,full,$(1),1,$(if $(filter set,$(en)),+dc_en)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
+    grep -E '^(  result |$(1): )' $$log | grep -vE '$(DC_EN_SKIP)' \
+      > $$log.lines; ) \
+  grep -E 'MET|MISSED|result' $(DC_EN_DIR)/$(1)_set.log || true; \
+  diff $(DC_EN_DIR)/$(1)_clear.log.lines $(DC_EN_DIR)/$(1)_set.log.lines || \
+    { echo "$(1): the figures with EN set differ from those with EN clear"; exit 1; }; \
+  echo "$(1): the same with EN set and clear, $$(grep -c . $(DC_EN_DIR)/$(1)_set.log.lines) lines compared"
+
+TESTS += $(DC_EN_TARGETS)
+.PHONY: $(DC_EN_TARGETS)
+
+$(DC_EN_TARGETS): tb-dc-en-%:
+	$(call dc_en_same,$*)
+
+# cached programs on the two-block and the four-block build, with the same lines
+DC_B4_SAME := $(addprefix tb-b4-same-case_,dc_fill_lru dc_stale_hit)
+TESTS += $(DC_B4_SAME)
+.PHONY: $(DC_B4_SAME)
+
+$(DC_B4_SAME): tb-b4-same-%:
+	$(call b4_same,$*,1,)

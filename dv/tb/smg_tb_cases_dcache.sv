@@ -1,0 +1,584 @@
+module smg_tb_cases_dcache
+  import smg_pkg::*;
+  import smg_tb_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     halted_i,
+    input axi_req_t axi_req_i,
+    input axi_rsp_t axi_rsp_i,
+    input apb_rsp_t apb_rsp_i
+);
+
+  // words and lines shared with the C cases
+  localparam word_t Info = 32'h0000_0D00;
+  localparam int InfoRefills = 0;
+  localparam int InfoExceptions = 1;
+  localparam int InfoTimed = 2;
+  localparam int InfoTimes = 4;
+  localparam word_t Cached = 32'h4000_0000;
+  localparam word_t Device = 32'h9000_0000;
+  localparam word_t WayStride = 32'h2000;
+  localparam word_t MarkedLines = Cached + 32'h4000;
+  localparam word_t DebugLines = Cached + 32'h5000;
+  localparam word_t LatencyLines = Cached + 32'h6000;
+  localparam word_t ToggleDebugLines = Cached + 32'hA400;
+  localparam word_t DcctlEn = 32'h1;
+  localparam int IrqSource = 5;
+
+  // plan goals
+  localparam int MissExcessMax = 6;
+  localparam real FirQ15CachedGoal = 0.80;
+
+  // four-block kernel info block, which the cached FIR shares
+  localparam word_t KernelInfo = 32'h0000_0C00;
+  localparam word_t KernelMarkPass = 32'hB400_0000;
+  localparam word_t KernelMarkDone = 32'hB4D0_B4D0;
+  localparam int KernelPass0 = 9;
+  localparam int KernelPassWords = 4;
+
+  // data reads and writes of the AXI master since the last core reset
+
+  typedef struct {
+    word_t  addr;
+    int     size;
+    longint ar_at;
+    longint r_at;
+    bit     answered;
+  } bus_read_t;
+
+  bus_read_t reads[$];
+  word_t write_addrs[$];
+  longint refill_reads = 0;
+
+  function automatic bit refill_shaped(axi_ax_t ar);
+    return ar.id == AXI_ID_DATA && ar.size == 3'd5 && ar.addr[4:0] == 5'd0 && ar.addr < DEVICE_BASE &&
+        !in_dmem(ar.addr) && !in_ptcm(ar.addr);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads.delete();
+      write_addrs.delete();
+      refill_reads = 0;
+    end else begin
+      if (axi_req_i.ar_valid && axi_rsp_i.ar_ready && axi_req_i.ar.id == AXI_ID_DATA) begin
+        bus_read_t r;
+        r.addr = axi_req_i.ar.addr;
+        r.size = int'(axi_req_i.ar.size);
+        r.ar_at = cycle;
+        r.r_at = -1;
+        r.answered = 1'b0;
+        reads.push_back(r);
+        if (refill_shaped(axi_req_i.ar)) refill_reads++;
+      end
+      if (axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.id == AXI_ID_DATA) begin
+        for (int i = 0; i < reads.size(); i++) begin
+          if (!reads[i].answered) begin
+            reads[i].answered = 1'b1;
+            reads[i].r_at = cycle;
+            break;
+          end
+        end
+      end
+      if (axi_req_i.aw_valid && axi_rsp_i.aw_ready) write_addrs.push_back(axi_req_i.aw.addr);
+    end
+  end
+
+  function automatic int read_index(word_t addr, int from = 0);
+    for (int i = from; i < reads.size(); i++) if (reads[i].addr == addr) return i;
+    return -1;
+  endfunction
+
+  function automatic int reads_of(word_t addr);
+    int n;
+    n = 0;
+    foreach (reads[i]) if (reads[i].addr == addr) n++;
+    return n;
+  endfunction
+
+  function automatic longint refills_since(int from);
+    longint n;
+    n = 0;
+    for (int i = from; i < reads.size(); i++)
+    if (reads[i].size == 5 && reads[i].addr < DEVICE_BASE) n++;
+    return n;
+  endfunction
+
+  function automatic word_t info(int index);
+    return dmem_expected_word(Info + 4 * index);
+  endfunction
+
+  task automatic wait_mark(word_t value, longint timeout, output bit ok);
+    ok = 1'b0;
+    for (longint i = 0; i < timeout && !ok && !stop_request; i++) begin
+      @(posedge clk_i);
+      ok = mark == value;
+    end
+    check(ok || stop_request, $sformatf("%s reaches mark %0h (mark is %0h)", test_name, value, mark
+          ));
+  endtask
+
+  // the next refill read on the bus, its index in the log
+  task automatic wait_refill(int timeout, output int index);
+    int from;
+    from  = reads.size();
+    index = -1;
+    for (int i = 0; i < timeout && index < 0 && !stop_request; i++) begin
+      @(posedge clk_i);
+      for (int k = from; k < reads.size(); k++) begin
+        if (reads[k].size == 5 && reads[k].addr < DEVICE_BASE) begin
+          index = k;
+          break;
+        end
+      end
+    end
+    check(index >= 0 || stop_request, "a refill read appears on the bus");
+  endtask
+
+  task automatic resume();
+    tb_top.u_apb.resume();
+    for (int i = 0; i < 100 && halted_i; i++) @(posedge clk_i);
+    check(!halted_i, "the core resumes");
+  endtask
+
+  // every case: the result triples, the refills against the bus, and the exceptions it raised
+
+  task automatic at_end();
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (smg_dpi_done() != 1) return;
+    tb_top.check_results();
+    $display(
+        "%s: %0d refill reads on the bus, DC_REFILL %0d at the end, %0d exceptions (%0d expected)",
+        test_name, refill_reads, info(InfoRefills), exceptions, info(InfoExceptions));
+    check(refill_reads == longint'(info(InfoRefills)), $sformatf(
+          "%0d refill reads on the bus, DC_REFILL counted %0d", refill_reads, info(InfoRefills)));
+    check(exceptions == longint'(info(InfoExceptions)), $sformatf(
+          "%0d exceptions, the case raises %0d", exceptions, info(InfoExceptions)));
+  endtask
+
+  // both ports on one line take one read; on two lines, port 0's read is made first
+  task automatic two_ports_bus();
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    for (int i = 0; i < 4; i++) begin
+      word_t line;
+      line = Cached + 32'h800 + 32'h20 * i;
+      check(reads_of(line) == 1, $sformatf(
+            "one read of %08h for both ports, %0d seen", line, reads_of(line)));
+    end
+    check(reads_of(Cached + 32'h900) == 1, "one read of the line that both ports read in one row");
+    for (int i = 0; i < 4; i++) begin
+      word_t first;
+      word_t second;
+      first  = Cached + 32'hA00 + 32'h40 * i;
+      second = i % 2 == 1 ? first + 32'h20 : first + WayStride;
+      check(read_index(first) >= 0 && read_index(first) < read_index(second), $sformatf(
+            "port 0's refill of %08h is made before port 1's of %08h", first, second));
+    end
+  endtask
+
+  // the device words are read on every load, and a refill goes ahead of the device load of its line
+  task automatic device_bus();
+    int refill;
+    int dev;
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    check(reads_of(Device + 32'h100) == 3 && reads_of(Device + 32'h140) == 3, $sformatf(
+          "every device load is read on the bus (%0d and %0d reads of 3)",
+          reads_of(
+              Device + 32'h100
+          ),
+          reads_of(
+              Device + 32'h140
+          )
+          ));
+    refill = read_index(Cached + 32'h3000);
+    dev = read_index(Device + 32'h144);
+    check(refill >= 0 && dev > refill, "the refill of a line goes ahead of its device load");
+    refill = read_index(Cached + 32'h3020);
+    dev = read_index(Device + 32'h108);
+    check(refill >= 0 && dev > refill,
+          "the refill of port 1 goes ahead of the device load of port 0");
+  endtask
+
+  // an interrupt rises while each marked refill is on the bus
+  task automatic irq_refill();
+    int during;
+    bit ended;
+    tb_top.u_axi_mem.slow = 1'b1;
+    during = 0;
+    for (int r = 1; r <= 12 && !stop_request; r++) begin
+      bit ok;
+      int index;
+      wait_mark(r, 20000, ok);
+      if (!ok) return;
+      wait_refill(4000, index);
+      if (index < 0) return;
+      repeat (r % 4) @(posedge clk_i);
+      if (!reads[index].answered) during++;
+      tb_top.u_irq.pulse(IrqSource, 2);
+    end
+    wait_mark(100, 20000, ended);
+    $display("%s: %0d of 12 interrupts rose while their refill was outstanding, %0d taken",
+             test_name, during, interrupts);
+    check(interrupts == 12, $sformatf("%0d interrupts taken, 12 raised", interrupts));
+    check(during >= 10, $sformatf("%0d interrupts rose during a refill, at least 10 wanted", during
+          ));
+  endtask
+
+  // a halt requested while each refill is on the bus; the debugger reads DC_REFILL and two lines
+  task automatic halt_refill();
+    int during;
+    tb_top.u_axi_mem.slow = 1'b1;
+    during = 0;
+    for (int r = 1; r <= 8 && !stop_request; r++) begin
+      bit ok;
+      int index;
+      int first_read;
+      word_t value;
+      wait_mark(r, 20000, ok);
+      if (!ok) return;
+      wait_refill(4000, index);
+      if (index < 0) return;
+      repeat (r % 3) @(posedge clk_i);
+      if (!reads[index].answered) during++;
+      tb_top.u_apb.halt(ok);
+      if (!ok) return;
+      tb_top.expect_reason(HALT_REQ);
+      check(reads[index].answered, "the refill is answered before the core halts");
+      first_read = reads.size();
+      tb_top.u_apb.reg_read(DREG_SYS, SR_DC_REFILL, value);
+      tb_top.u_apb.mem_read(MarkedLines + 32'h20 * r + 32'h1C, value);
+      tb_top.u_apb.mem_read(MarkedLines + 32'h20 * (r + 1) + 32'h4, value);
+      check(refills_since(first_read) == 0, "debug reads while halted make no refill");
+      resume();
+    end
+    $display("%s: %0d of 8 halts were requested while their refill was outstanding", test_name,
+             during);
+    check(during >= 6, $sformatf("%0d halts requested during a refill, at least 6 wanted", during));
+  endtask
+
+  // A core reset while the third refill is outstanding; then the program again from boot, halted
+  // on reset to read DCCTL and DC_REFILL, with a DMA read presented through the reset.
+  bit reset_in_refill = 1'b0;
+
+  task automatic reset_refill();
+    bit ok;
+    int index;
+    word_t value;
+    tb_top.u_axi_mem.slow = 1'b1;
+    wait_mark(3, 20000, ok);
+    if (!ok) return;
+    wait_refill(4000, index);
+    if (index < 0) return;
+    @(posedge clk_i);
+    reset_in_refill = !reads[index].answered && tb_top.u_axi_mem.busy;
+    tb_top.u_dma.probe_reset = 1'b1;
+    tb_top.at_random_phase();
+    tb_top.rst_n = 1'b0;
+    lockstep_on  = 1'b0;
+    repeat (4) @(posedge clk_i);
+    tb_top.u_apb.status(value);
+    check(value[8], $sformatf("DSTATUS %08h shows the core in reset", value));
+    tb_top.u_apb.write(DBG_REGSEL, word_t'(DREG_SYS) | (word_t'(SR_DCCTL) << 8));
+    tb_top.u_apb.read(DBG_REGDATA, value, 1'b1);
+    tb_top.u_apb.set_halt_on_reset(1'b1);
+    tb_top.load_program();
+    tb_top.release_core();
+    tb_top.wait_halted(400, ok);
+    check(ok, "the core halts on reset");
+    if (!ok) return;
+    tb_top.expect_reason(HALT_RESET);
+    tb_top.u_apb.reg_read(DREG_SYS, SR_DCCTL, value);
+    check(value == 0, $sformatf("DCCTL reads %08h after a core reset", value));
+    tb_top.u_apb.reg_read(DREG_SYS, SR_DC_REFILL, value);
+    check(value == 0, $sformatf("DC_REFILL reads %08h after a core reset", value));
+    tb_top.u_apb.set_halt_on_reset(1'b0);
+    resume();
+    wait_mark(100, 40000, ok);
+    check(reset_in_refill, "the reset fell while a refill was outstanding");
+    check(tb_top.u_dma.release_read_seen && tb_top.u_dma.release_read_ok,
+          "the DMA read presented through the reset is answered in order");
+  endtask
+
+  // debug reads and writes of a present line and an absent one while halted at mark 1
+  task automatic debug_access();
+    bit ok;
+    int first_read;
+    word_t value;
+    wait_mark(1, 20000, ok);
+    if (!ok) return;
+    tb_top.u_apb.halt(ok);
+    if (!ok) return;
+    first_read = reads.size();
+    tb_top.u_apb.mem_read(DebugLines + 32'h04, value);
+    tb_top.u_apb.mem_read(DebugLines + 32'h24, value);
+    tb_top.u_apb.mem_read(DebugLines + 32'h44, value);
+    tb_top.u_apb.mem_write(DebugLines + 32'h08, 32'hD0D0_0001);
+    tb_top.u_apb.mem_write(DebugLines + 32'h64, 32'hD0D0_0002);
+    tb_top.u_apb.mem_read(DebugLines + 32'h08, value);
+    check(value == 32'hD0D0_0001, $sformatf("debug read after a debug write gives %08h", value));
+    check(reads.size() - first_read == 4 && refills_since(first_read) == 0, $sformatf(
+          "four single reads for the debugger and no refill (%0d reads, %0d refills)",
+          reads.size() - first_read,
+          refills_since(
+              first_read
+          )
+          ));
+    resume();
+    wait_mark(2, 20000, ok);
+  endtask
+
+  // debug writes to a line that the cache held while EN is clear
+  task automatic en_toggle();
+    for (int m = 1; m <= 2 && !stop_request; m++) begin
+      bit ok;
+      wait_mark(m, 40000, ok);
+      if (!ok) return;
+      tb_top.u_apb.halt(ok);
+      if (!ok) return;
+      tb_top.u_apb.mem_write(ToggleDebugLines + 32'h20 * m + 32'h0C, 32'hE0E0_0000 + m);
+      resume();
+    end
+  endtask
+
+  // The figure of each miss: its line's cycles less those of the same line hitting, less the
+  // cycles from AR to R of its read.
+  task automatic miss_latency();
+    int worst[2];
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    check(info(InfoTimed) == 32, $sformatf("%0d timings left, 32 expected", info(InfoTimed)));
+    worst = '{-1000, -1000};
+    for (int i = 0; i < 16; i++) begin
+      word_t line;
+      int index;
+      int freeze;
+      int bus;
+      int excess;
+      int both;
+      line  = LatencyLines + 32'h20 * i;
+      both  = i >= 8;
+      index = read_index(line);
+      check(reads_of(line) == 1, $sformatf("one read of %08h, %0d seen", line, reads_of(line)));
+      if (index < 0 || !reads[index].answered) continue;
+      freeze = int'(info(InfoTimes + 2 * i)) - int'(info(InfoTimes + 2 * i + 1));
+      bus = int'(reads[index].r_at - reads[index].ar_at);
+      excess = freeze - bus;
+      if (excess > worst[both]) worst[both] = excess;
+      $display("%s: miss of %08h on %s: %0d cycles beyond the hit, AR to R %0d, %0d beyond the bus",
+               test_name, line, both ? "both ports" : "one port", freeze, bus, excess);
+      check(excess <= MissExcessMax, $sformatf(
+            "miss of %08h froze the pipeline %0d cycles beyond AR to R, goal at most %0d",
+            line,
+            excess,
+            MissExcessMax
+            ));
+    end
+    for (int both = 0; both < 2; both++) begin
+      $display("%s: miss on %s: at most %0d cycles beyond AR to R, goal at most %0d %s", test_name,
+               both ? "both ports of one line" : "one port", worst[both], MissExcessMax,
+               worst[both] <= MissExcessMax ? "MET" : "MISSED");
+    end
+  endtask
+
+  // the cached FIR: both passes printed, the goal on the warm one, the outputs for NumPy
+
+  function automatic word_t kernel_info(int index);
+    return dmem_expected_word(KernelInfo + 4 * index);
+  endfunction
+
+  function automatic word_t half_at(word_t base, int index);
+    word_t a;
+    a = base + 2 * index;
+    return (dmem_expected_word({a[31:2], 2'b00}) >> (8 * a[1:0])) & 32'hFFFF;
+  endfunction
+
+  task automatic dump_fir();
+    string path;
+    int fd;
+    int taps;
+    int samples;
+    if (!$value$plusargs("fir_dump=%s", path)) return;
+    taps = int'(kernel_info(1));
+    samples = int'(kernel_info(2));
+    fd = $fopen(path, "w");
+    check(fd != 0, $sformatf("%s opens", path));
+    if (fd == 0) return;
+    $fdisplay(fd, "# written by the testbench from the committed stores and the external image");
+    $fdisplay(fd, "fir q15 %0d %0d 0", taps, samples);
+    for (int t = 0; t < taps; t++)
+      $fdisplay(fd, "h %08h", smg_dpi_ext_word(kernel_info(4) + 4 * t) & 32'hFFFF);
+    for (int i = 0; i < taps + samples - 1; i++)
+      $fdisplay(fd, "x %08h", half_at(kernel_info(3), i));
+    for (int i = 0; i < samples; i++) $fdisplay(fd, "y %08h", half_at(kernel_info(5), i));
+    $fclose(fd);
+  endtask
+
+  task automatic fir_cached();
+    bit ok;
+    wait_mark(KernelMarkDone, longint'(tb_top.max_cycles), ok);
+    if (!ok) return;
+    for (int pass = 0; pass < int'(kernel_info(8)); pass++) begin
+      word_t cycles;
+      word_t ops;
+      real   rate;
+      cycles = kernel_info(KernelPass0 + KernelPassWords * pass);
+      ops = kernel_info(KernelPass0 + KernelPassWords * pass + 2);
+      rate = cycles == 0 ? 0.0 : real'(ops) / (real'(kernel_info(7)) * real'(cycles));
+      check(ops >= kernel_info(6), $sformatf(
+            "the core counted %0d MAC lane operations, the kernel needs %0d", ops, kernel_info(6)));
+      $display("%s: pass %0d (%s), %0d cycles, %0d MAC lane operations, %0.2f%% of %0d a cycle%s",
+               test_name, pass, pass == 0 ? "cache cold" : "cache warm", cycles, ops, 100.0 * rate,
+               kernel_info(7), pass == 0 ? ", no goal" : $sformatf
+               (", goal %0.0f%% %s", 100.0 * FirQ15CachedGoal,
+                rate >= FirQ15CachedGoal ? "MET" : "MISSED"));
+      if (pass > 0) begin
+        check(rate >= FirQ15CachedGoal, $sformatf(
+              "the warm pass reaches %0.2f%%, goal %0.0f%%", 100.0 * rate, 100.0 * FirQ15CachedGoal
+              ));
+      end
+    end
+    $display("%s: %0d refill reads on the bus", test_name, refill_reads);
+    check(refill_reads > 0 && refill_reads <= 7, $sformatf(
+          "the 50 coefficients took %0d refills, at most 7 lines", refill_reads));
+    dump_fir();
+  endtask
+
+  // Release figures with EN set: the debugger sets EN at the halt on reset first_read each run. The
+  // directed cases start at release, so the core is held in reset until the halt on reset is set.
+
+  task automatic held_transfer(input bit is_write, input logic [APB_AW-1:0] addr,
+                               input word_t wdata, output word_t rdata);
+    int waited;
+    bit err;
+    @(posedge clk_i);
+    tb_top.u_apb.req_q <= '{
+        psel: 1'b1,
+        penable: 1'b0,
+        pwrite: is_write,
+        paddr: addr,
+        pwdata: wdata
+    };
+    @(posedge clk_i);
+    tb_top.u_apb.req_q.penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (apb_rsp_i.pready !== 1'b1 && waited < 2000);
+    rdata = apb_rsp_i.prdata;
+    err   = apb_rsp_i.pslverr;
+    tb_top.u_apb.req_q <= '0;
+    check(waited < 2000 && !err, $sformatf(
+          "APB %s %03h answered without PSLVERR", is_write ? "write" : "read", addr));
+    if (waited < 2000) tb_top.u_apb.to_model(is_write, addr, wdata, rdata, err);
+  endtask
+
+  int en_runs = 0;
+
+  task automatic en_on_halted();
+    word_t value;
+    held_transfer(1'b1, DBG_REGSEL, word_t'(DREG_SYS) | (word_t'(SR_DCCTL) << 8), value);
+    held_transfer(1'b1, DBG_REGDATA, DcctlEn, value);
+    held_transfer(1'b0, DBG_REGDATA, '0, value);
+    check(value == DcctlEn, $sformatf("DCCTL reads %08h after the debugger set EN", value));
+    en_runs++;
+  endtask
+
+  task automatic figures_with_en();
+    bit own_halt;
+    bit released;
+    longint halts_before;
+    own_halt = test_name inside {"case_dma_stream", "case_dma_limit", "case_dma_word",
+                                 "case_irq_latency", "case_mispredict"};
+    if (own_halt) begin
+      wait (tb_top.dbg_rst_n === 1'b0);
+      wait (tb_top.dbg_rst_n === 1'b1);
+      force tb_top.rst_n = 1'b0;
+      tb_top.u_apb.set_halt_on_reset(1'b1);
+      wait (lockstep_on);
+      @(posedge clk_i);
+      tb_top.at_random_phase();
+      halts_before = halts;
+      release tb_top.rst_n;
+      tb_top.rst_n = 1'b1;
+    end
+    released = own_halt;
+    forever begin
+      bit ok;
+      if (!released) begin
+        wait (tb_top.rst_n === 1'b0);
+        halts_before = halts;
+      end
+      released = 1'b0;
+      wait (tb_top.rst_n === 1'b1 && lockstep_on);
+      ok = 1'b0;
+      for (int i = 0; i < 400 && !ok; i++) begin
+        @(posedge clk_i);
+        ok = halts > halts_before && halted_i;
+      end
+      check(ok, "the core halts on reset, for the debugger to set EN");
+      if (!ok) continue;
+      tb_top.u_apb.bus.get();
+      en_on_halted();
+      tb_top.u_apb.bus.put();
+      if (own_halt) begin
+        tb_top.u_apb.set_halt_on_reset(1'b0);
+        tb_top.u_apb.resume();
+      end
+    end
+  endtask
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "";
+    if ($test$plusargs("dc_en")) begin
+      fork
+        figures_with_en();
+      join_none
+      wait (smg_dpi_done() != 0 || stop_request);
+      $display("%s: the debugger set DCCTL.EN first_read %0d runs", name, en_runs);
+      check(en_runs > 0, "EN was set first_read the run");
+    end
+    if (name.len() > 8 && name.substr(0, 7) == "case_dc_") begin
+      wait (lockstep_on);
+      case (name)
+        "case_dc_en_traffic": begin
+          tb_top.u_axi_mem.ready_pct   = 30;
+          tb_top.u_axi_mem.latency_max = 6;
+        end
+        "case_dc_miss_latency": begin
+          tb_top.u_axi_mem.ready_pct   = 100;
+          tb_top.u_axi_mem.latency_max = 4;
+        end
+        default: ;
+      endcase
+      fork
+        case (name)
+          "case_dc_two_ports": two_ports_bus();
+          "case_dc_device": device_bus();
+          "case_dc_irq_refill": irq_refill();
+          "case_dc_halt_refill": halt_refill();
+          "case_dc_reset_refill": reset_refill();
+          "case_dc_debug_access": debug_access();
+          "case_dc_en_toggle": en_toggle();
+          "case_dc_miss_latency": miss_latency();
+          default: ;
+        endcase
+        at_end();
+      join
+    end
+    if (name == "case_fir_q15_dcache") fir_cached();
+  end
+
+endmodule
+
+// The cases run beside tb_top's own sequence, which loads the program and ends the run.
+bind tb_top smg_tb_cases_dcache u_cases_dcache (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .halted_i (halted),
+    .axi_req_i(axi_m_req),
+    .axi_rsp_i(axi_m_rsp),
+    .apb_rsp_i(apb_rsp)
+);
