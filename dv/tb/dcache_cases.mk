@@ -5,7 +5,7 @@ TB_C += dv/tests/cases/smg_cases_dcache.c dv/model/kernels/fir_q15_dcache.c
 
 DC_CASES := dc_fill_lru dc_hit_delay dc_two_ports dc_store_policy dc_inv_refill dc_en_traffic dc_device \
   dc_irq_refill dc_halt_refill dc_reset_refill dc_debug_access dc_counters dc_miss_latency \
-  dc_busy_freeze dc_en_toggle dc_operand_wait dc_stale_hit
+  dc_busy_freeze dc_en_toggle dc_operand_wait dc_stale_hit dc_errors
 DC_TARGETS := $(addprefix tb-case-,$(DC_CASES))
 
 TESTS += $(DC_TARGETS) tb-fir-q15-dcache

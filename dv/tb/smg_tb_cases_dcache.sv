@@ -18,6 +18,8 @@ module smg_tb_cases_dcache
   localparam int InfoTimes = 4;
   localparam word_t Cached = 32'h4000_0000;
   localparam word_t Device = 32'h9000_0000;
+  localparam word_t CachedErr = 32'h7000_0000;
+  localparam word_t DeviceErr = 32'hE000_0000;
   localparam word_t WayStride = 32'h2000;
   localparam word_t MarkedLines = Cached + 32'h4000;
   localparam word_t DebugLines = Cached + 32'h5000;
@@ -157,24 +159,39 @@ module smg_tb_cases_dcache
           "%0d exceptions, the case raises %0d", exceptions, info(InfoExceptions)));
   endtask
 
-  // both ports on one line take one read; on two lines, port 0's read is made first
+  // both ports of one line: rows DC7, DC8, DC9 and DC11 of the set rows of the C case
+  function automatic word_t row_line(int row, int way);
+    return Cached + 32'h800 + 32'h20 * row + WayStride * way;
+  endfunction
+
   task automatic two_ports_bus();
+    int n;
     while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
-    for (int i = 0; i < 4; i++) begin
-      word_t line;
-      line = Cached + 32'h800 + 32'h20 * i;
-      check(reads_of(line) == 1, $sformatf(
-            "one read of %08h for both ports, %0d seen", line, reads_of(line)));
-    end
-    check(reads_of(Cached + 32'h900) == 1, "one read of the line that both ports read in one row");
-    for (int i = 0; i < 4; i++) begin
-      word_t first;
-      word_t second;
-      first  = Cached + 32'hA00 + 32'h40 * i;
-      second = i % 2 == 1 ? first + 32'h20 : first + WayStride;
-      check(read_index(first) >= 0 && read_index(first) < read_index(second), $sformatf(
-            "port 0's refill of %08h is made before port 1's of %08h", first, second));
-    end
+    if (stop_request) return;
+    check(reads_of(row_line(2, 2)) == 1, $sformatf(
+          "DC7: one read of N serves both ports, %0d seen", reads_of(row_line(2, 2))));
+    check(read_index(row_line(3, 2)) >= 0 && read_index(row_line(3, 2)) < read_index(row_line(3, 3)
+          ), "DC8: refill N is made before refill P");
+    check(read_index(row_line(4, 2)) >= 0 && read_index(row_line(4, 2)) < read_index(
+          Cached + 32'hF00 + 32'h20 * 4), "DC9: refill N is made before refill Q");
+    n = read_index(row_line(6, 2));
+    check(n >= 0 && n + 1 < reads.size() && reads[n+1].addr == row_line(6, 0),
+          "DC11: refill N is followed by refill L");
+  endtask
+
+  // error responses: reads and writes of the error lines, and no device read after a failed refill
+  task automatic errors_bus();
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    check(reads_of(CachedErr) == 2, $sformatf(
+          "DC23: two refills of the erroring line, %0d seen", reads_of(CachedErr)));
+    check(reads_of(CachedErr + 32'h20) == 1, "DC24: one refill for both ports");
+    check(reads_of(CachedErr + 32'h40) == 1 && read_index(Cached + 32'h1800) < read_index(
+          CachedErr + 32'h40), "DC25: refill N before the erroring refill of port 1");
+    check(reads_of(Device + 32'h200) == 0, "DC26: no device read after the refill failed");
+    check(reads_of(DeviceErr + 32'h10) == 1, "DC26: the device read made after the refill");
+    check(write_addrs.size() == 1 && write_addrs[0] == CachedErr + 32'h80,
+          "DC22: one write, to the erroring line");
   endtask
 
   // the device words are read on every load, and a refill goes ahead of the device load of its line
@@ -246,6 +263,7 @@ module smg_tb_cases_dcache
       tb_top.expect_reason(HALT_REQ);
       check(reads[index].answered, "the refill is answered before the core halts");
       first_read = reads.size();
+      tb_top.u_apb.read(DBG_DPC, value);
       tb_top.u_apb.reg_read(DREG_SYS, SR_DC_REFILL, value);
       tb_top.u_apb.mem_read(MarkedLines + 32'h20 * r + 32'h1C, value);
       tb_top.u_apb.mem_read(MarkedLines + 32'h20 * (r + 1) + 32'h4, value);
@@ -263,6 +281,7 @@ module smg_tb_cases_dcache
 
   task automatic reset_refill();
     bit ok;
+    bit err;
     int index;
     word_t value;
     tb_top.u_axi_mem.slow = 1'b1;
@@ -284,6 +303,7 @@ module smg_tb_cases_dcache
     tb_top.u_apb.set_halt_on_reset(1'b1);
     tb_top.load_program();
     tb_top.release_core();
+    tb_top.u_apb.transfer(1'b0, DBG_REGDATA, '0, value, err);
     tb_top.wait_halted(400, ok);
     check(ok, "the core halts on reset");
     if (!ok) return;
@@ -315,6 +335,7 @@ module smg_tb_cases_dcache
     tb_top.u_apb.mem_read(DebugLines + 32'h44, value);
     tb_top.u_apb.mem_write(DebugLines + 32'h08, 32'hD0D0_0001);
     tb_top.u_apb.mem_write(DebugLines + 32'h64, 32'hD0D0_0002);
+    tb_top.u_apb.mem_write(CachedErr + 32'h104, 32'hD0D0_0003, 1'b1);
     tb_top.u_apb.mem_read(DebugLines + 32'h08, value);
     check(value == 32'hD0D0_0001, $sformatf("debug read after a debug write gives %08h", value));
     check(reads.size() - first_read == 4 && refills_since(first_read) == 0, $sformatf(
@@ -556,6 +577,7 @@ module smg_tb_cases_dcache
       fork
         case (name)
           "case_dc_two_ports": two_ports_bus();
+          "case_dc_errors": errors_bus();
           "case_dc_device": device_bus();
           "case_dc_irq_refill": irq_refill();
           "case_dc_halt_refill": halt_refill();

@@ -803,6 +803,7 @@ static const case_entry_t cases[] = {
   {"case_dc_en_toggle", case_dc_en_toggle},
   {"case_dc_operand_wait", case_dc_operand_wait},
   {"case_dc_stale_hit", case_dc_stale_hit},
+  {"case_dc_errors", case_dc_errors},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */

@@ -6,20 +6,21 @@
    updated in program order as its accesses are emitted, and checks DC_REFILL against it at every
    checkpoint; the lockstep checks every loaded value, store and fault against the model. */
 
-#define SR_DCCTL 0x34
-#define SR_DC_REFILL 0x4C
-#define DCCTL_EN 0x1u
-#define DCCTL_INV 0x2u
-#define CORE_ID_DCACHE (1u << 3)
+#define SR_DCCTL SMG_SR_DCCTL
+#define SR_DC_REFILL SMG_SR_DC_REFILL
+#define DCCTL_EN SMG_DCCTL_EN
+#define DCCTL_INV SMG_DCCTL_INV
 
-#define DC_SETS 256u
-#define DC_LINE 32u
+#define DC_SETS SMG_DCACHE_SETS
+#define DC_LINE SMG_DCACHE_LINE
 #define DC_WAY_STRIDE (DC_SETS * DC_LINE)
-#define DC_DEVICE_BASE 0x80000000u
 
-/* windows of the cases: cacheable lines, device words and data-memory words */
+/* windows of the cases: cacheable lines, device words, lines that answer with an error and
+   data-memory words */
 #define CACHED 0x40000000u
 #define DEVICE 0x90000000u
+#define CACHED_ERR SMG_CERR_LO
+#define DEVICE_ERR SMG_ERR_LO
 #define LOCAL 0x00002000u
 #define JUMP_TABLE 0x00003000u
 
@@ -60,7 +61,7 @@ static void dc_begin(void) { memset(&dc, 0, sizeof(dc)); }
 static int cacheable(uint32_t a) {
   if (a < SMG_DMEM_BASE + SMG_DMEM_SIZE) return 0;
   if (a - SMG_PTCM_BASE < SMG_PTCM_SIZE) return 0;
-  return a < DC_DEVICE_BASE;
+  return a < SMG_DEVICE_BASE;
 }
 
 static uint32_t set_of(uint32_t a) { return (a / DC_LINE) % DC_SETS; }
@@ -73,23 +74,66 @@ static int way_of(uint32_t a) {
   return -1;
 }
 
-static void shadow_load(uint32_t a) {
-  if (!dc.en || !cacheable(a)) return;
-  uint32_t s = set_of(a);
-  int w = way_of(a);
-  if (w < 0) {
-    w = !dc.valid[s][0] ? 0 : !dc.valid[s][1] ? 1 : dc.lru[s];
-    dc.valid[s][w] = 1;
-    dc.tag[s][w] = tag_of(a);
-    dc.refills++;
-  }
-  dc.lru[s] = (uint8_t)(1 - w);
+static int refill(uint32_t a) {
+  uint32_t set = set_of(a);
+  int w = !dc.valid[set][0] ? 0 : !dc.valid[set][1] ? 1 : dc.lru[set];
+  dc.valid[set][w] = 1;
+  dc.tag[set][w] = tag_of(a);
+  dc.lru[set] = (uint8_t)(1 - w);
+  dc.refills++;
+  return w;
 }
 
-static void shadow_store(uint32_t a) {
-  if (!dc.en || !cacheable(a)) return;
-  int w = way_of(a);
-  if (w >= 0) dc.lru[set_of(a)] = (uint8_t)(1 - w);
+/* The accesses of the line being built, taken as the line's steps in E4: cached loads port 0 first,
+   each hitting or refilling, then the store, then at commit the hits make their ways most recent. */
+typedef struct {
+  int unit;
+  int store;
+  uint32_t addr;
+} access_t;
+
+static access_t pending[2];
+static int npending;
+
+static void queue(int unit, int store, uint32_t a) {
+  if (npending < 2) pending[npending++] = (access_t){unit, store, a};
+}
+
+static void line_steps(void) {
+  int hit_way[2] = {-1, -1};
+  uint32_t hit_set[2] = {0, 0};
+  for (int port = 0; port < 2; port++) {
+    for (int i = 0; i < npending; i++) {
+      const access_t *x = &pending[i];
+      if (x->unit != port || x->store || !dc.en || !cacheable(x->addr)) continue;
+      int w = way_of(x->addr);
+      if (w >= 0) {
+        hit_way[port] = w;
+        hit_set[port] = set_of(x->addr);
+      } else {
+        refill(x->addr);
+      }
+    }
+  }
+  for (int i = 0; i < npending; i++) {
+    const access_t *x = &pending[i];
+    if (!x->store || !dc.en || !cacheable(x->addr)) continue;
+    int w = way_of(x->addr);
+    if (w >= 0) dc.lru[set_of(x->addr)] = (uint8_t)(1 - w);
+  }
+  for (int port = 0; port < 2; port++)
+    if (hit_way[port] >= 0) dc.lru[hit_set[port]] = (uint8_t)(1 - hit_way[port]);
+  npending = 0;
+}
+
+static void line1(smg_prog_t *p, uint32_t a) {
+  smg_line1(p, a);
+  line_steps();
+}
+
+static void line2(smg_prog_t *p, uint32_t a, uint32_t b) {
+  smg_line2(p, a, b);
+  line_steps();
 }
 
 static void shadow_invalidate(void) { memset(dc.valid, 0, sizeof(dc.valid)); }
@@ -111,22 +155,22 @@ static void point2(smg_prog_t *p, int reg, uint32_t j_addr, uint32_t k_addr) {
 
 /* a load or store at a byte offset from a pointer, entered in the copy of the cache */
 static uint32_t ld(int unit, int words, int route, int reg, int ptr, int offset) {
-  shadow_load(dc.ptr[unit][ptr] + (uint32_t)offset);
+  queue(unit, 0, dc.ptr[unit][ptr] + (uint32_t)offset);
   return smg_e_ld(unit, words, route, reg, ptr, SMG_AM_OFF, offset / 2);
 }
 
 static uint32_t ldd(int unit, int words, int route, int reg, int ptr, int offset) {
-  shadow_load(dc.ptr[unit][ptr] + (uint32_t)offset);
+  queue(unit, 0, dc.ptr[unit][ptr] + (uint32_t)offset);
   return smg_e_ldd(unit, words, route, reg, ptr, SMG_AM_OFF, offset / 2);
 }
 
 static uint32_t st(int unit, int words, int route, int reg, int ptr, int offset) {
-  shadow_store(dc.ptr[unit][ptr] + (uint32_t)offset);
+  queue(unit, 1, dc.ptr[unit][ptr] + (uint32_t)offset);
   return smg_e_st(unit, words, route, reg, ptr, SMG_AM_OFF, offset / 2);
 }
 
 static void load_line(smg_prog_t *p, int unit, int ptr, int offset) {
-  smg_line1(p, ld(unit, 8, unit == SMG_J ? SMG_RT_X : SMG_RT_Y, 0, ptr, offset));
+  line1(p, ld(unit, 8, unit == SMG_J ? SMG_RT_X : SMG_RT_Y, 0, ptr, offset));
 }
 
 static void dcctl(smg_prog_t *p, uint32_t v) {
@@ -139,7 +183,7 @@ static void dcctl(smg_prog_t *p, uint32_t v) {
 static void pause(smg_prog_t *p, int lines) {
   int end = smg_new_label(p);
   loop_begin(p, 1, lines, end);
-  smg_line1(p, smg_e_nop());
+  line1(p, smg_e_nop());
   smg_bind_last(p, end);
 }
 
@@ -149,11 +193,11 @@ static void expect(smg_prog_t *p, int kind, uint32_t want, int measured) {
   store_j(p, R_T0, R_RES_PTR, 4);
   store_j(p, R_T1, R_RES_PTR, 4);
   store_j(p, measured, R_RES_PTR, 4);
-  smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, R_RES_COUNT, R_RES_COUNT, 1));
+  line1(p, smg_e_agui(SMG_J, SMG_A_ADD, R_RES_COUNT, R_RES_COUNT, 1));
 }
 
 static void refills_are(smg_prog_t *p) {
-  smg_line1(p, smg_e_mfs(R_VALUE, SR_DC_REFILL));
+  line1(p, smg_e_mfs(R_VALUE, SR_DC_REFILL));
   expect(p, RESULT_EQUAL, dc.refills, R_VALUE);
 }
 
@@ -175,22 +219,34 @@ static void close_case(smg_prog_t *p) {
 /* a line in a 16-byte slot of its own, which the frame's handler skips when it faults */
 static void faulting(smg_prog_t *p, uint32_t a, uint32_t b) {
   fault_line(p, a, b);
+  npending = 0;
   dc.exceptions++;
 }
 
 static void timed_begin(smg_prog_t *p) {
   nops(p, 6);
-  smg_line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_CYCLE_LO));
+  line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_CYCLE_LO));
 }
 
-/* the cycles since timed_begin, less the lines in between, into the next timing word */
+/* the cycles since timed_begin into the next timing word */
 static void timed_end(smg_prog_t *p) {
-  smg_line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
-  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
+  line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
   if (dc.timed < TIMED_MAX) info_store(p, INFO_TIMES + dc.timed++, R_T_END);
 }
 
-/* fills, hits and victims: two ways of one set, the LRU way evicted, DAB loads from the cache */
+/* loads the given lines one at a time, checking the refills after each, so that a difference in
+   a set's contents or LRU bit shows */
+static void probe(smg_prog_t *p, const uint32_t *lines, int n) {
+  for (int i = 0; i < n; i++) {
+    point(p, SMG_J, 9, lines[i]);
+    load_line(p, SMG_J, 9, 0);
+    refills_are(p);
+  }
+}
+
+/* DC1, DC2, DC3: a hit, a miss into an empty set and a miss that replaces the LRU way, then
+   DC31: DAB loads served from the cache at halfword offsets */
 void case_dc_fill_lru(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
@@ -204,42 +260,45 @@ void case_dc_fill_lru(case_t *c) {
 
   // two misses fill both ways, then every word of each hits
   load_line(p, SMG_J, 1, 0);
+  refills_are(p);
   load_line(p, SMG_J, 2, 0);
   for (int off = 0; off < 32; off += 4) {
-    smg_line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 1, off));
-    smg_line1(p, ld(SMG_K, 1, SMG_RT_Y, 8, 1, off));
+    line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 1, off));
+    line1(p, ld(SMG_K, 1, SMG_RT_Y, 8, 1, off));
   }
-  smg_line1(p, ld(SMG_J, 2, SMG_RT_SPLIT, 10, 2, 24));
+  line1(p, ld(SMG_J, 2, SMG_RT_SPLIT, 10, 2, 24));
   refills_are(p);
 
-  // a third line evicts the least recently used way, again and again
+  // a third line replaces the least recently used way, again and again
   load_line(p, SMG_J, 1, 0);
   load_line(p, SMG_J, 3, 0);
+  refills_are(p);
   load_line(p, SMG_J, 1, 0);
   load_line(p, SMG_J, 2, 0);
   load_line(p, SMG_J, 3, 0);
   load_line(p, SMG_J, 1, 0);
   refills_are(p);
 
-  // DAB loads at halfword offsets inside one line, a hit and a miss
+  // DAB loads inside one line, a hit and a miss
   point(p, SMG_J, 4, CACHED + 0x200u);
-  smg_line1(p, ldd(SMG_J, 4, SMG_RT_X, 12, 1, 2));
-  smg_line1(p, ldd(SMG_J, 4, SMG_RT_Y, 12, 4, 10));
-  smg_line1(p, ldd(SMG_J, 8, SMG_RT_SPLIT, 16, 4, 0));
-  smg_line1(p, ld(SMG_J, 1, SMG_RT_X, 20, 4, 28));
+  line1(p, ldd(SMG_J, 4, SMG_RT_X, 12, 1, 2));
+  line1(p, ldd(SMG_J, 4, SMG_RT_Y, 12, 4, 10));
+  line1(p, ldd(SMG_J, 8, SMG_RT_SPLIT, 16, 4, 0));
+  line1(p, ld(SMG_J, 1, SMG_RT_X, 20, 4, 28));
+  line1(p, ldd(SMG_K, 4, SMG_RT_SPLIT, 24, 1, 6));
   refills_are(p);
 
   // one line hit in a loop
   int end = smg_new_label(p);
   loop_begin(p, 0, 16, end);
-  smg_line1(p, ld(SMG_K, 4, SMG_RT_Y, 24, 1, 16));
+  line1(p, ld(SMG_K, 4, SMG_RT_Y, 28, 1, 16));
   smg_bind_last(p, end);
   refills_are(p);
   close_case(p);
 }
 
-/* a hit has result delay 3 and the post-modified pointer delay 1; two cached accesses of one set
-   run at a line a cycle and of two sets at two cycles a line */
+/* A hit has result delay 3 and its post-modified pointer delay 1. DC4, DC6: two cached loads of
+   one set run at a line a cycle, and of two sets port 1 waits a cycle in E2. */
 void case_dc_hit_delay(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
@@ -255,88 +314,83 @@ void case_dc_hit_delay(case_t *c) {
   for (int k = 0; k <= 3; k++) {
     int stall = 3 - 1 - k;
     timed_begin(p);
-    smg_line1(p, ld(SMG_J, 1, SMG_RT_X, 7, 5, 4));
+    line1(p, ld(SMG_J, 1, SMG_RT_X, 7, 5, 4));
     nops(p, k);
-    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 8, 7, 3, SMG_SZ_1));
-    smg_line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
-    smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
+    line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 8, 7, 3, SMG_SZ_1));
+    line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
+    line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
     expect(p, RESULT_EQUAL, (uint32_t)(k + 3 + (stall > 0 ? stall : 0)), R_T_END);
   }
 
-  // the pointer of a post-modified hit is ready in the next line
   point(p, SMG_K, 6, a);
-  dc.ptr[SMG_K][6] = a;
   timed_begin(p);
-  shadow_load(a);
-  smg_line1(p, smg_e_ld(SMG_K, 1, SMG_RT_Y, 7, 6, SMG_AM_POST, 2));
-  smg_line1(p, smg_e_agui(SMG_K, SMG_A_ADD, 7, 6, 0));
-  smg_line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
-  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
+  queue(SMG_K, 0, a);
+  line1(p, smg_e_ld(SMG_K, 1, SMG_RT_Y, 7, 6, SMG_AM_POST, 2));
+  line1(p, smg_e_agui(SMG_K, SMG_A_ADD, 7, 6, 0));
+  line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
   expect(p, RESULT_EQUAL, 3, R_T_END);
 
-  // sixteen lines of two hits in one line, then in two sets
+  // sixteen lines of two hits in one cache line, then in two sets
   for (int sets = 1; sets <= 2; sets++) {
     timed_begin(p);
     for (int i = 0; i < 16; i++) {
       uint32_t x = ld(SMG_J, 4, SMG_RT_X, 16, sets == 1 ? 5 : 6, 0);
       uint32_t y = ld(SMG_K, 4, SMG_RT_Y, 16, 5, 16);
-      smg_line2(p, x, y);
+      line2(p, x, y);
     }
-    smg_line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
-    smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
+    line1(p, smg_e_mfs(R_T_END, SMG_SR_CYCLE_LO));
+    line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
     expect(p, RESULT_EQUAL, sets == 1 ? 17u : 33u, R_T_END);
   }
   refills_are(p);
   close_case(p);
 }
 
-/* both ports missing on one line take one refill; on two lines, port 0's goes first */
+/* Both ports of one line, each row on a set of its own that holds L in way 0 (least recent) and
+   M in way 1; N and P are two more cache lines of the set and Q a line of another set. */
+enum { TWO_DC4, TWO_DC5, TWO_DC7, TWO_DC8, TWO_DC9, TWO_DC10, TWO_DC11, TWO_ROWS };
+
 void case_dc_two_ports(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
   dcctl(p, DCCTL_EN);
-  for (uint32_t i = 0; i < 4; i++) {
-    uint32_t line = CACHED + 0x800u + 0x20u * i;
-    point2(p, 1, line, line);
-    uint32_t x = ld(SMG_J, 4, SMG_RT_X, 0, 1, 0);
-    uint32_t y = ld(SMG_K, 4, SMG_RT_Y, 0, 1, 16);
-    smg_line2(p, x, y);
+  for (int row = 0; row < TWO_ROWS; row++) {
+    uint32_t l = CACHED + 0x800u + 0x20u * (uint32_t)row, m = l + DC_WAY_STRIDE, n = l + 2u * DC_WAY_STRIDE;
+    uint32_t pl = l + 3u * DC_WAY_STRIDE, q = CACHED + 0xF00u + 0x20u * (uint32_t)row;
+    point2(p, 1, l, m);
+    point2(p, 2, n, pl);
+    point2(p, 3, q, n);
+    load_line(p, SMG_J, 1, 0);
+    load_line(p, SMG_K, 1, 0);
+    nops(p, 3);
+    uint32_t x, y;
+    switch (row) {
+      case TWO_DC4: x = ld(SMG_J, 4, SMG_RT_X, 8, 1, 0); y = ld(SMG_K, 4, SMG_RT_Y, 8, 1, 0); break;
+      case TWO_DC5: x = ld(SMG_J, 8, SMG_RT_X, 8, 1, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 1, 0); break;
+      case TWO_DC7: x = ld(SMG_J, 4, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 4, SMG_RT_Y, 8, 3, 16); break;
+      case TWO_DC8: x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 2, 0); break;
+      case TWO_DC9: x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 3, 0); break;
+      case TWO_DC10: x = ld(SMG_J, 8, SMG_RT_X, 8, 1, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 3, 0); break;
+      default: x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 2, SMG_RT_Y, 8, 1, 24); break;
+    }
+    // DC7 also reads the same words on both ports
+    if (row == TWO_DC7) {
+      line2(p, x, y);
+      x = ld(SMG_J, 2, SMG_RT_X, 16, 2, 8);
+      y = ld(SMG_K, 2, SMG_RT_Y, 16, 3, 8);
+    }
+    line2(p, x, y);
     refills_are(p);
+    const uint32_t order[4] = {n, l, m, pl};
+    probe(p, order, 4);
   }
-
-  // the same words from one row, and split loads of both halves
-  point2(p, 2, CACHED + 0x900u, CACHED + 0x900u);
-  uint32_t x = ld(SMG_J, 2, SMG_RT_X, 4, 2, 8);
-  uint32_t y = ld(SMG_K, 2, SMG_RT_Y, 4, 2, 8);
-  smg_line2(p, x, y);
-  x = ld(SMG_J, 8, SMG_RT_SPLIT, 8, 2, 0);
-  y = ld(SMG_K, 1, SMG_RT_X, 16, 2, 28);
-  smg_line2(p, x, y);
-  refills_are(p);
-
-  // two lines of two sets, then two lines of one set, each pair missing together
-  for (uint32_t i = 0; i < 4; i++) {
-    uint32_t first = CACHED + 0xA00u + 0x40u * i;
-    uint32_t second = (i & 1) ? first + 0x20u : first + DC_WAY_STRIDE;
-    point2(p, 3, first, second);
-    x = ld(SMG_J, 8, SMG_RT_X, 0, 3, 0);
-    y = ld(SMG_K, 8, SMG_RT_Y, 0, 3, 0);
-    smg_line2(p, x, y);
-    refills_are(p);
-  }
-
-  // the set of the third pair: port 1's line is the most recent, so a third line evicts port 0's
-  point(p, SMG_J, 4, CACHED + 0xA80u + 2u * DC_WAY_STRIDE);
-  point2(p, 5, CACHED + 0xA80u, CACHED + 0xA80u + DC_WAY_STRIDE);
-  load_line(p, SMG_J, 4, 0);
-  load_line(p, SMG_K, 5, 0);
-  load_line(p, SMG_J, 5, 0);
-  refills_are(p);
   close_case(p);
 }
 
-/* write-through without allocation: a store updates a present line at its response and leaves
-   an absent one absent; a load of the stored line waits for the store */
+/* DC17 a store to a present line, DC19 a load of the stored words right behind it, DC18 a store
+   to an absent line, DC20 a store and a load of one word of a missing line in one line, and two
+   stores to cacheable lines in one line (DC27) */
 void case_dc_store_policy(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
@@ -345,63 +399,153 @@ void case_dc_store_policy(case_t *c) {
   point2(p, 1, present, present);
   point2(p, 2, absent, absent);
   point2(p, 3, both, both);
-  for (int r = 0; r < 8; r += 4) smg_line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x5A0 + r, SMG_SZ_4));
+  for (int r = 0; r < 8; r += 4) line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x5A0 + r, SMG_SZ_4));
   load_line(p, SMG_J, 1, 0);
   refills_are(p);
 
-  // a present line: the next line, and the one after, load what was stored
-  smg_line1(p, st(SMG_J, 1, SMG_RT_X, 32, 1, 8));
-  smg_line1(p, ld(SMG_K, 4, SMG_RT_Y, 40, 1, 0));
-  smg_line1(p, st(SMG_K, 4, SMG_RT_Y, 36, 1, 16));
+  line1(p, st(SMG_J, 1, SMG_RT_X, 32, 1, 8));
+  line1(p, ld(SMG_K, 4, SMG_RT_Y, 40, 1, 0));
+  line1(p, st(SMG_K, 4, SMG_RT_Y, 36, 1, 16));
   nops(p, 1);
-  smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 1, 0));
-  smg_line1(p, st(SMG_J, 8, SMG_RT_SPLIT, 32, 1, 0));
-  smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 48, 1, 0));
+  line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 1, 0));
+  line1(p, st(SMG_J, 8, SMG_RT_SPLIT, 32, 1, 0));
+  line1(p, ld(SMG_K, 8, SMG_RT_Y, 48, 1, 0));
   refills_are(p);
 
-  // an absent line stays absent, and its first load returns the stored word
-  smg_line1(p, st(SMG_J, 1, SMG_RT_X, 33, 2, 4));
-  smg_line1(p, st(SMG_K, 2, SMG_RT_Y, 34, 2, 24));
-  smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 2, 0));
+  line1(p, st(SMG_J, 1, SMG_RT_X, 33, 2, 4));
+  line1(p, st(SMG_K, 2, SMG_RT_Y, 34, 2, 24));
+  line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 2, 0));
   refills_are(p);
 
-  // one line that misses on the line it stores to: refill first, the load sees the old words
-  uint32_t x = ld(SMG_J, 8, SMG_RT_X, 48, 3, 0);
-  uint32_t y = st(SMG_K, 1, SMG_RT_Y, 35, 3, 12);
-  smg_line2(p, x, y);
-  smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 56, 3, 0));
+  // the refill first, port 1's load returns the word as it was, then the store updates the line
+  uint32_t x = st(SMG_J, 1, SMG_RT_X, 35, 3, 12);
+  uint32_t y = ld(SMG_K, 1, SMG_RT_Y, 50, 3, 12);
+  line2(p, x, y);
+  line1(p, ld(SMG_J, 8, SMG_RT_X, 56, 3, 0));
   refills_are(p);
 
-  // two stores to external lines in one line fault before either is made
   faulting(p, st(SMG_J, 1, SMG_RT_X, 32, 1, 0), st(SMG_K, 1, SMG_RT_Y, 32, 2, 0));
-  smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 1, 0));
-  smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 40, 2, 0));
+  line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 1, 0));
+  line1(p, ld(SMG_K, 8, SMG_RT_Y, 40, 2, 0));
   refills_are(p);
   close_case(p);
 }
 
-/* INV beside a refill: in the line after a missing load, in the same line, with EN clear, and
-   DCCTL read back */
+/* Error responses from the error region of the cacheable window and of the device window: DC23 a
+   refill answered with an error, twice; DC24 on both ports; DC25 an OKAY refill and an erroring
+   one; DC26 a refill beside a device access, the refill failing and then the device access; DC22
+   a store answered with an error; DC28 a miss beside a misaligned access. */
+void case_dc_errors(case_t *c) {
+  dc_begin();
+  smg_prog_t *p = c->p;
+  const uint32_t good = CACHED + 0x1800u;
+  dcctl(p, DCCTL_EN);
+  point2(p, 1, CACHED_ERR, CACHED_ERR + 0x20u);
+  point2(p, 2, good, CACHED_ERR + 0x40u);
+  point2(p, 3, DEVICE + 0x200u, CACHED_ERR + 0x60u);
+  point2(p, 4, DEVICE_ERR + 0x10u, good + 0x20u);
+  point2(p, 5, CACHED_ERR + 0x80u, LOCAL + 2u);
+  point(p, SMG_J, 6, good + 0x40u);
+  refills_are(p);
+
+  for (int k = 0; k < 2; k++) {
+    faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 1, SMG_AM_OFF, 0), smg_e_nop());
+    dc.refills++;
+  }
+  refills_are(p);
+
+  faulting(p, smg_e_ld(SMG_J, 4, SMG_RT_X, 0, 1, SMG_AM_OFF, 16), smg_e_ld(SMG_K, 4, SMG_RT_Y, 0, 1, SMG_AM_OFF, 0));
+  dc.refills++;
+  refills_are(p);
+
+  faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 2, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 0, 2, SMG_AM_OFF, 0));
+  refill(good);
+  dc.refills++;
+  load_line(p, SMG_J, 2, 0);
+  refills_are(p);
+
+  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 8, 3, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 8, 3, SMG_AM_OFF, 0));
+  dc.refills++;
+  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 8, 4, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 8, 4, SMG_AM_OFF, 0));
+  refill(good + 0x20u);
+  load_line(p, SMG_K, 4, 0);
+  refills_are(p);
+
+  faulting(p, smg_e_st(SMG_J, 1, SMG_RT_X, 32, 5, SMG_AM_OFF, 0), smg_e_nop());
+  faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 16, 6, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 16, 5, SMG_AM_OFF, 0));
+  refills_are(p);
+  load_line(p, SMG_J, 6, 0);
+  refills_are(p);
+  close_case(p);
+}
+
+/* DC29: device loads are never cached. DC26: a refill and a device load in one line, the refill
+   first either way round. DC27: two accesses with side effects in one line fault, among them
+   two cacheable loads with EN clear. */
+void case_dc_device(case_t *c) {
+  dc_begin();
+  smg_prog_t *p = c->p;
+  dcctl(p, DCCTL_EN);
+  point2(p, 1, DEVICE + 0x100u, DEVICE + 0x140u);
+  point2(p, 2, CACHED + 0x3000u, CACHED + 0x3020u);
+  point2(p, 3, CACHED + 0x3040u, CACHED + 0x3040u);
+  for (int i = 0; i < 3; i++) {
+    line1(p, ld(SMG_J, 4, SMG_RT_X, 0, 1, 0));
+    line1(p, ld(SMG_K, 8, SMG_RT_Y, 0, 1, 0));
+    line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 4, 0, 1, SMG_SZ_1));
+  }
+  refills_are(p);
+
+  uint32_t x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0);
+  uint32_t y = ld(SMG_K, 1, SMG_RT_Y, 8, 1, 4);
+  line2(p, x, y);
+  x = ld(SMG_J, 1, SMG_RT_X, 9, 1, 8);
+  y = ld(SMG_K, 8, SMG_RT_Y, 16, 2, 0);
+  line2(p, x, y);
+  refills_are(p);
+
+  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 24, 1, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 24, 1, SMG_AM_OFF, 0));
+  faulting(p, smg_e_st(SMG_J, 1, SMG_RT_X, 24, 3, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 24, 1, SMG_AM_OFF, 0));
+  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 24, 1, SMG_AM_OFF, 0), smg_e_st(SMG_K, 1, SMG_RT_Y, 25, 3, SMG_AM_OFF, 2));
+  faulting(p, smg_e_st(SMG_J, 1, SMG_RT_X, 24, 2, SMG_AM_OFF, 0), smg_e_st(SMG_K, 1, SMG_RT_Y, 25, 3, SMG_AM_OFF, 2));
+
+  // a missing cached load beside a device store
+  x = ld(SMG_J, 8, SMG_RT_X, 24, 3, 0);
+  y = st(SMG_K, 1, SMG_RT_Y, 26, 1, 0);
+  line2(p, x, y);
+
+  dcctl(p, 0);
+  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 24, 2, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 24, 2, SMG_AM_OFF, 0));
+  dcctl(p, DCCTL_EN);
+  x = ld(SMG_J, 1, SMG_RT_X, 24, 2, 0);
+  y = ld(SMG_K, 1, SMG_RT_Y, 24, 2, 0);
+  line2(p, x, y);
+  refills_are(p);
+  close_case(p);
+}
+
+/* DC32: INV with loads of the set right behind it. DC33: a missing load and INV in one line.
+   DC34: EN written while set, INV clear. DC37: a load beside the MTS that clears EN, and one
+   beside the MTS that sets it. */
 void case_dc_inv_refill(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
   dcctl(p, DCCTL_EN);
   line_const(p, SMG_J, 9, DCCTL_EN | DCCTL_INV);
+  line_const(p, SMG_J, 10, DCCTL_EN);
+  line_const(p, SMG_J, 11, 0);
   for (uint32_t i = 0; i < 3; i++) {
     uint32_t line = CACHED + 0x1800u + 0x20u * i;
     point(p, SMG_J, 1, line);
     point(p, SMG_K, 1, line + DC_WAY_STRIDE);
     load_line(p, SMG_K, 1, 0);
-    if (i == 0) {
-      load_line(p, SMG_J, 1, 0);
-      smg_line1(p, smg_e_mts(SR_DCCTL, 9));
-    } else if (i == 1) {
+    if (i == 1) {
       uint32_t x = ld(SMG_J, 8, SMG_RT_X, 0, 1, 0);
-      smg_line2(p, x, smg_e_mts(SR_DCCTL, 9));
+      line2(p, x, smg_e_mts(SR_DCCTL, 9));
     } else {
       load_line(p, SMG_J, 1, 0);
-      nops(p, 1);
-      smg_line1(p, smg_e_mts(SR_DCCTL, 9));
+      nops(p, (int)i / 2);
+      line1(p, smg_e_mts(SR_DCCTL, 9));
     }
     shadow_invalidate();
     load_line(p, SMG_J, 1, 0);
@@ -409,14 +553,30 @@ void case_dc_inv_refill(case_t *c) {
     refills_are(p);
   }
 
-  // INV with EN clear, then EN set
-  smg_line1(p, smg_e_mfs(R_VALUE, SR_DCCTL));
+  // EN written again while set invalidates nothing
+  line1(p, smg_e_mts(SR_DCCTL, 10));
+  load_line(p, SMG_J, 1, 0);
+  load_line(p, SMG_K, 1, 0);
+  refills_are(p);
+  line1(p, smg_e_mfs(R_VALUE, SR_DCCTL));
   expect(p, RESULT_EQUAL, DCCTL_EN, R_VALUE);
-  smg_line1(p, ld(SMG_J, 4, SMG_RT_X, 0, 1, 16));
+
+  // the load beside the MTS uses EN as it was before the line
+  uint32_t x = ld(SMG_J, 8, SMG_RT_X, 8, 1, 0);
+  line2(p, x, smg_e_mts(SR_DCCTL, 11));
+  dc.en = 0;
+  x = ld(SMG_J, 4, SMG_RT_X, 8, 1, 16);
+  line2(p, x, smg_e_mts(SR_DCCTL, 10));
+  shadow_invalidate();
+  dc.en = 1;
+  load_line(p, SMG_J, 1, 0);
+  refills_are(p);
+
+  // INV with EN clear, then EN set
   dcctl(p, DCCTL_INV);
-  smg_line1(p, smg_e_mfs(R_VALUE, SR_DCCTL));
+  line1(p, smg_e_mfs(R_VALUE, SR_DCCTL));
   expect(p, RESULT_EQUAL, 0, R_VALUE);
-  smg_line1(p, ld(SMG_J, 4, SMG_RT_X, 0, 1, 0));
+  line1(p, ld(SMG_J, 4, SMG_RT_X, 0, 1, 0));
   dcctl(p, DCCTL_EN);
   load_line(p, SMG_J, 1, 0);
   load_line(p, SMG_J, 1, 0);
@@ -424,9 +584,10 @@ void case_dc_inv_refill(case_t *c) {
   close_case(p);
 }
 
-/* EN changed every few lines among cached and device loads and stores, under backpressure */
+/* DC30 among others: EN changed every few lines among cached and device loads and stores, with
+   the AXI memory's backpressure heavy */
 static void en_from(smg_prog_t *p, int reg, int on) {
-  smg_line1(p, smg_e_mts(SR_DCCTL, reg));
+  line1(p, smg_e_mts(SR_DCCTL, reg));
   if (on && !dc.en) shadow_invalidate();
   dc.en = on;
 }
@@ -437,28 +598,28 @@ void case_dc_en_traffic(case_t *c) {
   line_const(p, SMG_J, 8, DCCTL_EN);
   line_const(p, SMG_J, 9, 0);
   point2(p, 4, DEVICE, DEVICE + 0x40u);
-  for (int r = 0; r < 8; r += 4) smg_line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x300 + r, SMG_SZ_4));
+  for (int r = 0; r < 8; r += 4) line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x300 + r, SMG_SZ_4));
   for (uint32_t i = 0; i < 12; i++) {
     uint32_t line = CACHED + 0x2000u + 0x20u * (i % 5);
     point2(p, 1, line, line + DC_WAY_STRIDE * (1 + i % 2));
     en_from(p, 8, 1);
     uint32_t x = ld(SMG_J, 8, SMG_RT_X, 0, 1, 0);
     uint32_t y = ld(SMG_K, 4, SMG_RT_Y, 0, 1, 16);
-    smg_line2(p, x, y);
-    smg_line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 4, 4 * (int)(i % 4)));
-    smg_line1(p, st(SMG_K, 1, SMG_RT_Y, 32 + (int)(i % 8), 1, 4 * (int)(i % 8)));
-    smg_line1(p, ld(SMG_J, 4, SMG_RT_X, 12, 1, 16));
+    line2(p, x, y);
+    line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 4, 4 * (int)(i % 4)));
+    line1(p, st(SMG_K, 1, SMG_RT_Y, 32 + (int)(i % 8), 1, 4 * (int)(i % 8)));
+    line1(p, ld(SMG_J, 4, SMG_RT_X, 12, 1, 16));
     if (i % 3 != 2) {
       en_from(p, 9, 0);
       en_from(p, 8, 1);
     }
 
-    // EN cleared right behind a store, then stores and loads made uncached
-    smg_line1(p, st(SMG_J, 1, SMG_RT_X, 36, 1, 0));
+    // EN cleared right behind a store, then the same lines uncached
+    line1(p, st(SMG_J, 1, SMG_RT_X, 36, 1, 0));
     en_from(p, 9, 0);
-    smg_line1(p, st(SMG_J, 1, SMG_RT_X, 37, 1, 4));
-    smg_line1(p, ld(SMG_K, 4, SMG_RT_Y, 20, 1, 0));
-    smg_line1(p, st(SMG_K, 1, SMG_RT_Y, 38, 4, 0));
+    line1(p, st(SMG_J, 1, SMG_RT_X, 37, 1, 4));
+    line1(p, ld(SMG_K, 4, SMG_RT_Y, 20, 1, 0));
+    line1(p, st(SMG_K, 1, SMG_RT_Y, 38, 4, 0));
   }
   dcctl(p, DCCTL_EN);
   for (uint32_t i = 0; i < 5; i++) {
@@ -469,75 +630,29 @@ void case_dc_en_traffic(case_t *c) {
   close_case(p);
 }
 
-/* device addresses are never cached; a line may make one access with side effects, after its
-   refills */
-void case_dc_device(case_t *c) {
-  dc_begin();
+/* one miss after each mark on a line of its own set; the testbench raises an interrupt (DC41),
+   asks for a halt (DC42) or resets the core (DC43) while the refill is on the bus */
+static void marked_misses(case_t *c, int reps) {
   smg_prog_t *p = c->p;
   dcctl(p, DCCTL_EN);
-  point2(p, 1, DEVICE + 0x100u, DEVICE + 0x140u);
-  point2(p, 2, CACHED + 0x3000u, CACHED + 0x3020u);
-  point2(p, 3, CACHED + 0x3040u, CACHED + 0x3040u);
-  for (int i = 0; i < 3; i++) {
-    smg_line1(p, ld(SMG_J, 4, SMG_RT_X, 0, 1, 0));
-    smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 0, 1, 0));
-  }
-  refills_are(p);
-
-  // a refill and a device load in one line, either way round
-  uint32_t x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0);
-  uint32_t y = ld(SMG_K, 1, SMG_RT_Y, 8, 1, 4);
-  smg_line2(p, x, y);
-  x = ld(SMG_J, 1, SMG_RT_X, 9, 1, 8);
-  y = ld(SMG_K, 8, SMG_RT_Y, 16, 2, 0);
-  smg_line2(p, x, y);
-  refills_are(p);
-
-  // two device accesses, a cached store beside a device load, two cached stores: each faults
-  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 24, 1, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 24, 1, SMG_AM_OFF, 0));
-  faulting(p, smg_e_st(SMG_J, 1, SMG_RT_X, 24, 3, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 24, 1, SMG_AM_OFF, 0));
-  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 24, 1, SMG_AM_OFF, 0), smg_e_st(SMG_K, 1, SMG_RT_Y, 25, 3, SMG_AM_OFF, 2));
-
-  // a cached load (missing) beside a store with side effects
-  x = ld(SMG_J, 8, SMG_RT_X, 24, 3, 0);
-  y = st(SMG_K, 1, SMG_RT_Y, 26, 1, 0);
-  smg_line2(p, x, y);
-
-  // with EN clear two cacheable loads in one line fault as before
-  dcctl(p, 0);
-  faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 24, 2, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 24, 2, SMG_AM_OFF, 0));
-  dcctl(p, DCCTL_EN);
-  x = ld(SMG_J, 1, SMG_RT_X, 24, 2, 0);
-  y = ld(SMG_K, 1, SMG_RT_Y, 24, 2, 0);
-  smg_line2(p, x, y);
-  refills_are(p);
-  close_case(p);
-}
-
-/* one miss after each mark on lines of their own sets; the testbench raises an interrupt, asks
-   for a halt or resets the core while the refill is on the bus */
-static void marked_misses(case_t *c, int reps, int handler_load) {
-  smg_prog_t *p = c->p;
-  dcctl(p, DCCTL_EN);
-  if (handler_load) point(p, SMG_K, 9, CACHED + 0x7FE0u);
   for (int r = 1; r <= reps; r++) {
     uint32_t line = CACHED + 0x4000u + 0x20u * (uint32_t)r;
     point2(p, 1, line, line);
     mark(p, (uint32_t)r);
     pause(p, 4);
     uint32_t x = ld(SMG_J, 8, SMG_RT_X, 0, 1, 0);
-    uint32_t y = ld(SMG_K, 4, SMG_RT_Y, 0, 1, 4 * (r % 5));
     if (r & 1)
-      smg_line2(p, x, y);
+      line2(p, x, ld(SMG_K, 4, SMG_RT_Y, 0, 1, 4 * (r % 5)));
     else
-      smg_line1(p, x);
-    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 8, 0, 4, SMG_SZ_4));
-    smg_line1(p, ld(SMG_J, 1, SMG_RT_X, 12, 1, 28));
+      line1(p, x);
+    line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 8, 0, 4, SMG_SZ_4));
+    line1(p, ld(SMG_J, 1, SMG_RT_X, 12, 1, 28));
     pause(p, 40);
   }
+  mark(p, 100);
 }
 
-/* the handler's load misses once and then hits; its set is used by no other line */
+/* the handler's load misses on its first entry and hits after; its set is used by no other line */
 void case_dc_irq_refill(case_t *c) {
   dc_begin();
   static const int src[1] = {5}, prio[1] = {2};
@@ -546,32 +661,29 @@ void case_dc_irq_refill(case_t *c) {
   smg_line1(h, smg_e_agui(SMG_J, SMG_A_ADD, R_IRQ_COUNT, R_IRQ_COUNT, 1));
   smg_line1(h, smg_e_rti());
   irq_setup(c->p, src, prio, 1);
-  marked_misses(c, 12, 1);
-  if (dc.en) dc.refills++;
-  mark(c->p, 100);
+  point(c->p, SMG_K, 9, CACHED + 0x7FE0u);
+  marked_misses(c, 12);
+  dc.refills++;
   refills_are(c->p);
   close_case(c->p);
 }
 
 void case_dc_halt_refill(case_t *c) {
   dc_begin();
-  marked_misses(c, 8, 0);
-  mark(c->p, 100);
+  marked_misses(c, 8);
   refills_are(c->p);
   close_case(c->p);
 }
 
-/* the testbench resets the core in mid-refill and runs the program again from boot */
 void case_dc_reset_refill(case_t *c) {
   dc_begin();
-  marked_misses(c, 6, 0);
-  mark(c->p, 100);
+  marked_misses(c, 6);
   refills_are(c->p);
   close_case(c->p);
 }
 
-/* While halted at mark 1 the debugger reads a present line and an absent one, and writes a word
-   of a present line and one of an absent line; none of these fills. */
+/* DC38, DC39, DC40: while halted at mark 1 the debugger reads a present line and an absent one,
+   writes a word of a present line and of an absent one, and writes an erroring cacheable word */
 void case_dc_debug_access(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
@@ -585,51 +697,53 @@ void case_dc_debug_access(case_t *c) {
   mark(p, 1);
   pause(p, 600);
 
-  // after the resume: the written word from the cache, the read and written absent lines refilled
-  smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 0, 1, 0));
-  smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 0, 1, 0));
+  // the written word from the cache, then the read and the written absent lines refilled
+  line1(p, ld(SMG_J, 8, SMG_RT_X, 0, 1, 0));
+  line1(p, ld(SMG_K, 8, SMG_RT_Y, 0, 1, 0));
   refills_are(p);
-  smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 2, 0));
-  smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 8, 2, 0));
+  line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 2, 0));
+  line1(p, ld(SMG_K, 8, SMG_RT_Y, 8, 2, 0));
   refills_are(p);
   mark(p, 2);
   close_case(p);
 }
 
-/* counters: CORE_ID shows the cache, DC_REFILL is set by a write, STALL_FRZ counts the freeze */
+/* DC46: an MFS of DC_REFILL in the line of a missing load. CORE_ID shows the cache, a write sets
+   DC_REFILL, and STALL_FRZ counts the cycles of the freeze. */
 void case_dc_counters(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
-  smg_line1(p, smg_e_mfs(R_VALUE, SMG_SR_CORE_ID));
-  smg_line1(p, smg_e_agui(SMG_J, SMG_A_AND, R_VALUE, R_VALUE, (int)CORE_ID_DCACHE));
-  expect(p, RESULT_EQUAL, CORE_ID_DCACHE, R_VALUE);
+  line1(p, smg_e_mfs(R_VALUE, SMG_SR_CORE_ID));
+  line1(p, smg_e_agui(SMG_J, SMG_A_AND, R_VALUE, R_VALUE, (int)SMG_CORE_ID_DCACHE));
+  expect(p, RESULT_EQUAL, SMG_CORE_ID_DCACHE, R_VALUE);
   dcctl(p, DCCTL_EN);
   point(p, SMG_J, 1, CACHED + 0x5800u);
-  load_line(p, SMG_J, 1, 0);
-  refills_are(p);
+  uint32_t x = ld(SMG_J, 8, SMG_RT_X, 0, 1, 0);
+  line2(p, x, smg_e_mfs(R_VALUE, SR_DC_REFILL));
+  expect(p, RESULT_EQUAL, dc.refills, R_VALUE);
   set_sysreg(p, SR_DC_REFILL, 1000);
   dc.refills = 1000;
   refills_are(p);
 
   // frozen cycles of one miss: at least one, and no more than the cycles of its line
   point(p, SMG_J, 2, CACHED + 0x5820u);
-  smg_line1(p, smg_e_mfs(R_T1, SMG_SR_STALL_FRZ));
+  line1(p, smg_e_mfs(R_T1, SMG_SR_STALL_FRZ));
   timed_begin(p);
   load_line(p, SMG_J, 2, 0);
   timed_end(p);
-  smg_line1(p, smg_e_mfs(R_T2, SMG_SR_STALL_FRZ));
-  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T2, R_T2, R_T1));
-  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_VALUE, R_ZERO, R_T2));
+  line1(p, smg_e_mfs(R_T2, SMG_SR_STALL_FRZ));
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T2, R_T2, R_T1));
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_VALUE, R_ZERO, R_T2));
   expect(p, RESULT_AT_MOST, (uint32_t)-1, R_VALUE);
-  smg_line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_VALUE, R_T2, R_T_END));
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_VALUE, R_T2, R_T_END));
   expect(p, RESULT_AT_MOST, 0, R_VALUE);
   refills_are(p);
   close_case(p);
 }
 
-/* Pairs of timings around one line, the first on a miss and the second on the same line hitting;
-   the testbench takes the difference less the bus's own AR-to-R cycles. Eight lines miss on one
-   port and eight on both ports at once. */
+/* Pairs of timings around one line, first missing and then hitting; the testbench takes the
+   difference less the bus's own cycles from AR to R. Eight lines miss on one port and eight on
+   both ports at once. */
 void case_dc_miss_latency(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
@@ -644,7 +758,7 @@ void case_dc_miss_latency(case_t *c) {
       } else {
         uint32_t x = ld(SMG_J, 4, SMG_RT_X, 0, 1, 0);
         uint32_t y = ld(SMG_K, 4, SMG_RT_Y, 0, 1, 16);
-        smg_line2(p, x, y);
+        line2(p, x, y);
       }
       timed_end(p);
     }
@@ -653,15 +767,17 @@ void case_dc_miss_latency(case_t *c) {
   close_case(p);
 }
 
-/* Review D1: a loop that loads cached data every line. A line misses while the lines behind it
-   are granted the cache, with hits of other sets, a hit of its own line, and a store to its set
-   whose lookup the fill makes stale, so that the store re-reads its tags in E4 with younger
-   grants behind it. */
+/* DC44, review D1: a loop that loads cached data every line. A misses on N of set s, which holds
+   L (least recent) and M, and the lines behind it each load from the cache. One of them, one to
+   four lines behind A, loads from L, stores to L, stores to N or loads from N; the others hit
+   lines of other sets, so one of them is granted the cache as the freeze starts. */
+enum { FREEZE_LOAD_L, FREEZE_STORE_L, FREEZE_STORE_N, FREEZE_LOAD_N, FREEZE_KINDS };
+
 void case_dc_busy_freeze(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
   dcctl(p, DCCTL_EN);
-  for (int r = 0; r < 8; r += 4) smg_line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x700 + r, SMG_SZ_4));
+  for (int r = 0; r < 8; r += 4) line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x700 + r, SMG_SZ_4));
 
   // four hot lines of sets of their own, reached from both ports
   const uint32_t hot = CACHED + 0x8000u;
@@ -671,52 +787,54 @@ void case_dc_busy_freeze(case_t *c) {
   }
   refills_are(p);
 
-  for (uint32_t v = 0; v < 16; v++) {
-    uint32_t set_line = CACHED + 0x9000u + 0x20u * v;
-    int store_at = (int)(v % 4), store_kind = (int)(v / 4);
-    point2(p, 5, set_line + DC_WAY_STRIDE * (1 + v % 3), set_line);
-    point(p, SMG_J, 6, set_line + DC_WAY_STRIDE * 4u);
-    load_line(p, SMG_K, 5, 0);
-    if (v & 1) load_line(p, SMG_J, 6, 0);
-    nops(p, 2);
+  int v = 0;
+  for (int kind = 0; kind < FREEZE_KINDS; kind++) {
+    for (int behind = 1; behind <= 4; behind++, v++) {
+      uint32_t l = CACHED + 0x9000u + 0x20u * (uint32_t)v, m = l + DC_WAY_STRIDE, n = l + 2u * DC_WAY_STRIDE;
+      point2(p, 5, n, l);
+      point(p, SMG_J, 6, l);
+      point(p, SMG_K, 6, m);
+      load_line(p, SMG_J, 6, 0);
+      load_line(p, SMG_K, 6, 0);
+      nops(p, 2);
 
-    // the missing line, then six lines that each load from the cache
-    smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 0, 5, 0));
-    for (int k = 0; k < 6; k++) {
-      int hot_j = 1 + (k + (int)v) % 4, hot_k = 1 + k % 4;
-      uint32_t x, y;
-      if (k == store_at && !(store_kind & 1)) {
-        x = ld(SMG_J, 4, SMG_RT_X, 8, hot_j, 0);
-        y = st(SMG_K, 1, SMG_RT_Y, 32 + k, 5, 4 * k);
-      } else if (k == store_at) {
-        x = st(SMG_J, 1, SMG_RT_X, 32 + k, 6, 4 * k);
-        y = ld(SMG_K, 4, SMG_RT_Y, 8, hot_k, 0);
-      } else if (k == store_at + 1 && (store_kind & 2)) {
-        x = ld(SMG_J, 4, SMG_RT_X, 12, 5, 16);
-        y = ld(SMG_K, 2, SMG_RT_Y, 16, hot_k, 8);
-      } else {
-        x = ld(SMG_J, 4, SMG_RT_X, 16 + 4 * (k & 1), hot_j, 0);
-        y = ld(SMG_K, 2, SMG_RT_Y, 16, hot_k, 8);
+      line1(p, ld(SMG_J, 8, SMG_RT_X, 0, 5, 0));
+      for (int k = 1; k <= 6; k++) {
+        int hot_j = 1 + (k + v) % 4, hot_k = 1 + (k + 1) % 4;
+        uint32_t x, y;
+        if (k == behind && kind == FREEZE_LOAD_L) {
+          x = ld(SMG_J, 4, SMG_RT_X, 8, 6, 16);
+          y = ld(SMG_K, 2, SMG_RT_Y, 16, hot_k, 8);
+        } else if (k == behind && kind == FREEZE_STORE_L) {
+          x = ld(SMG_J, 4, SMG_RT_X, 8, hot_j, 0);
+          y = st(SMG_K, 1, SMG_RT_Y, 32 + k, 5, 4 * k);
+        } else if (k == behind && kind == FREEZE_STORE_N) {
+          x = st(SMG_J, 1, SMG_RT_X, 32 + k, 5, 4 * k);
+          y = ld(SMG_K, 4, SMG_RT_Y, 8, hot_k, 0);
+        } else if (k == behind) {
+          x = ld(SMG_J, 4, SMG_RT_X, 12, 5, 16);
+          y = ld(SMG_K, 2, SMG_RT_Y, 16, hot_k, 8);
+        } else {
+          x = ld(SMG_J, 4, SMG_RT_X, 16 + 4 * (k & 1), hot_j, 0);
+          y = ld(SMG_K, 2, SMG_RT_Y, 16, hot_k, 8);
+        }
+        line2(p, x, y);
       }
-      smg_line2(p, x, y);
+      refills_are(p);
+      const uint32_t order[3] = {n, l, m};
+      probe(p, order, 3);
     }
-
-    // every line of the set read back
-    load_line(p, SMG_J, 5, 0);
-    load_line(p, SMG_K, 5, 0);
-    load_line(p, SMG_J, 6, 0);
-    refills_are(p);
   }
   close_case(p);
 }
 
-/* Review D2: EN cleared and set again around a store and, at the marks, around a debug write
-   to a cached line; the load after EN is set again must return the new word. */
+/* DC35, DC36, review D2: EN cleared and set again around a store and, at the marks, around a
+   debug write to a cached line; the load after EN is set again must return the new word. */
 void case_dc_en_toggle(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
   line_const(p, SMG_J, 8, DCCTL_EN);
-  for (int r = 0; r < 8; r += 4) smg_line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x1D0 + r, SMG_SZ_4));
+  for (int r = 0; r < 8; r += 4) line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x1D0 + r, SMG_SZ_4));
   dcctl(p, DCCTL_EN);
   for (uint32_t i = 0; i < 6; i++) {
     uint32_t line = CACHED + 0xA000u + 0x20u * i;
@@ -724,18 +842,18 @@ void case_dc_en_toggle(case_t *c) {
     load_line(p, SMG_J, 1, 0);
     if (i == 5) {
       // the store while EN is still set, then EN cleared and set again
-      smg_line1(p, st(SMG_K, 1, SMG_RT_Y, 33, 1, 8));
+      line1(p, st(SMG_K, 1, SMG_RT_Y, 33, 1, 8));
       dcctl(p, 0);
     } else {
       dcctl(p, 0);
       nops(p, (int)(i % 3));
-      smg_line1(p, st(SMG_K, 1 << (i % 3), SMG_RT_Y, 32, 1, 4 * (int)i));
+      line1(p, st(SMG_K, 1 << (i % 3), SMG_RT_Y, 32, 1, 4 * (int)i));
     }
     nops(p, (int)(i / 3));
-    smg_line1(p, smg_e_mts(SR_DCCTL, 8));
+    line1(p, smg_e_mts(SR_DCCTL, 8));
     shadow_invalidate();
     dc.en = 1;
-    smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0));
+    line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0));
     refills_are(p);
   }
 
@@ -746,29 +864,29 @@ void case_dc_en_toggle(case_t *c) {
     dcctl(p, 0);
     mark(p, m);
     pause(p, 500);
-    if (m == 2) smg_line1(p, ld(SMG_J, 4, SMG_RT_X, 24, 2, 0));
+    if (m == 2) line1(p, ld(SMG_J, 4, SMG_RT_X, 24, 2, 0));
     dcctl(p, DCCTL_EN);
-    smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 16, 2, 0));
+    line1(p, ld(SMG_J, 8, SMG_RT_X, 16, 2, 0));
     refills_are(p);
   }
   mark(p, 3);
   close_case(p);
 }
 
-/* Review D3: a consumer in E1 of a missing load, the pipeline frozen on its refill, as an ALU
-   operand, as store data, as the compare of a branch and as the pointer of the next load. Between
-   producer and consumer sit plain lines (n) and lines whose two loads share a half-bank (w), which
-   wait in E2; "nw" and "nnw" hold the consumer in E1 in the cycle in which the missing line
-   commits. */
+/* DC45, review D3: a consumer in E1 of a missing load, the pipeline frozen on its refill, as an
+   ALU operand, as store data, as the compare of a branch and as the pointer of the next load.
+   Between producer and consumer sit plain lines (n) and lines whose two loads share a half-bank
+   (w), which wait in E2; "nw" and "nnw" hold the consumer in E1 in the cycle in which the missing
+   line commits. */
 enum { USE_ALU, USE_STORE, USE_BRANCH, USE_POINTER, USES };
 
 static void between(smg_prog_t *p, char kind) {
   if (kind == 'n') {
-    smg_line1(p, smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 44, 44, 1, SMG_SZ_1));
+    line1(p, smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 44, 44, 1, SMG_SZ_1));
   } else {
     uint32_t x = smg_e_ld(SMG_J, 1, SMG_RT_Y, 45, 7, SMG_AM_OFF, 0);
     uint32_t y = smg_e_ld(SMG_K, 1, SMG_RT_Y, 46, 7, SMG_AM_OFF, 0);
-    smg_line2(p, x, y);
+    line2(p, x, y);
   }
 }
 
@@ -800,21 +918,21 @@ void case_dc_operand_wait(case_t *c) {
       nops(p, 4);
 
       if (use == USE_BRANCH || use == USE_POINTER)
-        smg_line1(p, ld(SMG_J, 1, SMG_RT_J, 5, 1, 0));
+        line1(p, ld(SMG_J, 1, SMG_RT_J, 5, 1, 0));
       else
-        smg_line1(p, ld(SMG_J, 1, SMG_RT_X, 3, 1, 0));
+        line1(p, ld(SMG_J, 1, SMG_RT_X, 3, 1, 0));
       for (const char *k = patterns[n]; *k; k++) between(p, *k);
 
       switch (use) {
-        case USE_ALU: smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 10, 3, 1, SMG_SZ_1)); break;
-        case USE_STORE: smg_line1(p, smg_e_st(SMG_K, 1, SMG_RT_X, 3, 2, SMG_AM_POST, 2)); break;
+        case USE_ALU: line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 10, 3, 1, SMG_SZ_1)); break;
+        case USE_STORE: line1(p, smg_e_st(SMG_K, 1, SMG_RT_X, 3, 2, SMG_AM_POST, 2)); break;
         case USE_BRANCH:
-          smg_line1(p, smg_e_agu(SMG_J, SMG_A_CMP, 0, 5, 6));
+          line1(p, smg_e_agu(SMG_J, SMG_A_CMP, 0, 5, 6));
           smg_emit_br(p, SMG_C_JEQ, 0, skip);
           smg_endl(p);
-          smg_line1(p, smg_e_agui(SMG_J, SMG_A_ADD, 11, 11, 1));
+          line1(p, smg_e_agui(SMG_J, SMG_A_ADD, 11, 11, 1));
           break;
-        default: smg_line1(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 12, 5, SMG_AM_OFF, 0)); break;
+        default: line1(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 12, 5, SMG_AM_OFF, 0)); break;
       }
       smg_bind(p, skip);
     }
@@ -823,15 +941,15 @@ void case_dc_operand_wait(case_t *c) {
   close_case(p);
 }
 
-/* Review D4: an older refill evicts the line that a younger load or store hit, or fills the set
-   that a younger load or store missed on, one or two lines behind it. */
+/* DC12 to DC16, review D4: an older refill replaces the line that a younger load or store hit, or
+   fills the set that a younger load or store missed on, one to three lines behind it. */
 enum { STALE_LOAD_HIT, STALE_LOAD_MISS_SAME, STALE_LOAD_MISS_OTHER, STALE_STORE_HIT, STALE_STORE_MISS, STALES };
 
 void case_dc_stale_hit(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
   dcctl(p, DCCTL_EN);
-  for (int r = 0; r < 8; r += 4) smg_line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x4D0 + r, SMG_SZ_4));
+  for (int r = 0; r < 8; r += 4) line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x4D0 + r, SMG_SZ_4));
 
   int v = 0;
   for (int kind = 0; kind < STALES; kind++) {
@@ -847,25 +965,25 @@ void case_dc_stale_hit(case_t *c) {
       nops(p, 3);
 
       // line 1 misses on N; the younger access comes behind it
-      smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 0, 2, 0));
+      line1(p, ld(SMG_J, 8, SMG_RT_X, 0, 2, 0));
       nops(p, behind - 1);
       switch (kind) {
-        case STALE_LOAD_HIT: smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0)); break;
-        case STALE_LOAD_MISS_SAME: smg_line1(p, ld(SMG_J, 4, SMG_RT_X, 8, 2, 16)); break;
-        case STALE_LOAD_MISS_OTHER: smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 8, 2, 0)); break;
-        case STALE_STORE_HIT: smg_line1(p, st(SMG_J, 1, SMG_RT_X, 32 + v % 8, 1, 4)); break;
-        default: smg_line1(p, st(SMG_J, 1, SMG_RT_X, 32 + v % 8, 2, 8)); break;
+        case STALE_LOAD_HIT: line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0)); break;
+        case STALE_LOAD_MISS_SAME: line1(p, ld(SMG_J, 4, SMG_RT_X, 8, 2, 16)); break;
+        case STALE_LOAD_MISS_OTHER: line1(p, ld(SMG_K, 8, SMG_RT_Y, 8, 2, 0)); break;
+        case STALE_STORE_HIT: line1(p, st(SMG_J, 1, SMG_RT_X, 32 + v % 8, 1, 4)); break;
+        default: line1(p, st(SMG_J, 1, SMG_RT_X, 32 + v % 8, 2, 8)); break;
       }
 
       // what the set holds now, read in an order that shows any difference in its contents
       nops(p, 2);
-      smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 16, 2, 0));
+      line1(p, ld(SMG_J, 8, SMG_RT_X, 16, 2, 0));
       refills_are(p);
-      smg_line1(p, ld(SMG_J, 8, SMG_RT_X, 24, 1, 0));
+      line1(p, ld(SMG_J, 8, SMG_RT_X, 24, 1, 0));
       refills_are(p);
-      smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 24, 1, 0));
+      line1(p, ld(SMG_K, 8, SMG_RT_Y, 24, 1, 0));
       refills_are(p);
-      smg_line1(p, ld(SMG_K, 8, SMG_RT_Y, 16, 2, 0));
+      line1(p, ld(SMG_K, 8, SMG_RT_Y, 16, 2, 0));
       refills_are(p);
     }
   }
