@@ -788,6 +788,193 @@ DMA traffic in bank 3 and the program TCM, so BANK_DMA stays 0 and no core
 access waits for DMA. Bank contention is compared across the builds by
 tb-b4-same-case_bank_contend.
 
+Data cache
+----------
+
+The model keeps the data cache as :doc:`memory` describes it: tags, valid
+bits and LRU bits per set, every line's refills, store updates and
+invalidations taken in the order of its E4 steps, and DCCTL and DC_REFILL,
+which it predicts exactly. The testbench passes ``DCACHE_EN``,
+``DCACHE_SETS`` and ``DEVICE_BASE`` to the model, and the AXI memory hands it
+every data transfer of the AXI master in the order accepted, so that each
+refill, cached store, uncached access and debug access is checked against
+the line or the debug access that must make it, and none may be left over
+at the end. Refill and write errors come from an error region of the
+cacheable window (0x7000_0000 to 0x7FFF_FFFF) beside the device one
+(0xE000_0000 to 0xEFFF_FFFF).
+
+Each directed case of the cache is a C program built with the encoder
+library. It keeps its own copy of the tags, valid and LRU bits, updated as
+its lines are emitted, and stores DC_REFILL by MFS beside the count that its
+copy gives, so that the count is checked against the model in lockstep and
+against this second implementation in the result triples. The testbench
+counts the refill reads on the bus (ID 1, 32 bytes, line-aligned, below
+``DEVICE_BASE``) and checks them against the last DC_REFILL of the program,
+and each case states the exceptions that it raises. The cases make no
+uncached load of 32 aligned bytes below ``DEVICE_BASE``, which would look
+like a refill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Checks
+     - Result on the RTL
+   * - tb-case-dc_fill_lru
+     - DC1 to DC3: hits, a miss into an empty set and misses that replace
+       the LRU way, every word of both ways read back; DC31: DAB loads at
+       halfword offsets served from the cache, a hit and a miss; one line
+       hit 16 times in a loop
+     - not run
+   * - tb-case-dc_hit_delay
+     - a cached hit with a consumer 0 to 3 lines behind it, timed with
+       CYCLE_LO against result delay 3, and its post-modified pointer
+       against delay 1; DC4 and DC6: 16 lines of two hits of one cache
+       line in 17 cycles, and of two sets in 33
+     - not run
+   * - tb-case-dc_two_ports
+     - DC4, DC5, DC7 to DC11 on sets of their own that hold L and M; each
+       row is followed by loads of N, L, M and P, each with its DC_REFILL
+       checked, so that any difference in contents or LRU bit shows. The
+       bus must carry one read of N for DC7, N before P in DC8, N before Q
+       in DC9 and N followed by L in DC11
+     - not run
+   * - tb-case-dc_store_policy
+     - DC17 to DC20: stores of 1, 2, 4 and 8 words into a present line
+       with loads of the same words right behind them, stores to an absent
+       line followed by its refill, and a store and a load of one word of
+       a missing line in one line; DC27: two cacheable stores in one line
+     - not run
+   * - tb-case-dc_errors
+     - DC23 twice on one line, DC24, DC25 (N then hit), DC26 with the
+       refill failing (no device read) and with the device access failing
+       (N kept), DC22 and DC28, each checked on the bus as well
+     - not run
+   * - tb-case-dc_device
+     - DC29: device loads read on the bus every time; DC26: a refill and a
+       device load in one line, the refill first with either port; DC27:
+       two device accesses, a device access and a cacheable store each way
+       round, two cacheable stores, and two cacheable loads with EN clear;
+       a missing load beside a device store
+     - not run
+   * - tb-case-dc_inv_refill
+     - DC32, DC33 and INV two lines behind a refill, with the lines of the
+       set loaded again behind it; DC34; DC37 both ways; DCCTL read back
+       with INV as 0; INV with EN clear
+     - not run
+   * - tb-case-dc_en_traffic
+     - DC30 and EN changed every few lines among cached loads, cached and
+       uncached stores, device loads and stores, EN cleared right behind a
+       store, with the AXI memory ready 30% of the time and up to 6 cycles
+       of latency
+     - not run
+   * - tb-case-dc_irq_refill
+     - DC41: 12 misses, each with an edge interrupt raised while its refill
+       is outstanding on a slow bus, the handler's own load missing once;
+       fails unless 12 interrupts are taken and at least 10 rose during a
+       refill
+     - not run
+   * - tb-case-dc_halt_refill
+     - DC42: 8 debug halts requested during refills; the halt follows the
+       refill, DPC and DC_REFILL are read against the model, and debug
+       reads of the refilled line and of the next one make no refill
+     - not run
+   * - tb-case-dc_reset_refill
+     - DC43: a core reset while the third refill is outstanding, a DMA read
+       presented through the reset and an APB read of DCCTL in the first
+       cycle after it, DCCTL and DC_REFILL 0 at the halt on reset, and the
+       program run again from boot with every first load missing
+     - not run
+   * - tb-case-dc_debug_access
+     - DC38 to DC40 while halted: reads of a present and an absent line as
+       single reads with no refill, writes to a present and an absent line,
+       a write to the cacheable error region ending with PSLVERR, and the
+       loads after the resume: the written present word hits, the other two
+       lines refill
+     - not run
+   * - tb-case-dc_counters
+     - DC46; CORE_ID bit 3; DC_REFILL set by MTS; STALL_FRZ raised by a
+       miss by at least 1 and at most the cycles of its line
+     - not run
+   * - tb-case-dc_busy_freeze
+     - DC44, review D1: a miss followed by six lines that each load from
+       the cache; one to four lines behind the miss a line loads from L,
+       stores to L, stores to N or loads from N, the others hit lines of
+       four other sets on both ports. Each of the 16 variants is followed
+       by loads of N, L and M with DC_REFILL checked
+     - not run
+   * - tb-case-dc_en_toggle
+     - DC35, DC36, review D2: EN cleared and set again around stores of 1, 2
+       and 4 words with 0 to 2 lines between, around a store made while EN
+       was set, and around two debug writes while halted
+     - not run
+   * - tb-case-dc_operand_wait
+     - DC45, review D3: the missing load's value used by an ALU operation,
+       as store data, by the compare ahead of a branch (taken and not) and
+       as the pointer of a load, behind 12 patterns of plain lines and lines
+       waiting in E2 on a half-bank, among them those that hold the
+       consumer in E1 in the missing line's commit cycle
+     - not run
+   * - tb-case-dc_stale_hit
+     - DC12 to DC16, review D4: the younger access one to three lines
+       behind the miss, each variant followed by loads of N, L, M and P
+       with DC_REFILL checked
+     - not run
+   * - tb-random-dcache, tb-random-dcache-b4, tb-random-dcache-nodcache
+     - random programs with a cacheable and a device window, EN and INV by
+       MTS, both ports on lines of a few sets, and refill, write and device
+       errors, on the default, four-block and no-cache builds, with the AXI
+       memory changing its latency and backpressure during the run
+     - not run
+
+Every row of the table of cache cases in :doc:`memory` is covered by one of
+these cases except DC21 and the error half of DC39: an error region answers
+reads and writes alike, so a line that answers a store or debug write with
+an error can never be present in the cache. The LRU state after a core
+reset (DC43) is not observable by a program, because every way is invalid
+then.
+
+Goals of the cache
+~~~~~~~~~~~~~~~~~~
+
+The cache has the plan's goals below, measured at the top level in lockstep
+with the model. A run below a goal fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Target
+     - Goal and measurement
+     - Figure
+   * - tb-fir-q15-dcache
+     - the 16-bit 50-tap FIR over 1,024 samples with its 50 coefficients in
+       cacheable external memory and EN set, run twice; the second pass,
+       with the cache warm, reaches at least 80% of 16 MACs a cycle by
+       CYCLE_LO and MAC_OPS read by MFS around it. The outputs are checked
+       against NumPy, and the coefficients may take at most 7 refills
+     - not run
+   * - tb-case-dc_miss_latency
+     - eight misses on one port and eight on both ports of one line, on an
+       idle bus with up to 4 cycles of latency: the cycles of the missing
+       line less those of the same line hitting, less the cycles from AR to
+       R of its refill, at most 6
+     - not run
+   * - tb-dc-en-fir_fp32, tb-dc-en-fir_q15, tb-dc-en-fir_fp32_dma,
+       tb-dc-en-fir_q15_dma, tb-dc-en-case_dma_stream,
+       tb-dc-en-case_dma_limit, tb-dc-en-case_dma_word,
+       tb-dc-en-case_irq_latency, tb-dc-en-case_mispredict
+     - each release figure whose data sit in the data memory, run with EN
+       clear and then with EN set by the debugger at the halt on reset: its
+       goals must hold, and its figure lines (cycles, results and latencies)
+       must be equal in the two runs
+     - not run
+   * - tb-b4-same-case_dc_fill_lru, tb-b4-same-case_dc_stale_hit
+     - two cached programs on the two-block and the four-block build, with
+       equal results and cycle counts
+     - not run
+
 Interrupt latency
 -----------------
 
