@@ -913,7 +913,7 @@ like a refill.
      - DC45, review D3: the missing load's value used by an ALU operation,
        as store data, by the compare ahead of a branch (taken and not) and
        as the pointer of a load, behind 12 patterns of plain lines and lines
-       waiting in E2 on a half-bank, among them those that hold the
+       waiting in E2 on a half-bank, among them one that holds the
        consumer in E1 in the missing line's commit cycle
      - not run
    * - tb-case-dc_stale_hit

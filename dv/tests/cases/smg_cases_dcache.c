@@ -876,8 +876,8 @@ void case_dc_en_toggle(case_t *c) {
 /* DC45, review D3: a consumer in E1 of a missing load, the pipeline frozen on its refill, as an
    ALU operand, as store data, as the compare of a branch and as the pointer of the next load.
    Between producer and consumer sit plain lines (n) and lines whose two loads share a half-bank
-   (w), which wait in E2; "nw" and "nnw" hold the consumer in E1 in the cycle in which the missing
-   line commits. */
+   (w), which wait in E2; "nw" holds the consumer in E1 in the cycle in which the missing line
+   commits. */
 enum { USE_ALU, USE_STORE, USE_BRANCH, USE_POINTER, USES };
 
 static void between(smg_prog_t *p, char kind) {
