@@ -2,9 +2,8 @@
 
 #include "smg_cases.h"
 
-/* Directed cases of the data cache. Each keeps a copy of the cache's tags, valid and LRU bits,
-   updated in program order as its accesses are emitted, and checks DC_REFILL against it at every
-   checkpoint; the lockstep checks every loaded value, store and fault against the model. */
+/* Each case keeps its own copy of the cache's tags, valid and LRU bits, updated as its lines are
+   emitted, and checks DC_REFILL against it at every checkpoint. */
 
 #define SR_DCCTL SMG_SR_DCCTL
 #define SR_DC_REFILL SMG_SR_DC_REFILL
@@ -22,7 +21,6 @@
 #define CACHED_ERR SMG_CERR_LO
 #define DEVICE_ERR SMG_ERR_LO
 #define LOCAL 0x00002000u
-#define JUMP_TABLE 0x00003000u
 
 /* words shared with smg_tb_cases_dcache.sv */
 #define DC_INFO 0x00000D00u
@@ -54,7 +52,12 @@ typedef struct {
 
 static dc_t dc;
 
-static void dc_begin(void) { memset(&dc, 0, sizeof(dc)); }
+static int npending;
+
+static void dc_begin(void) {
+  memset(&dc, 0, sizeof(dc));
+  npending = 0;
+}
 
 /* the cache in program order */
 
@@ -93,7 +96,6 @@ typedef struct {
 } access_t;
 
 static access_t pending[2];
-static int npending;
 
 static void queue(int unit, int store, uint32_t a) {
   if (npending < 2) pending[npending++] = (access_t){unit, store, a};
