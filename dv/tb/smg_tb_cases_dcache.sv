@@ -557,7 +557,7 @@ module smg_tb_cases_dcache
       fork
         figures_with_en();
       join_none
-      wait (smg_dpi_done() != 0 || stop_request);
+      while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
       $display("%s: the debugger set DCCTL.EN first_read %0d runs", name, en_runs);
       check(en_runs > 0, "EN was set first_read the run");
     end
