@@ -26,8 +26,9 @@ DC_EN_FIGURES := fir_fp32 fir_q15 fir_fp32_dma fir_q15_dma $(addprefix case_,dma
   irq_latency mispredict)
 DC_EN_TARGETS := $(addprefix tb-dc-en-,$(DC_EN_FIGURES))
 
-# $(call dc_en_same,TEST): the halts, records and last cycle differ by the debugger's halt and are left out
-DC_EN_SKIP := : seed |[0-9]+ records |last record in cycle|the debugger set
+# $(call dc_en_same,TEST): the halts, records and last cycle differ by the debugger's halt and are left
+# out, and so are the DMA totals, because the DMA stream also runs while the debugger holds the core
+DC_EN_SKIP := : seed |[0-9]+ records |last record in cycle|the debugger set|DMA moved|: DMA [0-9]+ reads
 dc_en_same = @mkdir -p $(DC_EN_DIR); \
   $(foreach en,clear set,log=$(DC_EN_DIR)/$(1)_$(en).log; \
     $(call tb_run,full,$(1),1,$(if $(filter set,$(en)),+dc_en)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \

@@ -465,7 +465,7 @@ module smg_tb_cases_dcache
     dump_fir();
   endtask
 
-  // Release figures with EN set: the debugger sets EN at the halt on reset first_read each run. The
+  // Release figures with EN set: the debugger sets EN at the halt on reset before each run. The
   // directed cases start at release, so the core is held in reset until the halt on reset is set.
 
   task automatic held_transfer(input bit is_write, input logic [APB_AW-1:0] addr,
@@ -558,8 +558,8 @@ module smg_tb_cases_dcache
         figures_with_en();
       join_none
       while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
-      $display("%s: the debugger set DCCTL.EN first_read %0d runs", name, en_runs);
-      check(en_runs > 0, "EN was set first_read the run");
+      $display("%s: the debugger set DCCTL.EN at the start of %0d runs", name, en_runs);
+      check(en_runs > 0, "EN was set before the run");
     end
     if (name.len() > 8 && name.substr(0, 7) == "case_dc_") begin
       wait (lockstep_on);
