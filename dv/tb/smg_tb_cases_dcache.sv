@@ -150,11 +150,10 @@ module smg_tb_cases_dcache
     while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
     if (smg_dpi_done() != 1) return;
     tb_top.check_results();
-    $display(
-        "%s: %0d refill reads on the bus, DC_REFILL %0d at the end, %0d exceptions (%0d expected)",
-        test_name, refill_reads, info(InfoRefills), exceptions, info(InfoExceptions));
+    $display("%s: %0d refill reads on the bus (%0d expected), %0d exceptions (%0d expected)",
+             test_name, refill_reads, info(InfoRefills), exceptions, info(InfoExceptions));
     check(refill_reads == longint'(info(InfoRefills)), $sformatf(
-          "%0d refill reads on the bus, DC_REFILL counted %0d", refill_reads, info(InfoRefills)));
+          "%0d refill reads on the bus, the case makes %0d", refill_reads, info(InfoRefills)));
     check(exceptions == longint'(info(InfoExceptions)), $sformatf(
           "%0d exceptions, the case raises %0d", exceptions, info(InfoExceptions)));
   endtask

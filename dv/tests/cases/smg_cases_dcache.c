@@ -45,6 +45,7 @@ typedef struct {
   uint8_t lru[DC_SETS];
   int en;
   uint32_t refills;
+  uint32_t reads;
   uint32_t ptr[2][32];
   int timed;
   int exceptions;
@@ -84,6 +85,7 @@ static int refill(uint32_t a) {
   dc.tag[set][w] = tag_of(a);
   dc.lru[set] = (uint8_t)(1 - w);
   dc.refills++;
+  dc.reads++;
   return w;
 }
 
@@ -208,9 +210,16 @@ static void info_store(smg_prog_t *p, int word, int reg) {
   store_j(p, reg, R_INFO, 0);
 }
 
-/* the refill count for the bus check and the exceptions the case raised, last in every case */
+/* a refill that the copy cannot enter, answered with an error or made by a handler */
+static void refill_read(void) {
+  dc.refills++;
+  dc.reads++;
+}
+
+/* the refill reads for the bus check and the exceptions the case raised, last in every case */
 static void close_case(smg_prog_t *p) {
   refills_are(p);
+  line_const(p, SMG_J, R_VALUE, dc.reads);
   info_store(p, INFO_REFILLS, R_VALUE);
   line_const(p, SMG_J, R_VALUE, (uint32_t)dc.exceptions);
   info_store(p, INFO_EXCEPTIONS, R_VALUE);
@@ -363,6 +372,7 @@ void case_dc_two_ports(case_t *c) {
     point2(p, 1, l, m);
     point2(p, 2, n, pl);
     point2(p, 3, q, n);
+    point(p, SMG_K, 4, q);
     load_line(p, SMG_J, 1, 0);
     load_line(p, SMG_K, 1, 0);
     nops(p, 3);
@@ -372,7 +382,7 @@ void case_dc_two_ports(case_t *c) {
       case TWO_DC5: x = ld(SMG_J, 8, SMG_RT_X, 8, 1, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 1, 0); break;
       case TWO_DC7: x = ld(SMG_J, 4, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 4, SMG_RT_Y, 8, 3, 16); break;
       case TWO_DC8: x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 2, 0); break;
-      case TWO_DC9: x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 3, 0); break;
+      case TWO_DC9: x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 4, 0); break;
       case TWO_DC10: x = ld(SMG_J, 8, SMG_RT_X, 8, 1, 0); y = ld(SMG_K, 8, SMG_RT_Y, 8, 3, 0); break;
       default: x = ld(SMG_J, 8, SMG_RT_X, 8, 2, 0); y = ld(SMG_K, 2, SMG_RT_Y, 8, 1, 24); break;
     }
@@ -452,22 +462,22 @@ void case_dc_errors(case_t *c) {
 
   for (int k = 0; k < 2; k++) {
     faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 1, SMG_AM_OFF, 0), smg_e_nop());
-    dc.refills++;
+    refill_read();
   }
   refills_are(p);
 
   faulting(p, smg_e_ld(SMG_J, 4, SMG_RT_X, 0, 1, SMG_AM_OFF, 16), smg_e_ld(SMG_K, 4, SMG_RT_Y, 0, 1, SMG_AM_OFF, 0));
-  dc.refills++;
+  refill_read();
   refills_are(p);
 
   faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 2, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 0, 2, SMG_AM_OFF, 0));
   refill(good);
-  dc.refills++;
+  refill_read();
   load_line(p, SMG_J, 2, 0);
   refills_are(p);
 
   faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 8, 3, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 8, 3, SMG_AM_OFF, 0));
-  dc.refills++;
+  refill_read();
   faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 8, 4, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 8, 4, SMG_AM_OFF, 0));
   refill(good + 0x20u);
   load_line(p, SMG_K, 4, 0);
@@ -665,7 +675,7 @@ void case_dc_irq_refill(case_t *c) {
   irq_setup(c->p, src, prio, 1);
   point(c->p, SMG_K, 9, CACHED + 0x7FE0u);
   marked_misses(c, 12);
-  dc.refills++;
+  refill_read();
   refills_are(c->p);
   close_case(c->p);
 }
