@@ -269,7 +269,7 @@ void case_dc_fill_lru(case_t *c) {
   point(p, SMG_K, 1, a);
   refills_are(p);
 
-  // two misses fill both ways, then every word of each hits
+  // DC2 twice, then DC1 on every word
   load_line(p, SMG_J, 1, 0);
   refills_are(p);
   load_line(p, SMG_J, 2, 0);
@@ -280,7 +280,7 @@ void case_dc_fill_lru(case_t *c) {
   line1(p, ld(SMG_J, 2, SMG_RT_SPLIT, 10, 2, 24));
   refills_are(p);
 
-  // a third line replaces the least recently used way, again and again
+  // DC3 again and again
   load_line(p, SMG_J, 1, 0);
   load_line(p, SMG_J, 3, 0);
   refills_are(p);
@@ -290,7 +290,7 @@ void case_dc_fill_lru(case_t *c) {
   load_line(p, SMG_J, 1, 0);
   refills_are(p);
 
-  // DAB loads inside one line, a hit and a miss
+  // DC31, a hit and a miss
   point(p, SMG_J, 4, CACHED + 0x200u);
   line1(p, ldd(SMG_J, 4, SMG_RT_X, 12, 1, 2));
   line1(p, ldd(SMG_J, 4, SMG_RT_Y, 12, 4, 10));
@@ -415,6 +415,7 @@ void case_dc_store_policy(case_t *c) {
   load_line(p, SMG_J, 1, 0);
   refills_are(p);
 
+  // DC17 and DC19
   line1(p, st(SMG_J, 1, SMG_RT_X, 32, 1, 8));
   line1(p, ld(SMG_K, 4, SMG_RT_Y, 40, 1, 0));
   line1(p, st(SMG_K, 4, SMG_RT_Y, 36, 1, 16));
@@ -424,18 +425,20 @@ void case_dc_store_policy(case_t *c) {
   line1(p, ld(SMG_K, 8, SMG_RT_Y, 48, 1, 0));
   refills_are(p);
 
+  // DC18
   line1(p, st(SMG_J, 1, SMG_RT_X, 33, 2, 4));
   line1(p, st(SMG_K, 2, SMG_RT_Y, 34, 2, 24));
   line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 2, 0));
   refills_are(p);
 
-  // the refill first, port 1's load returns the word as it was, then the store updates the line
+  // DC20: the refill first, port 1's load returns the old word, then the store updates the line
   uint32_t x = st(SMG_J, 1, SMG_RT_X, 35, 3, 12);
   uint32_t y = ld(SMG_K, 1, SMG_RT_Y, 50, 3, 12);
   line2(p, x, y);
   line1(p, ld(SMG_J, 8, SMG_RT_X, 56, 3, 0));
   refills_are(p);
 
+  // DC27
   faulting(p, st(SMG_J, 1, SMG_RT_X, 32, 1, 0), st(SMG_K, 1, SMG_RT_Y, 32, 2, 0));
   line1(p, ld(SMG_J, 8, SMG_RT_X, 40, 1, 0));
   line1(p, ld(SMG_K, 8, SMG_RT_Y, 40, 2, 0));
@@ -460,22 +463,26 @@ void case_dc_errors(case_t *c) {
   point(p, SMG_J, 6, good + 0x40u);
   refills_are(p);
 
+  // DC23
   for (int k = 0; k < 2; k++) {
     faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 1, SMG_AM_OFF, 0), smg_e_nop());
     refill_read();
   }
   refills_are(p);
 
+  // DC24
   faulting(p, smg_e_ld(SMG_J, 4, SMG_RT_X, 0, 1, SMG_AM_OFF, 16), smg_e_ld(SMG_K, 4, SMG_RT_Y, 0, 1, SMG_AM_OFF, 0));
   refill_read();
   refills_are(p);
 
+  // DC25
   faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 0, 2, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 0, 2, SMG_AM_OFF, 0));
   refill(good);
   refill_read();
   load_line(p, SMG_J, 2, 0);
   refills_are(p);
 
+  // DC26, the refill failing and then the device access
   faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 8, 3, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 8, 3, SMG_AM_OFF, 0));
   refill_read();
   faulting(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 8, 4, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 8, SMG_RT_Y, 8, 4, SMG_AM_OFF, 0));
@@ -483,6 +490,7 @@ void case_dc_errors(case_t *c) {
   load_line(p, SMG_K, 4, 0);
   refills_are(p);
 
+  // DC22, then DC28
   faulting(p, smg_e_st(SMG_J, 1, SMG_RT_X, 32, 5, SMG_AM_OFF, 0), smg_e_nop());
   faulting(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 16, 6, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_Y, 16, 5, SMG_AM_OFF, 0));
   refills_are(p);
@@ -955,6 +963,7 @@ void case_dc_operand_wait(case_t *c) {
 
 /* DC12 to DC16, review D4: an older refill replaces the line that a younger load or store hit, or
    fills the set that a younger load or store missed on, one to three lines behind it. */
+/* DC12 to DC16 in order */
 enum { STALE_LOAD_HIT, STALE_LOAD_MISS_SAME, STALE_LOAD_MISS_OTHER, STALE_STORE_HIT, STALE_STORE_MISS, STALES };
 
 void case_dc_stale_hit(case_t *c) {
