@@ -826,101 +826,103 @@ like a refill.
        the LRU way, every word of both ways read back; DC31: DAB loads at
        halfword offsets served from the cache, a hit and a miss; one line
        hit 16 times in a loop
-     - not run
+     - passes, 7 refills
    * - tb-case-dc_hit_delay
      - a cached hit with a consumer 0 to 3 lines behind it, timed with
        CYCLE_LO against result delay 3, and its post-modified pointer
        against delay 1; DC4 and DC6: 16 lines of two hits of one cache
        line in 17 cycles, and of two sets in 33
-     - not run
+     - passes: delays of 5, 5, 5 and 6 cycles between the CYCLE_LO reads
+       for 0 to 3 lines between, 3 for the pointer, 17 and 33 cycles for
+       the two 16-line runs
    * - tb-case-dc_two_ports
      - DC4, DC5, DC7 to DC11 on sets of their own that hold L and M; each
        row is followed by loads of N, L, M and P, each with its DC_REFILL
        checked, so that any difference in contents or LRU bit shows. The
        bus must carry one read of N for DC7, N before P in DC8, N before Q
        in DC9 and N followed by L in DC11
-     - not run
+     - passes, 44 refills
    * - tb-case-dc_store_policy
      - DC17 to DC20: stores of 1, 2, 4 and 8 words into a present line
        with loads of the same words right behind them, stores to an absent
        line followed by its refill, and a store and a load of one word of
        a missing line in one line; DC27: two cacheable stores in one line
-     - not run
+     - passes
    * - tb-case-dc_errors
      - DC23 twice on one line, DC24, DC25 (N then hit), DC26 with the
        refill failing (no device read) and with the device access failing
        (N kept), DC22 and DC28, each checked on the bus as well
-     - not run
+     - passes, 8 refills and 8 exceptions
    * - tb-case-dc_device
      - DC29: device loads read on the bus every time; DC26: a refill and a
        device load in one line, the refill first with either port; DC27:
        two device accesses, a device access and a cacheable store each way
        round, two cacheable stores, and two cacheable loads with EN clear;
        a missing load beside a device store
-     - not run
+     - passes, 5 exceptions
    * - tb-case-dc_inv_refill
      - DC32, DC33 and INV two lines behind a refill, with the lines of the
        set loaded again behind it; DC34; DC37 both ways; DCCTL read back
        with INV as 0; INV with EN clear
-     - not run
+     - passes, 14 refills
    * - tb-case-dc_en_traffic
      - DC30 and EN changed every few lines among cached loads, cached and
        uncached stores, device loads and stores, EN cleared right behind a
        store, with the AXI memory ready 30% of the time and up to 6 cycles
        of latency
-     - not run
+     - passes, 29 refills
    * - tb-case-dc_irq_refill
      - DC41: 12 misses, each with an edge interrupt raised while its refill
        is outstanding on a slow bus, the handler's own load missing once;
        fails unless 12 interrupts are taken and at least 10 rose during a
        refill
-     - not run
+     - passes: all 12 interrupts rose during a refill
    * - tb-case-dc_halt_refill
      - DC42: 8 debug halts requested during refills; the halt follows the
        refill, DPC and DC_REFILL are read against the model, and debug
        reads of the refilled line and of the next one make no refill
-     - not run
+     - passes: all 8 halts were requested during a refill
    * - tb-case-dc_reset_refill
      - DC43: a core reset while the third refill is outstanding, a DMA read
        presented through the reset and an APB read of DCCTL in the first
        cycle after it, DCCTL and DC_REFILL 0 at the halt on reset, and the
        program run again from boot with every first load missing
-     - not run
+     - passes
    * - tb-case-dc_debug_access
      - DC38 to DC40 while halted: reads of a present and an absent line as
        single reads with no refill, writes to a present and an absent line,
        a write to the cacheable error region ending with PSLVERR, and the
        loads after the resume: the written present word hits, the other two
        lines refill
-     - not run
+     - passes
    * - tb-case-dc_counters
      - DC46; CORE_ID bit 3; DC_REFILL set by MTS; STALL_FRZ raised by a
        miss by at least 1 and at most the cycles of its line
-     - not run
+     - passes: STALL_FRZ rose by 5 over a miss line of 7 cycles
    * - tb-case-dc_busy_freeze
      - DC44, review D1: a miss followed by six lines that each load from
        the cache; one to four lines behind the miss a line loads from L,
        stores to L, stores to N or loads from N, the others hit lines of
        four other sets on both ports. Each of the 16 variants is followed
        by loads of N, L and M with DC_REFILL checked
-     - not run
+     - passes, 84 refills
    * - tb-case-dc_en_toggle
      - DC35, DC36, review D2: EN cleared and set again around stores of 1, 2
        and 4 words with 0 to 2 lines between, around a store made while EN
        was set, and around two debug writes while halted
-     - not run
+     - passes, 16 refills
    * - tb-case-dc_operand_wait
      - DC45, review D3: the missing load's value used by an ALU operation,
        as store data, by the compare ahead of a branch (taken and not) and
        as the pointer of a load, behind 12 patterns of plain lines and lines
        waiting in E2 on a half-bank, among them one that holds the
        consumer in E1 in the missing line's commit cycle
-     - not run
+     - passes, 48 refills
    * - tb-case-dc_stale_hit
      - DC12 to DC16, review D4: the younger access one to three lines
        behind the miss, each variant followed by loads of N, L, M and P
        with DC_REFILL checked
-     - not run
+     - passes, 93 refills
    * - tb-random-dcache, tb-random-dcache-b4, tb-random-dcache-nodcache
      - random programs with a cacheable and a device window, EN and INV by
        MTS, both ports on lines of a few sets, and refill, write and device
@@ -934,6 +936,15 @@ reads and writes alike, so a line that answers a store or debug write with
 an error can never be present in the cache. The LRU state after a core
 reset (DC43) is not observable by a program, because every way is invalid
 then.
+
+The directed cases run on the default build, and two of them also on the
+four-block build. They do not run on the build without the cache, where
+their lines with two cacheable accesses fault. The miss goal is measured on
+an idle bus only, and a refill under backpressure is reached by the random
+programs, which report no freeze figure. A directed case checks the cache's
+contents through the hits and misses of later loads, so a difference that no
+later load of its sets meets, such as the LRU bit of a set that is not
+loaded again, is left to the model's own tests.
 
 Goals of the cache
 ~~~~~~~~~~~~~~~~~~
@@ -954,13 +965,15 @@ with the model. A run below a goal fails.
        with the cache warm, reaches at least 80% of 16 MACs a cycle by
        CYCLE_LO and MAC_OPS read by MFS around it. The outputs are checked
        against NumPy, and the coefficients may take at most 7 refills
-     - not run
+     - met: 97.59% warm (3,279 cycles), 95.07% cold (3,366 cycles), 7
+       refills, outputs within 0.4993 LSB of NumPy
    * - tb-case-dc_miss_latency
      - eight misses on one port and eight on both ports of one line, on an
        idle bus with up to 4 cycles of latency: the cycles of the missing
        line less those of the same line hitting, less the cycles from AR to
        R of its refill, at most 6
-     - not run
+     - met: 4 cycles beyond AR to R on every miss, on one port and on both
+       ports, with 1 to 5 cycles from AR to R
    * - tb-dc-en-fir_fp32, tb-dc-en-fir_q15, tb-dc-en-fir_fp32_dma,
        tb-dc-en-fir_q15_dma, tb-dc-en-case_dma_stream,
        tb-dc-en-case_dma_limit, tb-dc-en-case_dma_word,
@@ -969,11 +982,13 @@ with the model. A run below a goal fails.
        clear and then with EN set by the debugger at the halt on reset: its
        goals must hold, and its figure lines (cycles, results and latencies)
        must be equal in the two runs
-     - not run
+     - met and equal: FP32 FIR 6,836 cycles (93.62%), 16-bit FIR 3,295
+       cycles (97.12%), both 0.00% slower with DMA, interrupt latency at most
+       14 cycles running and 11 from IDLE, mispredict penalty at most 6
    * - tb-b4-same-case_dc_fill_lru, tb-b4-same-case_dc_stale_hit
      - two cached programs on the two-block and the four-block build, with
        equal results and cycle counts
-     - not run
+     - pass, with 12 and 65 lines compared
 
 Interrupt latency
 -----------------
