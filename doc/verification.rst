@@ -867,10 +867,12 @@ like a refill.
      - passes, 14 refills
    * - tb-case-dc_en_traffic
      - DC30 and EN changed every few lines among cached loads, cached and
-       uncached stores, device loads and stores, EN cleared right behind a
-       store, with the AXI memory ready 30% of the time and up to 6 cycles
-       of latency
-     - passes, 29 refills
+       uncached stores, device loads and stores, uncached DAB loads at
+       halfword offsets, EN cleared right behind a store, with the AXI
+       memory ready 30% of the time and up to 6 cycles of latency
+     - fails: an assertion of the AXI master refuses the uncached DAB
+       loads at halfword offsets, whose transfers and data the lockstep
+       and the bus checks accept (known issues)
    * - tb-case-dc_irq_refill
      - DC41: 12 misses, each with an edge interrupt raised while its refill
        is outstanding on a slow bus, the handler's own load missing once;

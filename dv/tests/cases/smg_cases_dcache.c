@@ -639,6 +639,7 @@ void case_dc_en_traffic(case_t *c) {
     en_from(p, 9, 0);
     line1(p, st(SMG_J, 1, SMG_RT_X, 37, 1, 4));
     line1(p, ld(SMG_K, 4, SMG_RT_Y, 20, 1, 0));
+    line1(p, ldd(SMG_K, 4, SMG_RT_Y, 24, 1, 2 + 2 * (int)(i % 4)));
     line1(p, st(SMG_K, 1, SMG_RT_Y, 38, 4, 0));
   }
   dcctl(p, DCCTL_EN);
