@@ -204,7 +204,8 @@ module smg_axi_master
 
   // requester side
   `SMG_ASSERT(UncCount_A, unc_req_i.valid |-> unc_req_i.count inside {4'd1, 4'd2, 4'd4, 4'd8})
-  `SMG_ASSERT(UncAligned_A, unc_req_i.valid |-> unc_req_i.addr[1:0] == 2'b00)
+  // a DAB load starts at any halfword
+  `SMG_ASSERT(UncAligned_A, unc_req_i.valid |-> unc_req_i.addr[0] == 1'b0)
   `SMG_ASSERT(
       UncInOneBeat_A,
       unc_req_i.valid |-> 6'(unc_req_i.addr[OFFSET_W-1:0]) + {unc_req_i.count, 2'b00} <= 6'(BEAT_BYTES))
