@@ -184,7 +184,7 @@ module smg_axi_master_props
   `FV_ASSUME_NOW(RefillHeld_M, !refill_wait_q || refill_req_i == refill_prev_q)
   `FV_ASSUME_NOW(
       UncShape_M,
-      !unc_req_i.valid || (unc_req_i.count inside {4'd1, 4'd2, 4'd4, 4'd8} && unc_req_i.addr[1:0] == 2'b00 && 6'(unc_req_i.addr[4:0]) + {unc_req_i.count, 2'b00} <= 6'(BEAT_BYTES)))
+      !unc_req_i.valid || (unc_req_i.count inside {4'd1, 4'd2, 4'd4, 4'd8} && unc_req_i.addr[0] == 1'b0 && 6'(unc_req_i.addr[4:0]) + {unc_req_i.count, 2'b00} <= 6'(BEAT_BYTES)))
   `FV_ASSUME_NOW(RHeld_M, !r_wait_q || (axi_rsp_i.r_valid && axi_rsp_i.r == r_prev_q))
   `FV_ASSUME_NOW(BHeld_M, !b_wait_q || (axi_rsp_i.b_valid && axi_rsp_i.b == b_prev_q))
   `FV_ASSUME_NOW(
