@@ -75,10 +75,12 @@ endef
 # blocks Z and W, bound into the four-block build only
 COV_POINTS := $(COV_DIR)/smg_cover_points.sv
 COV_POINTS_B4 := $(COV_DIR)/smg_cover_points_b4.sv
+COV_POINTS_DC := $(COV_DIR)/smg_cover_points_dcache.sv
 
 # top-level testbench, one build for each of the five file lists
 COV_TB_VL = -Irtl -Idv/model -F $(call tb_flist,$(1)) $(filter-out $(SCRUB_COVER),$(TB_SV)) \
-  $(COV_POINTS) $(if $(filter b4,$(1)),$(COV_POINTS_B4)) $(abspath $(TB_C)) \
+  $(COV_POINTS) $(if $(filter b4,$(1)),$(COV_POINTS_B4)) $(if $(filter full b4,$(1)),$(COV_POINTS_DC)) \
+  $(abspath $(TB_C)) \
   -CFLAGS -I$(abspath dv/model)
 COV_TB_ARGS := +max_cycles=$(TB_MAX_CYCLES)
 # The scrub cases run tens of thousands of cycles with patrol on and take about a quarter of an
@@ -88,13 +90,14 @@ COV_TB_CASES = $(filter-out $(SCRUB_CASES),$(TB_CASES))
 SCRUB_COVER := dv/coverage/smg_cover_points_scrub.sv
 # The four-block matrix product runs 16,000 cycles and reaches no line, branch or cover point
 # that the other four-block runs miss, so it is left out.
-COV_B4_RUNS = random@1 random_irq@2 random_long@3 \
+COV_B4_RUNS = random@1 random_irq@2 random_long@3 random_dcache@34 random_dcache_irq@35 \
   $(addsuffix @1,$(addprefix case_,$(B4_CASES) pair_compat fir_q15_b4 fir_fp32_b4 fir_q15_dma_b4))
 ifeq ($(COV_TOP),1)
 $(eval $(call cov_build,tb-b4,$(call COV_TB_VL,b4),tb_top,$(COV_B4_RUNS),$(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-full,$(call COV_TB_VL,full),tb_top,fir_fp32@1 fir_q15@1 \
-  fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 \
-  $(addsuffix @1,$(addprefix case_,$(COV_TB_CASES) $(HFP_CASES) fir_fp16 fir_bf16 pair_two_block)), \
+  fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 random_dcache@31 random_dcache_irq@32 \
+  $(addsuffix @1,$(addprefix case_,$(COV_TB_CASES) $(HFP_CASES) $(DC_CASES) fir_fp16 fir_bf16 fir_q15_dcache \
+  pair_two_block)), \
   $(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-noicache,$(call COV_TB_VL,noicache),tb_top,random@1 random_irq@2 \
   reset_core@3 reset_dbg@4,$(COV_TB_ARGS)))
@@ -146,6 +149,8 @@ $(eval $(call cov_build,exec-agu,$(EXEC_AGU_SOURCES),tb_agu,$(SEED)))
 $(eval $(call cov_build,mem-arb,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED)))
 $(eval $(call cov_build,mem-sq,$(MEM_SQ_SOURCES),tb_mem_sq,$(SEED)))
 $(eval $(call cov_build,mem-lsu,$(MEM_LSU_SOURCES),tb_mem_lsu,$(SEED)))
+$(eval $(call cov_build,mem-lsu-dcache,$(MEM_LSU_DCACHE_SOURCES),tb_mem_lsu_dcache,$(SEED)))
+$(eval $(call cov_build,mem-dcache,$(MEM_DCACHE_SOURCES),tb_mem_dcache,$(SEED)))
 $(eval $(call cov_build,mem-dma,$(MEM_DMA_SOURCES),tb_mem_dma,$(SEED)))
 $(eval $(call cov_build,mem-macros,$(MEM_MACRO_SOURCES),tb_mem_dma,$(SEED)))
 $(eval $(call cov_build,mem-scrub,$(MEM_SCRUB_SOURCES),tb_mem_scrub,$(SEED)))

@@ -4,7 +4,8 @@
 DCACHE_RANDOM := tb-random-dcache tb-random-dcache-b4 tb-random-dcache-nodcache
 DCACHE_SAME := tb-b4-same-random_dcache_compat tb-b4-same-random_dcache_irq_compat
 
-TESTS += $(DCACHE_RANDOM) $(DCACHE_SAME)
+# the longest targets of make test, so they start first
+TESTS := $(DCACHE_RANDOM) $(DCACHE_SAME) $(TESTS)
 .PHONY: $(DCACHE_RANDOM) $(DCACHE_SAME)
 
 tb-random-dcache:
