@@ -877,6 +877,9 @@ module smg_lsu
   assign share[1] = !e4_load_port && e4_todo[1] && e4_same_line;
 
   // second read of a stale lookup, answered in the next cycle
+  logic rr_port;
+
+  assign rr_port = |e4_todo ? e4_load_port : e4_side_port;
   assign rr_check = dc_reread_valid && !rr_dbg_q;
   assign rr_issue = e4_go && unc_state_q == UNC_IDLE && !dbg_unc_start && !rr_check &&
                     (|e4_todo ? e4_stale_load : side_stale);
@@ -889,7 +892,7 @@ module smg_lsu
 
   always_comb begin
     dc_reread = rr_issue;
-    dc_reread_addr = e4_acc_q[|e4_todo?e4_load_port : e4_side_port].addr;
+    dc_reread_addr = e4_acc_q[rr_port].addr;
     dc_reread_ports = '0;
     if (|e4_todo) begin
       dc_reread_ports[e4_load_port] = 1'b1;

@@ -4,7 +4,12 @@ module tb_mem_dcache;
   import smg_pkg::*;
   import smg_mem_pkg::*;
 
+  // the macros hold 256 rows, so the tiled build runs at full depth
+`ifdef SMG_ASAP7_MACROS
+  localparam int unsigned SETS = 256;
+`else
   localparam int unsigned SETS = 4;
+`endif
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned TAGS = 4;
   localparam int unsigned ROUNDS = 6000;

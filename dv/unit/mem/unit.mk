@@ -18,6 +18,8 @@ MEM_SCRUB_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_scrub.sv
 MEM_LSU_DCACHE_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu_dcache.sv
 MEM_DCACHE_SOURCES := $(MEM_PKGS) rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_dcache.sv \
   $(MEM_UNIT_DIR)/tb_mem_dcache.sv
+MEM_DCACHE_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_DCACHE_SOURCES) \
+  $(MEM_UNIT_DIR)/fakeram7_256x32.sv dv/gate/fakeregfile_128x64.sv
 MEM_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_DMA_SOURCES) \
   $(MEM_UNIT_DIR)/fakeram7_256x32.sv $(MEM_UNIT_DIR)/fakeram7_256x256.sv \
   dv/gate/fakeregfile_128x64.sv
@@ -27,12 +29,12 @@ MEM_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
   --x-assign unique --x-initial unique
 
 TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-lsu-dcache
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache
 
 .PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-lsu-dcache test-mem-verilator
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-verilator
 test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-lsu-dcache test-mem-verilator
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-verilator
 
 test-mem-arb:
 	$(call sim_run,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED))
@@ -55,6 +57,10 @@ test-mem-scrub:
 # reads, fills, updates, invalidation and reset
 test-mem-dcache:
 	$(call sim_run,$(MEM_DCACHE_SOURCES),tb_mem_dcache,$(SEED))
+
+# the same on the tiled macros at full depth, with the testbench's models of them
+test-mem-dcache-macros:
+	$(call sim_run,$(MEM_DCACHE_MACRO_SOURCES),tb_mem_dcache,$(SEED))
 
 # the load-store unit with the cache on external memory: hits, refills and the bus accesses of
 # each line against a model of the cache, stores, errors, EN and INV, debug accesses and a reset
