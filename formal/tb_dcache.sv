@@ -72,6 +72,7 @@ module tb_dcache;
   // and in a freeze, after its first cycle, the second reads, fills and updates of the line in
   // E4. A port's line in E4 is read from the property module.
   int unsigned freeze_left, fills, rereads, stale_fills;
+  bit fill_due, wrote;
   bit frozen, first_frozen;
 
   initial begin
@@ -97,6 +98,7 @@ module tb_dcache;
     inv_i = 1'b0;
     frozen = 1'b0;
     freeze_left = 0;
+    fill_due = 1'b0;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -107,6 +109,7 @@ module tb_dcache;
       e4_load_i = 1'b0;
       reread_i = 1'b0;
       reread_ports_i = '0;
+      wrote = fill_i || update_i || inv_i || touch_i != '0;
       fill_i = 1'b0;
       update_i = 1'b0;
       touch_i = '0;
@@ -143,13 +146,18 @@ module tb_dcache;
               9
           ))
             0, 1, 2, 3: begin
+              // a refill names its line a cycle ahead of its beat
               automatic int p = $urandom_range(1);
               if (!u_dut.u_props.e4_def_q[p] || e4_look_o[p].hit || e4_look_o[p].stale) p = !p;
-              if (u_dut.u_props.e4_def_q[p] && !e4_look_o[p].hit && !e4_look_o[p].stale) begin
+              if (fill_due && !wrote && fill_addr_i == {u_dut.u_props.e4_line_q[p], 5'd0} &&
+                  u_dut.u_props.e4_def_q[p] && !e4_look_o[p].hit && !e4_look_o[p].stale) begin
                 fill_i = 1'b1;
-                fill_addr_i = {u_dut.u_props.e4_line_q[p], 5'd0};
                 fill_data_i = random_row();
+                fill_due = 1'b0;
                 fills++;
+              end else if (u_dut.u_props.e4_def_q[p] && !e4_look_o[p].hit && !e4_look_o[p].stale) begin
+                fill_addr_i = {u_dut.u_props.e4_line_q[p], 5'd0};
+                fill_due = 1'b1;
               end else if (u_dut.u_props.e4_def_q[p] && !e4_look_o[p].hit) begin
                 stale_fills++;
               end

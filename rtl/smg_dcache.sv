@@ -117,12 +117,18 @@ module smg_dcache
   assign update_write = update_i && update_ok_i;
   assign fill_valid = valid_q[fill_set];
 
-  // victim: way 0 if invalid, else way 1 if invalid, else the LRU way
-  always_comb begin
-    if (!fill_valid[0]) fill_way = 1'b0;
-    else if (!fill_valid[1]) fill_way = 1'b1;
-    else fill_way = lru_q[fill_set];
+  // Victim: way 0 if invalid, else way 1 if invalid, else the LRU way. It is registered from the
+  // fill address, which the refill holds from its request on, so the set's bits do not sit in
+  // front of the RAM enables. Nothing writes the set while a refill waits.
+  logic fill_way_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!fill_valid[0]) fill_way_q <= 1'b0;
+    else if (!fill_valid[1]) fill_way_q <= 1'b1;
+    else fill_way_q <= lru_q[fill_set];
   end
+
+  assign fill_way = fill_way_q;
 
   // data RAMs, one per way, both read by every lookup
   logic ram_read;
@@ -329,6 +335,8 @@ module smg_dcache
   `SMG_ASSERT(FillAlone_A, fill_i |-> !ram_read && !update_i && !inv_i && !e4_load_i)
   `SMG_ASSERT(UpdateAlone_A, update_i |-> !ram_read && !inv_i)
   `SMG_ASSERT(NoFillBeforeData_A, fill_i |-> rd_port_q == '0 && !rd_again_q)
+  `SMG_ASSERT(FillAddrHeld_A, fill_i |-> fill_addr_i == $past(fill_addr_i) && !$past
+                              (fill_i || update_i || inv_i) && $past(touch_i) == '0)
   `SMG_ASSERT(OneSetPerRead_A, look_gnt_o[0] && look_gnt_o[1] |-> req_set[0] == req_set[1])
   `SMG_ASSERT(LiveKnown_A, rd_port_q != '0 || rd_again_q |-> !$isunknown(way_hit))
   `SMG_ASSERT_KNOWN(ControlKnown_A, {look_gnt_o, fill_i, update_i, reread, inv_i})

@@ -157,7 +157,6 @@ module tb_mem_dcache;
     reread_addr = '0;
     reread_ports = '0;
     fill = 1'b0;
-    fill_addr = '0;
     fill_data = '0;
     update = 1'b0;
     update_ok = 1'b0;
@@ -187,11 +186,13 @@ module tb_mem_dcache;
     bit way;
     row_data_t data = random_row();
     if (find(addr).hit) return;
+    // the refill holds its address from the request on
+    fill_addr = {addr[XLEN-1:5], 5'd0};
+    tick();
     if (!m_valid[s][0]) way = 1'b0;
     else if (!m_valid[s][1]) way = 1'b1;
     else way = m_lru[s];
     fill = 1'b1;
-    fill_addr = {addr[XLEN-1:5], 5'd0};
     fill_data = data;
     tick();
     m_valid[s][way] = 1'b1;
@@ -373,6 +374,7 @@ module tb_mem_dcache;
 
   initial begin
     idle();
+    fill_addr = '0;
     look_set[0] = SETS;
     look_set[1] = SETS;
     rst_n = 1'b0;
