@@ -132,16 +132,19 @@ module smg_dcache
 
   // data RAMs, one per way, both read by every lookup
   logic ram_read;
-  set_t ram_set;
+  set_t read_set, ram_set;
   logic [WAYS-1:0] ram_en, ram_we;
   wmask_t ram_mask;
   row_data_t ram_wdata;
   row_data_t [WAYS-1:0] ram_rdata;
 
   assign ram_read = look_rd_q || reread;
+  assign read_set = look_rd_q ? look_set_q : reread_set;
 
+  // The write selects come from registers, and the read's own flip-flops and the tag RAM take
+  // read_set, so the set's valid bits are chosen without them.
   always_comb begin
-    ram_set   = look_rd_q ? look_set_q : reread_set;
+    ram_set   = read_set;
     ram_mask  = '1;
     ram_wdata = fill_data_i;
     if (fill_i) begin
@@ -188,7 +191,7 @@ module smg_dcache
   ) u_tag (
       .clk_i    (clk_i),
       .rd_en_i  (ram_read),
-      .rd_addr_i(ram_set),
+      .rd_addr_i(read_set),
       .rd_data_o(ram_tag),
       .wr_en_i  (fill_i),
       .wr_addr_i(fill_set),
@@ -219,8 +222,8 @@ module smg_dcache
   // A lookup in the cycle of an invalidation already sees every way invalid.
   always_ff @(posedge clk_i) begin
     if (ram_read) begin
-      rd_set_q   <= ram_set;
-      rd_valid_q <= inv_i ? '0 : valid_q[ram_set];
+      rd_set_q   <= read_set;
+      rd_valid_q <= inv_i ? '0 : valid_q[read_set];
       if (look_rd_q) rd_tag_q <= look_tag_q;
       else rd_tag_q <= {2{tag_of(reread_addr_i)}};
     end

@@ -853,7 +853,7 @@ module smg_lsu
   logic [1:0] e4_cload, e4_fresh, served_q, filled_q, share;
   logic e4_same_line, side_stale, e4_stale_load, rr_issue, rr_check, e4_go;
   logic rr_dbg_q;
-  logic dbg_dc_q, dbg_look_q, dbg_dc_hit_q, dbg_dc_way_q, dbg_cacheable, dbg_dc_hit, dbg_dc_way;
+  logic dbg_dc_q, dbg_dc_hit_q, dbg_dc_way_q, dbg_cacheable;
   logic refill_rsp, update_rsp;
 
   assign e4_same_line = e4_acc_q[0].addr[XLEN-1:DC_LINE_W] == e4_acc_q[1].addr[XLEN-1:DC_LINE_W];
@@ -900,9 +900,9 @@ module smg_lsu
     end else begin
       dc_reread_ports[e4_side_port] = 1'b1;
     end
-    if (dbg_look_q) begin
+    if (dbg_unc_start && dbg_cacheable) begin
       dc_reread = 1'b1;
-      dc_reread_addr = dbg_addr_q;
+      dc_reread_addr = dbg_req_i.addr;
       dc_reread_ports = '0;
     end
   end
@@ -927,7 +927,7 @@ module smg_lsu
       filled_q <= '0;
       rr_dbg_q <= 1'b0;
     end else begin
-      rr_dbg_q <= dbg_look_q;
+      rr_dbg_q <= dbg_unc_start && dbg_cacheable;
       if (active) begin
         served_q <= '0;
         filled_q <= '0;
@@ -951,7 +951,7 @@ module smg_lsu
                         e4_acc_q[unc_port_q].cached && e4_acc_q[unc_port_q].store &&
                         e4_look[unc_port_q].hit;
   assign update_rsp = unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid &&
-                      (unc_dbg_q ? dbg_dc_q && dbg_dc_hit : update_store);
+                      (unc_dbg_q ? dbg_dc_q && dbg_dc_hit_q : update_store);
 
   always_comb begin
     dc_fill = refill_rsp && !unc_rsp_i.err;
@@ -959,7 +959,7 @@ module smg_lsu
     dc_update = update_rsp;
     dc_update_ok = !unc_rsp_i.err;
     dc_update_addr = unc_req_q.addr;
-    dc_update_way = unc_dbg_q ? dbg_dc_way : e4_look[unc_port_q].way;
+    dc_update_way = unc_dbg_q ? dbg_dc_way_q : e4_look[unc_port_q].way;
     for (int w = 0; w < ROW_WORDS; w++) dc_update_mask[w] = unc_req_q.strb[4*w];
   end
 
@@ -1158,20 +1158,17 @@ module smg_lsu
     end
   end
 
-  // A debug write of a cached line reads its set in the cycle after it is accepted, with the
-  // pipeline empty, and the write response updates or invalidates the way it found. The
-  // response can come with the result of that read, which is then taken as it is.
+  // A debug write of a cached line reads its set as it is accepted, with the pipeline empty, and
+  // the write response, two cycles later at the earliest, updates or invalidates the way it found.
   assign dbg_cacheable = DCACHE_EN && dc_en_i && dbg_ext && dbg_req_i.write &&
                          dbg_req_i.addr < DEVICE_BASE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dbg_dc_q     <= 1'b0;
-      dbg_look_q   <= 1'b0;
       dbg_dc_hit_q <= 1'b0;
       dbg_dc_way_q <= 1'b0;
     end else begin
-      dbg_look_q <= dbg_unc_start && dbg_cacheable;
       if (dbg_unc_start) begin
         dbg_dc_q     <= dbg_cacheable;
         dbg_dc_hit_q <= 1'b0;
@@ -1184,9 +1181,6 @@ module smg_lsu
       end
     end
   end
-
-  assign dbg_dc_hit = rr_dbg_q ? dc_reread_look.hit : dbg_dc_hit_q;
-  assign dbg_dc_way = rr_dbg_q ? dc_reread_look.way : dbg_dc_way_q;
 
   // store queue
 
@@ -1322,8 +1316,8 @@ module smg_lsu
   `SMG_ASSERT(UncRspExpected_A, unc_rsp_i.valid |-> unc_state_q inside {UNC_REQ, UNC_RSP})
   `SMG_ASSERT(UncHoldsE4_A, unc_state_q inside {UNC_REQ, UNC_RSP} && !unc_dbg_q |-> freeze_o)
   `SMG_ASSERT(OneSideEffect_A, !(e4_side[0] && e4_side[1]))
-  `SMG_ASSERT(DbgReadFree_A, dbg_look_q |-> dc_reread_ok || !DCACHE_EN)
-  `SMG_ASSERT(DbgLookBeforeResponse_A, dbg_look_q |-> !unc_rsp_i.valid)
+  `SMG_ASSERT(DbgReadFree_A, dbg_unc_start && dbg_cacheable |-> dc_reread_ok || !DCACHE_EN)
+  `SMG_ASSERT(DbgLookBeforeResponse_A, rr_dbg_q |-> !unc_rsp_i.valid)
   `SMG_ASSERT(CommitServed_A, ctrl_i.commit |-> e4_todo == '0)
   `SMG_ASSERT(
       SharedBeat_A,
