@@ -117,25 +117,34 @@ module smg_dcache
   assign update_write = update_i && update_ok_i;
   assign fill_valid = valid_q[fill_set];
 
-  // victim: way 0 if invalid, else way 1 if invalid, else the LRU way
-  always_comb begin
-    if (!fill_valid[0]) fill_way = 1'b0;
-    else if (!fill_valid[1]) fill_way = 1'b1;
-    else fill_way = lru_q[fill_set];
+  // Victim: way 0 if invalid, else way 1 if invalid, else the LRU way. It is registered from the
+  // fill address, which the refill holds from its request on, so the set's bits do not sit in
+  // front of the RAM enables. Nothing writes the set while a refill waits.
+  logic fill_way_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!fill_valid[0]) fill_way_q <= 1'b0;
+    else if (!fill_valid[1]) fill_way_q <= 1'b1;
+    else fill_way_q <= lru_q[fill_set];
   end
+
+  assign fill_way = fill_way_q;
 
   // data RAMs, one per way, both read by every lookup
   logic ram_read;
-  set_t ram_set;
+  set_t read_set, ram_set;
   logic [WAYS-1:0] ram_en, ram_we;
   wmask_t ram_mask;
   row_data_t ram_wdata;
   row_data_t [WAYS-1:0] ram_rdata;
 
   assign ram_read = look_rd_q || reread;
+  assign read_set = look_rd_q ? look_set_q : reread_set;
 
+  // The write selects come from registers, and the read's own flip-flops and the tag RAM take
+  // read_set, so the set's valid bits are chosen without them.
   always_comb begin
-    ram_set   = look_rd_q ? look_set_q : reread_set;
+    ram_set   = read_set;
     ram_mask  = '1;
     ram_wdata = fill_data_i;
     if (fill_i) begin
@@ -182,7 +191,7 @@ module smg_dcache
   ) u_tag (
       .clk_i    (clk_i),
       .rd_en_i  (ram_read),
-      .rd_addr_i(ram_set),
+      .rd_addr_i(read_set),
       .rd_data_o(ram_tag),
       .wr_en_i  (fill_i),
       .wr_addr_i(fill_set),
@@ -213,8 +222,8 @@ module smg_dcache
   // A lookup in the cycle of an invalidation already sees every way invalid.
   always_ff @(posedge clk_i) begin
     if (ram_read) begin
-      rd_set_q   <= ram_set;
-      rd_valid_q <= inv_i ? '0 : valid_q[ram_set];
+      rd_set_q   <= read_set;
+      rd_valid_q <= inv_i ? '0 : valid_q[read_set];
       if (look_rd_q) rd_tag_q <= look_tag_q;
       else rd_tag_q <= {2{tag_of(reread_addr_i)}};
     end
@@ -329,6 +338,8 @@ module smg_dcache
   `SMG_ASSERT(FillAlone_A, fill_i |-> !ram_read && !update_i && !inv_i && !e4_load_i)
   `SMG_ASSERT(UpdateAlone_A, update_i |-> !ram_read && !inv_i)
   `SMG_ASSERT(NoFillBeforeData_A, fill_i |-> rd_port_q == '0 && !rd_again_q)
+  `SMG_ASSERT(FillAddrHeld_A, fill_i |-> fill_addr_i == $past(fill_addr_i) && !$past
+                              (fill_i || update_i || inv_i) && $past(touch_i) == '0)
   `SMG_ASSERT(OneSetPerRead_A, look_gnt_o[0] && look_gnt_o[1] |-> req_set[0] == req_set[1])
   `SMG_ASSERT(LiveKnown_A, rd_port_q != '0 || rd_again_q |-> !$isunknown(way_hit))
   `SMG_ASSERT_KNOWN(ControlKnown_A, {look_gnt_o, fill_i, update_i, reread, inv_i})
