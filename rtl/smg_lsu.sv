@@ -140,6 +140,7 @@ module smg_lsu
   logic [1:0][1:0] e2_hit_q, e3_hit_q;
   logic e2_wait_q, e2_wait_d;
   logic e3_first_q;
+  logic [1:0] e3_mem_first_q, e3_cache_first_q;
 
   logic active, from_e2;
   logic e1_line, e2_line;
@@ -339,15 +340,19 @@ module smg_lsu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e2_wait_q  <= 1'b0;
+      e2_wait_q <= 1'b0;
       e3_first_q <= 1'b0;
-      e2_done_q  <= '0;
+      e3_mem_first_q <= '0;
+      e3_cache_first_q <= '0;
+      e2_done_q <= '0;
       e2_valid_q <= '0;
       e3_valid_q <= '0;
       e4_valid_q <= '0;
     end else begin
-      e2_wait_q  <= e2_wait_d;
+      e2_wait_q <= e2_wait_d;
       e3_first_q <= 1'b0;
+      e3_mem_first_q <= '0;
+      e3_cache_first_q <= '0;
       if (active) begin
         for (int p = 0; p < 2; p++) begin
           if (from_e2) begin
@@ -361,6 +366,10 @@ module smg_lsu
           e4_valid_q[p] <= e4_valid_next[p];
         end
         e3_first_q <= !from_e2 && !ctrl_i.kill[1] && e2_line;
+        for (int p = 0; p < 2; p++) begin
+          e3_mem_first_q[p]   <= !from_e2 && !ctrl_i.kill[1] && e2_line && !e2_acc_q[p].cached;
+          e3_cache_first_q[p] <= !from_e2 && !ctrl_i.kill[1] && e2_line && e2_acc_q[p].cached;
+        end
       end
     end
   end
@@ -464,7 +473,7 @@ module smg_lsu
 
   row_data_t [1:0][1:0] rows_q;
   row_chk_t  [1:0][1:0] rows_check_q;
-  vec_t [1:0] e3_result, e3_hold_q, e3_data;
+  vec_t [1:0] e3_result, e3_hold_q, e3_data, dc_result;
   load_ecc_t [1:0] e3_ecc_now, e3_ecc, e3_ecc_hold_q;
   row_chk_t [1:0][1:0] check_fixed;
 
@@ -506,14 +515,16 @@ module smg_lsu
       end
     end
 
-    // The cache row joins after the decoders under a registered select, so the decoders and
-    // the tag compare run side by side.
-    assign first = e3_acc_q[p].cached ? dc_e3_row[p] :
-                   e3_acc_q[p].addr[5] ? row_fixed[1] : row_fixed[0];
-    assign second = e3_acc_q[p].cached ? dc_e3_row[p] :
-                    e3_acc_q[p].addr[5] ? row_fixed[0] : row_fixed[1];
+    assign first = e3_acc_q[p].addr[5] ? row_fixed[1] : row_fixed[0];
+    assign second = e3_acc_q[p].addr[5] ? row_fixed[0] : row_fixed[1];
     assign e3_result[p] = align_rows(first, second, e3_acc_q[p].addr[4:1]);
-    assign e3_data[p] = e3_first_q ? e3_result[p] : e3_hold_q[p];
+
+    // The cache row has a rotate of its own and joins on the hold side of the last select, whose
+    // selects are flip-flops, so the data memory's rows meet no more logic than without the
+    // cache. The tag compare runs beside the decoders.
+    assign dc_result[p] = align_rows(dc_e3_row[p], dc_e3_row[p], e3_acc_q[p].addr[4:1]);
+    assign e3_data[p] = e3_mem_first_q[p] ? e3_result[p] :
+                        e3_cache_first_q[p] ? dc_result[p] : e3_hold_q[p];
 
     // a frozen line keeps its data, because the RAM outputs move on
     always_ff @(posedge clk_i) begin
