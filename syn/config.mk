@@ -57,7 +57,7 @@ ifeq ($(DESIGN_NAME),smg_core)
   # pins would not accept, though the core was equal to its RTL with that rule off.
   export SYNTH_KEEP_MODULES = smg_fetch smg_btb smg_ras smg_loop_ctrl smg_fetch_align \
     smg_imem smg_decode smg_dispatch smg_sequencer \
-    smg_cblock smg_alu smg_shifter smg_mac_unit smg_fma_lane smg_imac smg_addr_unit smg_lsu \
+    smg_cblock smg_alu smg_shifter smg_mac_unit smg_fma_lane smg_imac smg_addr_unit smg_lsu smg_dcache \
     smg_dmem smg_dma_slave smg_axi_master smg_commit smg_intc smg_perf_counters smg_debug \
     smg_ecc_ctrl
   export SYNTH_OPT_HIER = 0
