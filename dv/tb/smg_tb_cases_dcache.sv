@@ -401,6 +401,48 @@ module smg_tb_cases_dcache
     end
   endtask
 
+  // The last part of the busy-freeze case: a plain miss of C, a stale miss of A and a stale hit of
+  // A, frozen for L + 4, L + 6 and 3 cycles with L from AR to R of each refill. A re-read of A in
+  // its first frozen cycle or a lookup of line 3 made after the fill brings the rise below that
+  // sum. A plain miss may take up to the goal of 6 cycles beyond L.
+  localparam word_t ReReadLineC = Cached + 32'h9400;
+  localparam word_t ReReadLineA = ReReadLineC + WayStride;
+  localparam int PlainMissFreeze = 4;
+  localparam int StaleMissFreeze = 6;
+  localparam int StaleHitFreeze = 3;
+
+  task automatic busy_freeze_figure();
+    int c;
+    int a;
+    int bus_c;
+    int bus_a;
+    int least;
+    int most;
+    int seen;
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    check(info(InfoTimed) == 1, $sformatf("%0d figures left, 1 expected", info(InfoTimed)));
+    c = read_index(ReReadLineC);
+    a = read_index(ReReadLineA);
+    check(reads_of(ReReadLineC) == 1 && reads_of(ReReadLineA) == 1 && c >= 0 && a > c,
+          "one refill of C and then one of A");
+    if (c < 0 || a < 0 || !reads[c].answered || !reads[a].answered) return;
+    bus_c = int'(reads[c].r_at - reads[c].ar_at);
+    bus_a = int'(reads[a].r_at - reads[a].ar_at);
+    least = bus_c + PlainMissFreeze + bus_a + StaleMissFreeze + StaleHitFreeze;
+    most  = bus_c + MissExcessMax + bus_a + MissExcessMax + StaleHitFreeze;
+    seen  = int'(info(InfoTimes));
+    $display(
+        "%s: stale miss behind a refill: STALL_FRZ rose by %0d, AR to R %0d and %0d, %0d to %0d expected",
+        test_name, seen, bus_c, bus_a, least, most);
+    check(seen >= least && seen <= most, $sformatf(
+          "STALL_FRZ rose by %0d over the plain miss, the stale miss and the stale hit, %0d to %0d expected",
+          seen,
+          least,
+          most
+          ));
+  endtask
+
   // the cached FIR: both passes printed, the goal on the warm one, the outputs for NumPy
 
   function automatic word_t kernel_info(int index);
@@ -584,6 +626,7 @@ module smg_tb_cases_dcache
           "case_dc_debug_access": debug_access();
           "case_dc_en_toggle": en_toggle();
           "case_dc_miss_latency": miss_latency();
+          "case_dc_busy_freeze": busy_freeze_figure();
           default: ;
         endcase
         at_end();

@@ -400,17 +400,20 @@ void case_dc_two_ports(case_t *c) {
   close_case(p);
 }
 
-/* DC17 a store to a present line, DC19 a load of the stored words right behind it, DC18 a store
-   to an absent line, DC20 a store and a load of one word of a missing line in one line, and two
-   stores to cacheable lines in one line (DC27) */
+/* DC17 a store to a present line, DC19 a load of the stored words right behind it, also when the
+   line was refilled by the line ahead of the store, DC18 a store to an absent line, DC20 a store
+   and a load of one word of a missing line in one line, and two stores to cacheable lines in one
+   line (DC27) */
 void case_dc_store_policy(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
   const uint32_t present = CACHED + 0x1000u, absent = CACHED + 0x1040u, both = CACHED + 0x1080u;
+  const uint32_t refilled = CACHED + 0x10C0u;
   dcctl(p, DCCTL_EN);
   point2(p, 1, present, present);
   point2(p, 2, absent, absent);
   point2(p, 3, both, both);
+  point2(p, 4, refilled, refilled);
   for (int r = 0; r < 8; r += 4) line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x5A0 + r, SMG_SZ_4));
   load_line(p, SMG_J, 1, 0);
   refills_are(p);
@@ -436,6 +439,14 @@ void case_dc_store_policy(case_t *c) {
   uint32_t y = ld(SMG_K, 1, SMG_RT_Y, 50, 3, 12);
   line2(p, x, y);
   line1(p, ld(SMG_J, 8, SMG_RT_X, 56, 3, 0));
+  refills_are(p);
+
+  // DC19 behind a refill: the load is held in E2 through the refill and the store
+  x = ld(SMG_J, 4, SMG_RT_X, 40, 4, 0);
+  y = ld(SMG_K, 4, SMG_RT_Y, 40, 4, 16);
+  line2(p, x, y);
+  line1(p, st(SMG_J, 1, SMG_RT_X, 38, 4, 20));
+  line1(p, ld(SMG_K, 1, SMG_RT_Y, 50, 4, 20));
   refills_are(p);
 
   // DC27
@@ -846,6 +857,29 @@ void case_dc_busy_freeze(case_t *c) {
       probe(p, order, 3);
     }
   }
+
+  // A stale miss meets a younger grant. Line 1 refills C with port 1 waiting in E2 for D, which
+  // makes line 2's lookup of A stale, and line 3 is granted in line 1's commit cycle. The
+  // testbench checks the rise of STALL_FRZ against a plain miss, a stale miss and a stale hit.
+  const uint32_t set_c = CACHED + 0x9400u, set_a = set_c + DC_WAY_STRIDE, other = CACHED + 0x9420u;
+  point2(p, 5, set_c, other);
+  point2(p, 6, set_a, set_a);
+  load_line(p, SMG_K, 5, 0);
+  refills_are(p);
+  nops(p, 2);
+  line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_STALL_FRZ));
+  nops(p, 4);
+  uint32_t x = ld(SMG_J, 8, SMG_RT_X, 0, 5, 0);
+  uint32_t y = ld(SMG_K, 4, SMG_RT_Y, 0, 5, 0);
+  line2(p, x, y);
+  line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 6, 4));
+  nops(p, 1);
+  line1(p, ld(SMG_K, 1, SMG_RT_Y, 9, 6, 12));
+  nops(p, 6);
+  line1(p, smg_e_mfs(R_T_END, SMG_SR_STALL_FRZ));
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
+  info_store(p, INFO_TIMES + dc.timed++, R_T_END);
+  refills_are(p);
   close_case(p);
 }
 
@@ -896,14 +930,17 @@ void case_dc_en_toggle(case_t *c) {
 
 /* DC45, review D3: a consumer in E1 of a missing load, the pipeline frozen on its refill, as an
    ALU operand, as store data, as the compare of a branch and as the pointer of the next load.
-   Between producer and consumer sit plain lines (n) and lines whose two loads share a half-bank
-   (w), which wait in E2; "nw" holds the consumer in E1 in the cycle in which the missing line
+   Between producer and consumer sit plain lines (n), lines whose two loads share a half-bank
+   (w) and lines that load a present line of the producer's set and one of another set (c); w and
+   c wait in E2, and "nw" and "nc" hold the consumer in E1 in the cycle in which the missing line
    commits. */
 enum { USE_ALU, USE_STORE, USE_BRANCH, USE_POINTER, USES };
 
 static void between(smg_prog_t *p, char kind) {
   if (kind == 'n') {
     line1(p, smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 44, 44, 1, SMG_SZ_1));
+  } else if (kind == 'c') {
+    line2(p, ld(SMG_J, 1, SMG_RT_Y, 45, 8, 0), ld(SMG_K, 1, SMG_RT_Y, 46, 8, 0));
   } else {
     uint32_t x = smg_e_ld(SMG_J, 1, SMG_RT_Y, 45, 7, SMG_AM_OFF, 0);
     uint32_t y = smg_e_ld(SMG_K, 1, SMG_RT_Y, 46, 7, SMG_AM_OFF, 0);
@@ -914,7 +951,8 @@ static void between(smg_prog_t *p, char kind) {
 void case_dc_operand_wait(case_t *c) {
   dc_begin();
   smg_prog_t *p = c->p;
-  static const char *const patterns[] = {"", "n", "nn", "w", "nw", "wn", "nnw", "nwn", "ww", "nww", "nnn", "nnnw"};
+  static const char *const patterns[] = {"", "n", "nn", "w", "nw", "wn", "nnw", "nwn", "ww", "nww", "nnn", "nnnw",
+                                         "c", "nc", "nnc"};
   const int count = (int)(sizeof(patterns) / sizeof(patterns[0]));
   dcctl(p, DCCTL_EN);
 
@@ -925,6 +963,8 @@ void case_dc_operand_wait(case_t *c) {
   point(p, SMG_K, 2, LOCAL + 0x100u);
   line_const(p, SMG_J, 6, 0x5EED);
   line_const(p, SMG_J, 11, 0);
+  point(p, SMG_K, 8, CACHED + 0xBFE0u);
+  load_line(p, SMG_K, 8, 0);
 
   int v = 0;
   for (int use = 0; use < USES; use++) {
@@ -936,6 +976,10 @@ void case_dc_operand_wait(case_t *c) {
       if (use == USE_BRANCH) smg_wr32(c->img, word, (v & 1) ? 0x5EEDu : (uint32_t)v);
       if (use == USE_POINTER) smg_wr32(c->img, word, LOCAL + 0x200u + 4u * (uint32_t)v);
       point(p, SMG_J, 1, word);
+      if (strchr(patterns[n], 'c')) {
+        point(p, SMG_J, 8, (word & ~(DC_LINE - 1u)) + DC_WAY_STRIDE);
+        line1(p, ld(SMG_J, 8, SMG_RT_Y, 48, 8, 0));
+      }
       nops(p, 4);
 
       if (use == USE_BRANCH || use == USE_POINTER)
