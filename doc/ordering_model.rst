@@ -768,7 +768,8 @@ Stale miss trusted
    loads return the word. A directed test of the review's case, a load
    that hits a line which an older refill evicts, goes with it. Expected
    there: the younger load refills its line into the other way, so
-   DC_REFILL rises by 2.
+   DC_REFILL rises by 2. ``tb-case-dc_stale_hit`` covers both in its DC13
+   and DC12 parts, with the younger load one line behind the miss.
 
 Store lookup trusted after its own line's refill
    Target ``model-dcache-own-fill-trusted``, in which a fill leaves the
@@ -782,6 +783,9 @@ Store lookup trusted after its own line's refill
    line's load returns the old word and its store updates the filled way,
    so the next load hits and returns the new word. Where the memory model
    can fail the write alone, the line faults and the next load misses.
+   ``tb-case-dc_store_policy`` covers the OKAY response in its DC20 part.
+   The error response is not tested, because the testbench memory fails
+   reads and writes of an address alike.
 
 Load granted past an older store
    Target ``model-dcache-no-overlap-wait``, in which a cached load does not
@@ -792,7 +796,8 @@ Load granted past an older store
 
    Test: the three lines above with A absent at the start. Expected: line
    3 waits in E2 until line 2 has committed, then hits and returns the new
-   word, with one refill in all.
+   word, with one refill in all. ``tb-case-dc_store_policy`` covers it in
+   its part of DC19 behind a refill.
 
 E4 re-read in the first cycle of a freeze
    Target ``model-dcache-reread-in-freeze``, in which E4 reads the RAMs
@@ -806,7 +811,8 @@ E4 re-read in the first cycle of a freeze
    access between lines 2 and 3. Expected: line 2 re-reads in its second
    frozen cycle and refills A, line 3's lookup is then stale and its
    re-read hits, so DC_REFILL rises by 2, and both loads of A return its
-   word.
+   word. ``tb-case-dc_busy_freeze`` covers it in its last part, with D
+   present, and checks the rise of STALL_FRZ.
 
 Held operand kept
    Target ``model-dcache-operand-kept``, in which a line held in E1 by an
@@ -820,6 +826,7 @@ Held operand kept
    Test: the lines above with A absent, line 3 once as an ALU operand, once
    as store data, once as a branch condition and once as a J pointer for
    the next address. Expected: line 3 uses the word loaded by line 1.
+   ``tb-case-dc_operand_wait`` covers it with its pattern ``nc``.
 
 EN set without invalidation
    Target ``model-dcache-enable-keeps-lines``, in which only INV
@@ -829,4 +836,5 @@ EN set without invalidation
 
    Test: the sequence above followed by a load of A, and the same with a
    debug write of A in place of the store. Expected: the last load misses
-   and returns the new word.
+   and returns the new word. ``tb-case-dc_en_toggle`` covers both, as DC35
+   and DC36.

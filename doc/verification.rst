@@ -846,8 +846,11 @@ like a refill.
      - DC17 to DC20: stores of 1, 2, 4 and 8 words into a present line
        with loads of the same words right behind them, stores to an absent
        line followed by its refill, and a store and a load of one word of
-       a missing line in one line; DC27: two cacheable stores in one line
-     - passes
+       a missing line in one line; DC19 right behind a line that refills
+       the stored line on both ports; DC27: two cacheable stores in one
+       line
+     - passes, 4 refills; the load behind the store commits 4 cycles after
+       it
    * - tb-case-dc_errors
      - DC23 twice on one line, DC24, DC25 (N then hit), DC26 with the
        refill failing (no device read) and with the device access failing
@@ -906,8 +909,12 @@ like a refill.
        the cache; one to four lines behind the miss a line loads from L,
        stores to L, stores to N or loads from N, the others hit lines of
        four other sets on both ports. Each of the 16 variants is followed
-       by loads of N, L and M with DC_REFILL checked
-     - passes, 84 refills
+       by loads of N, L and M with DC_REFILL checked. Last, a stale miss
+       whose re-read meets a younger grant: a refill of C with port 1
+       waiting in E2, a load of A right behind it and another two lines
+       behind that, C and A in one set. The rise of STALL_FRZ must lie
+       between L + 4, L + 6 and 3 added up and the miss goal
+     - passes, 87 refills; STALL_FRZ rose by 19 against 18 to 20
    * - tb-case-dc_en_toggle
      - DC35, DC36, review D2: EN cleared and set again around stores of 1, 2
        and 4 words with 0 to 2 lines between, around a store made while EN
@@ -916,10 +923,10 @@ like a refill.
    * - tb-case-dc_operand_wait
      - DC45, review D3: the missing load's value used by an ALU operation,
        as store data, by the compare ahead of a branch (taken and not) and
-       as the pointer of a load, behind 12 patterns of plain lines and lines
-       waiting in E2 on a half-bank, among them one that holds the
-       consumer in E1 in the missing line's commit cycle
-     - passes, 48 refills
+       as the pointer of a load, behind 15 patterns of plain lines and lines
+       waiting in E2 on a half-bank or on two sets of the cache, among them
+       two that hold the consumer in E1 in the missing line's commit cycle
+     - passes, 73 refills
    * - tb-case-dc_stale_hit
      - DC12 to DC16, review D4: the younger access one to three lines
        behind the miss, each variant followed by loads of N, L, M and P
