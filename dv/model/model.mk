@@ -22,7 +22,7 @@ $(MODEL_BUILD)/test_model: $(MODEL_DPI_SRC) $(MODEL_DIR)/tests/test_model.c $(MO
 
 $(MODEL_BUILD)/fp32_vectors.txt: $(MODEL_DIR)/tests/gen_fp_vectors.py
 	@mkdir -p $(@D)
-	$(PYTHON) $< 3000 > $@
+	$(PYTHON) $< 3000 > $@.tmp && mv $@.tmp $@
 
 test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/fp32_vectors.txt
 	$(MODEL_BUILD)/test_model $(MODEL_BUILD)/fp32_vectors.txt $(MODEL_BUILD)
