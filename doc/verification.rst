@@ -430,9 +430,14 @@ fails the build, so that the list is kept to the tests that fail.
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
-concurrent assertions in the simulator. ``make mutants`` runs the 57
+concurrent assertions in the simulator. ``make mutants`` runs the 63
 one-line faults of the table in ``dv/mutants``, each against the test that
-must catch it. Seven of them were drawn after the first 30, on the
+must catch it. Each mutant runs under a wall-clock limit of four times what
+its target took on the unchanged tree in the same run, and at least 120 s.
+The runs on the unchanged tree are stopped only after 1,800 s, against a
+hang. A mutant that hangs is caught by the testbench's cycle watchdog,
+while one that reaches the wall-clock limit has no verdict and fails the
+stage. The mutants of the slowest targets start first. Seven of them were drawn after the first 30, on the
 half-precision datapath and on the lines that class HFP added to the FP
 lane, the MAC unit and the decode. Ten more were drawn on the lines that the
 data-memory code and the patrol scrub added, and four on the lines of the
@@ -466,6 +471,13 @@ tb-random-b4 between 40 s and 53 s. ``dv/mutants/run.sh four``, the script
 that ``make mutants`` runs for every enabled unit, took 310 s with one job
 for these rows, their three baselines and their lint, and about 90 s of that
 went to each lint of ``smg_core.sv``.
+
+Six rows were drawn on the lines of the data cache and on the lines that
+the cache added to the load-store unit, three against test-mem-dcache and
+three against test-mem-lsu-dcache. Five were killed by their unit tests.
+m78, which lets a load go on without its half-bank grant when it overlaps
+no store, survived test-mem-lsu-dcache, whose loads never lose
+arbitration, and is killed by tb-case-bank_contend.
 
 ``make model`` runs the ordering models of :doc:`ordering_model`.
 
