@@ -27,7 +27,7 @@ table below and in `syn/README.rst`, and what is missing or weak is in
 ```
                  +--------------------------------------------------+
   AXI4 master <--+ AXI master <-- icache <-- fetch, BTB, RAS, loops |
-   (refill,      |                 program TCM (64 KB)              |
+   (refills,     |                 program TCM (64 KB)              |
     uncached)    |                      |                           |
                  |        align -> decode -> issue/scoreboard       |
                  |          |          |          |           |     |
@@ -36,7 +36,8 @@ table below and in `syn/README.rst`, and what is missing or weak is in
                  |   shifter,    shifter,        |           |      |
                  |   MAC/FPU     MAC/FPU      port 0      port 1    |
                  |          \        /           \           /      |
-                 |           load-store unit, store queue, DAB      |
+                 |     load-store unit, store queue, DAB, data      |
+                 |     cache (16 KB, refilled by the AXI master)    |
                  |                       |                          |
   AXI4 slave ----+-> DMA ---->  data memory: 4 banks x 2 half-banks  |
   APB debug -----+-> debug     interrupts (64)      commit, counters |
@@ -68,6 +69,11 @@ table below and in `syn/README.rst`, and what is missing or weak is in
   outputs `ecc_ce_o` and `ecc_ue_o`.
 - Two nested zero-overhead loops set up from the fetch block, a BTB and a
   return stack restored from a committed copy after a flush.
+- A 16 KB 2-way data cache for external memory below `DEVICE_BASE`, with
+  32-byte lines, write-through with no write-allocate, enabled and
+  invalidated through DCCTL: a load that hits has the result delay of a
+  data-memory load, and a miss freezes the pipeline for one 32-byte AXI
+  read that both ports of a line share.
 - A 64 KB program TCM and a 32 KB 4-way instruction cache with 64-byte
   lines, critical-beat-first refill, hit-under-refill, a pseudo-LRU victim
   per set and a whole-cache invalidate by the system register ICCTL.
@@ -75,7 +81,7 @@ table below and in `syn/README.rst`, and what is missing or weak is in
   watchpoints, performance counters.
 - Boot through the ports: halt on reset through APB, program and data
   loaded by DMA, resume through APB.
-- Build options: `FPU_EN`, `ICACHE_EN` and `BLOCKS` (2, the default, or 4
+- Build options: `FPU_EN`, `ICACHE_EN`, `DCACHE_EN` and `BLOCKS` (2, the default, or 4
   for blocks Z and W beside X and Y, reached through a pair prefix); the
   memory depths are parameters of `smg_core`, with the full sizes as
   defaults.
@@ -96,11 +102,11 @@ summary line of `make test`.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the five builds (full, without FP, without the cache, without both, and the four-block build), and Verilator -Wall on their synthesis view, where a signal that nothing reads is an error |
+| `make lint` | Verilator -Wall and slang on the six builds (full, without FP, without the instruction cache, without the data cache, the minimal build without all three, and the four-block build), and Verilator -Wall on their synthesis view, where a signal that nothing reads is an error |
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
-| `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller and AXI master, and the same properties in the simulator |
-| `make mutants` | the 57 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller, AXI master and data cache, and the same properties in the simulator |
+| `make mutants` | the 63 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
 Each stage runs its own jobs in parallel, with these limits:
@@ -131,7 +137,7 @@ Outside CI:
 
 | Target | What it does |
 |---|---|
-| `make model` | the Murphi models of the data-memory ordering, the scrub unit's repairs and the sweep |
+| `make model` | the Murphi models of the data-memory ordering, the scrub unit's repairs, the sweep and the data cache's ordering in the pipeline |
 | `make synth` | synthesis of the full-size core, with the worst path into each unit; `BLOCKS=4` for the four-block core, as for `make gate` and `make pnr` |
 | `make synth-unit SYNTH_TOP=...` | synthesis of one module alone |
 | `make pnr` | layout of the whole core at reduced memory depths with the units' hierarchy kept, sign-off timing at both corners, and an equivalence proof of every module (`syn/README.rst`); `PNR_REUSE=1` reruns sign-off and the proofs on a finished layout |
