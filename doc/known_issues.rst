@@ -172,16 +172,13 @@ Weaknesses
    * - error-correction flips on four blocks
      - tb-random-ecc-b4 takes a flip as certain 24 cycles after a halt and
        outside 128 bytes of the last eight DAB loads of each port. Both
-       rules held in eight programs and are not proved. Whether a corrected
-       word reaches Z or W through a quarter load depends on the program,
-       because the debugger flips words near recent loads rather than
-       those that later loads read. tb-random-ecc-b4-irq fails for that
-       reason alone: since the random programs make uncached accesses under
-       a pair prefix, its program (random_irq, seed 22) reads 3 corrected
-       words through quarter loads, none on Z or W, and the test's check
-       that the path was reached fails, with every record equal to the
-       model. Seed 24 fails the same way and seed 23 passes.
-       tb-case-ecc_pair reaches that path by design.
+       rules held in eight programs and are not proved. At each halt the
+       testbench runs a copy of the model up to 1,000 lines ahead and flips
+       first the words that coming quarter loads read into Z or W. That run
+       ahead takes no interrupts and no DMA, so how many corrected words
+       reach Z or W still depends on the program: seed 22 (random_irq) now
+       brings 12, seed 24 only 4. The run ahead relies on the model's step
+       keeping all its state in its state record.
    * - result area of the directed programs
      - The testbench takes up to 234 result triples from 0x104 up to the
        case words at 0x0C00, a layout of the test programs that no chapter
@@ -367,3 +364,64 @@ Weaknesses
        no level of the outputs at all, because its random programs read no
        ECCSTAT and its flips are made while accesses run, so the model never
        takes a load's CE as certain.
+
+Data cache
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - replacement within a line
+     - Load hits make their way most recent only when their line commits,
+       after the line's refills, so a line whose port 0 hits the least
+       recent way of a set while port 1 misses in the same set evicts the
+       line that port 0 just read (case DC10 of :doc:`memory`). A cache
+       that served the two ports in order would keep it.
+   * - write errors on present lines
+     - The testbench's AXI memory answers reads and writes of an address
+       alike, so a line that a store or debug write fails on can never be
+       in the cache. The invalidation of a present line by a write error
+       (cases DC21 and the error half of DC39) is reached only by the data
+       cache's unit tests, not by a top-level test.
+   * - refill freeze
+     - A plain miss froze the pipeline for up to two cycles more than the
+       L + 4 cycles that :doc:`microarchitecture` gives, depending on where
+       the missing line fell among the lines before it, and a stale miss
+       with no younger grant froze for L + 5 cycles instead of L + 6. Every
+       measured freeze met the goal of at most 6 cycles beyond the AR to R
+       latency, and tb-case-dc_busy_freeze checks a range rather than an
+       exact count. The cause of the extra cycles was not traced.
+   * - reference model of the cache
+     - The model keeps tags, valid and LRU bits but no cache data, and
+       assumes that only the core writes cacheable memory. Cached lookups
+       of the random programs hit about one time in three. The model's
+       count of stale lookups covers only port 1 after port 0's refill in
+       the same line. Staleness across lines, a pipeline effect, is checked
+       by the directed cases and the unit tests.
+   * - directed cases and builds
+     - The cache's directed cases run on the full build, two of them also
+       on the four-block build. The build without the data cache runs the
+       cached random programs only, and the minimal build runs none of
+       them. The result delay of device loads (ready only at commit) is
+       not measured by a case.
+   * - counters over the debug port
+     - The PERF window of the debug port holds the first twelve counters.
+       DC_REFILL is reached by MFS and MTS and, while halted, through the
+       system register file of REGSEL, not through PERF.
+   * - ordering model of the cache
+     - Cut to run within five minutes: one set, three lines in E1 to E4,
+       stores to one line, no device addresses, no uncached errors, and no
+       data memory, DMA, DAB, interrupts, debug or reset. The run with
+       another master writing memory takes 7.7 minutes and is left out of
+       ``make model`` (:doc:`ordering_model`).
+   * - formal proof of the cache
+     - Proved at 4 sets, with its neighbours' rules as assumptions.
+   * - size of the load-store unit
+     - ``smg_lsu.sv`` holds 1,374 lines, against a guide of about 600 for
+       one file. The cache's RAMs, lookup records and state are in
+       ``smg_dcache.sv``, but the E4 sequencing of refills, updates and
+       second reads stayed in the load-store unit beside its uncached and
+       debug accesses.
