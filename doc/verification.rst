@@ -572,9 +572,11 @@ waits.
        halts the core, waits 24 cycles so that the store queue and any
        repair have drained, reads ECCSTAT and ECCADDR against the model,
        clears the flags every second time, reads J0 to J7 and K0 to K7, and
-       flips one bit in each word of the octet at every pointer, in 32
-       words within 64 bytes of the pointers and in 16 words in or next to
-       recent quarter loads and loads into pair 1. These flips are told to
+       flips one bit in each word of the octet at every pointer, in up to
+       16 words that quarter loads will read into Z or W, found by running
+       a copy of the model up to 1,000 lines ahead, in 32 words within 64
+       bytes of the pointers and in 16 words in or next to recent quarter
+       loads and loads into pair 1. These flips are told to
        the model as certain, except within 128 bytes of the last eight DAB
        loads of either port, where a DAB may still hold the row as it was,
        so their CEs are counted exactly and ``ecc_ce_o`` is held to the
@@ -582,15 +584,11 @@ waits.
        quarter or pair-1 load covers it and its line certainly reported a
        CE. Each program fails unless such words reached Z or W through a
        quarter load and through a load into pair 1
-     - tb-random-ecc-b4 passes with 15 rounds and 1,174 words flipped as
-       certain, of which quarter loads read 33 back corrected (13 on Z or
-       W) and loads into pair 1 read 17. tb-random-ecc-b4-irq fails its
-       reach check, with no difference from the model: since the
-       four-block random programs make uncached accesses under a pair
-       prefix, the program of seed 22 reads 3 corrected words through
-       quarter loads, none of them on Z or W (known issues). Of seeds 23 and
-       24, run once outside the suite, 23 passes and 24 fails the same
-       way
+     - both pass. Quarter loads read 64 corrected words back in
+       tb-random-ecc-b4 (44 on Z or W) and loads into pair 1 read 18; in
+       tb-random-ecc-b4-irq quarter loads read 16 (12 on Z or W) and loads
+       into pair 1 read 5. Of seeds 23 and 24 with interrupts, run once
+       outside the suite, both pass, with 15 and 4 words on Z or W
    * - tb-case-ecc_pair
      - bits flipped by backdoor under loads of the four-block build, each
        load in a row of its own and ECCSTAT and ECCADDR read by MFS after
