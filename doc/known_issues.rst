@@ -419,6 +419,14 @@ Data cache
        ``make model`` (:doc:`ordering_model`).
    * - formal proof of the cache
      - Proved at 4 sets, with its neighbours' rules as assumptions.
+   * - cache testbench of the load-store unit under Verilator
+     - test-mem-lsu-dcache passes in the simulator on seeds 1 to 6, but
+       built by Verilator (test-mem-verilator) the same testbench reports
+       bus accesses that its own cache model did not expect, 7,456 failed
+       checks of about 446,000. The cause, in the testbench or in the RTL,
+       is not found. test-mem-verilator is not in ``make test``, and
+       ``make coverage`` leaves this testbench out, so the unit's lines
+       are counted from the top-level runs.
    * - size of the load-store unit
      - ``smg_lsu.sv`` holds 1,374 lines, against a guide of about 600 for
        one file. The cache's RAMs, lookup records and state are in
