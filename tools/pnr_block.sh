@@ -76,7 +76,10 @@ layout_s=$(cat "$work/layout_s")
 # sign-off timing at both corners, wiring and router DRC
 (cd "$flow_home" && in_flow "$laypnr" -exit -no_init "$syn_dir/signoff.tcl") > "$work/signoff.log" 2>&1 ||
   fail sign-off "$work/signoff.log"
-drc=$(grep -c "violation type" "$work/reports/$base/5_route_drc.rpt" 2> /dev/null || true)
+# The first detailed_route call writes its report and may leave violations that later calls of the
+# same step clear, so the count is the router's last one in the route log.
+drc=$(grep "DRT-0199" "$work/logs/$base/5_2_route.log" 2> /dev/null | tail -n 1 | awk '{ print $NF }' |
+  tr -d .)
 timed=$(grep -c "^slack" "$work/signoff.log")
 miss=$(awk '/^slack/ && $4 < 0 { n++ } END { print n + 0 }' "$work/signoff.log")
 unrouted=$(awk '/^unrouted nets/ { print $3 }' "$work/signoff.log")
