@@ -6,23 +6,24 @@ compute blocks and two address units. The blocks are fed from a 256 KB
 four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
-This revision is release 1.1: release 1.0 with single-error-correct,
-double-error-detect protection of the data memory and its patrol scrub, and
-with a four-block build. It holds every feature of the first release and
-packed FP16 and BF16. The layout of the default build (`make pnr`), at 256
-rows per data memory half-bank, 256 rows of program TCM and 128 cache sets
-with all logic at full size and the check bits in their own macros, routes
-every net with no DRC violation, meets setup and hold at both corners, and
-proves all 39 kept modules equal to their RTL, the core's own included. The
-full-size synthesis (`make synth`) and the netlist run of the booted FIR
-from X (`make gate`) pass on the same RTL. The four-block build
-(`BLOCKS = 4`) runs its random tests, directed cases and kernels in
-lockstep with the model, and gives the same results and cycle counts as
-the default build on every program of the tests that is legal in both. Its
-synthesis and netlist run pass, and its layout (`make pnr BLOCKS=4`)
-passes as well, with all 57 kept modules proved. The figures are in the
-table below and in `syn/README.rst`, and what is missing or weak is in
-`doc/known_issues.rst`.
+This revision is release 1.1 with a 16 KB data cache for external memory.
+It is not yet release 1.2, because the four-block build's layout has not
+been run on this RTL. The cache, its ordering model, its reference model,
+the random and directed tests and the plan's goals for it are in, and
+every test of release 1.1 still passes. The default build's layout
+(`make pnr`), at 256 rows per data memory half-bank, 256 rows of program
+TCM and 128 instruction cache sets with all logic, the data cache
+included, at full size, routes every net with no DRC violation and meets
+setup and hold at both corners. The full-size synthesis (`make synth`)
+and the netlist run of the booted FIR from X (`make gate`) pass on both
+builds on the same RTL. Release 1.1 holds every feature of the first
+release, packed FP16 and BF16, single-error-correct, double-error-detect
+protection of the data memory with its patrol scrub, and the four-block
+build (`BLOCKS = 4`), which runs its random tests, directed cases and
+kernels in lockstep with the model and gives the same results and cycle
+counts as the default build on every program of the tests that is legal
+in both. The figures are in the table below and in `syn/README.rst`, and
+what is missing or weak is in `doc/known_issues.rst`.
 
 ```
                  +--------------------------------------------------+
@@ -161,6 +162,10 @@ they ran on.
 | packed FP16 50-tap FIR, 1,024 samples | no target | 15.54 half-lane FMAs a cycle, 97.1% of 16 (3,295 cycles); within the checker's bound of NumPy | tb-fir-fp16 |
 | BF16 50-tap FIR accumulated in binary32 by the widening FMA, 1,024 samples | no target | 7.80 FMAs a cycle, 97.5% of 8 (6,565 cycles); within the checker's bound of NumPy | tb-fir-bf16 |
 | FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
+| 16-bit 50-tap FIR, coefficients in cacheable external memory, EN set, cache warmed by one pass | at least 80% of 16 MACs a cycle (the specification's goal) | 97.59% warm (3,279 cycles), 95.07% on the cold pass (3,366 cycles), 7 refills | tb-fir-q15-dcache |
+| data cache miss on an idle bus, one port and both ports on one line | freeze at most 6 cycles beyond the AR to R latency (the specification's goal) | 4 cycles beyond for both | tb-case-dc_miss_latency |
+| release figures whose data sit in the data memory, EN set | as with EN clear | equal results and cycle counts in all 9: FP32 and 16-bit FIR, both with DMA, DMA stream, limit and word, interrupt latency, mispredict penalty | tb-dc-en-TEST |
+| cached programs on both builds | same results and cycle counts | equal: 2 directed programs and 2 random programs | tb-b4-same-case_dc_fill_lru, tb-b4-same-case_dc_stale_hit, tb-b4-same-random_dcache_compat, tb-b4-same-random_dcache_irq_compat |
 | four-block build: 16-bit 50-tap FIR, 1,024 samples | at least 80% of 32 MACs a cycle (the specification's goal for this build) | 96.97% (1,650 cycles) | tb-fir-q15-b4 |
 | four-block build: FP32 product of two 64 x 64 matrices | at least 85% of 16 FMAs a cycle (the specification's goal) | 99.42% (16,479 cycles) | tb-matmul-fp32-b4 |
 | four-block build: FP32 50-tap FIR, 1,024 samples | no goal, rate reported | 95.38% of 16 FMAs a cycle counted (3,460 cycles) | tb-fir-fp32-b4 |
@@ -184,7 +189,7 @@ they ran on.
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full, minimal and four-block builds | results equal to the model | 65,536 data words and 134 or 291 registers equal; on four blocks 337 and 451 registers | tb-boot-full, tb-boot-min, tb-boot-b4 |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 41 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 59 s | gate, gate BLOCKS=4 |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 29 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 47 s | gate, gate BLOCKS=4 |
 | one-line RTL faults | each caught or waived | 55 of 57 caught, 2 waived with their reasons; m57 on the data-memory code, m62 on the BTB and m65 and m67 on the four-block control path survived their draws and are caught since tests were added or named; m68 to m73 on the four-block lines caught by the tests named before their run | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
@@ -194,11 +199,11 @@ they ran on.
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
 | error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
-| E3 load path with the decoders, full size, ideal clock | 2,780 ps | +908.5 ps (+1,716 ps without the code) | synth |
+| E3 load path with the decoders, full size, ideal clock | 2,780 ps | +969.1 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
 | RTL line and branch coverage, every build | 90% | 98.3% of lines, 97.1% of branches, 5 exclusions with reasons; 49 of 49 cover points, 29 of them of the four-block build | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,780 ps | met with 17 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,798.7 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered (worst MAC path -336.4 ps, E3 load path +908.5 ps); 542,270 cells, 53,122 registers | synth |
+| clock, slow corner, full-size synthesis | 2,780 ps | met with 7 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,742.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; 558,273 cells, 54,573 registers, the data cache included | synth |
 | whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place | every net routed, no DRC, no negative slack, every module equal to its RTL | all met: every net routed, 0 DRC, setup +185.4 ps at WC and +836.5 ps at BC, hold +77.5 ps at WC and +25.2 ps at BC, no input port within 250 ps of setup, worst path into either compute block +185.4 ps at WC; 39 of 39 modules proved equal to their RTL | pnr |
-| four-block build: clock, slow corner, full-size synthesis | 2,780 ps | met with 6 ps by the synthesis tool's layout estimate; 873,893 cells, 77,278 registers | synth BLOCKS=4 |
-| four-block build: whole-core layout at the same depths | as for the default build | every net routed, 0 DRC, setup +21.7 ps at WC and +674.7 ps at BC, hold +52.7 ps at WC and +27.1 ps at BC; 57 of 57 modules proved equal to their RTL; 10 input port bits within 250 ps of setup, the least +144.4 ps | pnr BLOCKS=4 |
+| four-block build: clock, slow corner, full-size synthesis | 2,780 ps | met with 1 ps by the synthesis tool's layout estimate; 904,351 cells, 78,789 registers, the data cache included | synth BLOCKS=4 |
+| four-block build: whole-core layout at the same depths | as for the default build | not run on this revision's RTL; on release 1.1's RTL, without the data cache: every net routed, 0 DRC, setup +21.7 ps at WC and +674.7 ps at BC, hold +52.7 ps at WC and +27.1 ps at BC, 57 of 57 modules proved | pnr BLOCKS=4 |
