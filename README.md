@@ -13,8 +13,9 @@ the random and directed tests and the plan's goals for it are in, and
 every test of release 1.1 still passes. The default build's layout
 (`make pnr`), at 256 rows per data memory half-bank, 256 rows of program
 TCM and 128 instruction cache sets with all logic, the data cache
-included, at full size, routes every net with no DRC violation and meets
-setup and hold at both corners. The full-size synthesis (`make synth`)
+included, at full size, routes every net with no DRC violation, meets
+setup and hold at both corners, and proves all 40 kept modules equal to
+their RTL. The full-size synthesis (`make synth`)
 and the netlist run of the booted FIR from X (`make gate`) pass on both
 builds on the same RTL. Release 1.1 holds every feature of the first
 release, packed FP16 and BF16, single-error-correct, double-error-detect
@@ -204,6 +205,6 @@ they ran on.
 | RTL line and branch coverage, every build | 90% | 98.3% of lines, 97.1% of branches, 5 exclusions with reasons; 49 of 49 cover points, 29 of them of the four-block build | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,780 ps | met with 7 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,742.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; 558,273 cells, 54,573 registers, the data cache included | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 cache sets, units kept as modules, check macros in place | every net routed, no DRC, no negative slack, every module equal to its RTL | all met: every net routed, 0 DRC, setup +185.4 ps at WC and +836.5 ps at BC, hold +77.5 ps at WC and +25.2 ps at BC, no input port within 250 ps of setup, worst path into either compute block +185.4 ps at WC; 39 of 39 modules proved equal to their RTL | pnr |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | all met: every net routed, 0 DRC, setup +64.3 ps at WC and +600.0 ps at BC, hold +47.9 ps at WC and +22.5 ps at BC; 40 of 40 modules proved equal to their RTL, the data cache's included; 3 input port bits within 250 ps of setup, the least +220.3 ps | pnr |
 | four-block build: clock, slow corner, full-size synthesis | 2,780 ps | met with 1 ps by the synthesis tool's layout estimate; 904,351 cells, 78,789 registers, the data cache included | synth BLOCKS=4 |
 | four-block build: whole-core layout at the same depths | as for the default build | not run on this revision's RTL; on release 1.1's RTL, without the data cache: every net routed, 0 DRC, setup +21.7 ps at WC and +674.7 ps at BC, hold +52.7 ps at WC and +27.1 ps at BC, 57 of 57 modules proved | pnr BLOCKS=4 |
