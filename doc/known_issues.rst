@@ -16,26 +16,24 @@ Sign-off
      - State
    * - 360 MHz in the slow corner
      - Met at reduced memory depths by the routed layout of the whole core
-       with the check macros (``make pnr``): +185.4 ps of setup slack at WC
-       and +836.5 ps at BC, with hold met by +77.5 ps and +25.2 ps. The
-       full-size core is synthesized only (``make synth``): the synthesis
-       tool's estimate of the layout meets 2.78 ns with 17 ps to spare, and
-       with ideal clocks and wires by fan-out, before repair, the worst
-       setup slack is -1,798.7 ps, on the write enables of the data macros
-       behind the word enable of a repair or merge write, a net of 57 loads
-       that synthesis leaves unbuffered. The full-size memories have not
-       been laid out.
+       with the check macros and the data cache (``make pnr``): +64.3 ps of
+       setup slack at WC and +600.0 ps at BC, with hold met by +47.9 ps and
+       +22.5 ps. Three input port bits have less than 250 ps of setup
+       slack, the least +220.3 ps. The full-size core is synthesized only
+       (``make synth``): the synthesis tool's estimate of the layout meets
+       2.78 ns with 7 ps to spare, and with ideal clocks and wires by
+       fan-out, before repair, the worst setup slack is -1,742.9 ps, on the
+       write enables of the data macros behind the word enable of a repair
+       or merge write, a net of 57 loads that synthesis leaves unbuffered.
+       The full-size memories have not been laid out.
    * - four-block build at 360 MHz
-     - Met at reduced memory depths by the routed layout of the four-block
-       core (``make pnr BLOCKS=4``), with +21.7 ps of setup slack at WC on
-       the load path from the LSU's pair-1 register into block Z, and
-       +27.1 ps of hold slack at BC. Ten input port bits have less than
-       250 ps of setup slack in that layout, the least +144.4 ps
-       (``axi_s_req_i[344]`` into the DMA slave's W slice, and APB request
-       bits into the debug unit's PREADY register from +153.9 ps), where
-       the default build's layout has none. The full-size four-block core
-       is synthesized only, with 6 ps to spare by the synthesis tool's
-       estimate.
+     - Not laid out on this revision's RTL, so the revision is not
+       release 1.2. The full-size four-block core with the data cache is
+       synthesized (``make synth BLOCKS=4``) and meets 2.78 ns by the
+       synthesis tool's estimate with 1 ps to spare. Release 1.1's
+       four-block layout, without the cache, met setup by +21.7 ps at WC on
+       the load path from the LSU's pair-1 register into block Z, which the
+       cache's E3 row also feeds.
    * - layout repeatability
      - Layouts of nearly the same netlist can land far apart. On the
        previous revision's RTL a change of the commit unit's halt logic
