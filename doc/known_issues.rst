@@ -383,7 +383,8 @@ Data cache
        alike, so a line that a store or debug write fails on can never be
        in the cache. The invalidation of a present line by a write error
        (cases DC21 and the error half of DC39) is reached only by the data
-       cache's unit tests, not by a top-level test.
+       cache's unit tests, not by a top-level test, and has no cover point
+       in ``make coverage``.
    * - refill freeze
      - A plain miss froze the pipeline for up to two cycles more than the
        L + 4 cycles that :doc:`microarchitecture` gives, depending on where

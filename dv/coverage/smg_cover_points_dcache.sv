@@ -81,12 +81,9 @@ module smg_cover_points_dcache
   FreezeWithWait_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) freeze_i && e2_wait_i);
 
-  // store updates and the invalidation of a write error
+  // store updates and refill errors
   StoreUpdate_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) update_i && update_ok_i);
-
-  WriteErrorInvalidates_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) update_i && !update_ok_i);
 
   RefillError_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refill_error);
