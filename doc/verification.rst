@@ -923,8 +923,13 @@ like a refill.
        whose re-read meets a younger grant: a refill of C with port 1
        waiting in E2, a load of A right behind it and another two lines
        behind that, C and A in one set. The rise of STALL_FRZ must lie
-       between L + 4, L + 6 and 3 added up and the miss goal
-     - passes, 87 refills; STALL_FRZ rose by 19 against 18 to 20
+       between L + 4, L + 5 and 3 added up and the miss goal. The stale
+       miss takes L + 6 when the younger line's grant holds off its second
+       read and L + 5 when the bus timing of the run leaves that line
+       ungranted in the cycle, as in the Verilator build of coverage
+     - passes, 87 refills; STALL_FRZ rose by 19 against 17 to 20 in the
+       simulator; in the coverage build it rose by 16 with 2 cycles less
+       of AR to R
    * - tb-case-dc_en_toggle
      - DC35, DC36, review D2: EN cleared and set again around stores of 1, 2
        and 4 words with 0 to 2 lines between, around a store made while EN
