@@ -123,17 +123,18 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone of this revision, before the last change of the layout's proof
-script (which `make ci` does not run) and of the documents, with an empty
-home folder, it took 20 min 17 s on an eight-core machine with 24 GB,
-beside a sign-off and proof run of the layout. That run passed lint and
-elab on all five builds, 217 tests with one known failure
-(tb-random-ecc-b4-irq, `doc/known_issues.rst`), all six proofs and their
-six testbenches, and all 57 mutants (55 caught, 2 waived), and its 128
-coverage runs, the four-block build's included, reached 98.3% of lines and
-97.1% of branches with all 49 cover points hit. The previous revision's
-run, with 200 tests and the two-block builds alone in coverage, took
-23 min 6 s.
+clean clone of this revision, with an empty home folder, before the last
+two changes below, it took 2,998 s (50 min) on an eight-core machine with
+24 GB, beside a sign-off and proof run of the layout. That run passed lint
+and elab on all six builds, all 257 tests, all seven proofs and their
+seven testbenches, and all 63 mutants (61 caught, 2 waived), and its
+coverage reached 98.4% of lines and 97.3% of branches. Its coverage stage
+failed on two points that were then changed: one of 153 coverage runs
+(tb-case-dc_busy_freeze, whose bound on the freeze assumed a younger grant
+that the Verilator build's bus timing did not give) and one of 62 cover
+points (a write error on a present cache line, which no top-level program
+can reach). The coverage stage has not been run again since. The release
+1.1 revision's run took 20 min 17 s.
 
 Outside CI:
 
@@ -191,7 +192,7 @@ they ran on.
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full, minimal and four-block builds | results equal to the model | 65,536 data words and 134 or 291 registers equal; on four blocks 337 and 451 registers | tb-boot-full, tb-boot-min, tb-boot-b4 |
 | synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 29 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 47 s | gate, gate BLOCKS=4 |
-| one-line RTL faults | each caught or waived | 55 of 57 caught, 2 waived with their reasons; m57 on the data-memory code, m62 on the BTB and m65 and m67 on the four-block control path survived their draws and are caught since tests were added or named; m68 to m73 on the four-block lines caught by the tests named before their run | mutants |
+| one-line RTL faults | each caught or waived | 61 of 63 caught, 2 waived with their reasons; m74 to m79 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
 | DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
@@ -202,7 +203,7 @@ they ran on.
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,780 ps | +969.1 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, every build | 90% | 98.3% of lines, 97.1% of branches, 5 exclusions with reasons; 49 of 49 cover points, 29 of them of the four-block build | coverage |
+| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 62 cover points, the missed one since removed as unreachable (above) | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,780 ps | met with 7 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,742.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; 558,273 cells, 54,573 registers, the data cache included | synth |
 | whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | all met: every net routed, 0 DRC, setup +64.3 ps at WC and +600.0 ps at BC, hold +47.9 ps at WC and +22.5 ps at BC; 40 of 40 modules proved equal to their RTL, the data cache's included; 3 input port bits within 250 ps of setup, the least +220.3 ps | pnr |
