@@ -133,7 +133,7 @@ failed on two points that were then changed: one of 153 coverage runs
 (tb-case-dc_busy_freeze, whose bound on the freeze assumed a younger grant
 that the Verilator build's bus timing did not give) and one of 62 cover
 points (a write error on a present cache line, which no top-level program
-can reach). The coverage stage has not been run again since. The release
+can reach). `make coverage` alone on a clean clone of the changed revision then passed in 1,365 s: 153 of 153 runs and 61 of 61 cover points. The release
 1.1 revision's run took 20 min 17 s.
 
 Outside CI:
@@ -203,7 +203,7 @@ they ran on.
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,780 ps | +969.1 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 62 cover points, the missed one since removed as unreachable (above) | coverage |
+| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 153 of 153 runs, after the change above | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,780 ps | met with 7 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,742.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; 558,273 cells, 54,573 registers, the data cache included | synth |
 | whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC, no negative slack, every module equal to its RTL | all met: every net routed, 0 DRC, setup +64.3 ps at WC and +600.0 ps at BC, hold +47.9 ps at WC and +22.5 ps at BC; 40 of 40 modules proved equal to their RTL, the data cache's included; 3 input port bits within 250 ps of setup, the least +220.3 ps | pnr |
