@@ -369,6 +369,10 @@ unsigned int smg_dpi_dmem_word(unsigned int a) {
   return smg_rd32(D.img, a & ~3u);
 }
 
+void smg_dpi_dma_written(unsigned int a, unsigned int value) {
+  if (D.st) smg_wr32(D.st, a & ~3u, value);
+}
+
 unsigned int smg_dpi_ext_word(unsigned int a) {
   if (!D.img) return smg_ext_default(a);
   a &= ~3u;

@@ -92,6 +92,11 @@ unsigned int smg_dpi_tcm_word(unsigned int byte_offset);
 /* int unsigned smg_dpi_dmem_word(int unsigned byte_addr); initial data memory image */
 unsigned int smg_dpi_dmem_word(unsigned int byte_addr);
 
+/* void smg_dpi_dma_written(int unsigned byte_addr, int unsigned value); a whole word that DMA wrote
+   into the data memory or the program TCM at a time when no line could reach it, so that the
+   lines after see it */
+void smg_dpi_dma_written(unsigned int byte_addr, unsigned int value);
+
 /* int unsigned smg_dpi_ext_word(int unsigned byte_addr); initial external memory image */
 unsigned int smg_dpi_ext_word(unsigned int byte_addr);
 

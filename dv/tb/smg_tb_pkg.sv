@@ -25,6 +25,10 @@ package smg_tb_pkg;
   import "DPI-C" function int unsigned smg_dpi_boot();
   import "DPI-C" function int unsigned smg_dpi_tcm_word(input int unsigned byte_offset);
   import "DPI-C" function int unsigned smg_dpi_dmem_word(input int unsigned byte_addr);
+  import "DPI-C" function void smg_dpi_dma_written(
+    input int unsigned byte_addr,
+    input int unsigned value
+  );
   import "DPI-C" function int unsigned smg_dpi_ext_word(input int unsigned byte_addr);
   import "DPI-C" function int smg_dpi_ext_error(input int unsigned byte_addr);
   import "DPI-C" function int unsigned smg_dpi_ext_now(input int unsigned byte_addr);
