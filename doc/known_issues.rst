@@ -49,6 +49,33 @@ Sign-off
        built at reduced memory depths, where the FIR's input samples lie
        in a hole.
 
+Failing tests
+-------------
+
+These targets fail on this revision and are listed in
+``dv/known_failures.txt``. They are not yet in the coverage runs, which
+fail on any failing run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Reason
+   * - tb-case-dab_after_init, tb-case-dab_after_init_b4
+     - A DAB load in the line right behind an MTS that sets ECCCTL.INIT
+       returns the words of the row as DMA left them before the sweep,
+       where :doc:`memory` (Where accesses meet on one row) gives zero. The
+       lockstep stops at that line on both builds.
+   * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
+       tb-case-btb_stale_call
+     - A BTB entry of a BR or CALL whose code DMA has replaced with an ALU
+       line is never weakened. In a loop of 20 passes over the new line
+       MISPRED rises by 20 on every run, where the counter update of
+       :doc:`microarchitecture` (Branch target buffer) allows at most two
+       mispredicts in the first run and none after, and 80 body lines take
+       182 cycles against a bound of 94.
+
 Weaknesses
 ----------
 

@@ -160,6 +160,20 @@ tb-fir-fp16 tb-fir-bf16: tb-fir-%:
 	$(PYTHON) dv/model/tests/check_fir_half.py $(TB_BUILD)/fir_$*_core.txt
 include dv/tb/scrub.mk
 
+# DAB loads right behind an INIT sweep, and BTB entries left by code that DMA has replaced
+TB_SV += $(TB_DIR)/smg_tb_cases_flow.sv
+TB_C += dv/tests/cases/smg_cases_flow.c
+FLOW_CASES := dab_after_init btb_stale_entry btb_stale_loop_end btb_stale_call
+
+TESTS += $(addprefix tb-case-,$(FLOW_CASES)) tb-case-dab_after_init_b4
+.PHONY: $(addprefix tb-case-,$(FLOW_CASES)) tb-case-dab_after_init_b4
+
+$(addprefix tb-case-,$(FLOW_CASES)): tb-case-%:
+	$(call tb_run,full,case_$*,1)
+
+tb-case-dab_after_init_b4:
+	$(call tb_run,b4,case_dab_after_init,1)
+
 # four-block build: its own tests, and the tests of the two-block build on it with the same results
 # and cycle counts
 TB_SV += $(TB_DIR)/smg_tb_cases_b4.sv

@@ -812,6 +812,8 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
   if (kernel != 1) return kernel;
   int scrub = smg_scrub_case_build(test, img, seed, fpu_en, icache_en);
   if (scrub != 1) return scrub;
+  int flow = smg_flow_case_build(test, img, seed, fpu_en, icache_en);
+  if (flow != 1) return flow;
   int b4 = smg_b4_kernel_build(test, img, seed, fpu_en, icache_en);
   if (b4 != 1) return b4;
   int dcache = smg_dcache_kernel_build(test, img, seed, fpu_en, icache_en);

@@ -89,6 +89,9 @@ int smg_fir_bf16_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
 /* the scrub-side cases of the data-memory code; 1 for a name that is not one of them */
 int smg_scrub_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
 
+/* sweep and branch-prediction cases of smg_cases_flow.c; 1 for a name that is not one of them */
+int smg_flow_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
+
 /* cases of the four-block build in smg_cases_b4.c, and its kernels under case names */
 void case_pair_blocks(case_t *c);
 void case_pair_illegal(case_t *c);
