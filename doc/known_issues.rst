@@ -5,6 +5,29 @@ Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
 in ``dv/known_failures.txt`` without failing the build.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - tb-case-loop_nest_single, tb-b4-same-case_loop_nest_single
+     - Two nested loops whose inner body is one line alone in its fetch
+       block take more cycles than lines, against none in
+       :doc:`microarchitecture` (Control flow). With an outer count of 6 the
+       excess is 4 cycles, and with 7 it is 5 (2 to 4 with an inner count
+       of 1), with one end line for both loops or with distinct end lines.
+       Two inner lines in one block and single loops are exact.
+   * - tb-case-fetch_past_end, tb-case-fetch_boot,
+       tb-b4-same-case_fetch_past_end, tb-b4-same-case_fetch_boot
+     - The fetch unit's assertion RedirOnLineEnd_A fires when fetch runs
+       past the last line of a program part into words that are not code
+       and one of them decodes as a LOOP. The simulator then fails the run,
+       although every commit matches the model.
+
 Sign-off
 --------
 

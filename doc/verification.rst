@@ -276,6 +276,23 @@ fails the build, so that the list is kept to the tests that fail.
        refetch after the allocating mispredict reads the set just written,
        so an allocation that reaches the RAM after the redirect edge adds a
        mispredict
+   * - tb-case-loop_nest_single, tb-case-loop_nest_control
+     - two nested loops with CYCLE_LO and LINES read around them: the outer
+       LOOP line ends a fetch block, the inner LOOP line fills the next
+       one, and the inner body is one line of 1 to 4 words alone in its
+       block, ending both loops or followed by the outer end line, at outer
+       counts 6 and 7 and inner counts 1 to 4. The cycles must equal the
+       lines. The control case runs the same frame with two inner lines in
+       one block and with single loops
+   * - tb-case-fetch_past_end, tb-case-fetch_boot
+     - words that are not code behind the last line of a program part (a
+       JUMP, a CALL and a RET in the program TCM, a RET and a CALLR in
+       cached external code, none of them in the BTB yet), a word that
+       decodes as a LOOP at each of the four words behind the last end bit,
+       with that bit at each word of its block; and a boot that halts on
+       reset, loads 22 words at 0x00080800 by DMA over such words, halts at
+       a breakpoint in the loop on every pass and resumes. No assertion may
+       fire and every commit matches the model
    * - tb-case-ecc_load, tb-case-ecc_load_store, tb-case-ecc_dab,
        tb-case-ecc_dab_flip, tb-case-ecc_debug_read, tb-case-ecc_debug_write,
        tb-case-ecc_dma_read, tb-case-ecc_dma_partial, tb-case-ecc_en_toggle

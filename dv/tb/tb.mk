@@ -8,6 +8,8 @@ TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_ax
   $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv
 TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
   dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c dv/tests/cases/smg_cases_ecc.c
+TB_SV += $(TB_DIR)/smg_tb_cases_loops.sv
+TB_C += dv/tests/cases/smg_cases_loops.c
 TB_MAX_CYCLES ?= 400000
 
 # half-precision cases and FIR kernels; the kernels run under directed-case names
@@ -29,6 +31,7 @@ TB_CASES += ras_exception ras_irq loop_nest
 TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_CASES += unc_late_fault dbg_halt_l7 bp_running
 TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
+TB_CASES += loop_nest_single loop_nest_control fetch_past_end fetch_boot
 TB_CASES += btb_alias4 btb_seq_target btb_alias5 btb_taken_bubble btb_self_block
 TB_CASES += ecc_load ecc_load_store ecc_dab ecc_dab_flip ecc_debug_read ecc_debug_write ecc_dma_read \
   ecc_dma_partial ecc_en_toggle ecc_mfs_after_load

@@ -2068,6 +2068,7 @@ module tb_top
       "reset_dbg": run_reset_dbg();
       "random_debug", "random_debug_irq": run_random_debug();
       "reset_full": run_reset_full();
+      "case_fetch_boot": u_cases_loops.run_fetch_boot();
       "smoke", "random", "random_irq", "random_long", "random_compat", "random_irq_compat",
           "random_long_compat", "random_dcache", "random_dcache_irq", "random_dcache_long",
           "random_dcache_compat", "random_dcache_irq_compat", "random_dcache_long_compat":

@@ -747,6 +747,9 @@ static const case_entry_t cases[] = {
   {"case_ras_exception", case_ras_exception},
   {"case_ras_irq", case_ras_irq},
   {"case_loop_nest", case_loop_nest},
+  {"case_loop_nest_single", case_loop_nest_single},
+  {"case_loop_nest_control", case_loop_nest_control},
+  {"case_fetch_past_end", case_fetch_past_end},
   {"case_icache_inv", case_icache_inv},
   {"case_icache_inv_refill", case_icache_inv_refill},
   {"case_icache_plru", case_icache_plru},
@@ -816,6 +819,8 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
   if (b4 != 1) return b4;
   int dcache = smg_dcache_kernel_build(test, img, seed, fpu_en, icache_en);
   if (dcache != 1) return dcache;
+  int loops = smg_loops_case_build(test, img, seed, fpu_en, icache_en);
+  if (loops != 1) return loops;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (strcmp(test, cases[i].name)) continue;
     smg_prog_t p;

@@ -74,6 +74,12 @@ void case_ecc_mfs_after_load(case_t *c);
 /* the data-memory code under four-block loads, in smg_cases_ecc_b4.c */
 void case_ecc_pair(case_t *c);
 
+/* loop and fetch cases of smg_cases_loops.c, and its boot program; 1 for a name it does not know */
+void case_loop_nest_single(case_t *c);
+void case_loop_nest_control(case_t *c);
+void case_fetch_past_end(case_t *c);
+int smg_loops_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
+
 /* half-precision cases of smg_cases_hfp.c */
 void case_hfp_fp_exc(case_t *c);
 void case_hfp_mixed(case_t *c);
