@@ -5,6 +5,45 @@ Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
 in ``dv/known_failures.txt`` without failing the build.
 
+Failing tests
+-------------
+
+These targets fail on this revision and are listed in
+``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - tb-case-loop_nest_single, tb-b4-same-case_loop_nest_single
+     - Two nested loops whose inner body is one line alone in its fetch
+       block take more cycles than lines, against none in
+       :doc:`microarchitecture` (Control flow). With an outer count of 6 the
+       excess is 4 cycles, and with 7 it is 5 (2 to 4 with an inner count
+       of 1), with one end line for both loops or with distinct end lines.
+       Two inner lines in one block and single loops are exact.
+   * - tb-case-fetch_past_end, tb-case-fetch_boot,
+       tb-b4-same-case_fetch_past_end, tb-b4-same-case_fetch_boot
+     - The fetch unit's assertion RedirOnLineEnd_A fires when fetch runs
+       past the last line of a program part into words that are not code
+       and one of them decodes as a LOOP. The simulator then fails the run,
+       although every commit matches the model.
+   * - tb-case-dab_after_init, tb-case-dab_after_init_b4
+     - A DAB load in the line right behind an MTS that sets ECCCTL.INIT
+       returns the words of the row as DMA left them before the sweep,
+       where :doc:`memory` (Where accesses meet on one row) gives zero. The
+       lockstep stops at that line on both builds.
+   * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
+       tb-case-btb_stale_call
+     - A BTB entry of a BR or CALL whose code DMA has replaced with an ALU
+       line is never weakened. In a loop of 20 passes over the new line
+       MISPRED rises by 20 on every run, where the counter update of
+       :doc:`microarchitecture` (Branch target buffer) allows at most two
+       mispredicts in the first run and none after, and 80 body lines take
+       182 cycles against a bound of 94.
+
 Sign-off
 --------
 
@@ -48,33 +87,6 @@ Sign-off
        build. The routed netlist has not been simulated, because it is
        built at reduced memory depths, where the FIR's input samples lie
        in a hole.
-
-Failing tests
--------------
-
-These targets fail on this revision and are listed in
-``dv/known_failures.txt``. They are not yet in the coverage runs, which
-fail on any failing run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Target
-     - Reason
-   * - tb-case-dab_after_init, tb-case-dab_after_init_b4
-     - A DAB load in the line right behind an MTS that sets ECCCTL.INIT
-       returns the words of the row as DMA left them before the sweep,
-       where :doc:`memory` (Where accesses meet on one row) gives zero. The
-       lockstep stops at that line on both builds.
-   * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
-       tb-case-btb_stale_call
-     - A BTB entry of a BR or CALL whose code DMA has replaced with an ALU
-       line is never weakened. In a loop of 20 passes over the new line
-       MISPRED rises by 20 on every run, where the counter update of
-       :doc:`microarchitecture` (Branch target buffer) allows at most two
-       mispredicts in the first run and none after, and 80 body lines take
-       182 cycles against a bound of 94.
 
 Weaknesses
 ----------
