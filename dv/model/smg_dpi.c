@@ -84,6 +84,7 @@ static struct {
   int expect_alt;
   int expect_either;
   int first;
+  int in_reset;
 } G;
 
 /* registers written since the core reset; the others hold whatever the flip-flops or RAMs held */
@@ -490,6 +491,8 @@ int smg_dpi_rec_end(void) {
     else if (G.halt_req)
       reason = R_REQ;
     if (G.halt_req && reason != R_REQ && !alt) alt = R_REQ;
+    // a halt already under way when dbg_rst_ni fell may still be taken; the reset ends it
+    if (reason == R_NONE && G.in_reset) reason = R_REQ;
     if (reason == R_NONE) {
       report("halt with no request, step, breakpoint or watchpoint due", NULL, words, nwords);
       D.mismatches++;
@@ -512,6 +515,10 @@ int smg_dpi_rec_end(void) {
     return 0;
   }
 
+  if (G.halted && G.in_reset) {
+    G.halted = 0;
+    G.skip_bp = 1;
+  }
   if (G.halted) {
     report("record while the core is halted for debug", NULL, words, nwords);
     D.mismatches++;
@@ -786,6 +793,23 @@ void smg_dpi_dbg_reset(void) {
   // a halted core resumes at DPC
   if (G.halted) G.skip_bp = 1;
   G.halted = 0;
+
+  // a step or watchpoint halt due after a line that has committed may be taken or cancelled
+  if (G.expect == R_STEP || G.expect == R_WATCH) G.expect_either = 1;
+  G.in_reset = 1;
+}
+
+void smg_dpi_dbg_release(void) {
+  G.in_reset = 0;
+  if (G.halted) G.skip_bp = 1;
+  G.halted = 0;
+
+  // no halt of the cleared controls comes after the release
+  if (G.expect == R_STEP || G.expect == R_WATCH) {
+    G.expect = R_NONE;
+    G.expect_alt = R_NONE;
+    G.expect_either = 0;
+  }
 }
 
 int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rdata, int err, int core_reset,

@@ -41,8 +41,11 @@
  * mismatch prints one short case (test, seed, cycle, line PC, instruction
  * words, expected, seen).
  *
- * Debug: pass every completed APB transfer to smg_dpi_dbg_access and call
- * smg_dpi_dbg_reset when dbg_rst_ni falls. The model then predicts halts
+ * Debug: pass every completed APB transfer to smg_dpi_dbg_access, call
+ * smg_dpi_dbg_reset when dbg_rst_ni falls and smg_dpi_dbg_release when it
+ * rises. A halt recorded between the two is accepted and ends at the release,
+ * and a step or watchpoint halt still due at the fall may come or not before
+ * the release, never after it. The model then predicts halts
  * (request, step, breakpoint, watchpoint, double fault, reset), WATCH faults,
  * PSLVERR and the values read, and applies register, memory and DPC writes
  * made while halted. A breakpoint or watchpoint setting changed while the
@@ -140,6 +143,9 @@ unsigned int smg_dpi_recent_access(int k);
 
 /* void smg_dpi_dbg_reset(); dbg_rst_ni fell */
 void smg_dpi_dbg_reset(void);
+
+/* void smg_dpi_dbg_release(); dbg_rst_ni rose */
+void smg_dpi_dbg_release(void);
 
 /* int smg_dpi_dbg_access(int write, int addr, int unsigned wdata, int unsigned rdata, int err,
                           int core_reset, int check); core_reset 0 out of reset, 1 in reset, 2 changing;

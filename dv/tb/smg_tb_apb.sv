@@ -70,6 +70,7 @@ module smg_tb_apb
   endfunction
 
   always @(negedge rst_ni) smg_dpi_dbg_reset();
+  always @(posedge rst_ni) smg_dpi_dbg_release();
 
   // one transfer; a debug reset in its middle abandons it
   task automatic transfer(input bit is_write, input logic [APB_AW-1:0] addr, input word_t wdata,
