@@ -426,7 +426,10 @@ fails the build, so that the list is kept to the tests that fail.
        and DMA against a core load and store loop on one word (the loads
        never go back in the DMA's sequence; that phase runs without
        lockstep, because the model cannot predict a word that DMA
-       rewrites)
+       rewrites), an IDLE line ended by a step, by a halt request swept
+       across its commit and by a halt-mode watchpoint on its load, and a
+       debug reset after a step or after a halt request made while an
+       uncached load holds the core (no halt after the release)
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as

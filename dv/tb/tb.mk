@@ -5,9 +5,11 @@ TB_BUILD := $(BUILD_DIR)/tb
 
 TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv \
-  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv
+  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv \
+  $(TB_DIR)/smg_tb_cases_debug.sv
 TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
-  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c dv/tests/cases/smg_cases_ecc.c
+  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c dv/tests/cases/smg_cases_ecc.c \
+  dv/tests/cases/smg_cases_debug.c
 TB_MAX_CYCLES ?= 400000
 
 # half-precision cases and FIR kernels; the kernels run under directed-case names
@@ -32,6 +34,7 @@ TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
 TB_CASES += btb_alias4 btb_seq_target btb_alias5 btb_taken_bubble btb_self_block
 TB_CASES += ecc_load ecc_load_store ecc_dab ecc_dab_flip ecc_debug_read ecc_debug_write ecc_dma_read \
   ecc_dma_partial ecc_en_toggle ecc_mfs_after_load
+TB_CASES += dbg_idle_step dbg_idle_halt dbg_idle_watch dbg_rst_step dbg_rst_halt_frozen
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \

@@ -47,6 +47,12 @@ void case_unc_late_fault(case_t *c);
 void case_dbg_halt_l7(case_t *c);
 void case_bp_running(case_t *c);
 
+/* IDLE lines and debug resets under halts and steps, in smg_cases_debug.c */
+void case_dbg_idle(case_t *c);
+void case_dbg_idle_watch(case_t *c);
+void case_dbg_rst_step(case_t *c);
+void case_dbg_rst_halt_frozen(case_t *c);
+
 /* timing, counter and DMA-order cases of smg_cases_timing.c */
 void case_irq_latency_stores(case_t *c);
 void case_branch_delays(case_t *c);

@@ -1,0 +1,108 @@
+#include "smg_cases.h"
+
+/* words for the testbench: PCs of the case and the addresses it uses */
+#define INFO_ADDR 0x00000400u
+
+/* the word that the IDLE line of case_dbg_idle_watch loads */
+#define WATCH_WORD 0x00002040u
+
+/* an external word below the device range, uncached while DCCTL.EN is clear */
+#define FROZEN_WORD 0x40000100u
+
+#define R_INFO 13
+#define R_PTR 14
+#define R_IDLE_COUNT 4
+#define R_SPIN 5
+
+static void info_word(smg_prog_t *p, uint32_t v) {
+  line_const(p, SMG_J, R_T0, v);
+  store_j(p, R_T0, R_INFO, 4);
+}
+
+static void info_label(smg_prog_t *p, int label) {
+  smg_emit_addr(p, SMG_J, R_T0, label);
+  smg_endl(p);
+  store_j(p, R_T0, R_INFO, 4);
+}
+
+/* A loop that only the debugger leaves. The IDLE block behind it is reached only by a write of
+   DPC: the IDLE line (with a load when watched), a K4 increment, and the line that the testbench
+   sets breakpoint 0 on, which jumps back to the program. Info words: the PCs of the IDLE line,
+   the K4 line, the end line and the program after the block, then the word loaded. */
+static void idle_block(case_t *c, int with_load) {
+  smg_prog_t *p = c->p;
+  int idle_line = smg_new_label(p), k4_line = smg_new_label(p), end_line = smg_new_label(p);
+  int after = smg_new_label(p), spin = smg_new_label(p);
+  line_const(p, SMG_J, R_INFO, INFO_ADDR);
+  info_label(p, idle_line);
+  info_label(p, k4_line);
+  info_label(p, end_line);
+  info_label(p, after);
+  info_word(p, WATCH_WORD);
+  line_const(p, SMG_J, R_PTR, WATCH_WORD);
+  line_const(p, SMG_K, R_IDLE_COUNT, 0);
+  line_const(p, SMG_K, R_SPIN, 0);
+  mark(p, 1);
+
+  smg_align16(p);
+  smg_bind(p, spin);
+  smg_line2(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 40, 1, SMG_SZ_1), smg_e_agui(SMG_K, SMG_A_ADD, R_SPIN, R_SPIN, 1));
+  smg_emit_jump(p, spin);
+  smg_endl(p);
+
+  smg_align16(p);
+  smg_bind(p, idle_line);
+  if (with_load)
+    smg_line2(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 50, R_PTR, SMG_AM_OFF, 0), smg_e_idle());
+  else
+    smg_line1(p, smg_e_idle());
+  smg_bind(p, k4_line);
+  smg_line1(p, smg_e_agui(SMG_K, SMG_A_ADD, R_IDLE_COUNT, R_IDLE_COUNT, 1));
+  smg_bind(p, end_line);
+  smg_emit_jump(p, after);
+  smg_endl(p);
+
+  smg_align16(p);
+  smg_bind(p, after);
+  mark(p, 2);
+}
+
+void case_dbg_idle(case_t *c) { idle_block(c, 0); }
+
+void case_dbg_idle_watch(case_t *c) { idle_block(c, 1); }
+
+/* A loop of four lines that only the debugger leaves, for steps cut by a debug reset, and an
+   uncached load in the loop when frozen. Info words: the loop's first PC, its last PC, the PC
+   after it. */
+static void reset_loop(case_t *c, int frozen) {
+  smg_prog_t *p = c->p;
+  int top = smg_new_label(p), last = smg_new_label(p), after = smg_new_label(p);
+  line_const(p, SMG_J, R_INFO, INFO_ADDR);
+  info_label(p, top);
+  info_label(p, last);
+  info_label(p, after);
+  smg_emit_const(p, SMG_J, R_PTR, FROZEN_WORD);
+  smg_emit_const(p, SMG_K, R_SPIN, 0);
+  smg_endl(p);
+  mark(p, 1);
+
+  smg_align16(p);
+  smg_bind(p, top);
+  alu_pair(p);
+  if (frozen)
+    smg_line2(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 50, R_PTR, SMG_AM_OFF, 0), smg_e_agui(SMG_K, SMG_A_ADD, R_SPIN, R_SPIN, 1));
+  else
+    smg_line1(p, smg_e_agui(SMG_K, SMG_A_ADD, R_SPIN, R_SPIN, 1));
+  smg_line1(p, smg_e_alu(SMG_BLK_XY, SMG_ADD_W, 42, 42, 3, SMG_SZ_1));
+  smg_bind(p, last);
+  smg_emit_jump(p, top);
+  smg_endl(p);
+
+  smg_align16(p);
+  smg_bind(p, after);
+  mark(p, 2);
+}
+
+void case_dbg_rst_step(case_t *c) { reset_loop(c, 0); }
+
+void case_dbg_rst_halt_frozen(case_t *c) { reset_loop(c, 1); }
