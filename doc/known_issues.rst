@@ -49,6 +49,35 @@ Sign-off
        built at reduced memory depths, where the FIR's input samples lie
        in a hole.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - State
+   * - tb-case-dbg_idle_step, tb-case-dbg_idle_halt,
+       tb-case-dbg_idle_watch and their tb-b4-same-case targets
+     - A debug halt that lands as an IDLE line commits leaves the core
+       waiting in IDLE. After a step over the IDLE line DSTATUS reads
+       0x205 (idle set while halted) and ``idle_o`` stays high. RESUME
+       then commits no line in 200 cycles and a further STEP never halts,
+       until a halt request ends the wait. A halt request pending as the
+       IDLE line commits gives 0x203 and a halt-mode watchpoint on its
+       load 0x209, with the same hang. A halt request that meets the core
+       already waiting ends the wait as specified.
+   * - tb-case-dbg_rst_step, tb-case-dbg_rst_halt_frozen and their
+       tb-b4-same-case targets
+     - A debug reset does not cancel a step or a halt request that the
+       core has already taken. With the reset asserted 0 to 7 cycles after
+       the STEP's PREADY, the step's line commits and the core halts after
+       the release and stays halted. A halt request written while an
+       uncached load holds the core halts it once the load returns after
+       the reset. A halt that lands inside the reset, or before it, is
+       ended by it as specified.
+
 Weaknesses
 ----------
 
