@@ -7,10 +7,12 @@
 #   test-core-*       hand-encoded programs through the whole core, checked on the commit record:
 #                     smoke (interlocks, loop, branch, store and load, mispredict penalty), events
 #                     (trap, MFS, MTS, RTE, interrupt in a loop, IDLE, latency), debug (halt, step,
-#                     breakpoints, register access, double fault, halt on reset), ext (uncached
-#                     accesses and an AXI error), fp (FPSR, FP trap, FP without FP), hfp (class 6
-#                     results, HFMA_OPS and FMA_OPS, class 6 without FP), stall (the same records
-#                     under DMA, external delays and random interrupts in nested loops), dcctl
+#                     breakpoints, register access, double fault, halt on reset), runctl (halts
+#                     that meet an IDLE line, a debug reset after a step or a halt request), ext
+#                     (uncached accesses and an AXI error), fp (FPSR, FP trap, FP without FP),
+#                     hfp (class 6 results, HFMA_OPS and FMA_OPS, class 6 without FP), stall
+#                     (the same records under DMA, external delays and random interrupts in
+#                     nested loops), dcctl
 #                     (DCCTL writes, reads and invalidate pulses, CORE_ID, with and without the
 #                     data cache)
 
@@ -19,7 +21,7 @@ CTRL_PKGS := -Irtl rtl/smg_pkg.sv rtl/smg_ctrl_pkg.sv
 CTRL_SB_SOURCES := $(CTRL_PKGS) rtl/smg_scoreboard.sv $(CTRL_UNIT_DIR)/tb_scoreboard.sv
 CTRL_DEC_SOURCES := $(CTRL_PKGS) rtl/smg_decode_slot.sv rtl/smg_decode.sv $(CTRL_UNIT_DIR)/tb_decode.sv
 CTRL_CORE_SOURCES := -F rtl/smg_core.f $(CTRL_UNIT_DIR)/tb_enc_pkg.sv
-CTRL_CORE_TESTS := smoke events debug ext fp hfp stall dcctl
+CTRL_CORE_TESTS := smoke events debug runctl ext fp hfp stall dcctl
 
 TESTS += test-ctrl
 

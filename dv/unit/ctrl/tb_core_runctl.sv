@@ -1,0 +1,355 @@
+module tb_core_runctl;
+  import smg_pkg::*;
+  import smg_sys_pkg::*;
+  import tb_enc_pkg::*;
+
+  localparam word_t BOOT = 32'h0008_0200;
+  localparam word_t IDLE_PC = BOOT + 'h40;
+  localparam word_t LOAD_IDLE_PC = BOOT + 'h80;
+  localparam word_t EXT_PC = BOOT + 'hC0;
+  localparam word_t WATCH_ADDR = 32'h0000_0100;
+  localparam word_t EXT_ADDR = 32'h4000_0000;
+  localparam int unsigned POLL_LIMIT = 200;
+  localparam int unsigned RUN_CYCLES = 40;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic dbg_rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  axi_req_t axi_m_req;
+  axi_rsp_t axi_m_rsp;
+  axi_req_t axi_s_req;
+  axi_rsp_t axi_s_rsp;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic halted, idle;
+
+  smg_core dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .dbg_rst_ni (dbg_rst_n),
+      .boot_addr_i(BOOT),
+      .irq_i      ('0),
+      .axi_m_req_o(axi_m_req),
+      .axi_m_rsp_i(axi_m_rsp),
+      .axi_s_req_i(axi_s_req),
+      .axi_s_rsp_o(axi_s_rsp),
+      .apb_req_i  (apb_req),
+      .apb_rsp_o  (apb_rsp),
+      .halted_o   (halted),
+      .idle_o     (idle)
+  );
+
+  task automatic put(word_t addr, logic [31:0] w);
+    int byte_off;
+    byte_off = addr - PTCM_BASE;
+    dut.u_imem.u_ptcm.u_ram.mem_q[byte_off/32][32*((byte_off%32)/4)+:32] = w;
+  endtask
+
+  function automatic logic [31:0] immx(word_t value);
+    return {1'b0, 3'd7, 28'(value >> 11)};
+  endfunction
+
+  // external reads, answered only once released
+
+  bit r_release, ar_seen;
+  int r_beats;
+  logic [AXI_IDW-1:0] r_id;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_m_rsp <= '0;
+      r_beats   <= 0;
+      ar_seen   <= 1'b0;
+    end else begin
+      axi_m_rsp.ar_ready <= r_beats == 0;
+      if (axi_m_req.ar_valid && axi_m_rsp.ar_ready) begin
+        r_beats <= int'(axi_m_req.ar.len) + 1;
+        r_id <= axi_m_req.ar.id;
+        ar_seen <= 1'b1;
+      end
+      if (axi_m_rsp.r_valid && axi_m_req.r_ready) begin
+        axi_m_rsp.r_valid <= 1'b0;
+        r_beats <= r_beats - 1;
+      end else if (r_beats > 0 && r_release) begin
+        axi_m_rsp.r_valid <= 1'b1;
+        axi_m_rsp.r.id <= r_id;
+        axi_m_rsp.r.data <= '0;
+        axi_m_rsp.r.resp <= AXI_RESP_OKAY;
+        axi_m_rsp.r.last <= r_beats == 1;
+      end
+    end
+  end
+
+  // commit record
+
+  int lines;
+  int idle_rises;
+  word_t last_pc;
+  int passed, failed;
+
+  always @(posedge idle) idle_rises++;
+
+  always @(posedge clk) begin
+    commit_rec_t r;
+    r = dut.u_commit.rec_o;
+    if (rst_n && r.valid && r.kind == REC_COMMIT) begin
+      lines++;
+      last_pc = r.pc;
+    end
+  end
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] addr, input word_t wdata,
+                     output word_t rdata, output bit err);
+    @(negedge clk);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.paddr = addr;
+    apb_req.pwdata = wdata;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #1;
+    while (!apb_rsp.pready) begin
+      @(negedge clk);
+      #1;
+    end
+    rdata = apb_rsp.prdata;
+    err   = apb_rsp.pslverr;
+    @(negedge clk);
+    apb_req = '0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, word_t wdata);
+    word_t rdata;
+    bit err;
+    apb(1'b1, addr, wdata, rdata, err);
+    check(!err, $sformatf("write of %h to %h accepted", wdata, addr));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output word_t rdata);
+    bit err;
+    apb(1'b0, addr, '0, rdata, err);
+    check(!err, $sformatf("read of %h accepted", addr));
+  endtask
+
+  task automatic wait_halted(output word_t status);
+    int polls;
+    polls = 0;
+    do begin
+      apb_read(DBG_STATUS, status);
+      polls++;
+    end while (!status[0] && polls < POLL_LIMIT);
+  endtask
+
+  task automatic halt_now();
+    word_t status;
+    apb_write(DBG_CTRL, 32'h1);
+    wait_halted(status);
+    check(status[0], "halt request halts the running core");
+  endtask
+
+  task automatic write_reg(logic [2:0] file, int index, word_t value);
+    apb_write(DBG_REGSEL, {16'd0, 8'(index), 5'd0, file});
+    apb_write(DBG_REGDATA, value);
+  endtask
+
+  // the halt at or after the IDLE line at PC must leave the core halted and not idle, and a
+  // step from there must commit the next line
+  task automatic check_idle_halt(word_t pc, word_t status, string what);
+    word_t dpc;
+    int lines_before;
+    apb_read(DBG_DPC, dpc);
+    check(status[0], $sformatf("%s: halted", what));
+    check(!status[DSTATUS_IDLE] && !idle, $sformatf(
+          "%s: DSTATUS %h, idle_o %b while halted", what, status, idle));
+    check(dpc == pc || dpc == pc + 4 || dpc == pc + 8, $sformatf("%s: DPC %h", what, dpc));
+    if (dpc == pc + 8) return;
+    lines_before = lines;
+    apb_write(DBG_CTRL, 32'h4);
+    wait_halted(status);
+    check(status[0] && status[3:1] == 3'(HALT_STEP), $sformatf(
+          "%s: step from DPC %h halts, DSTATUS %h", what, dpc, status));
+    check(lines == lines_before + 1 && last_pc == dpc, $sformatf(
+          "%s: step from DPC %h committed %0d lines, last %h",
+          what,
+          dpc,
+          lines - lines_before,
+          last_pc
+          ));
+    check(!status[DSTATUS_IDLE], $sformatf("%s: not idle after the step", what));
+  endtask
+
+  // debug reset between edges, held for four edges
+  task automatic debug_reset();
+    #2;
+    dbg_rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #2;
+    dbg_rst_n = 1'b1;
+  endtask
+
+  initial begin
+    word_t status, dpc;
+    int lines_before, halts_on_idle;
+    passed = 0;
+    failed = 0;
+    lines = 0;
+    idle_rises = 0;
+    r_release = 1'b0;
+    axi_s_req = '0;
+    apb_req = '0;
+    for (int r = 0; r < PTCM_ROWS; r++) dut.u_imem.u_ptcm.u_ram.mem_q[r] = '0;
+    dut.u_dmem.g_hb[0].u_ram.mem_q[WATCH_ADDR>>6][31:0] = 32'h1234_5678;
+
+    // main loop
+    put(BOOT + 'h00, agu_i(1, 12, 4, 0, 0));
+    put(BOOT + 'h04, agu_i(1, 12, 5, 0, 0));
+    put(BOOT + 'h08, agu_i(0, 12, 1, 0, 0));
+    put(BOOT + 'h0C, agu_i(0, 0, 1, 1, 1));
+    put(BOOT + 'h10, seq(1, 24'hFF_FFFF));
+
+    // IDLE, then K4 += 1, then a line for a breakpoint
+    put(IDLE_PC + 'h0, seq(10, 0));
+    put(IDLE_PC + 'h4, agu_i(1, 0, 4, 4, 1));
+    put(IDLE_PC + 'h8, agu_i(1, 0, 5, 5, 1));
+
+    // the same with a load from J3 in the IDLE line
+    put(LOAD_IDLE_PC + 'h0, not_last(mem(0, 0, 0, 0, 2, 3, 5, 0)));
+    put(LOAD_IDLE_PC + 'h4, seq(10, 0));
+    put(LOAD_IDLE_PC + 'h8, agu_i(1, 0, 4, 4, 1));
+    put(LOAD_IDLE_PC + 'hC, agu_i(1, 0, 5, 5, 1));
+
+    // an external load from J2, then a loop
+    put(EXT_PC + 'h0, mem(0, 0, 0, 0, 3, 2, 5, 0));
+    put(EXT_PC + 'h4, agu_i(1, 0, 4, 4, 1));
+    put(EXT_PC + 'h8, seq(1, 24'hFF_FFFF));
+
+    repeat (4) @(negedge clk);
+    dbg_rst_n = 1'b1;
+    rst_n = 1'b1;
+    repeat (30) @(negedge clk);
+    halt_now();
+    write_reg(DREG_J, 3, WATCH_ADDR);
+    write_reg(DREG_J, 2, EXT_ADDR);
+
+    // a debug reset 0 to 4 cycles after a step's answer cancels the step
+    for (int delay = 0; delay < 5; delay++) begin
+      word_t rdata;
+      apb_write(DBG_DPC, BOOT + 'hC);
+      @(negedge clk);
+      apb_req = '{psel: 1'b1, penable: 1'b0, pwrite: 1'b1, paddr: DBG_CTRL, pwdata: 32'h4};
+      @(negedge clk);
+      apb_req.penable = 1'b1;
+      #1;
+      while (!apb_rsp.pready) begin
+        @(negedge clk);
+        #1;
+      end
+      check(!apb_rsp.pslverr, "step accepted");
+      for (int c = 0; c <= delay; c++) begin
+        if (c == delay) debug_reset();
+        @(negedge clk);
+        apb_req = '0;
+      end
+      lines_before = lines;
+      repeat (RUN_CYCLES) @(negedge clk);
+      check(!halted && lines > lines_before + 5, $sformatf(
+            "debug reset %0d cycles after a step: halted %b, %0d lines",
+            delay,
+            halted,
+            lines - lines_before
+            ));
+      halt_now();
+    end
+
+    // a debug reset cancels a halt request that waits on an external load
+    apb_write(DBG_DPC, EXT_PC);
+    apb_write(DBG_CTRL, 32'h2);
+    while (!ar_seen) @(negedge clk);
+    apb_write(DBG_CTRL, 32'h1);
+    repeat (4) @(negedge clk);
+    check(!halted && dut.u_commit.halt_pending_q, "halt request waits on the external load");
+    debug_reset();
+    repeat (8) @(negedge clk);
+    r_release = 1'b1;
+    lines_before = lines;
+    repeat (RUN_CYCLES) @(negedge clk);
+    check(!halted && lines > lines_before + 5, $sformatf(
+          "debug reset while a halt waits on an external load: halted %b, %0d lines",
+          halted,
+          lines - lines_before
+          ));
+
+    halt_now();
+
+    // a step that halts as the IDLE line commits
+    apb_write(DBG_BPADDR0, IDLE_PC + 'h8);
+    apb_write(DBG_BPCTRL, 32'h1);
+    apb_write(DBG_DPC, IDLE_PC);
+    lines_before = lines;
+    apb_write(DBG_CTRL, 32'h4);
+    wait_halted(status);
+    apb_read(DBG_DPC, dpc);
+    check(status[3:1] == 3'(HALT_STEP) && dpc == IDLE_PC + 4 && lines == lines_before + 1,
+          $sformatf(
+          "step over IDLE: DSTATUS %h, DPC %h, %0d lines", status, dpc, lines - lines_before));
+    check(!status[DSTATUS_IDLE] && !idle, $sformatf(
+          "step over IDLE: DSTATUS %h, idle_o %b while halted", status, idle));
+    apb_write(DBG_CTRL, 32'h2);
+    wait_halted(status);
+    apb_read(DBG_DPC, dpc);
+    check(status[3:1] == 3'(HALT_BREAK) && dpc == IDLE_PC + 8 && last_pc == IDLE_PC + 4, $sformatf(
+          "resume after IDLE runs to the breakpoint: DSTATUS %h, DPC %h", status, dpc));
+
+    // a halt request that meets the IDLE line at every distance from the resume
+    halts_on_idle = 0;
+    for (int delay = 0; delay < 8; delay++) begin
+      int idle_before;
+      apb_write(DBG_DPC, IDLE_PC);
+      apb_write(DBG_CTRL, 32'h2);
+      idle_before = idle_rises;
+      repeat (delay) @(negedge clk);
+      apb_write(DBG_CTRL, 32'h1);
+      wait_halted(status);
+      apb_read(DBG_DPC, dpc);
+      if (dpc == IDLE_PC + 4 && idle_rises == idle_before) halts_on_idle++;
+      check_idle_halt(IDLE_PC, status, $sformatf("halt %0d cycles after resume", delay));
+    end
+    check(halts_on_idle > 0, "some halt request lands as the IDLE line commits");
+
+    // a halt-mode watchpoint on the load of the IDLE line
+    apb_write(DBG_BPADDR0, LOAD_IDLE_PC + 'hC);
+    apb_write(DBG_WP0LO, WATCH_ADDR);
+    apb_write(DBG_WP0HI, WATCH_ADDR + 3);
+    apb_write(DBG_WPCTRL, 32'hB);
+    apb_write(DBG_DPC, LOAD_IDLE_PC);
+    apb_write(DBG_CTRL, 32'h2);
+    wait_halted(status);
+    apb_read(DBG_DPC, dpc);
+    check(status[3:1] == 3'(HALT_WATCH) && dpc == LOAD_IDLE_PC + 8, $sformatf(
+          "watchpoint on the IDLE line: DSTATUS %h, DPC %h", status, dpc));
+    check(!status[DSTATUS_IDLE] && !idle, $sformatf(
+          "watchpoint on the IDLE line: DSTATUS %h, idle_o %b while halted", status, idle));
+    apb_write(DBG_WPCTRL, 32'h0);
+    apb_write(DBG_CTRL, 32'h2);
+    wait_halted(status);
+    apb_read(DBG_DPC, dpc);
+    check(status[3:1] == 3'(HALT_BREAK) && dpc == LOAD_IDLE_PC + 'hC, $sformatf(
+          "resume after the watchpoint runs to the breakpoint: DSTATUS %h, DPC %h", status, dpc));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "core run control test failed");
+    $finish;
+  end
+
+endmodule
