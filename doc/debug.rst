@@ -157,8 +157,9 @@ by ``rst_ni`` and kept across ``dbg_rst_ni``.
 
 ``dbg_rst_ni`` alone clears the debug controls (halt request, step,
 breakpoint and watchpoint settings, HALT_ON_RESET) and ends a halt: a core
-that debug had halted resumes at DPC with its level unchanged. The core
-runs on undisturbed otherwise.
+that debug had halted resumes at DPC with its level unchanged. A step or
+halt request that the core has already taken is cancelled as well. The
+core runs on undisturbed otherwise.
 
 The assertion of either reset may come at any time relative to the clock.
 Each reset is synchronized to ``clk_i`` for its release and for the signals

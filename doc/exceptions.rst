@@ -138,7 +138,8 @@ zero-overhead loops or the accumulators saves and restores them itself.
 
 An IDLE line commits and the core then issues nothing until an interrupt is
 taken or the debugger halts it. The interrupt's return PC is the line after
-the IDLE line.
+the IDLE line. A halt ends the wait too, also one that lands as the IDLE
+line commits, and DPC is then the line after the IDLE line.
 
 With an idle bus, the first line of a handler issues at most 20 cycles after
 the source input changes (Requirements, Targets). A refill of the data

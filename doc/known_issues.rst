@@ -363,13 +363,6 @@ Weaknesses
        ECCSTAT and its flips are made while accesses run, so the model never
        takes a load's CE as certain.
 
-   * - debug halts at an IDLE line and debug reset
-     - test-ctrl fails in test-core-runctl. A step, halt request or
-       halt-mode watchpoint that halts the core as an IDLE line commits
-       leaves it idle, so a later RESUME or STEP commits nothing, and a
-       debug reset does not cancel a step or a halt request that the core
-       has already taken.
-
 Data cache
 ----------
 

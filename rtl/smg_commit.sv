@@ -288,6 +288,11 @@ module smg_commit
   // resume and step
   assign ev_resume = halted_q && (resume_req_i || step_req_i);
 
+  // The debug unit holds the resume request through a debug reset. Seen while the core runs, it
+  // cancels the step and the halt request that the core has already taken.
+  logic dbg_cancel;
+  assign dbg_cancel = resume_req_i && !halted_q;
+
   // next PC in program order after this cycle's event
   always_comb begin
     arch_npc_d = arch_npc_q;
@@ -318,14 +323,14 @@ module smg_commit
     end else if (ev_commit && |e4_wp_halt_i) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_WATCH;
-    end else if ((ev_commit || ev_exc || ev_irq_entry) && step_q) begin
+    end else if ((ev_commit || ev_exc || ev_irq_entry) && step_q && !dbg_cancel) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_STEP;
-    end else if ((ev_commit || ev_exc || ev_irq_entry) && halt_pending_q) begin
+    end else if ((ev_commit || ev_exc || ev_irq_entry) && halt_pending_q && !dbg_cancel) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_REQ;
-    end else if (halt_pending_q && drained && !flush_q && !halted_q && irq_state_q == IRQ_IDLE &&
-                 !first_q) begin
+    end else if (halt_pending_q && !dbg_cancel && drained && !flush_q && !halted_q &&
+                 irq_state_q == IRQ_IDLE && !first_q) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_REQ;
     end
@@ -393,7 +398,12 @@ module smg_commit
       arch_npc_q <= arch_npc_d;
       drained_q <= drained;
 
+      // line events first, so that a halt, resume or debug reset below overrides them
+      if (ev_commit && is_idle) idle_q <= 1'b1;
+      if (ev_irq_entry) idle_q <= 1'b0;
+      if (ev_commit || ev_exc || ev_irq_entry) bp_skip_q <= 1'b0;
       if (halt_req_i && !halted_q) halt_pending_q <= 1'b1;
+
       if (ev_halt) begin
         halted_q <= 1'b1;
         halt_pending_q <= 1'b0;
@@ -407,19 +417,18 @@ module smg_commit
         bp_skip_q <= 1'b1;
         halt_reason_q <= HALT_NONE;
         if (dpc_we_i) dpc_q <= dpc_wdata_i;
+      end else if (dbg_cancel) begin
+        halt_pending_q <= 1'b0;
+        step_q <= 1'b0;
       end else if (halted_q && dpc_we_i) begin
         dpc_q <= dpc_wdata_i;
       end
-      if (ev_commit || ev_exc || ev_irq_entry) bp_skip_q <= 1'b0;
 
       // The level is taken from STATUS in the cycle after the halt, once the halting line,
       // interrupt entry or RTI has written it, and is passed straight through in that cycle.
       // The core is halted then, so STATUS holds still.
       dlevel_load_q <= ev_halt;
       if (dlevel_load_q) dlevel_q <= status.act;
-
-      if (ev_commit && is_idle) idle_q <= 1'b1;
-      if (ev_irq_entry) idle_q <= 1'b0;
 
       unique case (irq_state_q)
         IRQ_IDLE: begin
