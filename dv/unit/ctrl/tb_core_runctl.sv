@@ -9,6 +9,8 @@ module tb_core_runctl;
   localparam word_t EXT_PC = BOOT + 'hC0;
   localparam word_t WATCH_ADDR = 32'h0000_0100;
   localparam word_t EXT_ADDR = 32'h4000_0000;
+  localparam word_t IRQ_VEC = 32'h0008_0130;
+  localparam int unsigned IRQ_SRC = 3;
   localparam int unsigned POLL_LIMIT = 200;
   localparam int unsigned RUN_CYCLES = 40;
 
@@ -24,13 +26,14 @@ module tb_core_runctl;
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
   logic halted, idle;
+  logic [IRQ_NUM-1:0] irq;
 
   smg_core dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .dbg_rst_ni (dbg_rst_n),
       .boot_addr_i(BOOT),
-      .irq_i      ('0),
+      .irq_i      (irq),
       .axi_m_req_o(axi_m_req),
       .axi_m_rsp_i(axi_m_rsp),
       .axi_s_req_i(axi_s_req),
@@ -86,6 +89,8 @@ module tb_core_runctl;
 
   int lines;
   int idle_rises;
+  int irq_entries, handler_misses, halts_with_irq;
+  bit handler_next;
   word_t last_pc;
   int passed, failed;
 
@@ -97,7 +102,22 @@ module tb_core_runctl;
     if (rst_n && r.valid && r.kind == REC_COMMIT) begin
       lines++;
       last_pc = r.pc;
+      if (handler_next && r.pc != IRQ_VEC) begin
+        handler_misses++;
+        $display("FAIL first line after the interrupt entry at %h", r.pc);
+      end
+      handler_next = 1'b0;
     end
+    if (rst_n && r.valid && r.kind == REC_INTERRUPT) begin
+      irq_entries++;
+      handler_next = 1'b1;
+      irq <= '0;
+    end
+  end
+
+  // a halt in the cycle in which an interrupt is requested
+  always @(posedge clk) begin
+    if (rst_n && dut.u_commit.ev_halt && dut.u_commit.irq_req_i) halts_with_irq++;
   end
 
   task automatic check(bit ok, string what);
@@ -205,6 +225,11 @@ module tb_core_runctl;
     failed = 0;
     lines = 0;
     idle_rises = 0;
+    irq_entries = 0;
+    handler_misses = 0;
+    halts_with_irq = 0;
+    handler_next = 1'b0;
+    irq = '0;
     r_release = 1'b0;
     axi_s_req = '0;
     apb_req = '0;
@@ -228,6 +253,10 @@ module tb_core_runctl;
     put(LOAD_IDLE_PC + 'h4, seq(10, 0));
     put(LOAD_IDLE_PC + 'h8, agu_i(1, 0, 4, 4, 1));
     put(LOAD_IDLE_PC + 'hC, agu_i(1, 0, 5, 5, 1));
+
+    // interrupt handler
+    put(IRQ_VEC + 'h0, agu_i(1, 0, 6, 6, 1));
+    put(IRQ_VEC + 'h4, seq(12, 0));
 
     // an external load from J2, then a loop
     put(EXT_PC + 'h0, mem(0, 0, 0, 0, 3, 2, 5, 0));
@@ -346,6 +375,38 @@ module tb_core_runctl;
     apb_read(DBG_DPC, dpc);
     check(status[3:1] == 3'(HALT_BREAK) && dpc == LOAD_IDLE_PC + 'hC, $sformatf(
           "resume after the watchpoint runs to the breakpoint: DSTATUS %h, DPC %h", status, dpc));
+
+    // a step whose halt meets an interrupt request, then a resume that takes it
+    apb_write(DBG_BPCTRL, 32'h0);
+    write_reg(DREG_K, 6, 32'd0);
+    write_reg(DREG_SYS, SR_IEN0, 32'd1 << IRQ_SRC);
+    write_reg(DREG_SYS, SR_IPRIO0, 32'h7 << (4 * IRQ_SRC));
+    write_reg(DREG_SYS, SR_STATUS, 32'd1);
+    for (int delay = 0; delay < 16; delay++) begin
+      int entries_before;
+      entries_before = irq_entries;
+      apb_write(DBG_DPC, BOOT + 'hC);
+      fork
+        apb_write(DBG_CTRL, 32'h4);
+        begin
+          repeat (delay) @(negedge clk);
+          irq[IRQ_SRC] = 1'b1;
+        end
+      join
+      wait_halted(status);
+      check(status[0], $sformatf("step with an interrupt %0d cycles after it halts", delay));
+      apb_write(DBG_CTRL, 32'h2);
+      repeat (RUN_CYCLES) @(negedge clk);
+      check(irq_entries == entries_before + 1 && irq == '0, $sformatf(
+            "interrupt %0d cycles after a step taken once, %0d entries",
+            delay,
+            irq_entries - entries_before
+            ));
+      halt_now();
+    end
+    check(halts_with_irq > 0, "some step halts as an interrupt is requested");
+    check(handler_misses == 0, $sformatf(
+          "%0d interrupt entries not followed by the handler", handler_misses));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "core run control test failed");
