@@ -177,6 +177,11 @@ Weaknesses
        reach Z or W still depends on the program: seed 22 (random_irq) now
        brings 12, seed 24 only 4. The run ahead relies on the model's step
        keeping all its state in its state record.
+   * - DAB loads after an INIT line
+     - tb-case-ecc_init_dab and tb-b4-same-case_ecc_init_dab fail. A DAB
+       keeps a row that it holds when a sweep starts, and a load that hits
+       it makes no half-bank request, so it neither waits for the sweep of
+       its half-bank nor sees the zero that the sweep writes.
    * - result area of the directed programs
      - The testbench takes up to 234 result triples from 0x104 up to the
        case words at 0x0C00, a layout of the test programs that no chapter

@@ -777,6 +777,7 @@ static const case_entry_t cases[] = {
   {"case_ecc_dma_partial", case_ecc_dma},
   {"case_ecc_en_toggle", case_ecc_en_toggle},
   {"case_ecc_mfs_after_load", case_ecc_mfs_after_load},
+  {"case_ecc_init_dab", case_ecc_init_dab},
   {"case_ecc_pair", case_ecc_pair},
   {"case_pair_blocks", case_pair_blocks},
   {"case_pair_illegal", case_pair_illegal},

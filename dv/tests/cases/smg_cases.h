@@ -70,6 +70,7 @@ void case_ecc_debug_write(case_t *c);
 void case_ecc_dma(case_t *c);
 void case_ecc_en_toggle(case_t *c);
 void case_ecc_mfs_after_load(case_t *c);
+void case_ecc_init_dab(case_t *c);
 
 /* the data-memory code under four-block loads, in smg_cases_ecc_b4.c */
 void case_ecc_pair(case_t *c);

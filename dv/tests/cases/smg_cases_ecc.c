@@ -261,3 +261,45 @@ void case_ecc_mfs_after_load(case_t *c) {
   read_stat(p, 5, 6);
   mark(p, 3);
 }
+
+/* words of bank 0 and bank 2 that the sweep case reads through both DABs */
+#define INIT_ROW_LO 0x000013C0u
+#define INIT_ROW_HI 0x000213C0u
+#define CTL_INIT 0x804u
+
+static void poll_init_done(smg_prog_t *p) {
+  int top = smg_new_label(p);
+  smg_bind(p, top);
+  smg_line1(p, smg_e_mfs(R_T0, SMG_SR_ECCSTAT));
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_AND, R_T0, R_T0, 1));
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_CMP, 0, R_T0, 0));
+  smg_emit_br(p, SMG_C_JEQ, 1, top);
+  smg_endl(p);
+}
+
+/* Both DABs hold a row when an INIT line commits, and the same two loads follow it zero to three
+   lines later: they wait for the sweep of their half-bank and read zero, never the held row. */
+void case_ecc_init_dab(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const uint32_t rows[2] = {INIT_ROW_LO, INIT_ROW_HI};
+  line_const(p, SMG_J, R_T2, CTL_INIT);
+  for (int b = 0; b < 2; b++) {
+    for (int gap = 0; gap < 4; gap++) {
+      line_const(p, SMG_J, 3, rows[b]);
+      line_const(p, SMG_J, 1, rows[b] + 0x02u);
+      line_const(p, SMG_K, 1, rows[b] + 0x06u);
+      smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 16, 16, 4, SMG_SZ_4));
+      smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 20, 20, 8, SMG_SZ_4));
+      smg_line1(p, smg_e_st(SMG_J, 8, SMG_RT_X, 16, 3, SMG_AM_OFF, 0));
+      nops(p, 2);
+      smg_line2(p, smg_e_ldd(SMG_J, 1, SMG_RT_X, 8, 1, SMG_AM_OFF, 0), smg_e_ldd(SMG_K, 2, SMG_RT_Y, 8, 1, SMG_AM_OFF, 0));
+      alu_pair(p);
+      smg_line1(p, smg_e_mts(SMG_SR_ECCCTL, R_T2));
+      nops(p, gap);
+      smg_line2(p, smg_e_ldd(SMG_J, 1, SMG_RT_X, 12, 1, SMG_AM_OFF, 0),
+                smg_e_ldd(SMG_K, 2, SMG_RT_Y, 12, 1, SMG_AM_OFF, 0));
+      smg_line1(p, smg_e_ldd(SMG_J, 1, SMG_RT_X, 13, 1, SMG_AM_OFF, 2));
+      poll_init_done(p);
+    }
+  }
+}
