@@ -5,9 +5,13 @@ TB_BUILD := $(BUILD_DIR)/tb
 
 TB_SV := $(TB_DIR)/smg_tb_pkg.sv $(TB_DIR)/smg_tb_monitor.sv $(TB_DIR)/smg_tb_axi_mem.sv \
   $(TB_DIR)/smg_tb_dma.sv $(TB_DIR)/smg_tb_irq.sv $(TB_DIR)/smg_tb_apb.sv $(TB_DIR)/tb_top.sv \
-  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv
+  $(TB_DIR)/smg_tb_cases_exc.sv $(TB_DIR)/smg_tb_cases_timing.sv $(TB_DIR)/smg_tb_cases_ecc.sv \
+  $(TB_DIR)/smg_tb_cases_debug.sv
 TB_C := $(MODEL_DPI_SRC) dv/tests/cases/smg_cases.c dv/tests/cases/smg_cases_exc.c \
-  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c dv/tests/cases/smg_cases_ecc.c
+  dv/tests/cases/smg_cases_timing.c dv/tests/cases/smg_cases_btb.c dv/tests/cases/smg_cases_ecc.c \
+  dv/tests/cases/smg_cases_debug.c
+TB_SV += $(TB_DIR)/smg_tb_cases_loops.sv
+TB_C += dv/tests/cases/smg_cases_loops.c
 TB_MAX_CYCLES ?= 400000
 
 # half-precision cases and FIR kernels; the kernels run under directed-case names
@@ -29,9 +33,11 @@ TB_CASES += ras_exception ras_irq loop_nest
 TB_CASES += icache_inv icache_inv_refill icache_plru
 TB_CASES += unc_late_fault dbg_halt_l7 bp_running
 TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
+TB_CASES += loop_nest_single loop_nest_control fetch_past_end fetch_boot
 TB_CASES += btb_alias4 btb_seq_target btb_alias5 btb_taken_bubble btb_self_block
 TB_CASES += ecc_load ecc_load_store ecc_dab ecc_dab_flip ecc_debug_read ecc_debug_write ecc_dma_read \
   ecc_dma_partial ecc_en_toggle ecc_mfs_after_load ecc_init_dab
+TB_CASES += dbg_idle_step dbg_idle_halt dbg_idle_watch dbg_rst_step dbg_rst_halt_frozen
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \
@@ -159,6 +165,20 @@ tb-fir-fp16 tb-fir-bf16: tb-fir-%:
 	$(call tb_run,full,case_fir_$*,1,+fir_dump=$(TB_BUILD)/fir_$*_core.txt)
 	$(PYTHON) dv/model/tests/check_fir_half.py $(TB_BUILD)/fir_$*_core.txt
 include dv/tb/scrub.mk
+
+# DAB loads right behind an INIT sweep, and BTB entries left by code that DMA has replaced
+TB_SV += $(TB_DIR)/smg_tb_cases_flow.sv
+TB_C += dv/tests/cases/smg_cases_flow.c
+FLOW_CASES := dab_after_init btb_stale_entry btb_stale_loop_end btb_stale_call
+
+TESTS += $(addprefix tb-case-,$(FLOW_CASES)) tb-case-dab_after_init_b4
+.PHONY: $(addprefix tb-case-,$(FLOW_CASES)) tb-case-dab_after_init_b4
+
+$(addprefix tb-case-,$(FLOW_CASES)): tb-case-%:
+	$(call tb_run,full,case_$*,1)
+
+tb-case-dab_after_init_b4:
+	$(call tb_run,b4,case_dab_after_init,1)
 
 # four-block build: its own tests, and the tests of the two-block build on it with the same results
 # and cycle counts

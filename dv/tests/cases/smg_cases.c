@@ -747,12 +747,20 @@ static const case_entry_t cases[] = {
   {"case_ras_exception", case_ras_exception},
   {"case_ras_irq", case_ras_irq},
   {"case_loop_nest", case_loop_nest},
+  {"case_loop_nest_single", case_loop_nest_single},
+  {"case_loop_nest_control", case_loop_nest_control},
+  {"case_fetch_past_end", case_fetch_past_end},
   {"case_icache_inv", case_icache_inv},
   {"case_icache_inv_refill", case_icache_inv_refill},
   {"case_icache_plru", case_icache_plru},
   {"case_unc_late_fault", case_unc_late_fault},
   {"case_dbg_halt_l7", case_dbg_halt_l7},
   {"case_bp_running", case_bp_running},
+  {"case_dbg_idle_step", case_dbg_idle},
+  {"case_dbg_idle_halt", case_dbg_idle},
+  {"case_dbg_idle_watch", case_dbg_idle_watch},
+  {"case_dbg_rst_step", case_dbg_rst_step},
+  {"case_dbg_rst_halt_frozen", case_dbg_rst_halt_frozen},
   {"case_irq_latency_stores", case_irq_latency_stores},
   {"case_branch_delays", case_branch_delays},
   {"case_stall_counters", case_stall_counters},
@@ -813,10 +821,14 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
   if (kernel != 1) return kernel;
   int scrub = smg_scrub_case_build(test, img, seed, fpu_en, icache_en);
   if (scrub != 1) return scrub;
+  int flow = smg_flow_case_build(test, img, seed, fpu_en, icache_en);
+  if (flow != 1) return flow;
   int b4 = smg_b4_kernel_build(test, img, seed, fpu_en, icache_en);
   if (b4 != 1) return b4;
   int dcache = smg_dcache_kernel_build(test, img, seed, fpu_en, icache_en);
   if (dcache != 1) return dcache;
+  int loops = smg_loops_case_build(test, img, seed, fpu_en, icache_en);
+  if (loops != 1) return loops;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (strcmp(test, cases[i].name)) continue;
     smg_prog_t p;

@@ -47,6 +47,12 @@ void case_unc_late_fault(case_t *c);
 void case_dbg_halt_l7(case_t *c);
 void case_bp_running(case_t *c);
 
+/* IDLE lines and debug resets under halts and steps, in smg_cases_debug.c */
+void case_dbg_idle(case_t *c);
+void case_dbg_idle_watch(case_t *c);
+void case_dbg_rst_step(case_t *c);
+void case_dbg_rst_halt_frozen(case_t *c);
+
 /* timing, counter and DMA-order cases of smg_cases_timing.c */
 void case_irq_latency_stores(case_t *c);
 void case_branch_delays(case_t *c);
@@ -75,6 +81,12 @@ void case_ecc_init_dab(case_t *c);
 /* the data-memory code under four-block loads, in smg_cases_ecc_b4.c */
 void case_ecc_pair(case_t *c);
 
+/* loop and fetch cases of smg_cases_loops.c, and its boot program; 1 for a name it does not know */
+void case_loop_nest_single(case_t *c);
+void case_loop_nest_control(case_t *c);
+void case_fetch_past_end(case_t *c);
+int smg_loops_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
+
 /* half-precision cases of smg_cases_hfp.c */
 void case_hfp_fp_exc(case_t *c);
 void case_hfp_mixed(case_t *c);
@@ -89,6 +101,9 @@ int smg_fir_bf16_build(smg_state_t *img, uint32_t seed, smg_kernel_t *k);
 
 /* the scrub-side cases of the data-memory code; 1 for a name that is not one of them */
 int smg_scrub_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
+
+/* sweep and branch-prediction cases of smg_cases_flow.c; 1 for a name that is not one of them */
+int smg_flow_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
 
 /* cases of the four-block build in smg_cases_b4.c, and its kernels under case names */
 void case_pair_blocks(case_t *c);
