@@ -360,6 +360,11 @@ types are those of ``smg_mem_pkg``.
      - out
      - logic
      - a sweep is pending or running
+   * - sweep_pend_o
+     - out
+     - logic
+     - from the cycle after ``init_start_i`` until every half-bank has
+       started its sweep
    * - port_rchk_o
      - out
      - row_chk_t [1:0][1:0]
@@ -397,6 +402,12 @@ sweep rows on ``hb_write_o`` as well.
      - in
      - ecc_ctrl_t
      - ECCCTL; only EN is used
+   * - sweep_wait_i
+     - in
+     - logic
+     - ``init_pend_o`` of ``smg_ecc_ctrl`` or ``sweep_pend_o`` of
+       ``smg_dmem``; taken a cycle late, it holds every load request and
+       empties both DABs
    * - dmem_port_rchk_i
      - in
      - row_chk_t [1:0][1:0]
@@ -468,6 +479,11 @@ MEMERR reaches commit on ``e4_fault_o`` with the other data faults.
      - out
      - logic
      - pulse once an INIT write is pending and the store queue is empty
+   * - init_pend_o
+     - out
+     - logic
+     - an INIT write is pending, from the cycle after it up to and
+       including the cycle of ``init_start_o``
    * - ecc_ce_o, ecc_ue_o
      - out
      - logic

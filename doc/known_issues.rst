@@ -30,11 +30,6 @@ These targets fail on this revision and are listed in
        past the last line of a program part into words that are not code
        and one of them decodes as a LOOP. The simulator then fails the run,
        although every commit matches the model.
-   * - tb-case-dab_after_init, tb-case-dab_after_init_b4
-     - A DAB load in the line right behind an MTS that sets ECCCTL.INIT
-       returns the words of the row as DMA left them before the sweep,
-       where :doc:`memory` (Where accesses meet on one row) gives zero. The
-       lockstep stops at that line on both builds.
    * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
        tb-case-btb_stale_call
      - A BTB entry of a BR or CALL whose code DMA has replaced with an ALU
@@ -235,11 +230,6 @@ Weaknesses
        reach Z or W still depends on the program: seed 22 (random_irq) now
        brings 12, seed 24 only 4. The run ahead relies on the model's step
        keeping all its state in its state record.
-   * - DAB loads after an INIT line
-     - tb-case-ecc_init_dab and tb-b4-same-case_ecc_init_dab fail. A DAB
-       keeps a row that it holds when a sweep starts, and a load that hits
-       it makes no half-bank request, so it neither waits for the sweep of
-       its half-bank nor sees the zero that the sweep writes.
    * - result area of the directed programs
      - The testbench takes up to 234 result triples from 0x104 up to the
        case words at 0x0C00, a layout of the test programs that no chapter

@@ -941,6 +941,13 @@ The grant of the store queue, a DMA write, a repair or a sweep row is a
 write grant, which clears the row from a DAB that holds it or cancels its
 fill.
 
+A DAB hit makes no half-bank request, so a DAB must not keep a row across
+the start of a sweep. From the cycle after an INIT write until the cycle
+after every half-bank has started its sweep, the load-store unit makes no
+load request and both DABs drop every row they hold. A load in that time
+waits in E2 and then asks for its rows, which the arbiter of a sweeping
+half-bank holds until its sweep ends.
+
 INIT sweep
 ~~~~~~~~~~
 

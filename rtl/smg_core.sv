@@ -508,6 +508,9 @@ module smg_core
   ecc_ctrl_t                           ecc_ctrl;
   logic                                init_start;
   logic                                init_busy;
+  logic                                init_pend;
+  logic                                sweep_pend;
+  logic                                sweep_wait;
   logic                                dma_wr_err;
   logic                                sq_empty;
   logic                                e4_exc;
@@ -522,6 +525,7 @@ module smg_core
   assign ecc_evt[ECC_SRC_DEBUG] = lsu_ecc_evt[2];
   assign ecc_evt[ECC_SRC_DMA] = dmem_ecc_evt[0];
   assign ecc_evt[ECC_SRC_PATROL] = dmem_ecc_evt[1];
+  assign sweep_wait = init_pend || sweep_pend;
 
   smg_lsu #(
       .DMEM_ADDR  (DMEM_BASE),
@@ -536,6 +540,7 @@ module smg_core
       .rst_ni              (core_rst_n),
       .ctrl_i              (ctrl),
       .ecc_ctrl_i          (ecc_ctrl),
+      .sweep_wait_i        (sweep_wait),
       .is_issue_i          (is_issue),
       .is_mem_pair_i       (is_line.mem_pair),
       .e1_mem_i            (e1_mem),
@@ -615,6 +620,7 @@ module smg_core
       .ecc_ctrl_i     (ecc_ctrl),
       .init_start_i   (init_start),
       .init_busy_o    (init_busy),
+      .sweep_pend_o   (sweep_pend),
       .port_rchk_o    (dmem_port_rchk),
       .rep_i          (ecc_rep),
       .ecc_evt_o      (dmem_ecc_evt),
@@ -831,6 +837,7 @@ module smg_core
       .init_busy_i (init_busy),
       .ecc_ctrl_o  (ecc_ctrl),
       .init_start_o(init_start),
+      .init_pend_o (init_pend),
       .ecc_ce_o    (ecc_ce_o),
       .ecc_ue_o    (ecc_ue_o)
   );

@@ -15,6 +15,7 @@ module smg_dab
     input row_data_t [1:0] rdata_i,
     input row_chk_t [1:0] rchk_i,
     input hb_write_t [HALF_BANKS-1:0] last_write_i,  // write grants of the last cycle
+    input logic drop_i,
     output row_data_t [1:0] data_o,
     output row_chk_t [1:0] check_o
 );
@@ -47,7 +48,7 @@ module smg_dab
         fill_d1_q[s] <= 1'b0;
         fill_d2_q[s] <= 1'b0;
       end else begin
-        keep_q[s]    <= valid[s];
+        keep_q[s]    <= valid[s] && !drop_i;
         fill_d1_q[s] <= fill_i[s];
         fill_d2_q[s] <= fill_d1_q[s];
       end
@@ -64,6 +65,7 @@ module smg_dab
     end
 
     `SMG_ASSERT(FillDataArrive_A, fill_d2_q[s] |-> rvalid_i[s])
+    `SMG_ASSERT(DropEmpties_A, drop_i |=> !keep_q[s])
   end
 
   assign data_o  = data_q;

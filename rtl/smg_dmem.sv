@@ -25,6 +25,7 @@ module smg_dmem
     input  ecc_ctrl_t                       ecc_ctrl_i,
     input  logic                            init_start_i,
     output logic                            init_busy_o,
+    output logic                            sweep_pend_o,
     output row_chk_t  [           1:0][1:0] port_rchk_o,      // [port][odd]
     input  ecc_rep_t                        rep_i,
     output ecc_evt_t  [           1:0]      ecc_evt_o,        // [0] DMA, [1] patrol
@@ -126,7 +127,8 @@ module smg_dmem
       .expired_o   (scrub_expired),
       .row_o       (scrub_row),
       .sweep_req_o (sweep_req),
-      .sweep_row_o (sweep_row)
+      .sweep_row_o (sweep_row),
+      .sweep_pend_o(sweep_pend_o)
   );
 
   for (genvar h = 0; h < HALF_BANKS; h++) begin : g_hb

@@ -19,6 +19,7 @@ module smg_ecc_ctrl
     input  logic                       init_busy_i,
     output ecc_ctrl_t                  ecc_ctrl_o,
     output logic                       init_start_o,
+    output logic                       init_pend_o,
     output logic                       ecc_ce_o,
     output logic                       ecc_ue_o
 );
@@ -167,6 +168,7 @@ module smg_ecc_ctrl
   end
 
   assign init_start_o = init_pend_q && sq_empty_i;
+  assign init_pend_o  = init_pend_q;
 
   // reads
 

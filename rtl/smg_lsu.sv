@@ -18,6 +18,7 @@ module smg_lsu
     input  logic                                rst_ni,
     input  pipe_ctrl_t                          ctrl_i,
     input  ecc_ctrl_t                           ecc_ctrl_i,
+    input  logic                                sweep_wait_i,
     input  logic                                is_issue_i,
     input  mem_pair_t    [           1:0]       is_mem_pair_i,
     input  mem_dec_t     [           1:0]       e1_mem_i,
@@ -169,13 +170,25 @@ module smg_lsu
 
   logic [1:0] c_need, c_gnt, c_overlap;
 
+  // From an INIT write until every half-bank has started its sweep, a load makes no request and
+  // waits as if overlapped, and the DABs drop their rows. The arbiter of each half-bank then
+  // holds the loads until its sweep ends.
+  logic sweep_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_wait_q <= 1'b0;
+    else sweep_wait_q <= sweep_wait_i;
+  end
+
+  `SMG_ASSERT(NoLoadInSweepWait_A, sweep_wait_q |-> (pipe_req[0].hb | pipe_req[1].hb) == '0)
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       r_acc[p]  = from_e2 ? e2_acc_q[p] : e1_acc[p];
       r_rows[p] = from_e2 ? e2_rows_q[p] : e1_rows[p];
       r_done[p] = from_e2 && e2_done_q[p];
       r_load[p] = r_acc[p].load;
-      r_need[p] = r_load[p] && !r_done[p] && active && !(from_e2 && r_overlap[p]);
+      r_need[p] = r_load[p] && !r_done[p] && active && !(from_e2 && r_overlap[p]) && !sweep_wait_q;
       c_need[p] = r_acc[p].cached && !r_done[p] && active && !(from_e2 && c_overlap[p]);
     end
   end
@@ -219,7 +232,7 @@ module smg_lsu
         if (store_hits(e4_valid_q[s], e4_acc_q[s].store, e4_acc_q[s].dmem, e4_rows_q[s], r_rows[p]))
           pipe_overlap[p] = 1'b1;
       end
-      r_overlap[p] = pipe_overlap[p] || sq_overlap[p];
+      r_overlap[p] = pipe_overlap[p] || sq_overlap[p] || sweep_wait_q;
     end
   end
 
@@ -329,6 +342,7 @@ module smg_lsu
         .rdata_i     (dmem_port_rdata_i[p]),
         .rchk_i      (dmem_port_rchk_i[p]),
         .last_write_i(last_write),
+        .drop_i      (sweep_wait_q),
         .data_o      (dab_data[p]),
         .check_o     (dab_check[p])
     );

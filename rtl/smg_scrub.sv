@@ -22,7 +22,8 @@ module smg_scrub
     output hb_vec_t                    expired_o,
     output row_t      [HALF_BANKS-1:0] row_o,
     output hb_vec_t                    sweep_req_o,
-    output row_t      [HALF_BANKS-1:0] sweep_row_o
+    output row_t      [HALF_BANKS-1:0] sweep_row_o,
+    output logic                       sweep_pend_o
 );
 
   localparam int unsigned ROW_AW = $clog2(DMEM_ROWS);
@@ -60,7 +61,8 @@ module smg_scrub
     assign sweep_req_o[h] = sweeping_q[h] || sweep_go[h];
   end
 
-  assign init_busy_o = sweep_busy || sweep_tail_q;
+  assign init_busy_o  = sweep_busy || sweep_tail_q;
+  assign sweep_pend_o = |init_pend_q;
 
   // a start while a sweep runs begins it again from row 0
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -83,6 +83,7 @@ module tb_mem_lsu;
       .rst_ni              (rst_n),
       .ctrl_i              (ctrl),
       .ecc_ctrl_i          (ecc_ctrl),
+      .sweep_wait_i        (1'b0),
       .e1_mem_i            (e1_mem),
       .e1_addr_i           (e1_addr),
       .e1_addr_up_i        (e1_addr_up),

@@ -58,6 +58,7 @@ module tb_mem_lsu_dcache;
       .rst_ni              (rst_n),
       .ctrl_i              (ctrl),
       .ecc_ctrl_i          ('0),
+      .sweep_wait_i        (1'b0),
       .is_issue_i          (1'b0),
       .is_mem_pair_i       ('0),
       .e1_mem_i            (e1_mem),
