@@ -319,6 +319,13 @@ fails the build, so that the list is kept to the tests that fail.
        unless at least five rises and ten low levels of the outputs were
        checked to the cycle, and the outputs compared with all seven reads
        of ECCSTAT
+   * - tb-case-ecc_init_dab
+     - both DABs holding a row of bank 0 or bank 2 when an INIT line
+       commits, and the same loads zero to three lines behind it, which
+       must read zero; then loads of those banks right behind an INIT line
+       that also stores to bank 3, so that the sweep starts only after that
+       store has drained. The four-block build runs it as
+       tb-b4-same-case_ecc_init_dab
    * - tb-case-ecc_patrol_fir, tb-case-ecc_repair_race,
        tb-case-ecc_init_dma, tb-case-ecc_init_repair,
        tb-case-ecc_reset_repair, tb-case-ecc_reset_sweep

@@ -302,4 +302,24 @@ void case_ecc_init_dab(case_t *c) {
       poll_init_done(p);
     }
   }
+
+  /* a store to bank 3 in the INIT line, then loads of banks 0 and 2 at once: the sweep starts
+     only once that store has drained, and the loads must still wait for it (the model leaves
+     bank 3 unchecked) */
+  line_const(p, SMG_J, 5, 0x00033000u);
+  for (int b = 0; b < 2; b++) {
+    for (int gap = 0; gap < 2; gap++) {
+      line_const(p, SMG_J, 4, rows[b] + 0x40u);
+      line_const(p, SMG_J, 1, rows[b] + 0x42u);
+      line_const(p, SMG_K, 1, rows[b] + 0x62u);
+      smg_line1(p, smg_e_st(SMG_J, 8, SMG_RT_X, 16, 4, SMG_AM_OFF, 0));
+      nops(p, 2);
+      smg_line1(p, smg_e_ldd(SMG_J, 4, SMG_RT_X, 8, 1, SMG_AM_OFF, 0));
+      smg_line2(p, smg_e_st(SMG_J, 8, SMG_RT_X, 16, 5, SMG_AM_OFF, 0), smg_e_mts(SMG_SR_ECCCTL, R_T2));
+      nops(p, gap);
+      smg_line2(p, smg_e_ld(SMG_J, 8, SMG_RT_X, 24, 4, SMG_AM_OFF, 0), smg_e_ldd(SMG_K, 2, SMG_RT_Y, 12, 1, SMG_AM_OFF, 0));
+      smg_line1(p, smg_e_ldd(SMG_J, 4, SMG_RT_Y, 24, 1, SMG_AM_OFF, 0));
+      poll_init_done(p);
+    }
+  }
 }
