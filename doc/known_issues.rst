@@ -30,11 +30,6 @@ These targets fail on this revision and are listed in
        past the last line of a program part into words that are not code
        and one of them decodes as a LOOP. The simulator then fails the run,
        although every commit matches the model.
-   * - tb-case-dab_after_init, tb-case-dab_after_init_b4
-     - A DAB load in the line right behind an MTS that sets ECCCTL.INIT
-       returns the words of the row as DMA left them before the sweep,
-       where :doc:`memory` (Where accesses meet on one row) gives zero. The
-       lockstep stops at that line on both builds.
    * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
        tb-case-btb_stale_call
      - A BTB entry of a BR or CALL whose code DMA has replaced with an ALU
