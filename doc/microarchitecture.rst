@@ -466,10 +466,10 @@ from the full-size run of ``make synth``.
      - 61
      - 1,866
 
-The path meets the 2,780 ps clock with 914 ps to spare, before any repair
-and with wires counted by fan-out. The same path without the code had
-1,716 ps to spare in the release's run, so the decoders cost about 800 ps
-of it.
+In a run at a 2,780 ps period the path met the clock with 914 ps to
+spare, before any repair and with wires counted by fan-out. The same path
+without the code had 1,716 ps to spare in the release's run, so the
+decoders cost about 800 ps of it.
 
 The worst path of the merge and repair write, in the same run, runs from
 the data macros through the decoders to the write enable of the check
@@ -698,10 +698,10 @@ Debug register access sends one request per block pair. REGSEL files 8 to
 11 reach Z and W on the request of pair 1 with the codes of X, Y, XA and
 YA, and each block decodes them as in the two-block build.
 
-The four-block build must meet 2,780 ps like the default build, in
-``make synth`` of the full-size four-block core and in ``make pnr`` of the
-four-block core at the layout's reduced memory depths with every module
-proved equal to its RTL. The default build's layout is then run again, so
+The four-block build must meet 360 MHz (2,777.8 ps) like the default
+build, in ``make synth`` of the full-size four-block core and in ``make
+pnr`` of the four-block core at the layout's reduced memory depths with
+every module proved equal to its RTL. The default build's layout is then run again, so
 that both builds meet every sign-off criterion on the same RTL.
 
 The requirements give no rate for this build. The goals below are the
@@ -743,7 +743,7 @@ Fixed figures
      - Value
      - Measured by
    * - clock, ASAP7 slow corner
-     - 360 MHz (2.78 ns)
+     - 360 MHz (2,777.8 ps)
      - make synth
    * - result delays (lines)
      - 1, 2, 3, 4

@@ -1,5 +1,5 @@
 # 360 MHz core clock; ASAP7 libraries are in picoseconds
-set clk_period 2780
+set clk_period 2777.8
 set io_max [expr {0.30 * $clk_period}]
 set io_min 20
 
