@@ -23,6 +23,17 @@ foreach net [[ord::get_db_block] getNets] {
 puts "unrouted nets $unrouted"
 puts "instances [llength [[ord::get_db_block] getInsts]]"
 
+# design rules over the whole final layout, every violation kept and listed
+set drc_report $::env(REPORTS_DIR)/6_drc.rpt
+file delete -force $drc_report
+drt::check_drc -output_file $drc_report
+set markers [[ord::get_db_block] findMarkerCategory DRC]
+if {$markers eq "NULL"} {
+  puts "drc violations missing"
+} else {
+  puts "drc violations [$markers getMarkerCount]"
+}
+
 # worst path into each unit and from the data memory
 if {[catch {source [file join [file dirname [info script]] paths.tcl]} message]} {
   puts "path report failed: $message"
