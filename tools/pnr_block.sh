@@ -73,12 +73,33 @@ if [ $reuse = 0 ]; then
 fi
 layout_s=$(cat "$work/layout_s")
 
-# sign-off timing at both corners, wiring and router DRC
+# sign-off timing at both corners, wiring and the design rule check of the final layout
+drc_report=$work/reports/$base/6_drc.rpt
+rm -f "$drc_report"
 (cd "$flow_home" && in_flow "$laypnr" -exit -no_init "$syn_dir/signoff.tcl") > "$work/signoff.log" 2>&1 ||
   fail sign-off "$work/signoff.log"
-# The first detailed_route call writes its report and may leave violations that later calls of the
-# same step clear, so the count is the router's last one in the route log.
-drc=$(grep "DRT-0199" "$work/logs/$base/5_2_route.log" 2> /dev/null | tail -n 1 | awk '{ print $NF }' |
+
+# The DRC count is that of drt::check_drc over the whole final database. Its report must hold only
+# whole entries of three lines (type, sources, box), and their number must equal the check's own
+# count (DRT-9903, printed once at its end) and the markers that signoff.tcl counts in the
+# database; otherwise the count is missing and the block fails.
+drc_listed=$(awk '
+  /^violation type: ./ { if (state != 0) bad++; n++; state = 1; next }
+  /^\tsrcs:/ { if (state != 1) bad++; state = 2; next }
+  /^\tbbox = \(.*\) - \(.*\) on Layer [^ ]+$/ { if (state != 2) bad++; state = 0; next }
+  { bad++ }
+  END { if (bad || state != 0) print "unparsed"; else print n + 0 }' "$drc_report" 2> /dev/null)
+[ -f "$drc_report" ] || drc_listed=
+drc_checked=$(grep "DRT-9903\] check_drc: [0-9]* violations\.$" "$work/signoff.log" | awk '{ print $(NF - 1) }')
+drc_markers=$(awk '/^drc violations [0-9]+$/ { print $3 }' "$work/signoff.log")
+drc_s=$(grep "LPN-0001\] drt::check_drc: wall" "$work/signoff.log" | awk '{ print $5 }')
+drc=
+if [[ "$drc_listed" =~ ^[0-9]+$ ]] && [ "$drc_checked" = "$drc_listed" ] && [ "$drc_markers" = "$drc_listed" ]; then
+  drc=$drc_listed
+fi
+# the router's own last count, for the log only: repairs after routing and the fill can change the
+# layout after it
+route_drc=$(grep "DRT-0199" "$work/logs/$base/5_2_route.log" 2> /dev/null | tail -n 1 | awk '{ print $NF }' |
   tr -d .)
 timed=$(grep -c "^slack" "$work/signoff.log")
 miss=$(awk '/^slack/ && $4 < 0 { n++ } END { print n + 0 }' "$work/signoff.log")
@@ -108,7 +129,9 @@ python3 "$tools_dir/eq_units.py" "${eq_args[@]}" $sources > "$work/eq/units.log"
 equivalence=$?
 
 grep -E "^slack|^unrouted|^instances" "$work/signoff.log" | sed "s/^/$block: /"
-echo "$block: layout ${layout_s} s, router DRC violations ${drc:-missing}, eqcheck exit $equivalence"
+echo "$block: layout ${layout_s} s, DRC violations of the final layout ${drc:-missing} (listed ${drc_listed:-none}," \
+  "counted ${drc_checked:-none}, markers ${drc_markers:-none}, check ${drc_s:-?} s, see $drc_report)," \
+  "router's last count ${route_drc:-missing}, eqcheck exit $equivalence"
 sed "s/^/$block: /" "$work/eq/units.log"
 
 # both corners, setup and hold, or the block fails
