@@ -161,12 +161,17 @@ that debug had halted resumes at DPC with its level unchanged. The core
 runs on undisturbed otherwise.
 
 The assertion of either reset may come at any time relative to the clock.
-Each reset is synchronized to ``clk_i`` for its release and for the signals
-that cross to the other domain. Those signals are forced to their idle
-values from the second clock edge after the reset asserts, because a first
-synchronizer stage keeps the asynchronous edge from going metastable. The
-debug unit's registers are cleared asynchronously by the synchronized reset
-of their domain, which asserts and releases only on clock edges. They are
-cleared at that second edge, and nothing that crosses changes between clock
-edges. The port behind the reset refuses transfers from its asynchronous
-assertion.
+Each reset is taken through one synchronizer to ``clk_i``, which gives
+both its assertion and its release on clock edges. The debug unit's
+registers are cleared by the synchronized debug reset at the second clock
+edge after ``dbg_rst_ni`` falls, and the signals that it sends to the core
+are forced to their idle values from that edge, so none of them changes
+between clock edges. The port refuses transfers from the asynchronous
+assertion, because PREADY and PSLVERR are cleared by ``dbg_rst_ni`` itself.
+Nothing inside the unit reads them, so a write whose access phase ends in
+the cycle in which the reset asserts can still take effect although it is
+refused.
+
+The core's registers are cleared at the assertion of ``rst_ni`` and leave
+reset at the fourth clock edge after it rises, two edges after the debug
+port sees the end of the reset.

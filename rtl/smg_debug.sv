@@ -56,7 +56,7 @@ module smg_debug
 
   assign perf_padded = {{(2 ** PERF_SEL_W - PERF_NUM) {32'h0}}, perf_i};
 
-  logic dbg_rst_n, dbg_early_n, core_early_n;
+  logic dbg_early_n, core_early_n;
   logic dbg_live, core_live, core_halted, stopped;
   word_t status_word;
 
@@ -87,11 +87,14 @@ module smg_debug
   logic [XLEN-1:2] memaddr_q;
 
   // resets
-  smg_rst_sync u_dbg_rst (
-      .clk_i   (clk_i),
-      .rst_ni  (dbg_rst_ni),
-      .rst_no  (dbg_rst_n),
-      .early_no(dbg_early_n)
+  smg_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_dbg_sync (
+      .clk_i (clk_i),
+      .rst_ni(1'b1),
+      .d_i   (dbg_rst_ni),
+      .q_o   (dbg_early_n)
   );
 
   smg_rst_sync u_core_rst (
@@ -154,12 +157,12 @@ module smg_debug
   end
 
   // transfer phases
-  // The port refuses transfers from the asynchronous assertion of its reset. The registers
-  // behind it clear on the early reset, which falls and rises on clock edges, and the outputs
-  // toward the core are forced idle while it is low, so nothing that crosses changes between edges.
-  // A transfer whose setup phase fell inside the reset release starts from its access phase.
-  assign setup = dbg_rst_n && state_q == DBG_ST_IDLE && apb_req_i.psel;
-  assign complete = apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready;
+  // The registers behind the port clear on the early reset, which falls and rises on clock edges,
+  // and the outputs toward the core are forced idle while it is low. Only PREADY and PSLVERR see
+  // the raw reset, so the port refuses transfers from its assertion, and nothing inside reads
+  // them. A transfer whose setup phase fell inside the reset release starts from its access phase.
+  assign setup = state_q == DBG_ST_IDLE && apb_req_i.psel;
+  assign complete = apb_req_i.psel && apb_req_i.penable && state_q == DBG_ST_RESP;
   assign commit_write = complete && write_q && !err_q;
 
   // register map
@@ -318,14 +321,14 @@ module smg_debug
   end
 
   // PREADY and PSLVERR leave from flops that hold the next cycle's response state. They clear
-  // on the port reset itself, and stay low until the cycle after the synchronized release.
+  // on the port reset itself and feed nothing but the port.
   always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
     if (!dbg_rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q  <= dbg_rst_n && state_d == DBG_ST_RESP;
-      pslverr_q <= dbg_rst_n && state_d == DBG_ST_RESP && err_d;
+      pready_q  <= dbg_early_n && state_d == DBG_ST_RESP;
+      pslverr_q <= dbg_early_n && state_d == DBG_ST_RESP && err_d;
     end
   end
 
@@ -478,25 +481,27 @@ module smg_debug
 
   // APB protocol of the requester
   `SMG_ASSERT(ApbAccessAfterSetup_A, apb_req_i.psel && apb_req_i.penable |-> $past(apb_req_i.psel),
-              clk_i, dbg_rst_n)
+              clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(
       ApbHeld_A,
       apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=> apb_req_i.psel && apb_req_i.penable && $stable
-      (apb_req_i.paddr) && $stable(apb_req_i.pwrite) && $stable(apb_req_i.pwdata), clk_i, dbg_rst_n)
+      (apb_req_i.paddr) && $stable(apb_req_i.pwrite) && $stable(apb_req_i.pwdata), clk_i,
+      dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(ApbSetupToAccess_A,
               apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable, clk_i,
-              dbg_rst_n)
+              dbg_rst_ni && dbg_early_n === 1'b1)
 
   // APB protocol of this port
   `SMG_ASSERT(ApbReadyInAccess_A, apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable, clk_i,
-              dbg_rst_n)
-  `SMG_ASSERT(ApbErrWithReady_A, apb_rsp_o.pslverr |-> apb_rsp_o.pready, clk_i, dbg_rst_n)
-  `SMG_ASSERT_KNOWN(ApbReadyKnown_A, apb_rsp_o.pready, clk_i, dbg_rst_n)
+              dbg_rst_ni && dbg_early_n === 1'b1)
+  `SMG_ASSERT(ApbErrWithReady_A, apb_rsp_o.pslverr |-> apb_rsp_o.pready, clk_i,
+              dbg_rst_ni && dbg_early_n === 1'b1)
+  `SMG_ASSERT_KNOWN(ApbReadyKnown_A, apb_rsp_o.pready, clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(
       ApbRspTiming_A,
-      $past(dbg_rst_n)
+      $past(dbg_early_n)
       |-> apb_rsp_o.pready == (state_q == DBG_ST_RESP) && apb_rsp_o.pslverr == (state_q == DBG_ST_RESP && err_q),
-      clk_i, dbg_rst_n)
+      clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
 
   // requests toward the core
   `SMG_ASSERT(RegReqOneCycle_A, reg_req_valid |=> !reg_req_valid, clk_i,

@@ -575,7 +575,7 @@ check(
     #0.3 dbg_rst_n = 1'b0;
     repeat (2) @(posedge clk);
     #1.7 dbg_rst_n = 1'b1;
-    @(posedge u_dut.dbg_rst_n);
+    @(posedge u_dut.dbg_early_n);
     rd(DBG_BPADDR0 + 12'h4, 32'h0, 0, "first cycle after the debug reset");
     rd(DBG_CTRL, 32'h0, 0, "HALT_ON_RESET cleared");
     rd(DBG_MEMADDR, 32'h0, 0, "MEMADDR cleared");
