@@ -12,13 +12,17 @@ FORMAL_JOBS ?= $(shell nproc)
 .PHONY: formal formal-sim formal-force
 formal-force:
 
+# the reset crossings between the debug unit and the core, with the resets free between clock
+# edges; proof only, since a simulator samples only the clock edges that the check is about
+FORMAL_BLOCKS += rdc
+
 # the data cache at four sets: no set holds one line in two valid ways
 FORMAL_BLOCKS += dcache
 FSIM_dcache = rtl/smg_mem_pkg.sv rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_dcache.sv
 
 # each job writes its line of the table into a result file, and the table is printed in order
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_BLOCKS)))
-FSIM_RESULTS := $(addprefix $(FORMAL_BUILD)/sim/,$(addsuffix .result,$(FORMAL_BLOCKS)))
+FSIM_RESULTS := $(addprefix $(FORMAL_BUILD)/sim/,$(addsuffix .result,$(filter-out rdc,$(FORMAL_BLOCKS))))
 
 # the lines of a list of result files and the count; a missing file is a failure
 formal_summary = passed=0; failed=0; \
