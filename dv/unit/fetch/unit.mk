@@ -13,12 +13,14 @@ FETCH_LOOP_SOURCES := $(FETCH_PKG) rtl/smg_loop_ctrl.sv $(FETCH_UNIT_DIR)/tb_loo
 FETCH_IMEM_SOURCES := $(FETCH_PKG) $(FETCH_MEM) $(FETCH_UNIT_DIR)/tb_imem.sv
 FETCH_CACHE_SOURCES := $(FETCH_PKG) rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_icache.sv $(FETCH_UNIT_DIR)/tb_icache.sv
 FETCH_TOP_SOURCES := $(FETCH_PKG) $(FETCH_MEM) $(FETCH_CORE) $(FETCH_UNIT_DIR)/tb_fetch.sv
+FETCH_SEQ_SOURCES := -Irtl rtl/smg_pkg.sv rtl/smg_ctrl_pkg.sv rtl/smg_sequencer.sv \
+  $(FETCH_UNIT_DIR)/tb_sequencer.sv
 FETCH_CACHE_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(FETCH_CACHE_SOURCES) \
   dv/gate/fakeram7_256x256.sv dv/gate/fakeregfile_64x64.sv dv/gate/fakeregfile_128x64.sv
 
 FETCH_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 
-TESTS += test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-fetch-nocache \
+TESTS += test-fetch-align test-loop-ctrl test-sequencer test-imem test-icache test-fetch test-fetch-nocache \
   test-fetch-rand
 TESTS += test-icache-16 test-icache-macros
 
@@ -30,7 +32,7 @@ FETCH_NOCACHE_SEED_TESTS := test-fetch-nocache-seed2 test-fetch-nocache-seed4 \
 FETCH_RAND_SEED_TESTS := test-fetch-rand-seed3 test-fetch-rand-seed4 test-fetch-rand-seed5
 TESTS += $(FETCH_SEED_TESTS) $(FETCH_NOCACHE_SEED_TESTS) $(FETCH_RAND_SEED_TESTS)
 
-.PHONY: test-fetch-align test-loop-ctrl test-imem test-icache test-fetch test-fetch-nocache \
+.PHONY: test-fetch-align test-loop-ctrl test-sequencer test-imem test-icache test-fetch test-fetch-nocache \
   test-fetch-rand test-fetch-verilator test-icache-16 test-icache-macros \
   $(FETCH_SEED_TESTS) $(FETCH_NOCACHE_SEED_TESTS) $(FETCH_RAND_SEED_TESTS)
 
@@ -39,6 +41,9 @@ test-fetch-align:
 
 test-loop-ctrl:
 	$(call sim_run,$(FETCH_LOOP_SOURCES) +seed=$(SEED),tb_loop_ctrl,$(SEED))
+
+test-sequencer:
+	$(call sim_run,$(FETCH_SEQ_SOURCES) +seed=$(SEED),tb_sequencer,$(SEED))
 
 test-imem:
 	$(call sim_run,$(FETCH_IMEM_SOURCES) +seed=$(SEED),tb_imem,$(SEED))
