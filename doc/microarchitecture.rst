@@ -299,7 +299,9 @@ that block is read again in every cycle.
 For every word of the block, F2 also records whether a valid way holds that
 word, which way, and its counter, or else the lowest free way of the set. A
 line takes the record of its last word to E1, where the update is written
-without reading the RAM.
+without reading the RAM. Every line that leaves E1 without a fault is
+written by the table below, so a hit on a line that transfers nothing
+(code loaded over a branch, or a TRAP) counts as not taken.
 
 .. list-table::
    :header-rows: 1

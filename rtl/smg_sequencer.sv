@@ -242,12 +242,14 @@ module smg_sequencer
     for (int p = 0; p < 2; p++) e1_mem_o[p].valid = valid_q && mem_q[p].valid;
   end
 
+  // A line whose lookup hit is written even when it transfers nothing, so that an entry left
+  // over from other code at the same address is weakened and dies.
   always_comb begin
     e1_btb_upd_o = '0;
-    e1_btb_upd_o.valid = e1_leave_o && ctrl_op && !faulty;
+    e1_btb_upd_o.valid = e1_leave_o && (ctrl_op || btb_q.hit) && !faulty;
     e1_btb_upd_o.pc = last_pc_q;
     e1_btb_upd_o.target = (seq_q.op == SEQ_BR) ? seq_q.target : next_pc;
-    e1_btb_upd_o.taken = transfer;
+    e1_btb_upd_o.taken = ctrl_op && transfer;
     e1_btb_upd_o.is_call = (seq_q.op == SEQ_CALL) || (seq_q.op == SEQ_CALLR);
     e1_btb_upd_o.is_ret = (seq_q.op == SEQ_RET);
     e1_btb_upd_o.mispred = mispred;

@@ -802,6 +802,7 @@ module tb_fetch #(
             if (!fell_through || lines[k].pc[3:2] == 2'd0) block_entry = lines[k].pc;
             if (lines[k].pc[31:4] != end_word[31:4]) block_entry = {end_word[31:4], 4'h0};
 
+            // a lookup that hit is written back also for a line that transfers nothing
             if (lines[k].kind inside {L_JUMP, L_CALL, L_RET, L_BR, L_EXT}) begin
               btb_upd = '{
                   valid: 1'b1,
@@ -810,6 +811,17 @@ module tb_fetch #(
                   taken: transfer,
                   is_call: lines[k].kind == L_CALL,
                   is_ret: lines[k].kind == L_RET,
+                  mispred: 1'b0,
+                  look: e1_q.btb
+              };
+            end else if (e1_q.btb.hit) begin
+              btb_upd = '{
+                  valid: 1'b1,
+                  pc: last_word(k),
+                  target: next_pc,
+                  taken: 1'b0,
+                  is_call: 1'b0,
+                  is_ret: 1'b0,
                   mispred: 1'b0,
                   look: e1_q.btb
               };
