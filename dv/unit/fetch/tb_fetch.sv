@@ -1133,6 +1133,37 @@ module tb_fetch #(
             "call chain: a nested return left unchecked");
     end
 
+    // Fetch runs past a program's last line before its jump resolves. Behind the jump lie words
+    // that are not code: two words and then a LOOP word, none with an end bit, so the fourth word
+    // after the jump closes an illegal line. No LOOP setup or block cut may come from that line,
+    // and the alignment buffer's checks see every block that fetch pushes.
+    num_lines  = 0;
+    func_first = MAX_LINES;
+    new_line(L_FILL, 1);
+    new_line(L_JUMP, 1);
+    lines[1].target = 0;
+    lines[0].pc = PTCM_BASE + 32'h6000;
+    lines[1].pc = PTCM_BASE + 32'h6004;
+    encode();
+    begin
+      int w;
+      w = widx(lines[1].pc) + 1;
+      prog[w] = filler(1'b0);
+      prog[w+1] = filler(1'b0);
+      prog[w+2] = filler(1'b0);
+      prog[w+3] = {1'b0, 3'(CLS_SEQ), 4'(SEQ_LOOP), 1'b1, 1'b0, 10'd5, 12'd2};
+    end
+    load_program();
+    restart(lines[0].pc);
+    begin
+      int cuts_before;
+      cuts_before = count_loop_cut;
+      run(40);
+      $display("code after the last line: %0d blocks cut behind a LOOP",
+               count_loop_cut - cuts_before);
+      check(count_loop_cut == cuts_before, "a block was cut behind a LOOP line without an end bit");
+    end
+
     check(count_nested_ret_checks > 20, $sformatf(
           "%0d nested return predictions checked", count_nested_ret_checks));
 
