@@ -270,7 +270,8 @@ buffer. A loop end that fetch has already passed by then is corrected in E1
 with the mispredict penalty, on the first pass only. A LOOP whose count
 comes from a J register is set up with a count that fetch treats as
 unbounded, so the exit from its last pass is corrected in E1 with the
-mispredict penalty.
+mispredict penalty. A LOOP in a line of four words without an end bit,
+which is illegal, is set up neither from its block nor from the buffer.
 
 The return stack has the same three copies. Fetch pushes and pops its own
 copy on predicted calls and returns, the E1 copy follows the calls and

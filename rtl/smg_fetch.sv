@@ -303,12 +303,13 @@ module smg_fetch
     for (int i = BLK_WORDS - 1; i >= 0; i--) begin
       if (loop_word[i]) loop_pos = word_off_t'(i);
     end
+    // a line closed by its fourth word without an end bit is illegal and sets nothing up
     end_pos   = '0;
     end_found = 1'b0;
     for (int i = BLK_WORDS - 1; i >= 0; i--) begin
       if (fetched[i] && line_end[i] && (word_off_t'(i) >= loop_pos)) begin
         end_pos   = word_off_t'(i);
-        end_found = 1'b1;
+        end_found = f2_last[i];
       end
     end
     loop_instr = f2_words[loop_pos][23:0];

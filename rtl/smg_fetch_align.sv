@@ -139,10 +139,11 @@ module smg_fetch_align
     loop_end = line_pc + {18'd0, loop_instr[11:0], 2'b00};
   end
 
-  // a LOOP that fetch already set up from its block is not set up again
+  // a LOOP that fetch already set up from its block is not set up again, nor one in a line
+  // without an end bit, which is illegal
   logic setup;
 
-  assign setup = advance && has_loop && !fetch_err && !loop_early;
+  assign setup = advance && has_loop && !fetch_err && !loop_early && (|window_end);
 
   always_comb begin
     setup_o = '0;
