@@ -1065,6 +1065,55 @@ module tb_fetch #(
     loop_body_lo = -1;
     loop_body_hi = -1;
 
+    // Nested loops: the outer LOOP line ends a fetch block, the inner LOOP line fills the next,
+    // and the inner body starts the block after that, where it ends both loops or only the inner
+    // one. The inner setup on every outer pass and every pass of either loop cost no cycle.
+    for (int shape = 0; shape < 6; shape++) begin
+      int inner_count[6];
+      int body_words[6];
+      bit distinct[6];
+      int outer_end;
+      inner_count = '{2, 1, 3, 4, 2, 2};
+      body_words = '{1, 4, 2, 3, 4, 1};
+      distinct = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+      num_lines = 0;
+      func_first = MAX_LINES;
+      new_line(L_FILL, 1);
+      new_line(L_FILL, 2);
+      new_line(L_LOOP, 1);
+      new_line(L_LOOP, 4);
+      new_line(L_FILL, body_words[shape]);
+      if (distinct[shape]) new_line(L_FILL, 1);
+      outer_end = num_lines - 1;
+      for (int k = 0; k < 3; k++) new_line(L_FILL, 1);
+      new_line(L_JUMP, 2);
+      lines[num_lines-1].target = 0;
+      lines[2].loop_idx = 0;
+      lines[2].count = 6;
+      lines[2].loop_end = outer_end;
+      lines[3].loop_idx = 1;
+      lines[3].count = inner_count[shape];
+      lines[3].loop_end = 4;
+      for (int k = 0; k < num_lines; k++) begin
+        lines[k].pc = (k == 0) ? PTCM_BASE + 32'h200 : lines[k-1].pc + 4 * lines[k-1].len;
+      end
+      encode();
+      load_program();
+      loop_body_lo = 3;
+      loop_body_hi = outer_end;
+      loop_iter_seen = 0;
+      body_gaps = 0;
+      body_pairs = 0;
+      restart(lines[0].pc);
+      run(3 * (num_lines + 6 * (inner_count[shape] + 2)));
+      $display("nested loop shape %0d: %0d consecutive line pairs checked, %0d bubbles", shape,
+               body_pairs, body_gaps);
+      check(body_pairs > 10 && body_gaps == 0, $sformatf(
+            "nested loop shape %0d: %0d bubbles in %0d line pairs", shape, body_gaps, body_pairs));
+    end
+    loop_body_lo = -1;
+    loop_body_hi = -1;
+
     // Four taken branches fill one BTB set, and a branch in that set that is never taken misses
     // on every pass. Only a mispredict may write the set, so once the four are allocated every
     // pass runs without a redirect. Eight lines follow the miss, so that the set is next read
