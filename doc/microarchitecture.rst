@@ -254,9 +254,12 @@ fetch copy from the E1 copy, and a flush from E4 or an interrupt entry
 restores both from the committed copy.
 
 A LOOP instruction sets up fetch's copy as its fetch block leaves F2, so
-the block after it is the only one looked up with the old registers. F2
-predicts that block again with the new registers and, where the two
-predictions differ, sends F1 to the right block at once. When the LOOP line
+the block after it is the only one looked up with the old registers. When
+the LOOP line ends its block and F1 holds the next block, F1 predicts that
+block in the same cycle with the new loop in place of the old one, from
+F2's decode of the LOOP (whether the loop ends in that block, and at which
+word). Otherwise F2 predicts the block again with the new registers and,
+where the two predictions differ, sends F1 to the right block at once. When the LOOP line
 ends before its fetch block does, the block is cut behind that line and
 fetched again from the next one with the new registers. Loop setup and
 every pass of either loop therefore cost no cycle beyond the lines

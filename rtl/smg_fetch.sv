@@ -62,6 +62,8 @@ module smg_fetch
   logic f1_apply;
   logic f1_killed_q;
   loop_pred_t f1_loop;
+  logic f1_follow;
+  loop_pred_t f1_follow_pred;
   loop_count_t f1_snap;
   logic [AB_CNT_W-1:0] ab_count;
   logic f2_valid_q;
@@ -85,7 +87,8 @@ module smg_fetch
     else if (f2_correct) f1_pc_d = f2_next_pc;
     else if (boot_q) f1_pc_d = boot_addr_i[XLEN-1:2];
     else if (f1_accept)
-      f1_pc_d = f1_loop.redir ? f1_loop.target[XLEN-1:2] : {f1_blk + blk_addr_t'(1), 2'b00};
+      f1_pc_d = f1_follow_pred.redir ? f1_follow_pred.target[XLEN-1:2] :
+          {f1_blk + blk_addr_t'(1), 2'b00};
     else f1_pc_d = {f1_blk, f1_off};
   end
 
@@ -110,6 +113,7 @@ module smg_fetch
   loop_pred_t f2_loop;
   loop_count_t f2_snap_q;
   logic f2_stale_q;
+  logic f2_follow_q;
   logic f2_fire;
   logic f2_push;
   logic [BLK_WORDS-1:0][XLEN-1:0] f2_words;
@@ -141,18 +145,20 @@ module smg_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q <= 1'b0;
-      f2_blk_q   <= '0;
-      f2_off_q   <= '0;
-      f2_loop_q  <= '0;
-      f2_snap_q  <= '0;
+      f2_blk_q <= '0;
+      f2_off_q <= '0;
+      f2_loop_q <= '0;
+      f2_snap_q <= '0;
       f2_stale_q <= 1'b0;
+      f2_follow_q <= 1'b0;
     end else begin
       f2_valid_q <= f1_apply || (f2_valid_q && !imem_rvalid_i && !flush_all);
       if (f1_apply) begin
-        f2_blk_q   <= f1_blk;
-        f2_off_q   <= f1_off;
-        f2_loop_q  <= f1_loop;
-        f2_stale_q <= f2_setup.valid;
+        f2_blk_q <= f1_blk;
+        f2_off_q <= f1_off;
+        f2_loop_q <= f1_follow_pred;
+        f2_stale_q <= f2_setup.valid && !f1_follow;
+        f2_follow_q <= f1_follow;
       end
       if (f1_apply || late_setup.valid || f2_setup.valid) f2_snap_q <= f2_snap_d;
     end
@@ -325,6 +331,19 @@ module smg_fetch
         !((carry_at[loop_pos] != 2'd0) && (loop_pos == f2_off_q));
   end
 
+  // the new loop's end relative to this block, from a short sum, for the block that F1 looks up
+  // meanwhile (see smg_loop_ctrl)
+  logic [14:0] end_dist;
+  logic f1_next_blk;
+  logic early_next;
+  logic early_in;
+
+  assign end_dist = 15'({1'b0, loop_pos}) - 15'(carry_at[loop_pos]) + 15'(loop_instr[11:0]);
+  assign early_in = end_dist[14:2] == 13'd1;
+  assign f1_next_blk = (f1_blk == f2_blk_q + blk_addr_t'(1)) && (f1_off == '0);
+  assign early_next = f2_setup.valid && (end_pos == word_off_t'(BLK_WORDS - 1)) && f1_next_blk &&
+      !late_setup.valid;
+
   always_comb begin
     f2_setup = '0;
     f2_setup.valid = f2_push && early_ok;
@@ -356,34 +375,39 @@ module smg_fetch
   assign undo = f2_push && (|undo_all);
 
   smg_loop_ctrl u_loop_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .f1_blk_i      (f1_blk),
-      .f1_off_i      (f1_off),
-      .f1_pred_o     (f1_loop),
-      .f1_snap_o     (f1_snap),
-      .f1_apply_i    (f1_apply),
-      .undo_i        (undo),
-      .undo_mask_i   (undo_all),
-      .undo_lc_i     (f2_snap_q),
-      .f2_blk_i      (f2_blk_q),
-      .f2_off_i      (f2_off_q),
-      .f2_snap_i     (f2_snap_q),
-      .f2_pred_o     (f2_late),
-      .f2_fix_i      (f2_push && stale_fix),
-      .setup_i       (late_setup),
-      .early_setup_i (f2_setup),
-      .e1_leave_i    (e1_leave_i),
-      .e1_fx_i       (e1_loop_fx_i),
-      .e1_restore_i  (e1_redirect_i.valid),
-      .e1_loop_o     (e1_loop_o),
-      .commit_i      (commit_i),
-      .commit_fx_i   (commit_loop_fx_i),
-      .loop_wr_i     (loop_wr_i),
-      .loop_wr_idx_i (loop_wr_idx_i),
-      .loop_wr_data_i(loop_wr_data_i),
-      .e4_restore_i  (e4_redirect_i.valid),
-      .commit_loop_o (commit_loop_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .f1_blk_i        (f1_blk),
+      .f1_off_i        (f1_off),
+      .f1_pred_o       (f1_loop),
+      .f1_snap_o       (f1_snap),
+      .f1_apply_i      (f1_apply),
+      .undo_i          (undo),
+      .undo_mask_i     (undo_all),
+      .undo_lc_i       (f2_snap_q),
+      .f2_blk_i        (f2_blk_q),
+      .f2_off_i        (f2_off_q),
+      .f2_snap_i       (f2_snap_q),
+      .f2_pred_o       (f2_late),
+      .f2_fix_i        (f2_push && stale_fix),
+      .setup_i         (late_setup),
+      .early_setup_i   (f2_setup),
+      .early_next_i    (early_next),
+      .early_in_i      (early_in),
+      .early_off_i     (end_dist[1:0]),
+      .f1_follow_o     (f1_follow),
+      .f1_follow_pred_o(f1_follow_pred),
+      .e1_leave_i      (e1_leave_i),
+      .e1_fx_i         (e1_loop_fx_i),
+      .e1_restore_i    (e1_redirect_i.valid),
+      .e1_loop_o       (e1_loop_o),
+      .commit_i        (commit_i),
+      .commit_fx_i     (commit_loop_fx_i),
+      .loop_wr_i       (loop_wr_i),
+      .loop_wr_idx_i   (loop_wr_idx_i),
+      .loop_wr_data_i  (loop_wr_data_i),
+      .e4_restore_i    (e4_redirect_i.valid),
+      .commit_loop_o   (commit_loop_o)
   );
 
   // A LOOP set up from the alignment buffer reaches fetch one cycle after its line leaves the
@@ -443,6 +467,10 @@ module smg_fetch
                            (imem_rdata_i)))
   `SMG_ASSERT(RedirectKnown_A, !$isunknown(e1_redirect_i.valid) && !$isunknown(e4_redirect_i.valid))
   `SMG_ASSERT(FixOnlyOnStale_A, stale_fix |-> f2_stale_q)
+  `SMG_ASSERT(FollowAsLate_A, f2_valid_q && f2_follow_q |-> (f2_late == f2_loop_q))
+  `SMG_ASSERT(
+      FollowSetupEnd_A,
+      f1_follow |-> ((f2_setup.le[XLEN-1:4] == f1_blk) == early_in) && (f2_setup.le[3:2] == end_dist[1:0]) && (f2_setup.ls == {f1_blk, f1_off, 2'b00}))
   `SMG_ASSERT(BtbReadForF2_A, f2_valid_q |-> $past(btb_rd_en))
   `SMG_ASSERT(BtbOneReader_A, !(f1_accept && f2_hold))
   `SMG_ASSERT(
