@@ -196,17 +196,19 @@ fails the build, so that the list is kept to the tests that fail.
        beats and merges: SLVERR on exactly those R beats and B responses,
        DECERR still for holes, read strobes, and the check bits of every
        whole word written against the encoder
-   * - test-fetch-align, test-loop-ctrl, test-imem, test-icache,
-       test-icache-16, test-icache-macros, test-fetch, test-fetch-nocache,
-       test-fetch-rand
+   * - test-fetch-align, test-loop-ctrl, test-sequencer, test-imem,
+       test-icache, test-icache-16, test-icache-macros, test-fetch,
+       test-fetch-nocache, test-fetch-rand
      - line extraction at every offset, the three loop-register copies and
-       their restores, the program TCM arbiter's DMA bound, cache refill and
+       their restores, the E1 BTB update of each kind of line, the program
+       TCM arbiter's DMA bound, cache refill and
        hit-under-refill, invalidates with changed memory and refills in
        flight, the hot-line loop of the victim choice at 128 and 16 sets,
        the cache at 128 sets on the macro models of ``dv/gate``, and
        the whole front end against a line-level model with mispredict
-       penalty, zero-bubble loops, return prediction and a full BTB set
-       that a missing branch leaves alone
+       penalty, zero-bubble single and nested loops, return prediction, a
+       full BTB set that a missing branch leaves alone, and fetch past a
+       program's end into words without end bits
    * - test-ctrl
      - the scoreboard against the delay table under random stalls, decode of
        random legal and illegal lines, and short core-level programs for

@@ -63,7 +63,6 @@ module smg_fetch
   logic f1_killed_q;
   loop_pred_t f1_loop;
   logic f1_follow;
-  loop_pred_t f1_follow_pred;
   loop_count_t f1_snap;
   logic [AB_CNT_W-1:0] ab_count;
   logic f2_valid_q;
@@ -87,8 +86,7 @@ module smg_fetch
     else if (f2_correct) f1_pc_d = f2_next_pc;
     else if (boot_q) f1_pc_d = boot_addr_i[XLEN-1:2];
     else if (f1_accept)
-      f1_pc_d = f1_follow_pred.redir ? f1_follow_pred.target[XLEN-1:2] :
-          {f1_blk + blk_addr_t'(1), 2'b00};
+      f1_pc_d = f1_loop.redir ? f1_loop.target[XLEN-1:2] : {f1_blk + blk_addr_t'(1), 2'b00};
     else f1_pc_d = {f1_blk, f1_off};
   end
 
@@ -113,7 +111,6 @@ module smg_fetch
   loop_pred_t f2_loop;
   loop_count_t f2_snap_q;
   logic f2_stale_q;
-  logic f2_follow_q;
   logic f2_fire;
   logic f2_push;
   logic [BLK_WORDS-1:0][XLEN-1:0] f2_words;
@@ -145,20 +142,18 @@ module smg_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q <= 1'b0;
-      f2_blk_q <= '0;
-      f2_off_q <= '0;
-      f2_loop_q <= '0;
-      f2_snap_q <= '0;
+      f2_blk_q   <= '0;
+      f2_off_q   <= '0;
+      f2_loop_q  <= '0;
+      f2_snap_q  <= '0;
       f2_stale_q <= 1'b0;
-      f2_follow_q <= 1'b0;
     end else begin
       f2_valid_q <= f1_apply || (f2_valid_q && !imem_rvalid_i && !flush_all);
       if (f1_apply) begin
-        f2_blk_q <= f1_blk;
-        f2_off_q <= f1_off;
-        f2_loop_q <= f1_follow_pred;
+        f2_blk_q   <= f1_blk;
+        f2_off_q   <= f1_off;
+        f2_loop_q  <= f1_loop;
         f2_stale_q <= f2_setup.valid && !f1_follow;
-        f2_follow_q <= f1_follow;
       end
       if (f1_apply || late_setup.valid || f2_setup.valid) f2_snap_q <= f2_snap_d;
     end
@@ -375,39 +370,38 @@ module smg_fetch
   assign undo = f2_push && (|undo_all);
 
   smg_loop_ctrl u_loop_ctrl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .f1_blk_i        (f1_blk),
-      .f1_off_i        (f1_off),
-      .f1_pred_o       (f1_loop),
-      .f1_snap_o       (f1_snap),
-      .f1_apply_i      (f1_apply),
-      .undo_i          (undo),
-      .undo_mask_i     (undo_all),
-      .undo_lc_i       (f2_snap_q),
-      .f2_blk_i        (f2_blk_q),
-      .f2_off_i        (f2_off_q),
-      .f2_snap_i       (f2_snap_q),
-      .f2_pred_o       (f2_late),
-      .f2_fix_i        (f2_push && stale_fix),
-      .setup_i         (late_setup),
-      .early_setup_i   (f2_setup),
-      .early_next_i    (early_next),
-      .early_in_i      (early_in),
-      .early_off_i     (end_dist[1:0]),
-      .f1_follow_o     (f1_follow),
-      .f1_follow_pred_o(f1_follow_pred),
-      .e1_leave_i      (e1_leave_i),
-      .e1_fx_i         (e1_loop_fx_i),
-      .e1_restore_i    (e1_redirect_i.valid),
-      .e1_loop_o       (e1_loop_o),
-      .commit_i        (commit_i),
-      .commit_fx_i     (commit_loop_fx_i),
-      .loop_wr_i       (loop_wr_i),
-      .loop_wr_idx_i   (loop_wr_idx_i),
-      .loop_wr_data_i  (loop_wr_data_i),
-      .e4_restore_i    (e4_redirect_i.valid),
-      .commit_loop_o   (commit_loop_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .f1_blk_i      (f1_blk),
+      .f1_off_i      (f1_off),
+      .f1_pred_o     (f1_loop),
+      .f1_snap_o     (f1_snap),
+      .f1_apply_i    (f1_apply),
+      .undo_i        (undo),
+      .undo_mask_i   (undo_all),
+      .undo_lc_i     (f2_snap_q),
+      .f2_blk_i      (f2_blk_q),
+      .f2_off_i      (f2_off_q),
+      .f2_snap_i     (f2_snap_q),
+      .f2_pred_o     (f2_late),
+      .f2_fix_i      (f2_push && stale_fix),
+      .setup_i       (late_setup),
+      .early_setup_i (f2_setup),
+      .early_next_i  (early_next),
+      .early_in_i    (early_in),
+      .early_off_i   (end_dist[1:0]),
+      .f1_follow_o   (f1_follow),
+      .e1_leave_i    (e1_leave_i),
+      .e1_fx_i       (e1_loop_fx_i),
+      .e1_restore_i  (e1_redirect_i.valid),
+      .e1_loop_o     (e1_loop_o),
+      .commit_i      (commit_i),
+      .commit_fx_i   (commit_loop_fx_i),
+      .loop_wr_i     (loop_wr_i),
+      .loop_wr_idx_i (loop_wr_idx_i),
+      .loop_wr_data_i(loop_wr_data_i),
+      .e4_restore_i  (e4_redirect_i.valid),
+      .commit_loop_o (commit_loop_o)
   );
 
   // A LOOP set up from the alignment buffer reaches fetch one cycle after its line leaves the
@@ -467,7 +461,17 @@ module smg_fetch
                            (imem_rdata_i)))
   `SMG_ASSERT(RedirectKnown_A, !$isunknown(e1_redirect_i.valid) && !$isunknown(e4_redirect_i.valid))
   `SMG_ASSERT(FixOnlyOnStale_A, stale_fix |-> f2_stale_q)
+`ifndef SYNTHESIS
+  // a block that F1 predicted with the new loop gets the same prediction again in F2
+  logic f2_follow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) f2_follow_q <= 1'b0;
+    else if (f1_apply) f2_follow_q <= f1_follow;
+  end
+
   `SMG_ASSERT(FollowAsLate_A, f2_valid_q && f2_follow_q |-> (f2_late == f2_loop_q))
+`endif
   `SMG_ASSERT(
       FollowSetupEnd_A,
       f1_follow |-> ((f2_setup.le[XLEN-1:4] == f1_blk) == early_in) && (f2_setup.le[3:2] == end_dist[1:0]) && (f2_setup.ls == {f1_blk, f1_off, 2'b00}))

@@ -25,7 +25,6 @@ module smg_loop_ctrl
     input  logic              early_in_i,
     input  word_off_t         early_off_i,
     output logic              f1_follow_o,
-    output loop_pred_t        f1_follow_pred_o,
     input  logic              e1_leave_i,
     input  loop_fx_t          e1_fx_i,
     input  logic              e1_restore_i,
@@ -138,7 +137,9 @@ module smg_loop_ctrl
 
   loop_count_t f1_lc;
 
-  always_comb predict(fetch_q.ls, fetch_q.le, fetch_q.lc, f1_blk_i, f1_off_i, f1_pred_o, f1_lc);
+  loop_pred_t  f1_base;
+
+  always_comb predict(fetch_q.ls, fetch_q.le, fetch_q.lc, f1_blk_i, f1_off_i, f1_base, f1_lc);
 
   // the block in F2 again, for when a setup reached fetch after that block's own lookup
   loop_count_t f2_lc;
@@ -175,7 +176,7 @@ module smg_loop_ctrl
   end
 
   assign f1_follow_o = early_next_i;
-  assign f1_follow_pred_o = early_next_i ? follow_pred : f1_pred_o;
+  assign f1_pred_o   = early_next_i ? follow_pred : f1_base;
 
   // fetch copy
   always_comb begin
