@@ -254,9 +254,12 @@ fetch copy from the E1 copy, and a flush from E4 or an interrupt entry
 restores both from the committed copy.
 
 A LOOP instruction sets up fetch's copy as its fetch block leaves F2, so
-the block after it is the only one looked up with the old registers. F2
-predicts that block again with the new registers and, where the two
-predictions differ, sends F1 to the right block at once. When the LOOP line
+the block after it is the only one looked up with the old registers. When
+the LOOP line ends its block and F1 holds the next block, F1 predicts that
+block in the same cycle with the new loop in place of the old one, from
+F2's decode of the LOOP (whether the loop ends in that block, and at which
+word). Otherwise F2 predicts the block again with the new registers and,
+where the two predictions differ, sends F1 to the right block at once. When the LOOP line
 ends before its fetch block does, the block is cut behind that line and
 fetched again from the next one with the new registers. Loop setup and
 every pass of either loop therefore cost no cycle beyond the lines
@@ -270,7 +273,8 @@ buffer. A loop end that fetch has already passed by then is corrected in E1
 with the mispredict penalty, on the first pass only. A LOOP whose count
 comes from a J register is set up with a count that fetch treats as
 unbounded, so the exit from its last pass is corrected in E1 with the
-mispredict penalty.
+mispredict penalty. A LOOP in a line of four words without an end bit,
+which is illegal, is set up neither from its block nor from the buffer.
 
 The return stack has the same three copies. Fetch pushes and pops its own
 copy on predicted calls and returns, the E1 copy follows the calls and
@@ -299,7 +303,9 @@ that block is read again in every cycle.
 For every word of the block, F2 also records whether a valid way holds that
 word, which way, and its counter, or else the lowest free way of the set. A
 line takes the record of its last word to E1, where the update is written
-without reading the RAM.
+without reading the RAM. Every line that leaves E1 without a fault is
+written by the table below, so a hit on a line that transfers nothing
+(code loaded over a branch, or a TRAP) counts as not taken.
 
 .. list-table::
    :header-rows: 1

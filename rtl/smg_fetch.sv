@@ -62,6 +62,7 @@ module smg_fetch
   logic f1_apply;
   logic f1_killed_q;
   loop_pred_t f1_loop;
+  logic f1_follow;
   loop_count_t f1_snap;
   logic [AB_CNT_W-1:0] ab_count;
   logic f2_valid_q;
@@ -152,7 +153,7 @@ module smg_fetch
         f2_blk_q   <= f1_blk;
         f2_off_q   <= f1_off;
         f2_loop_q  <= f1_loop;
-        f2_stale_q <= f2_setup.valid;
+        f2_stale_q <= f2_setup.valid && !f1_follow;
       end
       if (f1_apply || late_setup.valid || f2_setup.valid) f2_snap_q <= f2_snap_d;
     end
@@ -303,12 +304,13 @@ module smg_fetch
     for (int i = BLK_WORDS - 1; i >= 0; i--) begin
       if (loop_word[i]) loop_pos = word_off_t'(i);
     end
+    // a line closed by its fourth word without an end bit is illegal and sets nothing up
     end_pos   = '0;
     end_found = 1'b0;
     for (int i = BLK_WORDS - 1; i >= 0; i--) begin
       if (fetched[i] && line_end[i] && (word_off_t'(i) >= loop_pos)) begin
         end_pos   = word_off_t'(i);
-        end_found = 1'b1;
+        end_found = f2_last[i];
       end
     end
     loop_instr = f2_words[loop_pos][23:0];
@@ -323,6 +325,19 @@ module smg_fetch
     early_ok = ($countones(loop_word) == 1) && end_found && (end_pos <= f2_blk_out.last) &&
         !((carry_at[loop_pos] != 2'd0) && (loop_pos == f2_off_q));
   end
+
+  // the new loop's end relative to this block, from a short sum, for the block that F1 looks up
+  // meanwhile (see smg_loop_ctrl)
+  logic [14:0] end_dist;
+  logic f1_next_blk;
+  logic early_next;
+  logic early_in;
+
+  assign end_dist = 15'({1'b0, loop_pos}) - 15'(carry_at[loop_pos]) + 15'(loop_instr[11:0]);
+  assign early_in = end_dist[14:2] == 13'd1;
+  assign f1_next_blk = (f1_blk == f2_blk_q + blk_addr_t'(1)) && (f1_off == '0);
+  assign early_next = f2_setup.valid && (end_pos == word_off_t'(BLK_WORDS - 1)) && f1_next_blk &&
+      !late_setup.valid;
 
   always_comb begin
     f2_setup = '0;
@@ -372,6 +387,10 @@ module smg_fetch
       .f2_fix_i      (f2_push && stale_fix),
       .setup_i       (late_setup),
       .early_setup_i (f2_setup),
+      .early_next_i  (early_next),
+      .early_in_i    (early_in),
+      .early_off_i   (end_dist[1:0]),
+      .f1_follow_o   (f1_follow),
       .e1_leave_i    (e1_leave_i),
       .e1_fx_i       (e1_loop_fx_i),
       .e1_restore_i  (e1_redirect_i.valid),
@@ -442,6 +461,20 @@ module smg_fetch
                            (imem_rdata_i)))
   `SMG_ASSERT(RedirectKnown_A, !$isunknown(e1_redirect_i.valid) && !$isunknown(e4_redirect_i.valid))
   `SMG_ASSERT(FixOnlyOnStale_A, stale_fix |-> f2_stale_q)
+`ifndef SYNTHESIS
+  // a block that F1 predicted with the new loop gets the same prediction again in F2
+  logic f2_follow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) f2_follow_q <= 1'b0;
+    else if (f1_apply) f2_follow_q <= f1_follow;
+  end
+
+  `SMG_ASSERT(FollowAsLate_A, f2_valid_q && f2_follow_q |-> (f2_late == f2_loop_q))
+`endif
+  `SMG_ASSERT(
+      FollowSetupEnd_A,
+      f1_follow |-> ((f2_setup.le[XLEN-1:4] == f1_blk) == early_in) && (f2_setup.le[3:2] == end_dist[1:0]) && (f2_setup.ls == {f1_blk, f1_off, 2'b00}))
   `SMG_ASSERT(BtbReadForF2_A, f2_valid_q |-> $past(btb_rd_en))
   `SMG_ASSERT(BtbOneReader_A, !(f1_accept && f2_hold))
   `SMG_ASSERT(

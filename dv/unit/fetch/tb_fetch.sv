@@ -802,6 +802,7 @@ module tb_fetch #(
             if (!fell_through || lines[k].pc[3:2] == 2'd0) block_entry = lines[k].pc;
             if (lines[k].pc[31:4] != end_word[31:4]) block_entry = {end_word[31:4], 4'h0};
 
+            // a lookup that hit is written back also for a line that transfers nothing
             if (lines[k].kind inside {L_JUMP, L_CALL, L_RET, L_BR, L_EXT}) begin
               btb_upd = '{
                   valid: 1'b1,
@@ -810,6 +811,17 @@ module tb_fetch #(
                   taken: transfer,
                   is_call: lines[k].kind == L_CALL,
                   is_ret: lines[k].kind == L_RET,
+                  mispred: 1'b0,
+                  look: e1_q.btb
+              };
+            end else if (e1_q.btb.hit) begin
+              btb_upd = '{
+                  valid: 1'b1,
+                  pc: last_word(k),
+                  target: next_pc,
+                  taken: 1'b0,
+                  is_call: 1'b0,
+                  is_ret: 1'b0,
                   mispred: 1'b0,
                   look: e1_q.btb
               };
@@ -1053,6 +1065,55 @@ module tb_fetch #(
     loop_body_lo = -1;
     loop_body_hi = -1;
 
+    // Nested loops: the outer LOOP line ends a fetch block, the inner LOOP line fills the next,
+    // and the inner body starts the block after that, where it ends both loops or only the inner
+    // one. The inner setup on every outer pass and every pass of either loop cost no cycle.
+    for (int shape = 0; shape < 6; shape++) begin
+      int inner_count[6];
+      int body_words[6];
+      bit distinct[6];
+      int outer_end;
+      inner_count = '{2, 1, 3, 4, 2, 2};
+      body_words = '{1, 4, 2, 3, 4, 1};
+      distinct = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+      num_lines = 0;
+      func_first = MAX_LINES;
+      new_line(L_FILL, 1);
+      new_line(L_FILL, 2);
+      new_line(L_LOOP, 1);
+      new_line(L_LOOP, 4);
+      new_line(L_FILL, body_words[shape]);
+      if (distinct[shape]) new_line(L_FILL, 1);
+      outer_end = num_lines - 1;
+      for (int k = 0; k < 3; k++) new_line(L_FILL, 1);
+      new_line(L_JUMP, 2);
+      lines[num_lines-1].target = 0;
+      lines[2].loop_idx = 0;
+      lines[2].count = 6;
+      lines[2].loop_end = outer_end;
+      lines[3].loop_idx = 1;
+      lines[3].count = inner_count[shape];
+      lines[3].loop_end = 4;
+      for (int k = 0; k < num_lines; k++) begin
+        lines[k].pc = (k == 0) ? PTCM_BASE + 32'h200 : lines[k-1].pc + 4 * lines[k-1].len;
+      end
+      encode();
+      load_program();
+      loop_body_lo = 3;
+      loop_body_hi = outer_end;
+      loop_iter_seen = 0;
+      body_gaps = 0;
+      body_pairs = 0;
+      restart(lines[0].pc);
+      run(3 * (num_lines + 6 * (inner_count[shape] + 2)));
+      $display("nested loop shape %0d: %0d consecutive line pairs checked, %0d bubbles", shape,
+               body_pairs, body_gaps);
+      check(body_pairs > 10 && body_gaps == 0, $sformatf(
+            "nested loop shape %0d: %0d bubbles in %0d line pairs", shape, body_gaps, body_pairs));
+    end
+    loop_body_lo = -1;
+    loop_body_hi = -1;
+
     // Four taken branches fill one BTB set, and a branch in that set that is never taken misses
     // on every pass. Only a mispredict may write the set, so once the four are allocated every
     // pass runs without a redirect. Eight lines follow the miss, so that the set is next read
@@ -1119,6 +1180,37 @@ module tb_fetch #(
                count_nested_ret_checks - nested_before);
       check(count_nested_ret_checks - nested_before >= 60,
             "call chain: a nested return left unchecked");
+    end
+
+    // Fetch runs past a program's last line before its jump resolves. Behind the jump lie words
+    // that are not code: two words and then a LOOP word, none with an end bit, so the fourth word
+    // after the jump closes an illegal line. No LOOP setup or block cut may come from that line,
+    // and the alignment buffer's checks see every block that fetch pushes.
+    num_lines  = 0;
+    func_first = MAX_LINES;
+    new_line(L_FILL, 1);
+    new_line(L_JUMP, 1);
+    lines[1].target = 0;
+    lines[0].pc = PTCM_BASE + 32'h6000;
+    lines[1].pc = PTCM_BASE + 32'h6004;
+    encode();
+    begin
+      int w;
+      w = widx(lines[1].pc) + 1;
+      prog[w] = filler(1'b0);
+      prog[w+1] = filler(1'b0);
+      prog[w+2] = filler(1'b0);
+      prog[w+3] = {1'b0, 3'(CLS_SEQ), 4'(SEQ_LOOP), 1'b1, 1'b0, 10'd5, 12'd2};
+    end
+    load_program();
+    restart(lines[0].pc);
+    begin
+      int cuts_before;
+      cuts_before = count_loop_cut;
+      run(40);
+      $display("code after the last line: %0d blocks cut behind a LOOP",
+               count_loop_cut - cuts_before);
+      check(count_loop_cut == cuts_before, "a block was cut behind a LOOP line without an end bit");
     end
 
     check(count_nested_ret_checks > 20, $sformatf(
