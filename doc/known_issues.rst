@@ -17,27 +17,13 @@ These targets fail on this revision and are listed in
 
    * - Test
      - Reason
-   * - tb-case-loop_nest_single, tb-b4-same-case_loop_nest_single
-     - Two nested loops whose inner body is one line alone in its fetch
-       block take more cycles than lines, against none in
-       :doc:`microarchitecture` (Control flow). With an outer count of 6 the
-       excess is 4 cycles, and with 7 it is 5 (2 to 4 with an inner count
-       of 1), with one end line for both loops or with distinct end lines.
-       Two inner lines in one block and single loops are exact.
-   * - tb-case-fetch_past_end, tb-case-fetch_boot,
-       tb-b4-same-case_fetch_past_end, tb-b4-same-case_fetch_boot
-     - The fetch unit's assertion RedirOnLineEnd_A fires when fetch runs
-       past the last line of a program part into words that are not code
-       and one of them decodes as a LOOP. The simulator then fails the run,
-       although every commit matches the model.
-   * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
-       tb-case-btb_stale_call
-     - A BTB entry of a BR or CALL whose code DMA has replaced with an ALU
-       line is never weakened. In a loop of 20 passes over the new line
-       MISPRED rises by 20 on every run, where the counter update of
-       :doc:`microarchitecture` (Branch target buffer) allows at most two
-       mispredicts in the first run and none after, and 80 body lines take
-       182 cycles against a bound of 94.
+   * - tb-case-btb_stale_loop_end
+     - A BTB entry of a taken BR whose code DMA has replaced with the end
+       line of a zero-overhead loop is weakened by its first mispredict,
+       but the entry, which stays valid with a counter below 2, costs the
+       loop about one cycle a pass: 101 cycles for 82 lines in a run of 20
+       passes with no mispredict, against none beyond the lines in
+       :doc:`microarchitecture` (Control flow).
 
 Sign-off
 --------
