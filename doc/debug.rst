@@ -21,7 +21,9 @@ of the next line to execute, and DLEVEL the value of STATUS.ACT.
    * - Event
      - Boundary
    * - halt request (DCTRL.HALT)
-     - after the line that commits next; the core halts within a bounded time
+     - after the line that commits next, or at once when no line is between
+       issue and commit (as right after a resume); the core halts within a
+       bounded time
        even if it is frozen waiting for an external access, once that access
        completes
    * - breakpoint
@@ -57,7 +59,9 @@ to an offset not listed, a write to a read-only register, a register or
 memory access while the core is not halted, and any access that needs the
 core while ``rst_ni`` is asserted ends with PSLVERR and changes nothing.
 The accesses that need the core are those of DPC, DLEVEL, REGDATA, MEMDATA
-and PERF, and a DCTRL write with HALT, RESUME or STEP set. The debug port
+and PERF, and a DCTRL write with HALT, RESUME or STEP set. DPC, DLEVEL and
+PERF can be read while the core runs; DPC and DLEVEL then hold their values
+from the last halt. The debug port
 sees the core's reset two clock edges after ``rst_ni`` falls and its end two
 edges after it rises.
 
@@ -125,7 +129,8 @@ The DSTATUS reason reads 0 while the core runs.
      - bits 3:0 file (0 X, 1 Y, 2 J, 3 K, 4 base and length registers with
        index 0-7 JB, 8-15 JL, 16-23 KB and 24-31 KL, 5 XA, 6 YA, 7 system
        register, 8 Z, 9 W, 10 ZA, 11 WA), bits 15:8 index; for accumulators
-       index 0-7 reads bits 31:0 and 8-15 bits 39:32
+       index 0-7 reads bits 31:0 and 8-15 bits 39:32; an index beyond the
+       file reads as 0 and ignores writes
    * - 0x054
      - REGDATA
      - RW
@@ -169,4 +174,5 @@ debug unit's registers are cleared asynchronously by the synchronized reset
 of their domain, which asserts and releases only on clock edges. They are
 cleared at that second edge, and nothing that crosses changes between clock
 edges. The port behind the reset refuses transfers from its asynchronous
-assertion.
+assertion. A write whose setup phase came before the assertion may still
+take effect.

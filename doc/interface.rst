@@ -105,11 +105,15 @@ Ports
    * - boot_addr_i
      - in
      - logic [31:0]
-     - PC of the first line after reset; sampled while rst_ni is low
+     - PC of the first line after reset; must be held from while rst_ni is
+       low until the third clock edge after rst_ni rises, where it is
+       sampled
    * - irq_i
      - in
      - logic [63:0]
-     - interrupt sources, asynchronous, active high
+     - interrupt sources, asynchronous, active high; an edge-mode source
+       must stay high, and low between pulses, for at least two clk_i
+       cycles
    * - axi_m_req_o
      - out
      - axi_req_t
@@ -238,7 +242,9 @@ the B handshake sees the written data. While seven are open, only one of
 AWREADY and ARREADY is asserted. It goes to the channel whose turn it is,
 unless only the other channel has had its address waiting since the cycle
 before, and the turn passes to the other channel each time the eighth slot
-is taken. While eight are open, both are low. A slot freed by a B or last R
+is taken. An address waits when its VALID is high and its READY low in the
+cycle in which the ready is decided. When AW and AR are taken together with
+six open, the turn does not pass. While eight are open, both are low. A slot freed by a B or last R
 handshake in cycle T can be taken in cycle T+1.
 
 WREADY is high whenever the W slice has a free entry, and it falls only in
@@ -254,7 +260,8 @@ in the cycle after the response is known, because their output registers
 take the arriving response directly when the buffers behind them are empty.
 
 The port takes no transfer while ``rst_ni`` is asserted, since the ready
-flops are cleared by it and rise at the first clock edge after its release.
+flops are cleared by it and rise at the third clock edge after its release,
+which is synchronized to ``clk_i``.
 The slices, queues and response buffers are cleared by the same reset, so
 nothing accepted before a reset is written or answered after it.
 

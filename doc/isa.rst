@@ -365,10 +365,12 @@ modulo 2^40.
    * - 29-31
      - MPYL.*, MACL.*, MSUL.*
      - the nine forms above (SS, UU, Q, each MPY, MAC, MSU in that order)
-       with b_j = halfword 0 of b[0] for every lane
+       with b_j = halfword 0 of b[0] for every lane; rs2 names a single
+       register at any index
    * - 32-3A
      - MPYH.*, MACH.*, MSUH.*
-     - the same with b_j = halfword 1 of b[0]
+     - the same with b_j = halfword 1 of b[0]; rs2 names a single register
+       at any index
 
 Complex MACs take each word as a complex value with the real part in
 halfword 0 and the imaginary part in halfword 1. sz single does one complex
@@ -825,8 +827,8 @@ loop body runs at one line per cycle when its first line starts on a 16-byte
 boundary.
 
 A line at a loop end that also writes that loop's counter (MTS to LCn, or a
-LOOP n instruction) keeps the value the instruction writes, and no counting
-is done for that loop on that line. The loop 0 test is made whenever loop 1
+LOOP n instruction) still returns to LSn when LCn was above 1 before it, and
+LCn then holds the written value. The loop 0 test is made whenever loop 1
 did not send the line back to LS1.
 
 A field stated above as 0 makes the instruction illegal when it is not 0.

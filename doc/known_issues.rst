@@ -388,8 +388,7 @@ Data cache
    * - refill freeze
      - A plain miss froze the pipeline for up to two cycles more than the
        L + 4 cycles that :doc:`microarchitecture` gives, depending on where
-       the missing line fell among the lines before it, and a stale miss
-       with no younger grant froze for L + 5 cycles instead of L + 6. Every
+       the missing line fell among the lines before it. Every
        measured freeze met the goal of at most 6 cycles beyond the AR to R
        latency, and tb-case-dc_busy_freeze checks a range rather than an
        exact count. The cause of the extra cycles was not traced.

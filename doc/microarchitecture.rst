@@ -583,11 +583,15 @@ The freeze of a plain miss lasts L + 4 cycles. A miss whose lookup is stale
 cannot read the tags again in cycle 1, because a younger line's granted read
 drives the RAMs then. It reads them in cycle 2, compares in cycle 3 and
 registers the request then, which moves every later step two cycles on.
-That freeze lasts L + 6 cycles. Both ports missing on one cache line take
+That freeze lasts L + 6 cycles. Without such a grant the second read is
+made a cycle earlier, and the freeze lasts L + 5 cycles. Both ports missing
+on one cache line take
 one refill and the same time as one port. The limit is therefore a freeze
 of at most 6 cycles beyond L, for one port and for both ports on one cache
-line, counted as the rise of STALL_FRZ over the miss. A stale lookup that hits on its second read
-freezes the pipeline for 3 cycles.
+line, counted as the rise of STALL_FRZ over the miss. A stale lookup that
+hits on its second read freezes the pipeline for 3 cycles when a younger
+line's granted read drives the cache RAMs in the first frozen cycle, and for
+2 cycles otherwise.
 
 A store to a cacheable address is made as an uncached store is. Its update
 of the cache is written in the cycle in which the master passes on the OKAY
