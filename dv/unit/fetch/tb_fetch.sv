@@ -428,6 +428,7 @@ module tb_fetch #(
   // event counts, printed so that a run shows what it exercised
   int count_loop_pred, count_taken_pred, count_f2_setups, count_f2_correct, count_err_lines;
   int count_gap_checks;
+  int count_weak_hits;
   int count_stale_fix, count_loop_cut;
   int count_cache_straddles;
   int count_refills;
@@ -708,6 +709,7 @@ module tb_fetch #(
         check(e1_q.pc == st.pc, $sformatf("E1 line at %h, program at %h", e1_q.pc, st.pc));
         if (e1_q.pred_loop != 2'b00) count_loop_pred++;
         if (e1_q.pred_taken) count_taken_pred++;
+        if (e1_q.btb.hit && !e1_q.btb.ctr[1]) count_weak_hits++;
         if (e1_q.fetch_err) count_err_lines++;
         if (strict_timing && expect_gap > 0) begin
           count_gap_checks++;
@@ -1064,6 +1066,69 @@ module tb_fetch #(
     end
     loop_body_lo = -1;
     loop_body_hi = -1;
+
+    // A loop end line with a BTB entry that predicts not taken: a BR that is no longer taken, or
+    // an ALU line in place of a BR. The BR at the loop end first runs taken to line 0, which
+    // allocates and strengthens its entry, and then falls through on every pass, or the sequencer
+    // model treats the line as an ALU line (fetch decodes no BR, so its words may stay). Once the
+    // entry is weak every pass costs no cycle and no redirect.
+    for (int shape = 0; shape < 2; shape++) begin
+      int redirects_before;
+      int weak_before;
+      num_lines  = 0;
+      func_first = MAX_LINES;
+      new_line(L_FILL, 3);
+      new_line(L_LOOP, 1);
+      new_line(L_FILL, 2);
+      new_line(L_FILL, 1);
+      new_line(L_FILL, 1);
+      new_line(L_BR, 1);
+      new_line(L_JUMP, 2);
+      lines[1].loop_idx = 1;
+      lines[1].count = 40;
+      lines[1].loop_end = 5;
+      lines[5].target = 0;
+      lines[5].bias = 100;
+      lines[6].target = 0;
+      for (int k = 0; k < num_lines; k++) begin
+        lines[k].pc = (k == 0) ? PTCM_BASE + 32'h300 : lines[k-1].pc + 4 * lines[k-1].len;
+      end
+      encode();
+      load_program();
+      strict_timing = 1'b0;
+      restart(lines[0].pc);
+      run(60);
+      if (shape == 0) lines[5].bias = 0;
+      else lines[5].kind = L_FILL;
+      run(2 * (4 * 40 + 3));
+      strict_timing = 1'b1;
+      redirects_before = mispredicts;
+      weak_before = count_weak_hits;
+      loop_body_lo = 2;
+      loop_body_hi = 5;
+      loop_iter_seen = 0;
+      body_gaps = 0;
+      body_pairs = 0;
+      run(3 * (4 * 40 + 3));
+      $display(
+          "weak BTB entry on the loop end, shape %0d: %0d weak hits, %0d line pairs, %0d bubbles, %0d redirects",
+          shape, count_weak_hits - weak_before, body_pairs, body_gaps,
+          mispredicts - redirects_before);
+      check(count_weak_hits - weak_before > 100, $sformatf(
+            "weak BTB entry on the loop end, shape %0d: only %0d weak hits",
+            shape,
+            count_weak_hits - weak_before
+            ));
+      check(body_pairs > 100 && body_gaps == 0 && mispredicts == redirects_before, $sformatf(
+            "weak BTB entry on the loop end, shape %0d: %0d bubbles in %0d line pairs, %0d redirects",
+            shape,
+            body_gaps,
+            body_pairs,
+            mispredicts - redirects_before
+            ));
+      loop_body_lo = -1;
+      loop_body_hi = -1;
+    end
 
     // Nested loops: the outer LOOP line ends a fetch block, the inner LOOP line fills the next,
     // and the inner body starts the block after that, where it ends both loops or only the inner
