@@ -30,8 +30,7 @@ These targets fail on this revision and are listed in
        past the last line of a program part into words that are not code
        and one of them decodes as a LOOP. The simulator then fails the run,
        although every commit matches the model.
-   * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
-       tb-case-btb_stale_call
+   * - tb-case-btb_stale_entry, tb-case-btb_stale_call
      - A BTB entry of a BR or CALL whose code DMA has replaced with an ALU
        line is never weakened. In a loop of 20 passes over the new line
        MISPRED rises by 20 on every run, where the counter update of

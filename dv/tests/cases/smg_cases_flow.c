@@ -223,7 +223,8 @@ static void new_code(smg_prog_t *p, int stale_at) {
   } else {
     smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 42, 42, 1, SMG_SZ_1));
     smg_line1(p, smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 43, 43, 1, SMG_SZ_1));
-    alu_x(p);
+    /* not X40, which the first body line reads one line later and would wait for */
+    smg_line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 44, 44, 1, SMG_SZ_1));
   }
   smg_bind_last(p, end);
   smg_line1(p, smg_e_mfs(R_CYC1, SMG_SR_CYCLE_LO));
