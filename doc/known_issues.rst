@@ -5,26 +5,6 @@ Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
 in ``dv/known_failures.txt`` without failing the build.
 
-Failing tests
--------------
-
-These targets fail on this revision and are listed in
-``dv/known_failures.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - tb-case-btb_stale_loop_end
-     - A BTB entry of a taken BR whose code DMA has replaced with the end
-       line of a zero-overhead loop is weakened by its first mispredict,
-       but the entry, which stays valid with a counter below 2, costs the
-       loop about one cycle a pass: 101 cycles for 82 lines in a run of 20
-       passes with no mispredict, against none beyond the lines in
-       :doc:`microarchitecture` (Control flow).
-
 Sign-off
 --------
 
