@@ -172,6 +172,10 @@ Nothing inside the unit reads them, so a write whose access phase ends in
 the cycle in which the reset asserts can still take effect although it is
 refused.
 
-The core's registers are cleared at the assertion of ``rst_ni`` and leave
-reset at the fourth clock edge after it rises, two edges after the debug
-port sees the end of the reset.
+The core's registers are cleared in the same way, by the synchronized core
+reset at the second clock edge after ``rst_ni`` falls, and leave reset at
+the second edge after it rises, the edges at which the debug port sees the
+reset begin and end. The core runs on up to that edge, so a DMA write
+accepted before the reset can still be written. Both AXI ports refuse
+transfers from the assertion of ``rst_ni``, because their handshake outputs
+are gated with it.

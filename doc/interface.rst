@@ -105,7 +105,8 @@ Ports
    * - boot_addr_i
      - in
      - logic [31:0]
-     - PC of the first line after reset; sampled while rst_ni is low
+     - PC of the first line after reset; held from before rst_ni rises
+       until the third clock edge after it, where it is sampled
    * - irq_i
      - in
      - logic [63:0]
@@ -253,10 +254,13 @@ requests its first beat in cycle T+5 at the earliest. BVALID and RVALID rise
 in the cycle after the response is known, because their output registers
 take the arriving response directly when the buffers behind them are empty.
 
-The port takes no transfer while ``rst_ni`` is asserted, since the ready
-flops are cleared by it and rise at the first clock edge after its release.
-The slices, queues and response buffers are cleared by the same reset, so
-nothing accepted before a reset is written or answered after it.
+The port takes no transfer while ``rst_ni`` is asserted, because AWREADY,
+WREADY, ARREADY, BVALID and RVALID are gated with it. The slices, queues and
+response buffers are cleared by the core's synchronized reset at the second
+clock edge after ``rst_ni`` falls, so a write accepted before the reset can
+still be written at the first two edges. Nothing accepted before a reset is
+answered after its assertion or written after its second edge. The readies
+rise at the third clock edge after ``rst_ni`` rises.
 
 One full beat is moved per cycle into a half-bank that the core leaves free,
 so a long stream of reads or of writes runs at one beat a cycle while RREADY
@@ -652,12 +656,13 @@ Where requests meet
      - the refill completes on the bus; its data answer no fetch and its
        line stays invalid
    * - reset in mid-transfer
-     - rst_ni ends every AXI transaction of both interfaces; after the
-       reset nothing from before it is answered or written, and the
-       peers are reset with the core
+     - rst_ni ends every AXI transaction of both interfaces; nothing from
+       before it is answered after its assertion, a DMA write accepted
+       before it can still be written up to the second clock edge after
+       rst_ni falls, and the peers are reset with the core
    * - reset in mid-refill of the data cache
      - as for any read of the master: ARVALID is low from the assertion,
-       RREADY is low until the first clock edge after the release, the
+       RREADY is low until the third clock edge after the release, the
        refill writes nothing into the cache, every cache line is invalid
        and DCCTL.EN is clear after the reset, and the next data transfer
        is one that the restarted program makes

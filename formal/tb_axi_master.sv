@@ -18,6 +18,7 @@ module tb_axi_master;
   smg_axi_master u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .port_rst_ni  (rst_ni),
       .unc_req_i    (unc_req_i),
       .unc_gnt_o    (unc_gnt_o),
       .unc_rsp_o    (unc_rsp_o),

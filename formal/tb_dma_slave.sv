@@ -20,6 +20,7 @@ module tb_dma_slave;
   smg_dma_slave u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .port_rst_ni (rst_ni),
       .axi_req_i   (axi_req_i),
       .axi_rsp_o   (axi_rsp_o),
       .dma_req_o   (dma_req_o),

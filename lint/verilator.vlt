@@ -63,3 +63,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/smg_fetch_align.sv" -match "*'next'*"
 
 // the commit record is cleared whole, and it is wider than Verilator's replication limit
 lint_off -rule WIDTHCONCAT -file "*/smg_commit.sv"
+
+// The copy of the raw core reset that the checks read starts high, so a module tested without
+// the core keeps its checks, and only the core writes it.
+lint_off -rule PROCASSINIT -file "*/smg_pkg.sv" -match "*'core_rst_raw_n'*"
+lint_off -rule MULTIDRIVEN -file "*/smg_pkg.sv" -match "*'core_rst_raw_n'*"

@@ -5,6 +5,7 @@ module smg_axi_master
 (
     input  logic         clk_i,
     input  logic         rst_ni,
+    input  logic         port_rst_ni,
     input  unc_req_t     unc_req_i,
     output logic         unc_gnt_o,
     output unc_rsp_t     unc_rsp_o,
@@ -130,23 +131,26 @@ module smg_axi_master
     end
   end
 
+  // The handshakes are gated with the raw reset, so the port refuses transfers from its
+  // assertion, two edges before the registers behind it clear. The registers see the same gated
+  // handshakes as the peer.
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.ar_valid = port_rst_ni && ar_valid_q;
     axi_req_o.ar       = ar_q;
-    axi_req_o.aw_valid = aw_valid_q;
+    axi_req_o.aw_valid = port_rst_ni && aw_valid_q;
     axi_req_o.aw       = aw_q;
-    axi_req_o.w_valid  = w_valid_q;
+    axi_req_o.w_valid  = port_rst_ni && w_valid_q;
     axi_req_o.w        = w_q;
-    axi_req_o.b_ready  = ready_q;
-    axi_req_o.r_ready  = ready_q;
+    axi_req_o.b_ready  = port_rst_ni && ready_q;
+    axi_req_o.r_ready  = port_rst_ni && ready_q;
   end
 
   // responses
   // A response whose ID has nothing outstanding is dropped, so nothing from before a reset
   // reaches the core even from a peer that was not reset.
-  assign r_take   = axi_rsp_i.r_valid && ready_q;
-  assign b_take   = axi_rsp_i.b_valid && ready_q;
+  assign r_take   = axi_rsp_i.r_valid && axi_req_o.r_ready;
+  assign b_take   = axi_rsp_i.b_valid && axi_req_o.b_ready;
   assign r_refill = r_take && axi_rsp_i.r.id == AXI_ID_REFILL && refill_busy_q;
   assign r_data   = r_take && axi_rsp_i.r.id == AXI_ID_DATA && data_busy_q && !data_write_q;
   assign b_data   = b_take && axi_rsp_i.b.id == AXI_ID_DATA && data_busy_q && data_write_q;

@@ -629,6 +629,7 @@ module smg_core
   ) u_dma (
       .clk_i       (clk_i),
       .rst_ni      (core_rst_n),
+      .port_rst_ni (rst_ni),
       .axi_req_i   (axi_s_req_i),
       .axi_rsp_o   (axi_s_rsp_o),
       .dma_req_o   (dma_req),
@@ -643,6 +644,7 @@ module smg_core
   smg_axi_master u_axi (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
+      .port_rst_ni  (rst_ni),
       .unc_req_i    (unc_req),
       .unc_gnt_o    (unc_gnt),
       .unc_rsp_o    (unc_rsp),
@@ -880,9 +882,15 @@ module smg_core
   assign halted_o = halted;
   assign idle_o   = idle;
 
-  `SMG_ASSERT(addr_with_access_0, e1_mem[0].valid |-> e1_addr_valid[0], clk_i, core_rst_n)
-  `SMG_ASSERT(addr_with_access_1, e1_mem[1].valid |-> e1_addr_valid[1], clk_i, core_rst_n)
-  `SMG_ASSERT(record_known, !$isunknown(rec.valid), clk_i, core_rst_n)
+`ifndef SYNTHESIS
+  always_comb smg_pkg::core_rst_raw_n = rst_ni;
+`endif
+
+  `SMG_ASSERT(addr_with_access_0, e1_mem[0].valid |-> e1_addr_valid[0], clk_i,
+              core_rst_n && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(addr_with_access_1, e1_mem[1].valid |-> e1_addr_valid[1], clk_i,
+              core_rst_n && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(record_known, !$isunknown(rec.valid), clk_i, core_rst_n && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT_STATIC(blocks_legal, BLOCKS == 2 || BLOCKS == 4)
   `SMG_ASSERT_STATIC(dmem_aligned, DMEM_BASE[17:0] == '0)
   `SMG_ASSERT_STATIC(ptcm_aligned, PTCM_BASE[15:0] == '0)

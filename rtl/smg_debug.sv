@@ -98,11 +98,12 @@ module smg_debug
   );
 
   smg_rst_sync u_core_rst (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .rst_no  (core_rst_no),
-      .early_no(core_early_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(core_early_n)
   );
+
+  assign core_rst_no = core_early_n;
 
   // register reads while halted, answered the cycle after the request
   word_t reg_rdata_d, reg_rdata_q, pair0_rdata;

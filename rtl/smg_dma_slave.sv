@@ -11,6 +11,7 @@ module smg_dma_slave
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
+    input  logic     port_rst_ni,
     input  axi_req_t axi_req_i,
     output axi_rsp_t axi_rsp_o,
     output dma_req_t dma_req_o,
@@ -155,14 +156,23 @@ module smg_dma_slave
   logic wq_push, wq_pop, wq_empty;
   logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
 
+  // The handshakes are gated with the raw reset, so the port refuses transfers from its
+  // assertion, two edges before the registers behind it clear. The slices and the response
+  // registers see the same gated handshakes as the peer.
+  logic aw_valid, ar_valid, w_valid, aw_ready, ar_ready, w_ready;
+
+  assign aw_valid = port_rst_ni && axi_req_i.aw_valid;
+  assign ar_valid = port_rst_ni && axi_req_i.ar_valid;
+  assign w_valid  = port_rst_ni && axi_req_i.w_valid;
+
   smg_skid_buf #(
       .T(axi_ax_t)
   ) u_aw_slice (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .accept_i(aw_accept),
-      .valid_i (axi_req_i.aw_valid),
-      .ready_o (axi_rsp_o.aw_ready),
+      .valid_i (aw_valid),
+      .ready_o (aw_ready),
       .data_i  (axi_req_i.aw),
       .valid_o (aw_sliced),
       .ready_i (1'b1),
@@ -176,8 +186,8 @@ module smg_dma_slave
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .accept_i(ar_accept),
-      .valid_i (axi_req_i.ar_valid),
-      .ready_o (axi_rsp_o.ar_ready),
+      .valid_i (ar_valid),
+      .ready_o (ar_ready),
       .data_i  (axi_req_i.ar),
       .valid_o (ar_sliced),
       .ready_i (1'b1),
@@ -191,8 +201,8 @@ module smg_dma_slave
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .accept_i(1'b1),
-      .valid_i (axi_req_i.w_valid),
-      .ready_o (axi_rsp_o.w_ready),
+      .valid_i (w_valid),
+      .ready_o (w_ready),
       .data_i  (axi_req_i.w),
       .valid_o (w_sliced),
       .ready_i (w_take),
@@ -200,8 +210,12 @@ module smg_dma_slave
       .count_o (w_held)
   );
 
-  assign aw_hs = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
-  assign ar_hs = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
+  assign axi_rsp_o.aw_ready = port_rst_ni && aw_ready;
+  assign axi_rsp_o.ar_ready = port_rst_ni && ar_ready;
+  assign axi_rsp_o.w_ready = port_rst_ni && w_ready;
+
+  assign aw_hs = aw_valid && aw_ready;
+  assign ar_hs = ar_valid && ar_ready;
 
   // outstanding transactions
 
@@ -224,8 +238,8 @@ module smg_dma_slave
   assign read_turn = (last_slot_q && (aw_sliced || ar_sliced)) ? aw_sliced : read_turn_q;
   assign read_turn_next = (last_slot && (aw_hs || ar_hs)) ? aw_hs : read_turn;
 
-  assign aw_wait = axi_req_i.aw_valid && !axi_rsp_o.aw_ready;
-  assign ar_wait = axi_req_i.ar_valid && !axi_rsp_o.ar_ready;
+  assign aw_wait = aw_valid && !aw_ready;
+  assign ar_wait = ar_valid && !ar_ready;
   assign give_read = read_turn_next ? !(aw_wait && !ar_wait) : (ar_wait && !aw_wait);
   assign aw_accept = txn_next < TXN_W'(DMA_OUTSTANDING - 1) ||
       (txn_next == TXN_W'(DMA_OUTSTANDING - 1) && !give_read);
@@ -529,7 +543,7 @@ module smg_dma_slave
     end
   end
 
-  assign axi_rsp_o.r_valid = r_out_valid_q;
+  assign axi_rsp_o.r_valid = port_rst_ni && r_out_valid_q;
   assign axi_rsp_o.r = r_out_q;
   assign r_hs = axi_rsp_o.r_valid && axi_req_i.r_ready;
   assign r_done = r_hs && axi_rsp_o.r.last;
@@ -647,7 +661,7 @@ module smg_dma_slave
     end
   end
 
-  assign axi_rsp_o.b_valid = b_out_valid_q;
+  assign axi_rsp_o.b_valid = port_rst_ni && b_out_valid_q;
   assign axi_rsp_o.b = b_out_q;
   assign b_hs = axi_rsp_o.b_valid && axi_req_i.b_ready;
 
@@ -664,7 +678,7 @@ module smg_dma_slave
   `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
   `SMG_ASSERT(
       FifoLevels_A,
-      aw_level <= wr_txn_q && ar_level <= rd_txn_q && TXN_W'(b_level) + TXN_W'(b_out_valid_q) <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && R_CW'(r_level) + R_CW'(axi_rsp_o.r_valid) <= rd_resv_q)
+      aw_level <= wr_txn_q && ar_level <= rd_txn_q && TXN_W'(b_level) + TXN_W'(b_out_valid_q) <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && R_CW'(r_level) + R_CW'(r_out_valid_q) <= rd_resv_q)
   `SMG_ASSERT(
       DmaRspInPipe_A,
       dma_rsp_i.valid |-> pipe_valid_q[DMEM_READ_LATENCY-1] && !pipe_tag_q[DMEM_READ_LATENCY-1].err)

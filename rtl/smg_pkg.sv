@@ -1110,4 +1110,11 @@ package smg_pkg;
     return 4'(1) << sz;
   endfunction
 
+`ifndef SYNTHESIS
+  // The core copies its raw reset here for the checks of its modules only. Its registers clear
+  // two edges after the raw reset falls, and until then the state they start from at power-up
+  // is arbitrary.
+  bit core_rst_raw_n = 1'b1;
+`endif
+
 endpackage

@@ -31,6 +31,7 @@ module tb_dma_ecc;
   smg_dma_slave u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .port_rst_ni (rst_n),
       .axi_req_i   (axi_req),
       .axi_rsp_o   (axi_rsp),
       .dma_req_o   (dma_req),

@@ -97,6 +97,7 @@ module tb_mem_dma;
   smg_dma_slave u_dma (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .port_rst_ni (rst_n),
       .axi_req_i   (axi_req),
       .axi_rsp_o   (axi_rsp),
       .dma_req_o   (dma_req),

@@ -39,6 +39,7 @@ module tb_smg_axi_master;
   smg_axi_master u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .port_rst_ni  (rst_n),
       .unc_req_i    (unc_req),
       .unc_gnt_o    (unc_gnt),
       .unc_rsp_o    (unc_rsp),
