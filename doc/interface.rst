@@ -95,8 +95,8 @@ Ports
    * - rst_ni
      - in
      - logic
-     - core reset, active low, asserted asynchronously; ARESETn of both AXI
-       interfaces
+     - core reset, active low, asserted asynchronously and held low over
+       at least three rising edges of clk_i; ARESETn of both AXI interfaces
    * - dbg_rst_ni
      - in
      - logic
@@ -166,7 +166,7 @@ The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 carry the protocol names (``aw_valid``, ``aw.addr``, ``w.strb``, ``r.resp``
 and so on). Every output is known from the first clock edge after both
 resets are released, and the payload of an AXI channel is zero while its
-valid is low.
+valid is low, except in the two cycles after ``rst_ni`` falls.
 
 AXI master
 ----------

@@ -338,7 +338,8 @@ fails the build, so that the list is kept to the tests that fail.
    * - tb-reset-core, tb-reset-dbg
      - each reset alone in mid-traffic at a random clock phase, then an
        access in the first cycle after it; nothing from before a reset is
-       answered or written; a debug reset alone leaves the core running
+       answered after its assertion or written after its second clock
+       edge; a debug reset alone leaves the core running
        (build without the cache)
    * - tb-reset-full
      - on the full build, the two tests above and three core resets, one

@@ -218,19 +218,19 @@ module smg_axi_master
       unc_req_i.valid && unc_req_i.write |-> (unc_req_i.strb & ~(((BEAT_BYTES)'(1) << {unc_req_i.count, 2'b00}) - 1'b1) << unc_req_i.addr[OFFSET_W-1:0]) == '0)
   `SMG_ASSERT(UncHeld_A, unc_req_i.valid && !unc_gnt_o |=> unc_req_i.valid && $stable(unc_req_i))
 
-  // valid held and payload stable until ready
+  // valid held and payload stable until ready, while the port is out of reset
   `SMG_ASSERT(ArHeld_A, axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable
-                        (axi_req_o.ar))
+                        (axi_req_o.ar), clk_i, rst_ni && port_rst_ni)
   `SMG_ASSERT(AwHeld_A, axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable
-                        (axi_req_o.aw))
+                        (axi_req_o.aw), clk_i, rst_ni && port_rst_ni)
   `SMG_ASSERT(WHeld_A, axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable
-                       (axi_req_o.w))
+                       (axi_req_o.w), clk_i, rst_ni && port_rst_ni)
   // a payload is loaded only into an idle channel and is zero while its valid is low
   `SMG_ASSERT(ArLoadIdle_A, unc_read_go || refill_go |-> !ar_valid_q)
   `SMG_ASSERT(WriteLoadIdle_A, unc_write_go |-> !aw_valid_q && !w_valid_q)
-  `SMG_ASSERT(ArZeroIdle_A, !axi_req_o.ar_valid |-> axi_req_o.ar == '0)
-  `SMG_ASSERT(AwZeroIdle_A, !axi_req_o.aw_valid |-> axi_req_o.aw == '0)
-  `SMG_ASSERT(WZeroIdle_A, !axi_req_o.w_valid |-> axi_req_o.w == '0)
+  `SMG_ASSERT(ArZeroIdle_A, !ar_valid_q |-> ar_q == '0)
+  `SMG_ASSERT(AwZeroIdle_A, !aw_valid_q |-> aw_q == '0)
+  `SMG_ASSERT(WZeroIdle_A, !w_valid_q |-> w_q == '0)
   `SMG_ASSERT_KNOWN(ValidKnown_A, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid})
 
   // one outstanding per ID, and responses only to what is outstanding

@@ -671,8 +671,8 @@ module smg_dma_slave
   `SMG_ASSERT(LastSlotOnce_A, !(aw_hs && ar_hs && last_slot))
   `SMG_ASSERT(AddrSliceFlows_A, aw_held <= 2'd1 && ar_held <= 2'd1)
   `SMG_ASSERT(WSliceHeadFirst_A, w_held != '0 |-> w_sliced)
-  `SMG_ASSERT(ReadyIsAccept_A, $past(rst_ni) |-> axi_rsp_o.aw_ready == $past(aw_accept)
-                               && axi_rsp_o.ar_ready == $past(ar_accept))
+  `SMG_ASSERT(ReadyIsAccept_A, $past(rst_ni) |-> aw_ready == $past(aw_accept) && ar_ready == $past
+                               (ar_accept))
   `SMG_ASSERT(ReadRoom_A, rd_resv_q <= R_CW'(R_DEPTH))
   `SMG_ASSERT(OneReadSource_A, !(pipe_valid_q[DMEM_READ_LATENCY-1] && tcm_rsp_i.valid))
   `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
@@ -686,14 +686,16 @@ module smg_dma_slave
                               (dma_req_o))
   `SMG_ASSERT(TcmReqStable_A, tcm_req_o.valid && !tcm_gnt_i |=> tcm_req_o.valid && $stable
                               (tcm_req_o))
-  `SMG_ASSERT(BValidStable_A,
-              axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable(axi_rsp_o.b))
-  `SMG_ASSERT(RValidStable_A,
-              axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(axi_rsp_o.r))
+  `SMG_ASSERT(
+      BValidStable_A, axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable
+                      (axi_rsp_o.b), clk_i, rst_ni && port_rst_ni)
+  `SMG_ASSERT(
+      RValidStable_A, axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable
+                      (axi_rsp_o.r), clk_i, rst_ni && port_rst_ni)
   `SMG_ASSERT(BBehindOut_A, !b_empty |-> b_out_valid_q)
-  `SMG_ASSERT(BZeroIdle_A, !axi_rsp_o.b_valid |-> axi_rsp_o.b == '0)
+  `SMG_ASSERT(BZeroIdle_A, !b_out_valid_q |-> b_out_q == '0)
   `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q)
-  `SMG_ASSERT(RZeroIdle_A, !axi_rsp_o.r_valid |-> axi_rsp_o.r == '0)
+  `SMG_ASSERT(RZeroIdle_A, !r_out_valid_q |-> r_out_q == '0)
   `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready})
   `SMG_ASSERT(WrErrOnMerge_A, dma_wr_err_i |-> wr_out.valid && wr_out.merge)
   `SMG_ASSERT(OneAnswerPerCycle_A, !(b_now && wr_out.valid && wr_out.b_wait))

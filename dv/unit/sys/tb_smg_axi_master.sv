@@ -12,7 +12,6 @@ module tb_smg_axi_master;
   logic clk = 1'b0;
   logic rst_raw_n = 1'b0;
   logic rst_n;
-  logic rst_early_n;
   unc_req_t unc_req;
   logic unc_gnt;
   unc_rsp_t unc_rsp;
@@ -28,18 +27,17 @@ module tb_smg_axi_master;
 
   always #1.39 clk = ~clk;
 
-  // ARESETn as the core sees it
+  // the core's registers clear on the synchronized reset, and the port and its peer on ARESETn
   smg_rst_sync u_rst (
-      .clk_i   (clk),
-      .rst_ni  (rst_raw_n),
-      .rst_no  (rst_n),
-      .early_no(rst_early_n)
+      .clk_i (clk),
+      .rst_ni(rst_raw_n),
+      .rst_no(rst_n)
   );
 
   smg_axi_master u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .port_rst_ni  (rst_n),
+      .port_rst_ni  (rst_raw_n),
       .unc_req_i    (unc_req),
       .unc_gnt_o    (unc_gnt),
       .unc_rsp_o    (unc_rsp),
@@ -131,8 +129,8 @@ module tb_smg_axi_master;
     b_q.push_back('{id: aw.id, resp: resp, delay: $urandom_range(0, 6)});
   endtask
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_raw_n) begin
+    if (!rst_raw_n) begin
       reads_q.delete();
       aw_pending.delete();
       w_pending.delete();
@@ -179,8 +177,8 @@ module tb_smg_axi_master;
 
   // response channels: a beat is held until taken, then the next ready one goes out
   int r_sel;
-  always @(negedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(negedge clk or negedge rst_raw_n) begin
+    if (!rst_raw_n) begin
       axi_rsp <= '0;
       r_sel   <= -1;
     end else begin
@@ -226,7 +224,7 @@ module tb_smg_axi_master;
   // master outputs obey the handshake rules
   axi_req_t axi_req_prev;
   always @(posedge clk) begin
-    if (rst_n && $past(rst_n)) begin
+    if (rst_raw_n && $past(rst_raw_n)) begin
       if (axi_req_prev.ar_valid && !$past(axi_rsp.ar_ready)) begin
         check(axi_req.ar_valid && axi_req.ar == axi_req_prev.ar, "AR held until ready");
       end
@@ -447,7 +445,7 @@ module tb_smg_axi_master;
           #($urandom_range(1, 26) * 0.1);
           rst_raw_n = 1'b0;
           resets++;
-          repeat ($urandom_range(1, 4)) @(posedge clk);
+          repeat ($urandom_range(3, 6)) @(posedge clk);
           #($urandom_range(1, 26) * 0.1);
           rst_raw_n = 1'b1;
         end

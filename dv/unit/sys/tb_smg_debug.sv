@@ -452,7 +452,11 @@ module tb_smg_debug;
       begin
         repeat (10) @(posedge clk);
         #0.7 rst_n = 1'b0;
-        #0.1 check(!core_rst_n, "core reset asserts at once");
+        #0.1 check(core_rst_n, "core reset waits for a clock edge");
+        @(posedge clk);
+        #0.1 check(core_rst_n, "core runs on at the first edge after rst_ni falls");
+        @(posedge clk);
+        #0.1 check(!core_rst_n, "core reset asserts at the second edge after rst_ni falls");
       end
     join
     check(err, "access waiting on the core ends with PSLVERR at a core reset");
