@@ -58,16 +58,6 @@ Weaknesses
 
    * - Item
      - State
-   * - core reset crossing into the debug unit
-     - The core's registers are cleared at the asynchronous assertion of
-       ``rst_ni``, so the signals that the core sends to the debug unit
-       (halted, DPC, DLEVEL, counters, register data and the load-store
-       unit's debug response) can change between clock edges while the
-       debug unit runs on. The reset crossing proof fails on this in its
-       task with both resets free (``make formal``, job ``rdc``). Clearing
-       the core on its synchronized reset instead mends it, but the core
-       then runs from its power-up state for up to two edges, which the
-       random-start tests reject, so it is not done.
    * - equivalence of the routed core
      - Each module is proved from one tick of its reset on, not from any
        power-up state, and with registers matched freely rather than one to

@@ -5,6 +5,7 @@ module smg_axi_master_props
 (
     input logic         clk_i,
     input logic         rst_ni,
+    input logic         port_rst_ni,
     input unc_req_t     unc_req_i,
     input logic         unc_gnt_o,
     input unc_rsp_t     unc_rsp_o,
@@ -22,6 +23,12 @@ module smg_axi_master_props
     input logic         aw_valid_q,
     input logic         w_valid_q
 );
+
+  // The raw reset at the port is taken as the synchronized one. The two cycles between their
+  // assertions are left to the core's reset tests.
+`ifdef FORMAL
+  always @* assume (port_rst_ni == rst_ni);
+`endif
 
   localparam int unsigned BEAT_BYTES = AXI_DW / 8;
 

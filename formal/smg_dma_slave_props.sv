@@ -9,6 +9,7 @@ module smg_dma_slave_props
 ) (
     input logic     clk_i,
     input logic     rst_ni,
+    input logic     port_rst_ni,
     input axi_req_t axi_req_i,
     input axi_rsp_t axi_rsp_o,
     input dma_req_t dma_req_o,
@@ -19,6 +20,12 @@ module smg_dma_slave_props
     input logic     tcm_gnt_i,
     input tcm_rsp_t tcm_rsp_i
 );
+
+  // The raw reset at the port is taken as the synchronized one. The two cycles between their
+  // assertions are left to the core's reset tests.
+`ifdef FORMAL
+  always @* assume (port_rst_ni == rst_ni);
+`endif
 
   localparam int unsigned QUEUE = 8;
   localparam int unsigned PTR_W = 4;

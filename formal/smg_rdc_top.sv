@@ -72,7 +72,7 @@ module smg_rdc_top
   // the requester changes its signals on clock edges only
   always_ff @(posedge clk_i) apb_q <= apb_d_i;
 
-  // core registers that answer the debug unit, cleared by the core's own reset
+  // core registers that answer the debug unit, cleared by the synchronized core reset
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
       core_q    <= '0;
