@@ -20,7 +20,8 @@ FORMAL_BLOCKS += rdc
 FORMAL_BLOCKS += dcache
 FSIM_dcache = rtl/smg_mem_pkg.sv rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_dcache.sv
 
-# each job writes its line of the table into a result file, and the table is printed in order
+# each job writes its line of the table into a result file, and the table is printed in order; a
+# job of several tasks shows the first summary line that is not a pass
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_BLOCKS)))
 FSIM_RESULTS := $(addprefix $(FORMAL_BUILD)/sim/,$(addsuffix .result,$(filter-out rdc,$(FORMAL_BLOCKS))))
 
@@ -41,9 +42,11 @@ $(FORMAL_RESULTS): $(FORMAL_BUILD)/%.result: formal-force
 	@start=$$(date +%s); \
 	if (cd formal && $(SBY) -f --prefix $(FORMAL_BUILD)/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1; \
 	then status=PASS; else status=FAIL; fi; \
+	summary=$$(grep -o 'summary: .*\(successful proof\|engine_0 .* returned [a-zA-Z]*\|failed assertion .*\)' \
+	  $(FORMAL_BUILD)/$*.log | sed 's/^summary: //'); \
+	detail=$$(echo "$$summary" | grep -v 'successful proof\|returned pass$$' | head -n 1); \
 	printf '%-14s %-5s %4ss  %s\n' "$*" "$$status" "$$(($$(date +%s) - start))" \
-	  "$$(grep -o 'summary: .*\(successful proof\|engine_0 .* returned [a-zA-Z]*\|failed assertion .*\)' \
-	      $(FORMAL_BUILD)/$*.log | tail -n 1 | sed 's/^summary: //')" > $@
+	  "$${detail:-$$(echo "$$summary" | tail -n 1)}" > $@
 
 # simulation sources of each block, after the packages
 FSIM_PKGS := -Irtl -Iformal rtl/smg_pkg.sv
