@@ -989,7 +989,8 @@ can still fill the repair slot, and that repair runs after the last sweep
 has ended. INIT_BUSY reads 0 once the last half-bank's sweep has written its
 last row. Software must not set INIT again while INIT_BUSY reads 1.
 
-A core reset stops a sweep, a repair or the patrol where it is. The memory
+A core reset stops a sweep, a repair or the patrol where it is at the
+second clock edge after ``rst_ni`` falls (:doc:`debug`). The memory
 keeps its data and check bits, ECCCTL returns to its reset value and
 INIT_BUSY reads 0. A row that a stopped sweep did not reach keeps its old
 contents, so software runs the sweep again.

@@ -761,12 +761,16 @@ module smg_tb_cases_scrub
     tb_top.rst_n = 1'b0;
     lockstep_on  = 1'b0;
     #1ps;
-    snapshot();
     torn = fill_torn(in_repair);
     check(torn == 0, $sformatf(
           "%0d filled words hold neither their store nor zero at the reset", torn));
+
+    // the core runs on up to the second edge, when its reset takes hold
+    repeat (2) @(posedge clk_i);
+    #1ps;
+    snapshot();
     repeat (4) @(posedge clk_i);
-    check(rows_changed() == 0, "no row is written during the core reset");
+    check(rows_changed() == 0, "no row is written after the second edge of the core reset");
 
     // the program again, the memory as the reset left it
     if (smg_dpi_init(
