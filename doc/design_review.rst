@@ -73,7 +73,8 @@ First review
        written after it.
      - critical
      - rst_ni is ARESETn of both AXI interfaces and resets their peers;
-       nothing from before a reset is answered or written.
+       nothing from before a reset is answered after its assertion or
+       written after its second clock edge.
      - tb-reset-core; tb-reset-full (core resets with a refill, an
        uncached access and DMA bursts in flight); test-sys (AXI master reset
        at any phase); test-mem-dma (resets under traffic)
@@ -200,9 +201,10 @@ Second review
      - The asynchronous assertion of one reset changed signals crossing into
        the other domain inside the setup window of its flip-flops.
      - major
-     - Each reset is synchronized for its release and for the crossing
-       signals, which are forced idle from the second clock edge after
-       the reset asserts; the port behind it refuses transfers at once.
+     - Each reset is taken through one synchronizer, whose output clears
+       the registers of its domain on clock edges, and the crossing
+       signals are forced idle from the second clock edge after the reset
+       asserts; the port behind it refuses transfers at once.
      - tb-reset-core; tb-reset-dbg; test-sys (each reset alone at any
        clock phase)
    * - Q5
