@@ -516,11 +516,10 @@ module smg_debug
   `SMG_ASSERT(TcmReqHeld_A,
               tcm_req_o.valid && !tcm_gnt_i && core_live |=> tcm_req_o.valid || !core_live, clk_i,
               dbg_rst_ni && dbg_early_n === 1'b1)
-  // A core reset clears halted at once but reaches the request gates two edges later, and the
-  // core drops what comes in between.
+  // halted and the request gates follow the same synchronized core reset
   `SMG_ASSERT(AccessOnlyHalted_A,
-              reg_req_valid || mem_req_o.valid || tcm_req_o.valid |-> core_halted || !core_rst_no,
-              clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
+              reg_req_valid || mem_req_o.valid || tcm_req_o.valid |-> core_halted, clk_i,
+              dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(ResumeOrStep_A, !(resume_q && step_q), clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(RunControlKnown_A, !$isunknown({halt_req_o, resume_req_o, step_req_o, dpc_we_o}),
               clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
