@@ -5,6 +5,7 @@ module smg_axi_master
 (
     input  logic         clk_i,
     input  logic         rst_ni,
+    input  logic         port_rst_ni,
     input  unc_req_t     unc_req_i,
     output logic         unc_gnt_o,
     output unc_rsp_t     unc_rsp_o,
@@ -130,23 +131,26 @@ module smg_axi_master
     end
   end
 
+  // The handshakes are gated with the raw reset, so the port refuses transfers from its
+  // assertion, two edges before the registers behind it clear. The registers see the same gated
+  // handshakes as the peer.
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.ar_valid = port_rst_ni && ar_valid_q;
     axi_req_o.ar       = ar_q;
-    axi_req_o.aw_valid = aw_valid_q;
+    axi_req_o.aw_valid = port_rst_ni && aw_valid_q;
     axi_req_o.aw       = aw_q;
-    axi_req_o.w_valid  = w_valid_q;
+    axi_req_o.w_valid  = port_rst_ni && w_valid_q;
     axi_req_o.w        = w_q;
-    axi_req_o.b_ready  = ready_q;
-    axi_req_o.r_ready  = ready_q;
+    axi_req_o.b_ready  = port_rst_ni && ready_q;
+    axi_req_o.r_ready  = port_rst_ni && ready_q;
   end
 
   // responses
   // A response whose ID has nothing outstanding is dropped, so nothing from before a reset
   // reaches the core even from a peer that was not reset.
-  assign r_take   = axi_rsp_i.r_valid && ready_q;
-  assign b_take   = axi_rsp_i.b_valid && ready_q;
+  assign r_take   = axi_rsp_i.r_valid && axi_req_o.r_ready;
+  assign b_take   = axi_rsp_i.b_valid && axi_req_o.b_ready;
   assign r_refill = r_take && axi_rsp_i.r.id == AXI_ID_REFILL && refill_busy_q;
   assign r_data   = r_take && axi_rsp_i.r.id == AXI_ID_DATA && data_busy_q && !data_write_q;
   assign b_data   = b_take && axi_rsp_i.b.id == AXI_ID_DATA && data_busy_q && data_write_q;
@@ -214,19 +218,19 @@ module smg_axi_master
       unc_req_i.valid && unc_req_i.write |-> (unc_req_i.strb & ~(((BEAT_BYTES)'(1) << {unc_req_i.count, 2'b00}) - 1'b1) << unc_req_i.addr[OFFSET_W-1:0]) == '0)
   `SMG_ASSERT(UncHeld_A, unc_req_i.valid && !unc_gnt_o |=> unc_req_i.valid && $stable(unc_req_i))
 
-  // valid held and payload stable until ready
+  // valid held and payload stable until ready, while the port is out of reset
   `SMG_ASSERT(ArHeld_A, axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable
-                        (axi_req_o.ar))
+                        (axi_req_o.ar), clk_i, rst_ni && port_rst_ni)
   `SMG_ASSERT(AwHeld_A, axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable
-                        (axi_req_o.aw))
+                        (axi_req_o.aw), clk_i, rst_ni && port_rst_ni)
   `SMG_ASSERT(WHeld_A, axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable
-                       (axi_req_o.w))
+                       (axi_req_o.w), clk_i, rst_ni && port_rst_ni)
   // a payload is loaded only into an idle channel and is zero while its valid is low
   `SMG_ASSERT(ArLoadIdle_A, unc_read_go || refill_go |-> !ar_valid_q)
   `SMG_ASSERT(WriteLoadIdle_A, unc_write_go |-> !aw_valid_q && !w_valid_q)
-  `SMG_ASSERT(ArZeroIdle_A, !axi_req_o.ar_valid |-> axi_req_o.ar == '0)
-  `SMG_ASSERT(AwZeroIdle_A, !axi_req_o.aw_valid |-> axi_req_o.aw == '0)
-  `SMG_ASSERT(WZeroIdle_A, !axi_req_o.w_valid |-> axi_req_o.w == '0)
+  `SMG_ASSERT(ArZeroIdle_A, !ar_valid_q |-> ar_q == '0)
+  `SMG_ASSERT(AwZeroIdle_A, !aw_valid_q |-> aw_q == '0)
+  `SMG_ASSERT(WZeroIdle_A, !w_valid_q |-> w_q == '0)
   `SMG_ASSERT_KNOWN(ValidKnown_A, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid})
 
   // one outstanding per ID, and responses only to what is outstanding
