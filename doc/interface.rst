@@ -169,7 +169,10 @@ The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 carry the protocol names (``aw_valid``, ``aw.addr``, ``w.strb``, ``r.resp``
 and so on). Every output is known from the first clock edge after both
 resets are released, and the payload of an AXI channel is zero while its
-valid is low, except in the two cycles after ``rst_ni`` falls.
+valid is low, except in the two cycles after ``rst_ni`` falls. The outputs
+``halted_o``, ``idle_o``, ``ecc_ce_o`` and ``ecc_ue_o`` come from core
+registers, which keep their values in those two cycles and are arbitrary
+there at power-up.
 
 AXI master
 ----------

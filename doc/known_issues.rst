@@ -129,6 +129,52 @@ Weaknesses
        rule (:doc:`ordering_model`).
    * - formal proof of the DMA slave
      - Bounded at depths 10 and 13, with bursts of at most four beats.
+   * - store in an INIT line
+     - :doc:`memory` does not say what becomes of a store in the same line
+       as the MTS that sets ECCCTL.INIT. The RTL writes it before the sweep
+       starts, so the sweep zeroes it, while the reference model applies it
+       after its zeroing and keeps it. No test loads such a word back.
+   * - loads held between an INIT write and the sweep
+     - From an INIT write until every half-bank has started its sweep,
+       loads make no request and the DABs drop their rows. Without DMA
+       traffic the sweep starts one or two cycles after the INIT line
+       commits and the first younger load comes four or more cycles later,
+       so no test fails when only the DABs' drop is kept and the hold of
+       the loads is removed. A case that delays the sweep's start behind
+       DMA would show it.
+   * - ordering models and the DABs
+     - The scrub and sweep models of :doc:`ordering_model` have no DAB, and
+       the message model has no sweep, so neither could show that a DAB
+       kept a row across the start of a sweep.
+   * - watchpoint match before a debug reset
+     - A halt-mode watchpoint match is recorded with its access in E2. A
+       line that matched before a debug reset and commits after it, for
+       example behind a slow external access, still halts the core, and a
+       fault-mode match still raises its fault, although the reset cleared
+       the watchpoint settings.
+   * - halt in the last cycle of a debug reset
+     - A halt that lands in the cycle in which the debug unit's reset ends
+       (a double fault, or a watchpoint as above) is not ended by it,
+       because the resume request that the debug unit holds through its
+       reset falls at the next edge.
+   * - debug reset seen by the commit unit
+     - The commit unit cancels a taken step or halt request when it sees
+       the resume request while the core runs, which only the debug
+       unit's reset makes. It has no signal of its own for that reset.
+   * - core reset window
+     - For two cycles after ``rst_ni`` falls the core runs on. At power-up
+       its registers, and so ``halted_o``, ``idle_o``, ``ecc_ce_o`` and
+       ``ecc_ue_o``, hold arbitrary values until the second edge. The RTL
+       assertions are held off in that window. The rule that no port input
+       reaches a register that crosses to the debug unit without a core
+       register between them was checked by reading the RTL, and the DMA
+       slave's unit tests tie its port reset to its core reset, so the
+       window is exercised only at the top level.
+   * - stale lookups after an early LOOP setup
+     - Since F1 predicts the block after an early LOOP setup with the new
+       loop in place, F2's correction of a stale lookup is no longer made
+       in any seed of test-fetch, so that path is exercised only by its own
+       assertions.
    * - reference model
      - It accepts either outcome for the 30 records after a breakpoint or
        watchpoint setting changes while the core runs, as
