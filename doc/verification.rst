@@ -328,6 +328,19 @@ fails the build, so that the list is kept to the tests that fail.
        that also stores to bank 3, so that the sweep starts only after that
        store has drained. The four-block build runs it as
        tb-b4-same-case_ecc_init_dab
+   * - tb-case-dab_after_init, tb-case-dab_after_init_b4
+     - both DABs filled from a row that DMA has just written in bank 0 or
+       bank 2, an INIT line, and the same DAB loads right behind it and two
+       and three lines later, with a store of a line older and of a line
+       younger than the INIT line; every word must read zero or the
+       younger store, on both builds
+   * - tb-case-btb_stale_entry, tb-case-btb_stale_loop_end,
+       tb-case-btb_stale_call
+     - a BTB entry of a taken BR or of a CALL at 0x00080910, new code
+       loaded over it by DMA while halted, and a four-line loop of 20
+       passes run twice over an ALU line at that address (inside the body
+       or as its end line): at most two mispredicts and 94 cycles for the
+       82 lines of the first run, none and 82 cycles in the second
    * - tb-case-ecc_patrol_fir, tb-case-ecc_repair_race,
        tb-case-ecc_init_dma, tb-case-ecc_init_repair,
        tb-case-ecc_reset_repair, tb-case-ecc_reset_sweep
