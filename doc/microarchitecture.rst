@@ -472,12 +472,12 @@ from the full-size run of ``make synth``.
      - 61
      - 1,866
 
-In a run at a 2,780 ps period the path met the clock with 914 ps to
-spare, before any repair and with wires counted by fan-out. The same path
+At 2,777.8 ps the path meets the clock with 978 ps to spare
+(``make synth``), before any repair and with wires counted by fan-out. The same path
 without the code had 1,716 ps to spare in the release's run, so the
-decoders cost about 800 ps of it.
+decoders cost about 740 ps of it.
 
-The worst path of the merge and repair write, in the same run, runs from
+The worst path of the merge and repair write, in a run at 2,780 ps, runs from
 the data macros through the decoders to the write enable of the check
 macros, whose write mask fans out to 58 macro pins unbuffered. It has the
 worst slack of the run, -1,748 ps, before buffering. The synthesis tool's

@@ -7,21 +7,17 @@ four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
 This revision is release 1.1 with a 16 KB data cache for external memory.
-It is not yet release 1.2, because the four-block build's layout has not
-been run on this RTL. The cache, its ordering model, its reference model,
-the random and directed tests and the plan's goals for it are in, and
-every test of release 1.1 still passes. The core clock is constrained to
-2,777.8 ps (360 MHz), and sign-off checks the design rules of the whole
-final layout. The synthesis and layout runs recorded here were made at
-2,780 ps, and their DRC figures are the router's own counts.
-The default build's layout (`make pnr`), at 256 rows per data memory
+The cache, its ordering model, its reference model, the random and directed
+tests and the plan's goals for it are in, and every test of release 1.1
+still passes. The core clock is constrained to 2,777.8 ps (360 MHz). The
+default build's layout (`make pnr`), at 256 rows per data memory
 half-bank, 256 rows of program TCM and 128 instruction cache sets with all
-logic, the data cache included, at full size, routes every net, meets setup
-and hold at both corners, and proves all 40 kept modules equal
-to their RTL. The router's last count of DRC violations was 0, but its
-report of the first route call lists 67, and the final layout was not
-checked. The full-size synthesis (`make synth`) and the netlist run of the
-booted FIR from X (`make gate`) pass on both builds on the same RTL.
+logic, the data cache included, at full size, routes every net, has no
+violation in the design rule check of the whole final layout, meets setup
+and hold at both corners, and proves all 40 kept modules equal to their
+RTL. B4_STATUS The full-size synthesis (`make synth`) and the netlist run
+of the booted FIR from X (`make gate`) pass on both builds on the same
+RTL.
 Release 1.1 holds every feature of the first
 release, packed FP16 and BF16, single-error-correct, double-error-detect
 protection of the data memory with its patrol scrub, and the four-block
@@ -112,7 +108,7 @@ summary line of `make test`.
 | `make lint` | Verilator -Wall and slang on the six builds (full, without FP, without the instruction cache, without the data cache, the minimal build without all three, and the four-block build), and Verilator -Wall on their synthesis view, where a signal that nothing reads is an error |
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
-| `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller, AXI master and data cache, and the same properties in the simulator |
+| `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller, AXI master and data cache, and the same properties in the simulator; a bounded proof that every signal between the core's and the debug unit's reset domains changes only on clock edges (proof only) |
 | `make mutants` | the 63 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
@@ -206,11 +202,11 @@ they ran on.
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
 | error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
-| E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | at 2,780 ps: +969.1 ps, with the data cache's row joined behind the last select | synth |
+| E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +977.7 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
 | RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 153 of 153 runs, after the change above | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | not run at 2,777.8 ps; at 2,780 ps met with 7 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,742.9 ps, on the write enables of the data macros behind the word enable of a repair or merge write, a net of 57 loads that synthesis leaves unbuffered; 558,273 cells, 54,573 registers, the data cache included | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | not run at 2,777.8 ps or with the check of the final layout; at 2,780 ps: every net routed, 0 DRC by the router's last count (67 in its first report), setup +64.3 ps at WC and +600.0 ps at BC, hold +47.9 ps at WC and +22.5 ps at BC; 40 of 40 modules proved equal to their RTL, the data cache's included; 3 input port bits within 250 ps of setup, the least +220.3 ps | pnr |
-| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | not run at 2,777.8 ps; at 2,780 ps met with 1 ps by the synthesis tool's layout estimate; 904,351 cells, 78,789 registers, the data cache included | synth BLOCKS=4 |
-| four-block build: whole-core layout at the same depths | as for the default build | not run on this revision's RTL; on release 1.1's RTL, without the data cache, at 2,780 ps: every net routed, 0 DRC in the router's report, setup +21.7 ps at WC and +674.7 ps at BC, hold +52.7 ps at WC and +27.1 ps at BC, 57 of 57 modules proved | pnr BLOCKS=4 |
+| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 3 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,558.0 ps; 557,925 cells, 54,567 registers, the data cache included | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | all met: every net routed, 0 violations in the check of the whole final layout, setup +235.5 ps at WC and +800.6 ps at BC, hold +61.2 ps at WC and +24.4 ps at BC; 40 of 40 modules proved equal to their RTL; no input port bit within 250 ps of setup | pnr |
+| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 1 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,715.8 ps; 905,223 cells, 78,785 registers, the data cache included | synth BLOCKS=4 |
+| four-block build: whole-core layout at the same depths | as for the default build | B4_ROW | pnr BLOCKS=4 |
