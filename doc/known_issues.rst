@@ -15,34 +15,17 @@ Sign-off
    * - Item
      - State
    * - 360 MHz in the slow corner
-     - Not yet shown. The clock is constrained to 2,777.8 ps, and neither
-       build has been laid out at that period. The records of this
-       revision are at 2,780 ps: the routed layout of the whole core at
-       reduced memory depths, with the check macros and the data cache
-       (``make pnr``), had +64.3 ps of setup slack at WC and +600.0 ps
-       at BC, with hold met by +47.9 ps and +22.5 ps, and three input port
-       bits within 250 ps of setup, the least +220.3 ps. The full-size
-       core is synthesized only (``make synth``): the synthesis tool's
-       estimate of the layout met 2,780 ps with 7 ps to spare, and with
+     - Met at reduced memory depths by the routed layout of each build
+       (``make pnr``, ``make pnr BLOCKS=4``; figures in the README). The
+       full-size core is synthesized only (``make synth``): the synthesis
+       tool's estimate of the layout meets 2,777.8 ps with 3 ps to spare
+       on the default build and 1 ps on the four-block build, and with
        ideal clocks and wires by fan-out, before repair, the worst setup
-       slack was -1,742.9 ps, on the write enables of the data macros
-       behind the word enable of a repair or merge write, a net of 57
-       loads that synthesis leaves unbuffered. The full-size memories
-       have not been laid out.
-   * - design rule check of the final layout
-     - Sign-off checks the whole final layout and fails on any violation,
-       but the check has not been run on a layout of this revision. The
-       default build's layout was judged by the router's last count, 0,
-       while the router's report of its first route call lists 67
-       violations.
-   * - four-block build at 360 MHz
-     - Not laid out on this revision's RTL, so the revision is not
-       release 1.2. The full-size four-block core with the data cache is
-       synthesized (``make synth BLOCKS=4``), and at 2,780 ps the
-       synthesis tool's estimate met the clock with 1 ps to spare. Release
-       1.1's four-block layout, without the cache, met setup at 2,780 ps by
-       +21.7 ps at WC on the load path from the LSU's pair-1 register into
-       block Z, which the cache's E3 row also feeds.
+       slack is -1,558.0 ps, on nets that synthesis leaves unbuffered
+       (the write enables of the data macros behind the word enable of a
+       repair or merge write, the instruction cache's valid bits). The
+       full-size memories have not been laid out.
+B4_KNOWN
    * - layout repeatability
      - Layouts of nearly the same netlist can land far apart. On the
        previous revision's RTL a change of the commit unit's halt logic
