@@ -455,11 +455,11 @@ module smg_tb_cases_debug
       string what;
       word_t status;
       int round;
-      if (stop_request) break;
-      round = rounds[k];
       word_t ctrl_value;
       longint commits0;
       bit held;
+      if (stop_request) break;
+      round = rounds[k];
       what = round == 0 ? "frozen, load returns after the debug reset" :
           "frozen, load returns inside the debug reset";
       repeat ($urandom_range(40, 10)) @(posedge clk_i);
