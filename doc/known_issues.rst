@@ -25,14 +25,19 @@ Sign-off
        (the write enables of the data macros behind the word enable of a
        repair or merge write, the instruction cache's valid bits). The
        full-size memories have not been laid out.
-B4_KNOWN
+   * - setup margin of the four-block layout
+     - The four-block layout meets setup at WC by +35.5 ps, on the load
+       paths from the load-store unit's E4 registers into the compute
+       blocks, and three of its input port bits have less than 250 ps of
+       setup slack, the least +179.5 ps. The default build's layout has
+       +235.5 ps and none.
    * - layout repeatability
      - Layouts of nearly the same netlist can land far apart. On the
        previous revision's RTL a change of the commit unit's halt logic
        alone gave a layout whose global routing had seven times the
        overflow of the layout before it (14% of the die over capacity, up
        to 144% near x 160 um, y 358 um), and setup was missed by 412.9 ps
-       after that step's repair. The layout of this revision, on the same
+       after that step's repair. The layout after it, on the same
        settings, left 2.5% of the die over capacity and passed. What
        crowded that spot was not traced.
    * - netlist simulation

@@ -6,7 +6,8 @@ compute blocks and two address units. The blocks are fed from a 256 KB
 four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
-This revision is release 1.1 with a 16 KB data cache for external memory.
+This revision is release 1.2: release 1.1 with a 16 KB data cache for
+external memory.
 The cache, its ordering model, its reference model, the random and directed
 tests and the plan's goals for it are in, and every test of release 1.1
 still passes. The core clock is constrained to 2,777.8 ps (360 MHz). The
@@ -15,7 +16,8 @@ half-bank, 256 rows of program TCM and 128 instruction cache sets with all
 logic, the data cache included, at full size, routes every net, has no
 violation in the design rule check of the whole final layout, meets setup
 and hold at both corners, and proves all 40 kept modules equal to their
-RTL. B4_STATUS The full-size synthesis (`make synth`) and the netlist run
+RTL. The four-block build's layout (`make pnr BLOCKS=4`) at the same
+depths passes in the same way, with 58 of 58 modules proved. The full-size synthesis (`make synth`) and the netlist run
 of the booted FIR from X (`make gate`) pass on both builds on the same
 RTL.
 Release 1.1 holds every feature of the first
@@ -124,18 +126,15 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone of this revision, with an empty home folder, before the last
-two changes below, it took 2,998 s (50 min) on an eight-core machine with
-24 GB, beside a sign-off and proof run of the layout. That run passed lint
-and elab on all six builds, all 257 tests, all seven proofs and their
-seven testbenches, and all 63 mutants (61 caught, 2 waived), and its
-coverage reached 98.4% of lines and 97.3% of branches. Its coverage stage
-failed on two points that were then changed: one of 153 coverage runs
-(tb-case-dc_busy_freeze, whose bound on the freeze assumed a younger grant
-that the Verilator build's bus timing did not give) and one of 62 cover
-points (a write error on a present cache line, which no top-level program
-can reach). `make coverage` alone on a clean clone of the changed revision then passed in 1,365 s: 153 of 153 runs and 61 of 61 cover points. The release
-1.1 revision's run took 20 min 17 s.
+clean clone of this revision's RTL, with an empty home folder and
+`COV_JOBS=3 MUTANT_JOBS=3 TEST_JOBS=3 FORMAL_JOBS=4`, it took 2,387 s
+(40 min) on an eight-core machine with 24 GB, beside the four-block
+layout. That run passed lint and elab on all six builds, all 283 tests,
+all eight proofs and the seven testbenches of their properties, and all 63
+mutants (61 caught, 2 waived). Its coverage stage failed, because
+Verilator refused a declaration after a statement in one new testbench
+task. With that corrected, `make coverage` alone passed in 2,038 s: 164 of
+164 runs, 61 of 61 cover points, 98.4% of lines and 97.3% of branches.
 
 Outside CI:
 
@@ -204,9 +203,9 @@ they ran on.
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +977.7 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 153 of 153 runs, after the change above | coverage |
+| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 164 of 164 runs | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 3 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,558.0 ps; 557,925 cells, 54,567 registers, the data cache included | synth |
 | whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | all met: every net routed, 0 violations in the check of the whole final layout, setup +235.5 ps at WC and +800.6 ps at BC, hold +61.2 ps at WC and +24.4 ps at BC; 40 of 40 modules proved equal to their RTL; no input port bit within 250 ps of setup | pnr |
 | four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 1 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,715.8 ps; 905,223 cells, 78,785 registers, the data cache included | synth BLOCKS=4 |
-| four-block build: whole-core layout at the same depths | as for the default build | B4_ROW | pnr BLOCKS=4 |
+| four-block build: whole-core layout at the same depths | as for the default build | all met: every net routed, 0 violations in the check of the whole final layout, setup +35.5 ps at WC and +702.9 ps at BC, hold +56.9 ps at WC and +26.4 ps at BC; 58 of 58 modules proved equal to their RTL; 3 input port bits within 250 ps of setup, the least +179.5 ps | pnr BLOCKS=4 |
