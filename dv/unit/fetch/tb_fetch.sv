@@ -430,6 +430,8 @@ module tb_fetch #(
   int count_gap_checks;
   int count_weak_hits;
   int count_stale_fix, count_loop_cut;
+  int count_follow_late;
+  bit f2_followed;
   int count_cache_straddles;
   int count_refills;
   int count_hit_under_refill;
@@ -945,6 +947,13 @@ module tb_fetch #(
       if (u_fetch.f2_correct) count_f2_correct++;
       if (u_fetch.f2_push && u_fetch.stale_fix) count_stale_fix++;
       if (u_fetch.f2_push && u_fetch.loop_cut) count_loop_cut++;
+
+      // a late setup while a block that F1 predicted on the follow path waits in F2
+      if (u_fetch.f2_valid_q && f2_followed && u_fetch.late_setup.valid &&
+          !u_fetch.imem_rvalid_i) begin
+        count_follow_late++;
+      end
+      if (u_fetch.f1_apply) f2_followed = u_fetch.f1_follow;
     end
   end
 
@@ -1276,6 +1285,54 @@ module tb_fetch #(
       $display("code after the last line: %0d blocks cut behind a LOOP",
                count_loop_cut - cuts_before);
       check(count_loop_cut == cuts_before, "a block was cut behind a LOOP line without an end bit");
+    end
+
+    // A late setup lands while the block that F1 predicted with a younger LOOP waits in F2. The
+    // LOOP line of loop 1 at 0x59C is set up from the alignment buffer, because the word ahead of
+    // its LOOP lies in the block before, and fetch passes its end line at 0x5B8 with the old
+    // registers. The LOOP of loop 1 at 0x5BC ends its block and is set up from it, so F1 predicts
+    // the block at 0x5C0 on the follow path. With the cache that block misses and waits in F2
+    // while the older setup writes loop 1, and E1 corrects the end at 0x5B8 on the first pass.
+    // The program memory keeps no block waiting here, so without the cache only the line order
+    // is checked.
+    num_lines  = 0;
+    func_first = MAX_LINES;
+    new_line(L_FILL, 3);
+    new_line(L_LOOP, 2);
+    new_line(L_FILL, 3);
+    new_line(L_FILL, 3);
+    new_line(L_LOOP, 1);
+    new_line(L_FILL, 1);
+    new_line(L_JUMP, 2);
+    lines[1].loop_idx = 1;
+    lines[1].count = 2;
+    lines[1].loop_end = 3;
+    lines[4].loop_idx = 1;
+    lines[4].count = 2;
+    lines[4].loop_end = 5;
+    lines[6].target = 0;
+    for (int k = 0; k < num_lines; k++) begin
+      lines[k].pc = (k != 0) ? lines[k-1].pc + 4 * lines[k-1].len :
+          ICACHE ? EXT_CODE + 32'h0590 : PTCM_BASE + 32'h7590;
+    end
+    encode();
+    load_program();
+    begin
+      int follow_before;
+      follow_before = count_follow_late;
+      for (int pass = 0; pass < 8; pass++) begin
+        backpressure  = pass[0];
+        strict_timing = !pass[0];
+        restart(lines[0].pc);
+        run(40);
+      end
+      backpressure = 1'b0;
+      $display("late setup behind a followed block: %0d setups met a followed block in F2",
+               count_follow_late - follow_before);
+      if (ICACHE) begin
+        check(count_follow_late > follow_before,
+              "late setup behind a followed block: no late setup met a followed block in F2");
+      end
     end
 
     check(count_nested_ret_checks > 20, $sformatf(
