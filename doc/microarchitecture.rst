@@ -270,7 +270,13 @@ A LOOP that fetch cannot set up from its block alone (two LOOPs in one
 block, a LOOP line that ends in a later block, or a possible prefix in an
 earlier block) is set up in the cycle after its line leaves the alignment
 buffer. A loop end that fetch has already passed by then is corrected in E1
-with the mispredict penalty, on the first pass only. A LOOP whose count
+with the mispredict penalty, on the first pass only. The line of such a
+setup is older than every block in F1 and F2. A block waiting in F2 keeps
+the prediction that F1 made, also one made with a younger LOOP of the same
+loop, and only a block that F2 predicts again takes the new registers. When
+the setup reaches fetch in the same cycle as a LOOP from F2, the LOOP from
+F2 wins for a loop that both set up, F1 predicts the next block with the old
+registers, and F2 predicts it again. A LOOP whose count
 comes from a J register is set up with a count that fetch treats as
 unbounded, so the exit from its last pass is corrected in E1 with the
 mispredict penalty. A LOOP in a line of four words without an end bit,

@@ -462,12 +462,15 @@ module smg_fetch
   `SMG_ASSERT(RedirectKnown_A, !$isunknown(e1_redirect_i.valid) && !$isunknown(e4_redirect_i.valid))
   `SMG_ASSERT(FixOnlyOnStale_A, stale_fix |-> f2_stale_q)
 `ifndef SYNTHESIS
-  // a block that F1 predicted with the new loop gets the same prediction again in F2
+  // A block that F1 predicted with the new loop gets the same prediction again in F2 until a late
+  // setup writes the loop registers. Such a setup comes from an older line, so the block keeps
+  // F1's prediction and E1 corrects the older loop's end.
   logic f2_follow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) f2_follow_q <= 1'b0;
     else if (f1_apply) f2_follow_q <= f1_follow;
+    else if (late_setup.valid) f2_follow_q <= 1'b0;
   end
 
   `SMG_ASSERT(FollowAsLate_A, f2_valid_q && f2_follow_q |-> (f2_late == f2_loop_q))
