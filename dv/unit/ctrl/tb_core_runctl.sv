@@ -7,12 +7,22 @@ module tb_core_runctl;
   localparam word_t IDLE_PC = BOOT + 'h40;
   localparam word_t LOAD_IDLE_PC = BOOT + 'h80;
   localparam word_t EXT_PC = BOOT + 'hC0;
+  localparam word_t WATCH_PC = BOOT + 'h100;
+  localparam word_t WATCH_ST_PC = BOOT + 'h140;
+  localparam word_t EVEC = PTCM_BASE + 'h40;
   localparam word_t WATCH_ADDR = 32'h0000_0100;
   localparam word_t EXT_ADDR = 32'h4000_0000;
+  localparam word_t DEVICE_ADDR = 32'h9000_0000;
+  localparam word_t STORE_DATA = 32'hCAFE_0013;
+  localparam word_t WATCH_WORD = 32'h1234_5678;
   localparam word_t IRQ_VEC = 32'h0008_0130;
   localparam int unsigned IRQ_SRC = 3;
   localparam int unsigned POLL_LIMIT = 200;
   localparam int unsigned RUN_CYCLES = 40;
+  localparam int unsigned ANSWER_CYCLES = 24;
+  localparam int unsigned WINDOW_LINES = 32;
+  localparam int RESET_AFTER_AR[4] = '{1, 3, 5, 7};
+  localparam int ANSWER_AFTER_RESET[8] = '{1, 2, 3, 4, 5, 6, 8, 12};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -57,7 +67,7 @@ module tb_core_runctl;
   // external reads, answered only once released
 
   bit r_release, ar_seen;
-  int r_beats;
+  int r_beats, ar_count;
   logic [AXI_IDW-1:0] r_id;
 
   always @(posedge clk) begin
@@ -65,12 +75,14 @@ module tb_core_runctl;
       axi_m_rsp <= '0;
       r_beats   <= 0;
       ar_seen   <= 1'b0;
+      ar_count  <= 0;
     end else begin
       axi_m_rsp.ar_ready <= r_beats == 0;
       if (axi_m_req.ar_valid && axi_m_rsp.ar_ready) begin
         r_beats <= int'(axi_m_req.ar.len) + 1;
         r_id <= axi_m_req.ar.id;
         ar_seen <= 1'b1;
+        ar_count <= ar_count + 1;
       end
       if (axi_m_rsp.r_valid && axi_m_req.r_ready) begin
         axi_m_rsp.r_valid <= 1'b0;
@@ -90,6 +102,9 @@ module tb_core_runctl;
   int lines;
   int idle_rises;
   int irq_entries, handler_misses, halts_with_irq;
+  int exc_records;
+  commit_rec_t last_exc;
+  int window_commits[WINDOW_LINES];
   bit handler_next;
   word_t last_pc;
   int passed, failed;
@@ -102,11 +117,17 @@ module tb_core_runctl;
     if (rst_n && r.valid && r.kind == REC_COMMIT) begin
       lines++;
       last_pc = r.pc;
+      if (r.pc >= WATCH_PC && r.pc < WATCH_PC + 4 * WINDOW_LINES)
+        window_commits[(r.pc-WATCH_PC)/4]++;
       if (handler_next && r.pc != IRQ_VEC) begin
         handler_misses++;
         $display("FAIL first line after the interrupt entry at %h", r.pc);
       end
       handler_next = 1'b0;
+    end
+    if (rst_n && r.valid && r.kind == REC_EXCEPTION) begin
+      exc_records++;
+      last_exc = r;
     end
     if (rst_n && r.valid && r.kind == REC_INTERRUPT) begin
       irq_entries++;
@@ -218,6 +239,97 @@ module tb_core_runctl;
     dbg_rst_n = 1'b1;
   endtask
 
+  // a watchpoint match held in E3 or E4
+  function automatic bit match_in_flight();
+    for (int p = 0; p < 2; p++) begin
+      if (dut.u_lsu.e3_valid_q[p] && (|dut.u_lsu.e3_acc_q[p].wp_halt ||
+          (dut.u_lsu.e3_acc_q[p].fault.valid && dut.u_lsu.e3_acc_q[p].fault.cause == EXC_WATCH)))
+        return 1'b1;
+      if (dut.u_lsu.e4_valid_q[p] && (|dut.u_lsu.e4_acc_q[p].wp_halt ||
+          (dut.u_lsu.e4_acc_q[p].fault.valid && dut.u_lsu.e4_acc_q[p].fault.cause == EXC_WATCH)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Runs the program at pc, whose line at match_pc matches watchpoint 0 while the device load of
+  // its first line holds the core. With reset_at of 0 or more a debug reset falls reset_at
+  // cycles after the load's AR and the load is answered answer_at cycles after the reset.
+  task automatic watch_run(word_t pc, word_t match_pc, word_t wpctrl, word_t watch_lo, int reset_at,
+                           int answer_at, string what);
+    word_t status, dpc, value;
+    int ar_before, exc_before;
+    bit fault_mode, matched;
+    fault_mode = !wpctrl[3];
+    r_release = 1'b0;
+    window_commits = '{default: 0};
+    apb_write(DBG_WP0LO, watch_lo);
+    apb_write(DBG_WP0HI, watch_lo + 3);
+    apb_write(DBG_WPCTRL, wpctrl);
+    apb_write(DBG_DPC, pc);
+    ar_before  = ar_count;
+    exc_before = exc_records;
+    apb_write(DBG_CTRL, 32'h2);
+    for (int c = 0; c < POLL_LIMIT && ar_count == ar_before; c++) @(negedge clk);
+    check(ar_count != ar_before, $sformatf("%s: device load issued", what));
+
+    if (reset_at < 0) begin
+      repeat (ANSWER_CYCLES) @(negedge clk);
+      r_release = 1'b1;
+    end else begin
+      repeat (reset_at) @(negedge clk);
+      matched = match_in_flight();
+      check(matched, $sformatf("%s: match held in flight at the reset", what));
+      fork
+        debug_reset();
+        begin
+          repeat (answer_at) @(negedge clk);
+          r_release = 1'b1;
+        end
+      join
+    end
+    repeat (RUN_CYCLES) @(negedge clk);
+
+    if (reset_at >= 0) begin
+      apb_read(DBG_WPCTRL, value);
+      check(value == 0, $sformatf("%s: WPCTRL %h after the reset", what, value));
+      check(!halted && exc_records == exc_before, $sformatf(
+            "%s: halted %b, %0d exceptions after the reset", what, halted, exc_records - exc_before
+            ));
+      check(window_commits[(match_pc-WATCH_PC)/4] == 1, $sformatf(
+            "%s: matching line committed %0d times", what, window_commits[(match_pc-WATCH_PC)/4]));
+      check(window_commits[(pc-WATCH_PC)/4+3] > 5 || window_commits[(pc-WATCH_PC)/4+2] > 5,
+            $sformatf("%s: the loop runs on", what));
+    end else if (fault_mode) begin
+      check(
+          !halted && exc_records == exc_before + 1 && last_exc.cause == EXC_WATCH &&
+            last_exc.pc == match_pc,
+          $sformatf(
+          "%s: %0d exceptions, last cause %0d at %h",
+          what,
+          exc_records - exc_before,
+          last_exc.cause,
+          last_exc.pc
+          ));
+    end else begin
+      apb_read(DBG_STATUS, status);
+      apb_read(DBG_DPC, dpc);
+      check(status[0] && status[3:1] == 3'(HALT_WATCH) && dpc == match_pc + 4, $sformatf(
+            "%s: DSTATUS %h, DPC %h", what, status, dpc));
+    end
+
+    if (!halted) halt_now();
+    if (exc_records != exc_before) write_reg(DREG_SYS, SR_STATUS, 32'd0);
+    apb_write(DBG_WPCTRL, 32'h0);
+    if (pc == WATCH_ST_PC) begin
+      apb_write(DBG_MEMADDR, WATCH_ADDR);
+      apb_read(DBG_MEMDATA, value);
+      check(value == (reset_at >= 0 ? STORE_DATA : WATCH_WORD), $sformatf(
+            "%s: watched word %h", what, value));
+      apb_write(DBG_MEMDATA, WATCH_WORD);
+    end
+  endtask
+
   initial begin
     word_t status, dpc;
     int lines_before, halts_on_idle;
@@ -228,13 +340,14 @@ module tb_core_runctl;
     irq_entries = 0;
     handler_misses = 0;
     halts_with_irq = 0;
+    exc_records = 0;
     handler_next = 1'b0;
     irq = '0;
     r_release = 1'b0;
     axi_s_req = '0;
     apb_req = '0;
     for (int r = 0; r < PTCM_ROWS; r++) dut.u_imem.u_ptcm.u_ram.mem_q[r] = '0;
-    dut.u_dmem.g_hb[0].u_ram.mem_q[WATCH_ADDR>>6][31:0] = 32'h1234_5678;
+    dut.u_dmem.g_hb[0].u_ram.mem_q[WATCH_ADDR>>6][31:0] = WATCH_WORD;
 
     // main loop
     put(BOOT + 'h00, agu_i(1, 12, 4, 0, 0));
@@ -262,6 +375,23 @@ module tb_core_runctl;
     put(EXT_PC + 'h0, mem(0, 0, 0, 0, 3, 2, 5, 0));
     put(EXT_PC + 'h4, agu_i(1, 0, 4, 4, 1));
     put(EXT_PC + 'h8, seq(1, 24'hFF_FFFF));
+
+    // a device load from J7, two loads from J3, then a loop
+    put(WATCH_PC + 'h00, mem(0, 0, 0, 0, 10, 7, 5, 0));
+    put(WATCH_PC + 'h04, mem(0, 0, 0, 0, 11, 3, 5, 0));
+    put(WATCH_PC + 'h08, mem(0, 0, 0, 0, 12, 3, 5, 0));
+    put(WATCH_PC + 'h0C, agu_i(1, 0, 4, 4, 1));
+    put(WATCH_PC + 'h10, seq(1, 24'hFF_FFFF));
+
+    // a device load from J7, a store of X13 to J3, then a loop
+    put(WATCH_ST_PC + 'h00, mem(0, 0, 0, 0, 10, 7, 5, 0));
+    put(WATCH_ST_PC + 'h04, mem(0, 1, 0, 0, 13, 3, 5, 0));
+    put(WATCH_ST_PC + 'h08, agu_i(1, 0, 4, 4, 1));
+    put(WATCH_ST_PC + 'h0C, seq(1, 24'hFF_FFFF));
+
+    // exception handler
+    put(EVEC + 'h0, agu_i(1, 0, 7, 7, 1));
+    put(EVEC + 'h4, seq(1, 24'hFF_FFFF));
 
     repeat (4) @(negedge clk);
     dbg_rst_n = 1'b1;
@@ -320,6 +450,34 @@ module tb_core_runctl;
           ));
 
     halt_now();
+
+    // watchpoint matches taken before a debug reset, while a device load holds the core
+    write_reg(DREG_J, 7, DEVICE_ADDR);
+    write_reg(DREG_X, 13, STORE_DATA);
+    write_reg(DREG_K, 7, 32'd0);
+    watch_run(WATCH_PC, WATCH_PC + 4, 32'hB, WATCH_ADDR, -1, 0, "halt-mode load without reset");
+    watch_run(WATCH_PC, WATCH_PC + 4, 32'h3, WATCH_ADDR, -1, 0, "fault-mode load without reset");
+    watch_run(WATCH_ST_PC, WATCH_ST_PC + 4, 32'h5, WATCH_ADDR, -1, 0,
+              "fault-mode store without reset");
+    watch_run(WATCH_PC, WATCH_PC, 32'hB, DEVICE_ADDR, -1, 0, "halt-mode device load without reset");
+    foreach (RESET_AFTER_AR[r]) begin
+      foreach (ANSWER_AFTER_RESET[a]) begin
+        string when;
+        when = $sformatf(
+            "reset %0d cycles after the AR, answer %0d after the reset",
+            RESET_AFTER_AR[r],
+            ANSWER_AFTER_RESET[a]
+        );
+        watch_run(WATCH_PC, WATCH_PC + 4, 32'hB, WATCH_ADDR, RESET_AFTER_AR[r],
+                  ANSWER_AFTER_RESET[a], {"halt-mode load, ", when});
+        watch_run(WATCH_PC, WATCH_PC + 4, 32'h3, WATCH_ADDR, RESET_AFTER_AR[r],
+                  ANSWER_AFTER_RESET[a], {"fault-mode load, ", when});
+        watch_run(WATCH_ST_PC, WATCH_ST_PC + 4, 32'h5, WATCH_ADDR, RESET_AFTER_AR[r],
+                  ANSWER_AFTER_RESET[a], {"fault-mode store, ", when});
+        watch_run(WATCH_PC, WATCH_PC, 32'hB, DEVICE_ADDR, RESET_AFTER_AR[r], ANSWER_AFTER_RESET[a],
+                  {"halt-mode device load, ", when});
+      end
+    end
 
     // a step that halts as the IDLE line commits
     apb_write(DBG_BPADDR0, IDLE_PC + 'h8);

@@ -8,7 +8,8 @@
 #                     smoke (interlocks, loop, branch, store and load, mispredict penalty), events
 #                     (trap, MFS, MTS, RTE, interrupt in a loop, IDLE, latency), debug (halt, step,
 #                     breakpoints, register access, double fault, halt on reset), runctl (halts
-#                     that meet an IDLE line, a debug reset after a step or a halt request), ext
+#                     that meet an IDLE line, a debug reset after a step or a halt request, or
+#                     after watchpoint matches of lines held behind a device load), ext
 #                     (uncached accesses and an AXI error), fp (FPSR, FP trap, FP without FP),
 #                     hfp (class 6 results, HFMA_OPS and FMA_OPS, class 6 without FP), stall
 #                     (the same records under DMA, external delays and random interrupts in
