@@ -62,7 +62,7 @@ module smg_rdc_top
   dbg_reg_req_t [BLOCKS/2-1:0] reg_req;
   dbg_mem_req_t mem_req;
   tcm_req_t tcm_req;
-  logic halt_req, resume_req, step_req, halt_on_reset, dpc_we;
+  logic halt_req, resume_req, step_req, halt_on_reset, dbg_reset, dpc_we;
   word_t dpc_wdata;
   logic [BP_NUM-1:0] bp_en;
   word_t [BP_NUM-1:0] bp_addr;
@@ -97,6 +97,7 @@ module smg_rdc_top
       .resume_req_o   (resume_req),
       .step_req_o     (step_req),
       .halt_on_reset_o(halt_on_reset),
+      .dbg_reset_o    (dbg_reset),
       .halted_i       (core_q.halted),
       .halt_reason_i  (core_q.reason),
       .core_idle_i    (core_q.idle),
@@ -166,6 +167,7 @@ module smg_rdc_top
   `RDC_STABLE(ResumeReq_P, resume_req)
   `RDC_STABLE(StepReq_P, step_req)
   `RDC_STABLE(HaltOnReset_P, halt_on_reset)
+  `RDC_STABLE(DebugReset_P, dbg_reset)
   `RDC_STABLE(DpcWrite_P, {dpc_we, dpc_wdata})
   `RDC_STABLE(Breakpoints_P, {bp_en, bp_addr})
   `RDC_STABLE(Watchpoints_P, {wp_lo, wp_hi, wp_en, wp_on_load, wp_on_store, wp_fault})

@@ -79,6 +79,7 @@ module smg_commit
     input  logic                                      resume_req_i,
     input  logic                                      step_req_i,
     input  logic                                      halt_on_reset_i,
+    input  logic                                      dbg_reset_i,
     input  logic         [           BP_NUM-1:0]      bp_en_i,
     input  word_t        [           BP_NUM-1:0]      bp_addr_i,
     input  logic                                      dpc_we_i,
@@ -118,6 +119,7 @@ module smg_commit
   logic [5:0] irq_src_q;
   word_t irq_vec_q;
   logic loop_dirty_q, drained_q;
+  logic e3_wp_drop_q, e4_wp_drop_q;
 
   logic e1_adv, freeze, init_wait;
   logic [2:0] kill;
@@ -166,9 +168,23 @@ module smg_commit
     end
   end
 
+  // lines in E3 and E4 during a debug reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e3_wp_drop_q <= 1'b0;
+      e4_wp_drop_q <= 1'b0;
+    end else if (!freeze) begin
+      e3_wp_drop_q <= dbg_reset_i;
+      e4_wp_drop_q <= dbg_reset_i || e3_wp_drop_q;
+    end else if (dbg_reset_i) begin
+      e3_wp_drop_q <= 1'b1;
+      e4_wp_drop_q <= 1'b1;
+    end
+  end
+
   // faults of the E4 line, highest priority first
 
-  logic e4_live;
+  logic e4_live, wp_drop, wp_fault_any;
   logic is_rti, is_rte, is_mts, is_mfs, is_idle, is_trap;
   fault_t fault, fault_pre_axi;
   fp_flags_t fp_raised, fp_trap;
@@ -229,6 +245,19 @@ module smg_commit
     end
   end
 
+  // E2 compares against the cleared settings from the first cycle of a debug reset, so any
+  // watchpoint match of a line that was in E3 or E4 during the reset was taken before it. Its
+  // halt-mode match is dropped, and a line that a fault-mode match stopped goes back to fetch,
+  // because its accesses were never made.
+  assign wp_drop = dbg_reset_i || e4_wp_drop_q;
+
+  always_comb begin
+    wp_fault_any = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      wp_fault_any |= e4_fault_i[p].valid && e4_fault_i[p].cause == EXC_WATCH;
+    end
+  end
+
   always_comb begin
     bp_hit = 1'b0;
     for (int b = 0; b < BP_NUM; b++) begin
@@ -254,7 +283,7 @@ module smg_commit
 
   // events at the line boundary
 
-  logic ev_bp, ev_exc, ev_double, ev_commit, ev_serial;
+  logic ev_bp, ev_exc, ev_double, ev_commit, ev_serial, ev_wp_refetch;
   logic ev_irq_cut, ev_irq_entry, ev_irq_cancel, ev_irq_refetch;
   logic ev_halt, ev_halt_now, ev_resume;
   halt_reason_e halt_reason_d;
@@ -264,8 +293,9 @@ module smg_commit
   assign line_next = is_rti ? (reti[act_top] & ~32'd3) : is_rte ? (epc & ~32'd3) : e4_q.next_pc;
 
   assign ev_bp = e4_live && bp_hit;
-  assign ev_exc = e4_live && !bp_hit && fault.valid && !status.exc;
-  assign ev_double = e4_live && !bp_hit && fault.valid && status.exc;
+  assign ev_wp_refetch = e4_live && !bp_hit && wp_drop && wp_fault_any;
+  assign ev_exc = e4_live && !bp_hit && !ev_wp_refetch && fault.valid && !status.exc;
+  assign ev_double = e4_live && !bp_hit && !ev_wp_refetch && fault.valid && status.exc;
   assign ev_commit = e4_live && !bp_hit && !fault.valid;
   assign ev_serial = ev_commit && (is_mts || is_rti || is_rte || is_idle);
 
@@ -276,7 +306,7 @@ module smg_commit
   assign irq_cut_e2 = e2_q.valid && (e2_q.mem_valid == 2'b00 || lsu_e2_wait_i);
   assign ev_irq_cut = (irq_state_q == IRQ_IDLE) && irq_req_i && !halted_q && !halt_pending_q &&
       !first_q && !flush_q && !freeze && !ev_exc && !ev_double && !ev_bp &&
-      !ev_serial;
+      !ev_serial && !ev_wp_refetch;
 
   // entry once the older lines have left, under the committed state
   logic irq_decide;
@@ -285,13 +315,8 @@ module smg_commit
   assign ev_irq_cancel = irq_decide && !ev_irq_entry;
   assign ev_irq_refetch = ev_irq_entry && (loop_dirty_q || irq_vec_now != irq_vec_q);
 
-  // resume and step
-  assign ev_resume = halted_q && (resume_req_i || step_req_i);
-
-  // The debug unit holds the resume request through a debug reset. Seen while the core runs, it
-  // cancels the step and the halt request that the core has already taken.
-  logic dbg_cancel;
-  assign dbg_cancel = resume_req_i && !halted_q;
+  // resume and step; a debug reset ends a halt and cancels a step or halt request already taken
+  assign ev_resume = halted_q && (resume_req_i || step_req_i || dbg_reset_i);
 
   // next PC in program order after this cycle's event
   always_comb begin
@@ -320,16 +345,16 @@ module smg_commit
       ev_halt_now = 1'b1;
       halt_reason_d = HALT_DOUBLE;
       dpc_d = e4_q.pc;
-    end else if (ev_commit && |e4_wp_halt_i) begin
+    end else if (ev_commit && |e4_wp_halt_i && !wp_drop) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_WATCH;
-    end else if ((ev_commit || ev_exc || ev_irq_entry) && step_q && !dbg_cancel) begin
+    end else if ((ev_commit || ev_exc || ev_irq_entry) && step_q && !dbg_reset_i) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_STEP;
-    end else if ((ev_commit || ev_exc || ev_irq_entry) && halt_pending_q && !dbg_cancel) begin
+    end else if ((ev_commit || ev_exc || ev_irq_entry) && halt_pending_q && !dbg_reset_i) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_REQ;
-    end else if (halt_pending_q && !dbg_cancel && drained && !flush_q && !halted_q &&
+    end else if (halt_pending_q && !dbg_reset_i && drained && !flush_q && !halted_q &&
                  irq_state_q == IRQ_IDLE && !first_q) begin
       ev_halt_now   = 1'b1;
       halt_reason_d = HALT_REQ;
@@ -342,7 +367,7 @@ module smg_commit
   logic e4_flush;
   always_comb begin
     e4_flush = ev_exc || ev_double || ev_bp || ev_serial || ev_halt || ev_irq_refetch ||
-        ev_irq_cancel || ev_resume;
+        ev_irq_cancel || ev_resume || ev_wp_refetch;
     kill = '0;
     if (e4_flush) kill = 3'b111;
     else if (ev_irq_cut) kill = irq_cut_e2 ? 3'b011 : 3'b001;
@@ -417,7 +442,7 @@ module smg_commit
         bp_skip_q <= 1'b1;
         halt_reason_q <= HALT_NONE;
         if (dpc_we_i) dpc_q <= dpc_wdata_i;
-      end else if (dbg_cancel) begin
+      end else if (dbg_reset_i) begin
         halt_pending_q <= 1'b0;
         step_q <= 1'b0;
       end else if (halted_q && dpc_we_i) begin
@@ -699,7 +724,9 @@ module smg_commit
               ev_commit && is_mts && e4_q.sysreg == SR_ECCCTL && e4_q.seq_data[2] |-> sq_empty_i)
   `SMG_ASSERT(exc_out_is_event, e4_exc_o |-> e4_q.valid && fault.valid && !ctrl_o.commit)
   `SMG_ASSERT(memerr_is_last, fault.valid && fault.cause == EXC_MEMERR |-> !fault_pre_axi.valid)
-  `SMG_ASSERT(one_boundary_event, $onehot0({ev_commit, ev_exc, ev_double, ev_bp}))
+  `SMG_ASSERT(one_boundary_event, $onehot0({ev_commit, ev_exc, ev_double, ev_bp, ev_wp_refetch}))
+  `SMG_ASSERT(wp_refetch_at_line, ev_wp_refetch |-> arch_npc_q == e4_q.pc && !ev_halt)
+  `SMG_ASSERT(wp_refetch_no_access, ev_wp_refetch |-> !e4_unc_go_o)
   `SMG_ASSERT(dlevel_load_halted, dlevel_load_q |-> halted_q)
   `SMG_ASSERT(kill_is_prefix, kill[2] |-> kill[1] && kill[0])
   `SMG_ASSERT(kill_prefix_e2, kill[1] |-> kill[0])

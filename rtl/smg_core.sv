@@ -679,6 +679,7 @@ module smg_core
   logic                                 resume_req;
   logic                                 step_req;
   logic                                 halt_on_reset;
+  logic                                 dbg_reset;
   logic         [           BP_NUM-1:0] bp_en;
   word_t        [           BP_NUM-1:0] bp_addr;
   logic                                 dpc_we;
@@ -765,6 +766,7 @@ module smg_core
       .resume_req_i    (resume_req),
       .step_req_i      (step_req),
       .halt_on_reset_i (halt_on_reset),
+      .dbg_reset_i     (dbg_reset),
       .bp_en_i         (bp_en),
       .bp_addr_i       (bp_addr),
       .dpc_we_i        (dpc_we),
@@ -858,6 +860,7 @@ module smg_core
       .resume_req_o   (resume_req),
       .step_req_o     (step_req),
       .halt_on_reset_o(halt_on_reset),
+      .dbg_reset_o    (dbg_reset),
       .halted_i       (halted),
       .halt_reason_i  (halt_reason),
       .core_idle_i    (idle),

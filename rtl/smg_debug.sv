@@ -17,6 +17,7 @@ module smg_debug
     output logic                                       resume_req_o,
     output logic                                       step_req_o,
     output logic                                       halt_on_reset_o,
+    output logic                                       dbg_reset_o,
     input  logic                                       halted_i,
     input  halt_reason_e                               halt_reason_i,
     input  logic                                       core_idle_i,
@@ -422,9 +423,9 @@ module smg_debug
   end
 
   // toward the core
-  // A debug reset holds the resume request, so a core that debug had halted runs on at DPC.
+  assign dbg_reset_o = core_live && !dbg_live;
   assign halt_req_o = core_live && dbg_live && halt_pend_q;
-  assign resume_req_o = core_live && (resume_q || !dbg_live);
+  assign resume_req_o = core_live && dbg_live && resume_q;
   assign step_req_o = core_live && dbg_live && step_q;
   assign halt_on_reset_o = dbg_live && halt_on_reset_q;
   assign dpc_we_o = core_live && dbg_live && dpc_we_q;
@@ -525,7 +526,7 @@ module smg_debug
               clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(
       IdleInDebugReset_A,
-      !dbg_live |-> !halt_req_o && !step_req_o && !dpc_we_o && !halt_on_reset_o && bp_en_o == '0 && wp_en_o == '0 && !reg_req_valid && !mem_req_o.valid && !tcm_req_o.valid,
+      !dbg_live |-> !halt_req_o && !resume_req_o && !step_req_o && !dpc_we_o && !halt_on_reset_o && bp_en_o == '0 && wp_en_o == '0 && !reg_req_valid && !mem_req_o.valid && !tcm_req_o.valid,
       clk_i, 1'b1)
   `SMG_COVER(DebugResetWhileHalted_C, $fell(dbg_early_n) && core_halted, clk_i, 1'b1)
 

@@ -14,7 +14,7 @@ module tb_smg_debug;
   logic dbg_rst_n = 1'b0;
   apb_req_t apb_req = '0;
   apb_rsp_t apb_rsp;
-  logic halt_req, resume_req, step_req, halt_on_reset;
+  logic halt_req, resume_req, step_req, halt_on_reset, dbg_reset;
   logic halted = 1'b0;
   halt_reason_e halt_reason = HALT_NONE;
   logic core_idle = 1'b0;
@@ -53,6 +53,7 @@ module tb_smg_debug;
       .resume_req_o   (resume_req),
       .step_req_o     (step_req),
       .halt_on_reset_o(halt_on_reset),
+      .dbg_reset_o    (dbg_reset),
       .halted_i       (halted),
       .halt_reason_i  (halt_reason),
       .core_idle_i    (core_idle),
@@ -155,7 +156,7 @@ module tb_smg_debug;
         dlevel <= 8'($urandom());
       end
       if (halt_delay >= 0) halt_delay <= halt_delay - 1;
-      if (halted && resume_req) begin
+      if (halted && (resume_req || dbg_reset)) begin
         halted <= 1'b0;
         halt_reason <= HALT_NONE;
         resumes++;
@@ -475,7 +476,7 @@ module tb_smg_debug;
     wr(DBG_BPADDR0 + 12'h8, 32'h0008_0456, 0, "debug registers stay writable");
     check(bp_en == 4'h2, "breakpoint enables kept");
     check(
-        !halt_req && !resume_req && !step_req && !reg_req.valid && !mem_req.valid &&
+        !halt_req && !resume_req && !step_req && !dbg_reset && !reg_req.valid && !mem_req.valid &&
           !tcm_req.valid && !dpc_we,
         "requests toward the core idle during its reset");
 
@@ -545,7 +546,7 @@ module tb_smg_debug;
         #0.4 dbg_rst_n = 1'b0;
         #0.1
 check(
-            bp_en == bp_before && !resume_req, "outputs toward the core hold until a clock edge");
+            bp_en == bp_before && !dbg_reset, "outputs toward the core hold until a clock edge");
         check(!apb_rsp.pready && !apb_rsp.pslverr,
               "port refuses transfers from the reset assertion");
       end
@@ -554,13 +555,14 @@ check(
     repeat (3) @(posedge clk);
     #0.1
 check(
-          bp_en == 0 && wp_en == 0 && !halt_on_reset && !halt_req && !step_req,
-          "debug controls cleared from the synchronized edge");
+          bp_en == 0 && wp_en == 0 && !halt_on_reset && !halt_req && !step_req && !resume_req &&
+          dbg_reset,
+          "debug controls cleared and the reset shown from the synchronized edge");
     for (int i = 0; i < 6; i++) begin
       @(negedge clk);
       check(!apb_rsp.pready, "no transfer accepted during the debug reset");
     end
-    check(resume_req || !halted, "resume requested during the debug reset");
+    check(dbg_reset, "debug reset shown to the core until its synchronized release");
     check(resumes == resumes_before + 1 && !halted, "core halted by debug resumed");
     check(dpc == 32'h0008_0800, "DPC kept across the debug reset");
     apb_req = '0;
@@ -580,6 +582,7 @@ check(
     repeat (2) @(posedge clk);
     #1.7 dbg_rst_n = 1'b1;
     @(posedge u_dut.dbg_early_n);
+    #0.1 check(!dbg_reset, "debug reset shown to the core until the synchronized release only");
     rd(DBG_BPADDR0 + 12'h4, 32'h0, 0, "first cycle after the debug reset");
     rd(DBG_CTRL, 32'h0, 0, "HALT_ON_RESET cleared");
     rd(DBG_MEMADDR, 32'h0, 0, "MEMADDR cleared");
