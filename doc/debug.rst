@@ -163,8 +163,12 @@ by ``rst_ni`` and kept across ``dbg_rst_ni``.
 ``dbg_rst_ni`` alone clears the debug controls (halt request, step,
 breakpoint and watchpoint settings, HALT_ON_RESET) and ends a halt: a core
 that debug had halted resumes at DPC with its level unchanged. A step or
-halt request that the core has already taken is cancelled as well. The
-core runs on undisturbed otherwise.
+halt request that the core has already taken is cancelled as well, and so
+is every watchpoint match of a line that has not committed by the second
+clock edge after ``dbg_rst_ni`` falls. Such a line neither halts the core
+nor takes a WATCH exception. A line that a fault-mode match had stopped
+before its accesses is fetched and run again. The core runs on undisturbed
+otherwise.
 
 The assertion of either reset may come at any time relative to the clock.
 Each reset is taken through one synchronizer to ``clk_i``, which gives
@@ -172,7 +176,9 @@ both its assertion and its release on clock edges. The debug unit's
 registers are cleared by the synchronized debug reset at the second clock
 edge after ``dbg_rst_ni`` falls, and the signals that it sends to the core
 are forced to their idle values from that edge, so none of them changes
-between clock edges. The port refuses transfers from the asynchronous
+between clock edges. The core is told of the reset by a signal of its own
+from the debug unit, high from that edge to the second edge after
+``dbg_rst_ni`` rises. The port refuses transfers from the asynchronous
 assertion, because PREADY and PSLVERR are cleared by ``dbg_rst_ni`` itself.
 Nothing inside the unit reads them, so a write whose setup phase came
 before the assertion may still take effect although it is refused.

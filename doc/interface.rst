@@ -690,3 +690,6 @@ Where requests meet
        refill writes nothing into the cache, every cache line is invalid
        and DCCTL.EN is clear after the reset, and the next data transfer
        is one that the restarted program makes
+   * - debug reset and a step, halt request or watchpoint match that the
+       core has already taken
+     - each is cancelled, as given in :doc:`debug` (Resets)

@@ -134,21 +134,12 @@ Weaknesses
      - The scrub and sweep models of :doc:`ordering_model` have no DAB, and
        the message model has no sweep, so neither could show that a DAB
        kept a row across the start of a sweep.
-   * - watchpoint match before a debug reset
-     - A halt-mode watchpoint match is recorded with its access in E2. A
-       line that matched before a debug reset and commits after it, for
-       example behind a slow external access, still halts the core, and a
-       fault-mode match still raises its fault, although the reset cleared
-       the watchpoint settings.
-   * - halt in the last cycle of a debug reset
-     - A halt that lands in the cycle in which the debug unit's reset ends
-       (a double fault, or a watchpoint as above) is not ended by it,
-       because the resume request that the debug unit holds through its
-       reset falls at the next edge.
-   * - debug reset seen by the commit unit
-     - The commit unit cancels a taken step or halt request when it sees
-       the resume request while the core runs, which only the debug
-       unit's reset makes. It has no signal of its own for that reset.
+   * - double fault in the last cycle of a debug reset
+     - A double fault halts the core at the clock edge that ends the cycle
+       in which the faulting line leaves E4. When that cycle is the last of
+       the synchronized debug reset, the halt begins after the reset has
+       ended and is not ended by it, while a double fault in an earlier
+       cycle of the reset is.
    * - core reset window
      - For two cycles after ``rst_ni`` falls the core runs on. At power-up
        its registers, and so ``halted_o``, ``idle_o``, ``ecc_ce_o`` and

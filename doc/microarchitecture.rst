@@ -382,7 +382,11 @@ aligned and inside the data memory. The watchpoint compares, the last-byte
 add and the fault causes are worked out in E2 from the registered access and
 travel to commit with the line. A load that only a watchpoint will fault
 therefore still reads its rows and may fill its DAB, which changes no
-architectural state.
+architectural state. The commit unit marks every line that is in E3 or E4
+while the debug unit signals its reset, and a marked line keeps no
+watchpoint match. Its halt-mode match is ignored at commit, and a line that
+a fault-mode match stopped is flushed and fetched again from its own PC,
+as for a breakpoint but without the halt.
 
 Error-correction datapath
 -------------------------
