@@ -469,7 +469,11 @@ fails the build, so that the list is kept to the tests that fail.
        rewrites), an IDLE line ended by a step, by a halt request swept
        across its commit and by a halt-mode watchpoint on its load, and a
        debug reset after a step or after a halt request made while an
-       uncached load holds the core (no halt after the release)
+       uncached load holds the core (no halt after the release), and a
+       debug reset while a line that a watchpoint in halt or fault mode
+       has matched, or that carries a breakpoint, waits behind a device
+       load (no halt and no exception after the reset, the loop behind it
+       counting on)
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as

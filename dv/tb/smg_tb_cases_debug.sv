@@ -509,6 +509,320 @@ module smg_tb_cases_debug
     loop_end();
   endtask
 
+  // A watchpoint or breakpoint on line W, which follows a device load that is answered
+  // DeviceDelay cycles after its AR, and a debug reset a few cycles after that AR. The
+  // specification gives no figure for the loop's rate; LoopLinesMin is far below one line a cycle.
+  localparam int DeviceDelay = 80;
+  localparam int WatchAfterAnswer = 60;
+  localparam int LoopLinesMin = 16;
+  localparam int SettleLines = 32;
+
+  typedef enum int {
+    ON_WATCH_HALT,
+    ON_WATCH_FAULT,
+    ON_BREAK
+  } w_setting_e;
+
+  // the block of the C case
+  word_t w_start;
+  word_t w_line;
+  word_t w_next;
+  word_t w_loop;
+  word_t w_after;
+  word_t w_word;
+  word_t w_device;
+  word_t w_spin;
+
+  function automatic string w_setting_text(w_setting_e setting);
+    case (setting)
+      ON_WATCH_HALT: return "WPCTRL 0xB";
+      ON_WATCH_FAULT: return "WPCTRL 0x3";
+      default: return "breakpoint on W";
+    endcase
+  endfunction
+
+  // index of the first record seen of that kind, or -1
+  function automatic int find_rec(int kind);
+    foreach (seen[i]) if (seen[i].kind == kind) return i;
+    return -1;
+  endfunction
+
+  function automatic string rec_at(int i);
+    return i < 0 ? "none" : rec_text(i);
+  endfunction
+
+  function automatic int count_commits(word_t pc);
+    int n;
+    n = 0;
+    foreach (seen[i]) if (seen[i].kind == REC_COMMIT && seen[i].pc == pc) n++;
+    return n;
+  endfunction
+
+  // the AR of the device load, seen between edges ahead of the edge that takes it; returns at that
+  // edge
+  task automatic wait_device_ar(string what, output bit ok, output longint at);
+    ok = 1'b0;
+    for (int i = 0; i < RunBound && !ok && !stop_request; i++) begin
+      @(negedge clk_i);
+      ok = tb_top.axi_m_req.ar_valid && tb_top.axi_m_rsp.ar_ready &&
+          tb_top.axi_m_req.ar.id == AXI_ID_DATA && tb_top.axi_m_req.ar.addr == w_device;
+    end
+    if (ok) @(posedge clk_i);
+    at = cycle;
+    check(ok, $sformatf("%s: the device load's AR within %0d cycles of RESUME", what, RunBound));
+  endtask
+
+  // The model accepts the settings from before a debug reset for the 30 records after it, and a
+  // halt does not end that window. The spin loop runs SettleLines lines with the settings cleared
+  // before a round writes its own, so that no round is judged by the last one's settings.
+  task automatic w_settle();
+    longint commits0;
+    bit ok;
+    if (!halted_i) tb_top.u_apb.halt(ok);
+    tb_top.u_apb.write(DBG_BPCTRL, 32'h0);
+    tb_top.u_apb.write(DBG_WPCTRL, 32'h0);
+    tb_top.u_apb.write(DBG_DPC, w_spin);
+    commits0 = commits;
+    tb_top.u_apb.resume();
+    for (int i = 0; i < 4 * SettleLines && commits < commits0 + SettleLines && !stop_request; i++)
+      @(posedge clk_i);
+    tb_top.u_apb.halt(ok);
+  endtask
+
+  // The program from the block's start, with the device's answer held DeviceDelay cycles from its
+  // AR and, for gap >= 0, a debug reset asserted after the gap-th edge that follows the AR.
+  task automatic rst_watch_round(w_setting_e setting, int gap);
+    string what;
+    word_t status;
+    word_t value;
+    word_t evec;
+    longint ar_cycle;
+    longint reset_cycle;
+    longint rise_cycle;
+    int halt_at;
+    int fault_at;
+    int loop_lines;
+    bit ran;
+    bit ok;
+    what = gap < 0 ? "no debug reset" :
+        $sformatf("debug reset %0d cycles after the device AR", gap);
+    what = {w_setting_text(setting), ", ", what};
+    w_settle();
+    tb_top.u_apb.reg_write(DREG_K, 8, '0);
+    case (setting)
+      ON_BREAK: begin
+        tb_top.u_apb.write(DBG_BPADDR0, w_line);
+        tb_top.u_apb.write(DBG_BPCTRL, 32'h1);
+      end
+      default: begin
+        tb_top.u_apb.write(DBG_WP0LO, w_word);
+        tb_top.u_apb.write(DBG_WP0HI, w_word + 3);
+        tb_top.u_apb.write(DBG_WPCTRL, setting == ON_WATCH_HALT ? 32'hB : 32'h3);
+      end
+    endcase
+
+    // the fault is seen at the handler's first line, where EPC can be read
+    if (setting == ON_WATCH_FAULT && gap < 0) begin
+      tb_top.u_apb.reg_read(DREG_SYS, int'(SR_EVEC), evec);
+      tb_top.u_apb.write(DBG_BPADDR0 + 12'h4, evec);
+      tb_top.u_apb.write(DBG_BPCTRL, 32'h2);
+    end
+
+    tb_top.u_apb.write(DBG_DPC, w_start);
+    tb_top.u_axi_mem.hold = 1'b1;
+    seen.delete();
+    capture = 1'b1;
+    tb_top.u_apb.resume();
+    wait_device_ar(what, ok, ar_cycle);
+    if (!ok) begin
+      tb_top.u_axi_mem.hold = 1'b0;
+      capture = 1'b0;
+      recover(what);
+      return;
+    end
+    fork
+      begin
+        repeat (DeviceDelay - 1) @(posedge clk_i);
+        @(negedge clk_i);
+        tb_top.u_axi_mem.hold = 1'b0;
+      end
+    join_none
+
+    if (gap >= 0) begin
+      repeat (gap) @(posedge clk_i);
+      reset_cycle = cycle;
+      debug_reset(1'b0, value);
+      tb_top.u_apb.read(DBG_WPCTRL, value);
+      check(value == 32'h0, $sformatf(
+            "%s: WPCTRL reads %08h after the debug reset, expected 0", what, value));
+      tb_top.u_apb.read(DBG_BPCTRL, value);
+      check(value == 32'h0, $sformatf(
+            "%s: BPCTRL reads %08h after the debug reset, expected 0", what, value));
+    end
+
+    // the device's answer, line W, and the loop after it
+    rise_cycle = -1;
+    while (cycle < ar_cycle + DeviceDelay + WatchAfterAnswer && !stop_request) begin
+      @(posedge clk_i);
+      if (halted_i === 1'b1 && rise_cycle < 0) rise_cycle = cycle;
+      if (gap < 0 && halted_i === 1'b1) break;
+    end
+
+    // the HALT record follows halted_o
+    for (int i = 0; i < RunBound && halted_i && !halt_seen() && !stop_request; i++)
+      @(posedge clk_i);
+    halt_at  = find_rec(REC_HALT);
+    fault_at = find_rec(REC_EXCEPTION);
+    $display(
+        "%s: %s: device AR in cycle %0d, answer from cycle %0d%s; records: %s, %s, %0d commits of W",
+        test_name, what, ar_cycle, ar_cycle + DeviceDelay, gap < 0 ? "" : $sformatf
+        (", reset asserted after the edge of cycle %0d", reset_cycle),
+        fault_at >= 0 ? {"exception ", rec_at(fault_at)} : "no exception",
+        halt_at >= 0 ? {"halt ", rec_at(halt_at)} : "no halt", count_commits(w_line));
+
+    if (gap < 0) begin
+      case (setting)
+        ON_WATCH_HALT: begin
+          ok = halt_at >= 1 && seen[halt_at].pc == w_next && seen[halt_at-1].kind == REC_COMMIT &&
+              seen[halt_at-1].pc == w_line && fault_at < 0;
+          check(ok, $sformatf(
+                "%s: W (%08h) commits and the core halts before %08h, no exception; first halt %s",
+                what,
+                w_line,
+                w_next,
+                rec_at(
+                    halt_at
+                )
+                ));
+          if (ok) expect_halted(what, HALT_WATCH, w_next);
+        end
+        ON_WATCH_FAULT: begin
+          ok = fault_at >= 0 && seen[fault_at].pc == w_line && seen[fault_at].cause == int'(EXC_WATCH);
+          check(ok, $sformatf(
+                "%s: a WATCH exception at W (%08h); first exception %s, cause %0d",
+                what,
+                w_line,
+                rec_at(
+                    fault_at
+                ),
+                fault_at >= 0 ? seen[fault_at].cause : 0
+                ));
+          if (ok && halted_i) begin
+            expect_halted({what, ", breakpoint on EVEC"}, HALT_BREAK, evec);
+            tb_top.u_apb.reg_read(DREG_SYS, int'(SR_EPC), value);
+            check(value == w_line, $sformatf("%s: EPC %08h, expected W %08h", what, value, w_line));
+            tb_top.u_apb.reg_read(DREG_SYS, int'(SR_ECAUSE), value);
+            check(value[15:0] == 16'(EXC_WATCH), $sformatf(
+                  "%s: ECAUSE %08h, expected cause WATCH on port 0", what, value));
+            tb_top.u_apb.reg_read(DREG_SYS, int'(SR_EADDR), value);
+            check(value == w_word, $sformatf("%s: EADDR %08h, expected %08h", what, value, w_word));
+          end else begin
+            check(1'b0, $sformatf("%s: the core halts at the breakpoint on EVEC", what));
+          end
+
+          // The handler returns to the line after W, whose load faults as well; the loop then
+          // runs with STATUS.EXC clear.
+          tb_top.u_apb.write(DBG_BPCTRL, 32'h0);
+          if (halted_i) tb_top.u_apb.resume();
+          repeat (WatchAfterAnswer) @(posedge clk_i);
+          tb_top.u_apb.halt(ok);
+        end
+        default: begin
+          ok = halt_at >= 1 && seen[halt_at].pc == w_line && fault_at < 0;
+          check(ok, $sformatf(
+                "%s: the core halts before W (%08h); first halt %s", what, w_line, rec_at(halt_at)
+                ));
+          if (ok) expect_halted(what, HALT_BREAK, w_line);
+        end
+      endcase
+      capture = 1'b0;
+      recover(what);
+      return;
+    end
+
+    // after a debug reset the core runs on: no halt, no exception, the loop counting in K8
+    ran = !halted_i;
+    if (!ran) begin
+      word_t dpc;
+      tb_top.u_apb.status(status);
+      tb_top.u_apb.read(DBG_DPC, dpc);
+      check(1'b0, $sformatf(
+            "%s: the core halted in cycle %0d (DSTATUS %08h, DPC %08h), expected it running",
+            what,
+            rise_cycle,
+            status,
+            dpc
+            ));
+    end else begin
+      check(rise_cycle < 0 && halt_at < 0, $sformatf(
+            "%s: no halt after the debug reset; halted_o rose in cycle %0d, first halt %s",
+            what,
+            rise_cycle,
+            rec_at(
+                halt_at
+            )
+            ));
+      tb_top.u_apb.status(status);
+      check(status[3:0] == 4'h0, $sformatf(
+            "%s: DSTATUS %08h, expected running with reason 0", what, status));
+    end
+    if (fault_at >= 0) begin
+      check(1'b0, $sformatf(
+            "%s: an exception after the debug reset, %s, cause %0d; expected none",
+            what,
+            rec_at(
+                fault_at
+            ),
+            seen[fault_at].cause
+            ));
+    end else begin
+      check(count_commits(w_line) == 1, $sformatf(
+            "%s: W committed once, seen %0d times", what, count_commits(w_line)));
+    end
+    check(lockstep_on && !stop_request, $sformatf("%s: the lockstep with the model is on", what));
+    if (ran) begin
+      tb_top.u_apb.halt(ok);
+      tb_top.u_apb.reg_read(DREG_K, 8, value);
+      loop_lines = count_commits(w_loop);
+      check(value == word_t'(loop_lines) && loop_lines >= LoopLinesMin, $sformatf(
+            "%s: K8 reads %0d with the loop line committed %0d times, at least %0d expected",
+            what,
+            value,
+            loop_lines,
+            LoopLinesMin
+            ));
+    end
+    capture = 1'b0;
+  endtask
+
+  task automatic run_rst_watch();
+    int gaps [$] = '{-1, 1, 3, 5, 7};
+    int only;
+    bit ok;
+    if ($value$plusargs("gap=%d", only)) gaps = '{only};
+    wait_mark(1, 5000, ok);
+    w_start  = info(0);
+    w_line   = info(1);
+    w_next   = info(2);
+    w_loop   = info(3);
+    w_after  = info(4);
+    w_word   = info(5);
+    w_device = info(6);
+    w_spin   = info(7);
+    for (int s = 0; s <= int'(ON_BREAK); s++) begin
+      foreach (gaps[k]) begin
+        if (stop_request) break;
+        rst_watch_round(w_setting_e'(s), gaps[k]);
+      end
+    end
+    tb_top.u_axi_mem.hold = 1'b0;
+    if (!halted_i) tb_top.u_apb.halt(ok);
+    tb_top.u_apb.write(DBG_BPCTRL, 32'h0);
+    tb_top.u_apb.write(DBG_WPCTRL, 32'h0);
+    tb_top.u_apb.write(DBG_DPC, w_after);
+    tb_top.u_apb.resume();
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "";
@@ -518,6 +832,7 @@ module smg_tb_cases_debug
       "case_dbg_idle_watch": run_idle_watch();
       "case_dbg_rst_step": run_rst_step();
       "case_dbg_rst_halt_frozen": run_rst_halt_frozen();
+      "case_dbg_rst_watch": run_rst_watch();
       default: ;
     endcase
   end

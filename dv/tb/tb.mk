@@ -37,7 +37,7 @@ TB_CASES += loop_nest_single loop_nest_control fetch_past_end fetch_boot
 TB_CASES += btb_alias4 btb_seq_target btb_alias5 btb_taken_bubble btb_self_block
 TB_CASES += ecc_load ecc_load_store ecc_dab ecc_dab_flip ecc_debug_read ecc_debug_write ecc_dma_read \
   ecc_dma_partial ecc_en_toggle ecc_mfs_after_load ecc_init_dab
-TB_CASES += dbg_idle_step dbg_idle_halt dbg_idle_watch dbg_rst_step dbg_rst_halt_frozen
+TB_CASES += dbg_idle_step dbg_idle_halt dbg_idle_watch dbg_rst_step dbg_rst_halt_frozen dbg_rst_watch
 TB_RANDOM := $(addprefix tb-random-,full nofpu noicache min)
 
 TESTS += tb-fir-fp32 tb-fir-q15 tb-fir-dma $(TB_RANDOM) tb-reset-core tb-reset-dbg tb-reset-full tb-random-debug \

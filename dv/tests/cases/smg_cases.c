@@ -761,6 +761,7 @@ static const case_entry_t cases[] = {
   {"case_dbg_idle_watch", case_dbg_idle_watch},
   {"case_dbg_rst_step", case_dbg_rst_step},
   {"case_dbg_rst_halt_frozen", case_dbg_rst_halt_frozen},
+  {"case_dbg_rst_watch", case_dbg_rst_watch},
   {"case_irq_latency_stores", case_irq_latency_stores},
   {"case_branch_delays", case_branch_delays},
   {"case_stall_counters", case_stall_counters},

@@ -9,6 +9,10 @@
 /* an external word below the device range, uncached while DCCTL.EN is clear */
 #define FROZEN_WORD 0x40000100u
 
+/* case_dbg_rst_watch: the data-memory word under watchpoint 0 and the device word */
+#define WATCHED_WORD 0x00002000u
+#define DEVICE_WORD 0x90000000u
+
 #define R_INFO 13
 #define R_PTR 14
 #define R_IDLE_COUNT 4
@@ -106,3 +110,58 @@ static void reset_loop(case_t *c, int frozen) {
 void case_dbg_rst_step(case_t *c) { reset_loop(c, 0); }
 
 void case_dbg_rst_halt_frozen(case_t *c) { reset_loop(c, 1); }
+
+/* A block behind the spin loop, reached only by a write of DPC: two constant lines, a line with a
+   device load, line W with a load of the watched word, a second load of it, then a loop that counts
+   in K8 and that only the debugger leaves. Every load line is 16 bytes on a 16-byte boundary, so
+   the exception handler, which returns to the next 16-byte slot, resumes at the line after the one
+   that faulted. Info words: the PCs of the
+   block, of W, of the line after W, of the loop and of the program after it, the watched and the
+   device word, and the PC of the spin loop. */
+void case_dbg_rst_watch(case_t *c) {
+  smg_prog_t *p = c->p;
+  int start = smg_new_label(p), watched = smg_new_label(p), next = smg_new_label(p);
+  int loop = smg_new_label(p), after = smg_new_label(p), spin = smg_new_label(p);
+  line_const(p, SMG_J, R_INFO, INFO_ADDR);
+  info_label(p, start);
+  info_label(p, watched);
+  info_label(p, next);
+  info_label(p, loop);
+  info_label(p, after);
+  info_word(p, WATCHED_WORD);
+  info_word(p, DEVICE_WORD);
+  info_label(p, spin);
+  line_const(p, SMG_K, R_SPIN, 0);
+  for (int k = 8; k <= 11; k++) line_const(p, SMG_K, k, 0);
+  mark(p, 1);
+
+  smg_align16(p);
+  smg_bind(p, spin);
+  smg_line1(p, smg_e_agui(SMG_K, SMG_A_ADD, R_SPIN, R_SPIN, 1));
+  smg_emit_jump(p, spin);
+  smg_endl(p);
+
+  smg_align16(p);
+  smg_bind(p, start);
+  line_const(p, SMG_J, 5, WATCHED_WORD);
+  line_const(p, SMG_J, 3, DEVICE_WORD);
+  smg_align16(p);
+  smg_line4(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 10, 3, SMG_AM_OFF, 0), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 40, 40, 1, SMG_SZ_1),
+            smg_e_alu(SMG_BLK_Y, SMG_XOR, 41, 41, 2, SMG_SZ_1), smg_e_agui(SMG_K, SMG_A_ADD, 9, 9, 1));
+  smg_bind(p, watched);
+  smg_line4(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 11, 5, SMG_AM_OFF, 0), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 42, 42, 3, SMG_SZ_1),
+            smg_e_alu(SMG_BLK_Y, SMG_XOR, 43, 43, 4, SMG_SZ_1), smg_e_agui(SMG_K, SMG_A_ADD, 10, 10, 1));
+  smg_bind(p, next);
+  smg_line4(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 12, 5, SMG_AM_OFF, 0), smg_e_alu(SMG_BLK_X, SMG_ADD_W, 44, 44, 5, SMG_SZ_1),
+            smg_e_alu(SMG_BLK_Y, SMG_XOR, 45, 45, 6, SMG_SZ_1), smg_e_agui(SMG_K, SMG_A_ADD, 11, 11, 1));
+
+  smg_align16(p);
+  smg_bind(p, loop);
+  smg_emit(p, smg_e_agui(SMG_K, SMG_A_ADD, 8, 8, 1));
+  smg_emit_jump(p, loop);
+  smg_endl(p);
+
+  smg_align16(p);
+  smg_bind(p, after);
+  mark(p, 2);
+}
