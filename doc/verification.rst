@@ -295,6 +295,18 @@ fails the build, so that the list is kept to the tests that fail.
        reset, loads 22 words at 0x00080800 by DMA over such words, halts at
        a breakpoint in the loop on every pass and resumes. No assertion may
        fire and every commit matches the model
+   * - tb-case-loop_follow_late
+     - on both builds, 162 routines in cacheable external memory from
+       0x40100000, each called once: a LOOP of loop 1 whose line crosses
+       into the block at 0x5A0, so the alignment buffer sets it up, with a
+       body from 0x5A4 to 0x5B8, and a LOOP of loop 1 alone at 0x5BC whose
+       one-line body starts the uncached cache line at 0x5C0. The lines
+       ahead of the first LOOP and of its body are 1 to 4 words wide, the
+       counts are 2 and 2, 1 and 2, or 2 and 3, and the refill of the line
+       at 0x5C0 is held back by 0, 3 or 8 cycles, so the late setup lands
+       while that block waits in F2. A first LOOP alone at 0x5A0, which
+       fetch sets up from its block, is run as a contrast. No assertion may
+       fire, every commit matches the model, and each body runs its count
    * - tb-case-ecc_load, tb-case-ecc_load_store, tb-case-ecc_dab,
        tb-case-ecc_dab_flip, tb-case-ecc_debug_read, tb-case-ecc_debug_write,
        tb-case-ecc_dma_read, tb-case-ecc_dma_partial, tb-case-ecc_en_toggle

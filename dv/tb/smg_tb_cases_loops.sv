@@ -163,11 +163,80 @@ module smg_tb_cases_loops
     tb_top.end_of_program(done);
   endtask
 
+  // plan and pass counts of the follow cases, written by the C case
+  localparam word_t FollowPlan = 32'h0000_2000;
+  localparam word_t FollowSeen = 32'h0000_3000;
+  localparam int FollowPlanWords = 5;
+
+  function automatic string follow_name(word_t label);
+    string form;
+    case (label[19:16])
+      4'd0: form = "LOOP first in a line into the next block";
+      4'd1: form = "LOOP last in a line from the block before";
+      4'd2: form = "LOOP alone at word 0";
+      default: form = "unknown form";
+    endcase
+    return $sformatf(
+        "%s, lead lines of %0d, body lines of %0d, counts %0d and %0d",
+        form,
+        int'(label[15:12]),
+        int'(label[11:8]),
+        int'(label[7:4]),
+        int'(label[3:0])
+    );
+  endfunction
+
+  // Every refill answers at once, and the first refill of each shape's body line is held back by
+  // its planned cycles, so the block that holds it waits in F2 for a known time.
+  task automatic follow_late();
+    int shapes;
+    wait (lockstep_on);
+    tb_top.u_axi_mem.ready_pct = 100;
+    tb_top.u_axi_mem.latency_max = 0;
+    shapes = int'(dmem_expected_word(FollowPlan));
+    for (int i = 0; i < shapes; i++) begin
+      word_t plan;
+      plan = FollowPlan + 4 + 4 * FollowPlanWords * i;
+      tb_top.u_axi_mem.refill_hold[dmem_expected_word(plan+4)] = int'(dmem_expected_word(plan + 8));
+    end
+
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (smg_dpi_done() != 1) return;
+    for (int i = 0; i < shapes; i++) begin
+      word_t plan;
+      word_t line;
+      word_t want [2];
+      word_t seen [2];
+      plan = FollowPlan + 4 + 4 * FollowPlanWords * i;
+      line = dmem_expected_word(plan + 4);
+      for (int k = 0; k < 2; k++) begin
+        want[k] = dmem_expected_word(plan + 12 + 4 * k);
+        seen[k] = dmem_expected_word(FollowSeen + 8 * i + 4 * k);
+      end
+      check(seen == want, $sformatf(
+            "shape %0d: %0d and %0d passes of the two bodies, expected %0d and %0d",
+            i,
+            seen[0],
+            seen[1],
+            want[0],
+            want[1]
+            ));
+      check(tb_top.u_axi_mem.refill_first_end.exists(line), $sformatf(
+            "shape %0d: the body line at %08h was refilled", i, line));
+      if (!tb_top.u_axi_mem.refill_first_end.exists(line)) continue;
+      $display("%s: shape %0d: %s, hold %0d: refill of %08h from cycle %0d to %0d", test_name, i,
+               follow_name(dmem_expected_word(plan)), dmem_expected_word(plan + 8), line,
+               tb_top.u_axi_mem.refill_first_ar[line], tb_top.u_axi_mem.refill_first_end[line]);
+    end
+    check(shapes > 0, "the program ran follow shapes");
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "";
     case (name)
       "case_loop_nest_single", "case_loop_nest_control": loop_results();
+      "case_loop_follow_late": follow_late();
       default: ;
     endcase
   end

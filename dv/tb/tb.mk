@@ -180,6 +180,15 @@ $(addprefix tb-case-,$(FLOW_CASES)): tb-case-%:
 tb-case-dab_after_init_b4:
 	$(call tb_run,b4,case_dab_after_init,1)
 
+# a LOOP left to the alignment buffer, whose setup lands while the block after a LOOP that fetch set
+# up early waits for its refill; on the four-block build and the default one
+TESTS += tb-case-loop_follow_late
+.PHONY: tb-case-loop_follow_late
+
+tb-case-loop_follow_late:
+	$(call tb_run,b4,case_loop_follow_late,1)
+	$(call tb_run,full,case_loop_follow_late,1)
+
 # four-block build: its own tests, and the tests of the two-block build on it with the same results
 # and cycle counts
 TB_SV += $(TB_DIR)/smg_tb_cases_b4.sv

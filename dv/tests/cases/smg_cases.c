@@ -750,6 +750,7 @@ static const case_entry_t cases[] = {
   {"case_loop_nest_single", case_loop_nest_single},
   {"case_loop_nest_control", case_loop_nest_control},
   {"case_fetch_past_end", case_fetch_past_end},
+  {"case_loop_follow_late", case_loop_follow_late},
   {"case_icache_inv", case_icache_inv},
   {"case_icache_inv_refill", case_icache_inv_refill},
   {"case_icache_plru", case_icache_plru},
@@ -840,6 +841,7 @@ int smg_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en
     int main_label;
     if (!strcmp(test, "case_refill_straddle") && !icache_en) return -1;
     if (!strncmp(test, "case_icache_", 12) && !icache_en) return -1;
+    if (!strcmp(test, "case_loop_follow_late") && !icache_en) return -1;
     smg_reset(img, SMG_BOOT_PC, fpu_en, icache_en);
     for (uint32_t a = 0; a < SMG_DMEM_SIZE; a += 4) smg_wr32(img, a, a * 0x9E3779B1u + 0x7F4A7C15u);
     smg_wr32(img, SMG_RESULT_ADDR, 0);

@@ -85,6 +85,7 @@ void case_ecc_pair(case_t *c);
 void case_loop_nest_single(case_t *c);
 void case_loop_nest_control(case_t *c);
 void case_fetch_past_end(case_t *c);
+void case_loop_follow_late(case_t *c);
 int smg_loops_case_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
 
 /* half-precision cases of smg_cases_hfp.c */

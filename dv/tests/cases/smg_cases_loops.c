@@ -258,6 +258,140 @@ void case_fetch_past_end(case_t *c) {
   store_j(p, R_ISLANDS, R_RES_PTR, 0);
 }
 
+/* Two LOOPs of loop 1 in cached external code, one routine per shape. The first LOOP line ends at
+   word 0 of the block at 0x5A0 and starts in the block before it, so fetch leaves its setup to the
+   alignment buffer; its body runs from 0x5A4 to an end line at 0x5B8. The second LOOP is alone in
+   the last word of the block at 0x5B0, and its one-line body starts the cache line at 0x5C0, which
+   no earlier fetch has touched. The testbench holds back the refill of that line by the shape's
+   cycles, so the block waits in F2 while the late setup arrives. As a contrast, the first LOOP
+   also stands alone at word 0, where fetch sets it up from its block and refetches behind it. */
+#define FOLLOW_BASE 0x40100000u
+#define FOLLOW_STRIDE 0x1000u
+#define FOLLOW_ENTRY 0x580u
+#define FOLLOW_LOOP_END 0x5A0u
+#define FOLLOW_BODY_END 0x5B8u
+#define FOLLOW_SECOND 0x5BCu
+#define FOLLOW_LINE 0x5C0u
+#define FOLLOW_PLAN 0x00002000u
+#define FOLLOW_SEEN 0x00003000u
+#define R_FOLLOW_FIRST 10
+#define R_FOLLOW_SECOND 11
+#define R_FOLLOW_SEEN 12
+#define R_FOLLOW_BODY 16
+
+enum { FOLLOW_LOOP_FIRST, FOLLOW_LOOP_LAST, FOLLOW_LOOP_ALONE };
+
+typedef struct {
+  int form;
+  int lead;
+  int body;
+  int first;
+  int second;
+  int hold;
+} follow_shape_t;
+
+/* form, widths of the lines ahead of the first LOOP and of its body, and the two counts */
+static uint32_t follow_label(const follow_shape_t *s) {
+  return (uint32_t)s->form << 16 | (uint32_t)s->lead << 12 | (uint32_t)s->body << 8 |
+         (uint32_t)s->first << 4 | (uint32_t)s->second;
+}
+
+/* n of X, Y, K and J in that order; the end line takes the last n, so it always counts */
+static void follow_line(smg_prog_t *p, int n, int tag, int end) {
+  int count = end ? R_FOLLOW_FIRST : R_FOLLOW_BODY;
+  uint32_t w[4] = {
+      smg_e_alu(SMG_BLK_X, SMG_ADD_W, 48 + (tag & 7), 1, 2, SMG_SZ_1),
+      smg_e_alu(SMG_BLK_Y, SMG_XOR, 56 + (tag & 7), 3, 4, SMG_SZ_1),
+      smg_e_agui(SMG_K, SMG_A_ADD, 4 + (tag & 3), 4 + (tag & 3), 3),
+      smg_e_agui(SMG_J, SMG_A_ADD, count, count, 1),
+  };
+  smg_line(p, n, end ? w + 4 - n : w);
+}
+
+/* lines of at most width words up to addr */
+static void follow_fill(smg_prog_t *p, uint32_t addr, int width, int end_last) {
+  int tag = 0;
+  while (smg_here(p) < addr) {
+    int left = (int)((addr - smg_here(p)) / 4u);
+    int n = left < width ? left : width;
+    follow_line(p, n, tag++, end_last && n == left);
+  }
+}
+
+static int follow_routine(case_t *c, uint32_t base, const follow_shape_t *s) {
+  smg_prog_t x;
+  int first_end, second_end, rc;
+  uint32_t second_at;
+  smg_prog_init(&x, base + FOLLOW_ENTRY);
+  first_end = smg_new_label(&x);
+  second_end = smg_new_label(&x);
+
+  follow_fill(&x, base + FOLLOW_LOOP_END - (s->form == FOLLOW_LOOP_ALONE ? 0u : 4u), s->lead, 0);
+  if (s->form == FOLLOW_LOOP_FIRST) {
+    smg_emit_loop(&x, 1, 0, s->first, first_end);
+    smg_emit(&x, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 47, 1, 2, SMG_SZ_1));
+  } else if (s->form == FOLLOW_LOOP_LAST) {
+    smg_emit(&x, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 47, 1, 2, SMG_SZ_1));
+    smg_emit_loop(&x, 1, 0, s->first, first_end);
+  } else {
+    smg_emit_loop(&x, 1, 0, s->first, first_end);
+  }
+  smg_endl(&x);
+  follow_fill(&x, base + FOLLOW_BODY_END + 4u, s->body, 1);
+  smg_bind_last(&x, first_end);
+  second_at = smg_here(&x);
+  smg_emit_loop(&x, 1, 0, s->second, second_end);
+  smg_endl(&x);
+  smg_line1(&x, smg_e_agui(SMG_J, SMG_A_ADD, R_FOLLOW_SECOND, R_FOLLOW_SECOND, 1));
+  smg_bind_last(&x, second_end);
+  smg_line1(&x, smg_e_ret());
+
+  rc = smg_prog_finish(&x);
+  if (smg_label_addr(&x, first_end) != base + FOLLOW_BODY_END || second_at != base + FOLLOW_SECOND ||
+      smg_label_addr(&x, second_end) != base + FOLLOW_LINE)
+    rc = -1;
+  if (rc == 0) smg_gen_load(c->img, &x);
+  smg_prog_free(&x);
+  return rc;
+}
+
+/* Each shape is called once from the program TCM and leaves its two pass counts at FOLLOW_SEEN.
+   FOLLOW_PLAN holds the shape count, then per shape its label, the address of its body line, the
+   refill hold in cycles and the two counts. */
+void case_loop_follow_late(case_t *c) {
+  static const int counts[3][2] = {{2, 2}, {1, 2}, {2, 3}};
+  static const int holds[3] = {0, 3, 8};
+  static const int forms[3] = {FOLLOW_LOOP_LAST, FOLLOW_LOOP_FIRST, FOLLOW_LOOP_ALONE};
+  smg_prog_t *p = c->p;
+  int shapes = 0;
+  line_const(p, SMG_J, R_FOLLOW_SEEN, FOLLOW_SEEN);
+  smg_line1(p, smg_e_agui(SMG_J, SMG_A_MOV, R_FOLLOW_BODY, 0, 0));
+  for (int r = 4; r <= 7; r++) smg_line1(p, smg_e_agui(SMG_K, SMG_A_MOV, r, 0, 0));
+  for (int h = 0; h < 3; h++)
+    for (int f = 0; f < 3; f++)
+      for (int k = 0; k < 3; k++)
+        for (int lead = 1; lead <= 4; lead += 3)
+          for (int body = 1; body <= 3; body++) {
+            follow_shape_t s = {forms[f], lead, body, counts[k][0], counts[k][1], holds[h]};
+            uint32_t base = FOLLOW_BASE + FOLLOW_STRIDE * (uint32_t)shapes;
+            uint32_t plan = FOLLOW_PLAN + 4u + 20u * (uint32_t)shapes;
+            if (follow_routine(c, base, &s)) p->error = 1;
+            smg_wr32(c->img, plan, follow_label(&s));
+            smg_wr32(c->img, plan + 4u, base + FOLLOW_LINE);
+            smg_wr32(c->img, plan + 8u, (uint32_t)s.hold);
+            smg_wr32(c->img, plan + 12u, (uint32_t)s.first);
+            smg_wr32(c->img, plan + 16u, (uint32_t)s.second);
+            line_const(p, SMG_J, R_TARGET, base + FOLLOW_ENTRY);
+            smg_line1(p, smg_e_agui(SMG_J, SMG_A_MOV, R_FOLLOW_FIRST, 0, 0));
+            smg_line1(p, smg_e_agui(SMG_J, SMG_A_MOV, R_FOLLOW_SECOND, 0, 0));
+            smg_line1(p, smg_e_callr(0, R_TARGET));
+            store_j(p, R_FOLLOW_FIRST, R_FOLLOW_SEEN, 4);
+            store_j(p, R_FOLLOW_SECOND, R_FOLLOW_SEEN, 4);
+            shapes++;
+          }
+  smg_wr32(c->img, FOLLOW_PLAN, (uint32_t)shapes);
+}
+
 /* A boot of 22 words at 0x00080800, with a loop whose line at 0x00080844 takes breakpoint 0, and
    every other word of the program TCM not code. The testbench loads the program by DMA while the
    core halts on reset. */
