@@ -23,6 +23,7 @@ module smg_tb_dma
     int ecc_nue;
     bit ecc_ce[$];
     bit ecc_ue[$];
+    int serial;
   } txn_t;
 
   // traffic shape, set by the test
@@ -39,6 +40,7 @@ module smg_tb_dma
   word_t stream_lo = DMA_WIN_LO;
   word_t stream_hi = DMA_WIN_HI;
   bit probe_reset = 1'b0;
+  bit probe_write = 1'b0;
   bit read_at_release = 1'b0;
   bit full_strobes_only = 1'b0;
   bit stream_read = 1'b0;
@@ -86,7 +88,19 @@ module smg_tb_dma
   logic [255:0] wq_data[$];
   logic [31:0] wq_strb[$];
   logic wq_last[$];
+  word_t wq_addr[$];
+  int wq_serial[$];
   int in_flight = 0;
+  int serial_next = 0;
+
+  // the beat on W, and the beats taken whose burst has no B yet; at a reset the beats taken are
+  // kept in reset_beats for the test
+  word_t w_addr_q;
+  int w_serial_q;
+  beat_note_t w_open[$];
+  realtime aw_taken[int];
+  beat_note_t reset_beats[$];
+  bit in_reset = 1'b0;
   word_t stream_next;
   bit was_reset = 1'b0;
   word_t sweep_next;
@@ -245,6 +259,7 @@ module smg_tb_dma
     t.expect_err = !whole_in_range(ax);
     t.beats_done = 0;
     t.start = cycle;
+    t.serial = serial_next++;
     if (write) begin
       for (int b = 0; b <= int'(ax.len); b++) begin
         logic [255:0] d;
@@ -492,6 +507,7 @@ module smg_tb_dma
       return;
     end
     t = wr_q.pop_front();
+    forget_beats(t.serial);
     if (b.id != t.ax.id)
       note_fail($sformatf("DMA: write response id %0d, oldest write has id %0d", b.id, t.ax.id));
     if (t.expect_err) begin
@@ -577,8 +593,58 @@ module smg_tb_dma
     smg_dpi_ecc_dma_done(t.ecc_token, t.ecc_nce, t.ecc_nue, 0, 0, 0, 0);
   endfunction
 
+  // the W beats of a burst in address order, behind those queued before
+  function automatic void queue_beats(txn_t t);
+    foreach (t.data[b]) begin
+      wq_data.push_back(t.data[b]);
+      wq_strb.push_back(t.strb[b]);
+      wq_last.push_back(b == int'(t.ax.len));
+      wq_addr.push_back({beat_addr(t.ax, b) [31:5], 5'd0});
+      wq_serial.push_back(t.serial);
+    end
+  endfunction
+
+  function automatic void forget_beats(int serial);
+    beat_note_t keep[$];
+    foreach (w_open[i]) if (w_open[i].serial != serial) keep.push_back(w_open[i]);
+    w_open = keep;
+    if (aw_taken.exists(serial)) aw_taken.delete(serial);
+  endfunction
+
+  function automatic bit serial_err(int serial);
+    foreach (wr_q[i]) if (wr_q[i].serial == serial) return wr_q[i].expect_err;
+    if (aw_txn.serial == serial) return aw_txn.expect_err;
+    return 1'b0;
+  endfunction
+
+  // the probe write presented through a reset: one full row of the window
+  function automatic axi_ax_t probe_write_ax();
+    axi_ax_t ax;
+    ax = '0;
+    ax.id = 4'd2;
+    ax.addr = win_lo + 32'h100;
+    ax.size = 3'd5;
+    ax.burst = AXI_BURST_INCR;
+    return ax;
+  endfunction
+
   // outstanding writes at a reset may or may not have landed
   function automatic void on_reset();
+    if (!in_reset) begin
+      reset_beats.delete();
+      foreach (w_open[i]) begin
+        beat_note_t n;
+        n = w_open[i];
+        n.expect_err = serial_err(n.serial);
+        n.aw_taken = aw_taken.exists(n.serial) ? aw_taken[n.serial] : -1.0;
+        reset_beats.push_back(n);
+      end
+    end
+    in_reset = 1'b1;
+    w_open.delete();
+    aw_taken.delete();
+    wq_addr.delete();
+    wq_serial.delete();
     foreach (wr_q[k]) begin
       for (word_t r = txn_lo(wr_q[k].ax); r < txn_hi(wr_q[k].ax); r += 32)
       for (int i = 0; i < 32; i++) unknown[r+i] = 1'b1;
@@ -640,9 +706,26 @@ module smg_tb_dma
         req_q.r_ready <= 1'b1;
         req_q.b_ready <= 1'b1;
       end
+      if (probe_write) begin
+        aw_txn = make_txn(1'b1, probe_write_ax());
+        aw_txn.strb[0] = '1;
+        mark_rows(1'b1, aw_txn.ax, 1);
+        in_flight++;
+        w_addr_q   = aw_txn.ax.addr;
+        w_serial_q = aw_txn.serial;
+        req_q.aw_valid <= 1'b1;
+        req_q.aw <= aw_txn.ax;
+        req_q.w_valid <= 1'b1;
+        req_q.w.data <= aw_txn.data[0];
+        req_q.w.strb <= aw_txn.strb[0];
+        req_q.w.last <= 1'b1;
+        req_q.r_ready <= 1'b1;
+        req_q.b_ready <= 1'b1;
+      end
     end else begin
       axi_req_t next;
       next = req_q;
+      in_reset = 1'b0;
 
       // handshakes at this edge
       if (trace && req_q.ar_valid && rsp_i.ar_ready) begin
@@ -666,6 +749,7 @@ module smg_tb_dma
       end
       if (req_q.aw_valid && rsp_i.aw_ready) begin
         ecc_issue(aw_txn, 1'b1);
+        aw_taken[aw_txn.serial] = $realtime;
         wr_q.push_back(aw_txn);
         next.aw_valid = 1'b0;
       end
@@ -686,6 +770,9 @@ module smg_tb_dma
       if (rsp_i.r_valid && req_q.r_ready && take_r > 0) take_r--;
       if (rsp_i.b_valid && req_q.b_ready && take_b > 0) take_b--;
       if (req_q.w_valid && rsp_i.w_ready) begin
+        beat_note_t taken;
+        taken = '{w_serial_q, 1'b0, w_addr_q, req_q.w.data, req_q.w.strb, $realtime, -1.0};
+        w_open.push_back(taken);
         w_beats++;
         next.w_valid = 1'b0;
         w_stall = 0;
@@ -719,11 +806,7 @@ module smg_tb_dma
           aw_txn = t;
           next.aw_valid = 1'b1;
           next.aw = t.ax;
-          foreach (t.data[b]) begin
-            wq_data.push_back(t.data[b]);
-            wq_strb.push_back(t.strb[b]);
-            wq_last.push_back(b == int'(t.ax.len));
-          end
+          queue_beats(t);
         end else begin
           ar_txn = t;
           next.ar_valid = 1'b1;
@@ -744,11 +827,7 @@ module smg_tb_dma
                 aw_txn = make_txn(1'b1, ax);
                 next.aw_valid = 1'b1;
                 next.aw = ax;
-                foreach (aw_txn.data[b]) begin
-                  wq_data.push_back(aw_txn.data[b]);
-                  wq_strb.push_back(aw_txn.strb[b]);
-                  wq_last.push_back(b == int'(ax.len));
-                end
+                queue_beats(aw_txn);
                 mark_rows(1'b1, ax, 1);
                 in_flight++;
               end else if (!write && !next.ar_valid) begin
@@ -789,11 +868,7 @@ module smg_tb_dma
             for (int b = 0; b < 16; b++) aw_txn.strb[b] = '1;
             next.aw_valid = 1'b1;
             next.aw = ax;
-            foreach (aw_txn.data[b]) begin
-              wq_data.push_back(aw_txn.data[b]);
-              wq_strb.push_back(aw_txn.strb[b]);
-              wq_last.push_back(b == 15);
-            end
+            queue_beats(aw_txn);
             mark_rows(1'b1, ax, 1);
             in_flight++;
           end
@@ -837,9 +912,7 @@ module smg_tb_dma
               aw_txn.strb[0] = 32'hF << word_addr[4:0];
               next.aw_valid = 1'b1;
               next.aw = ax;
-              wq_data.push_back(aw_txn.data[0]);
-              wq_strb.push_back(aw_txn.strb[0]);
-              wq_last.push_back(1'b1);
+              queue_beats(aw_txn);
               in_flight++;
               word_seq++;
             end else if (word_seq % 2 == 1 && !next.ar_valid) begin
@@ -864,6 +937,8 @@ module smg_tb_dma
         next.w.data  = wq_data.pop_front();
         next.w.strb  = wq_strb.pop_front();
         next.w.last  = wq_last.pop_front();
+        w_addr_q     = wq_addr.pop_front();
+        w_serial_q   = wq_serial.pop_front();
       end
 
       next.r_ready = mode == DMA_STREAM || mode == DMA_WORD || $urandom_range(99) < ready_pct;

@@ -134,6 +134,18 @@ package smg_tb_pkg;
   localparam word_t DMA_TCM_LO = 32'h0008_FC00;
   localparam word_t DMA_TCM_HI = 32'h0009_0000;
 
+  // a DMA write beat as the slave took it: its burst, row address, payload and the times of its W
+  // and AW handshakes (-1 while the AW waits)
+  typedef struct {
+    int serial;
+    bit expect_err;
+    word_t addr;
+    logic [255:0] data;
+    logic [31:0] strb;
+    realtime taken;
+    realtime aw_taken;
+  } beat_note_t;
+
   // DMA traffic kinds
   typedef enum int {
     DMA_OFF,
