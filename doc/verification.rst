@@ -390,6 +390,29 @@ fails the build, so that the list is kept to the tests that fail.
        every port an access in the first cycle after each reset ends (an
        APB transfer, a DMA read or transfer, and the AXI memory ready at
        once with no latency or presenting the held response)
+   * - tb-reset-ports
+     - on the full build and the build without the cache, 48 core resets
+       under DMA bursts with R and B backpressure and under the program's
+       refills and uncached accesses. Each reset falls at one of eight
+       points of the clock period or at a random one, from the time step of
+       an edge to 2 ps before the next, and meets one of twelve states of
+       the ports (a W beat offered with WREADY high, one taken at the edge
+       before, a write or a read in mid-burst, an R or a B held, eight
+       transactions open, a refill or an uncached access outstanding, a
+       master address waiting or a master response presented, or any
+       cycle). Every AXI input of the core is inverted in the middle of each
+       high phase, and every change of the ten handshake outputs of both
+       ports is timed. A change must fall on a rising edge or at the
+       assertion, all ten are low 1 ps after the assertion, none rises while
+       the ports are in reset, and the readies of both ports first rise at
+       the fourth edge after the release. At the second edge each DMA write
+       beat taken before the reset is found in memory whole or not at all,
+       and not at all if it or its AW was taken at the last edge before the
+       assertion or its burst answers DECERR. Every other byte of DMA's
+       range holds the model's value, and no row changes after that edge.
+       An AR, an AW and a W presented through the reset are taken at the
+       fifth edge and answered first, with their data checked, and the first
+       master transfer after the release is answered
    * - tb-random-debug
      - a random program in lockstep under 16 rounds of debug: halts,
        breakpoints on recently run lines, ranged watchpoints around recent

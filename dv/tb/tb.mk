@@ -83,6 +83,16 @@ tb-reset-full:
 	$(call tb_run,full,reset_core,9)
 	$(call tb_run,full,reset_dbg,10)
 
+# rst_ni at many points of the clock period and of the traffic of both AXI ports, every change of
+# their handshake outputs timed against the clock, on the two builds of the reset tests
+TB_SV += $(TB_DIR)/smg_tb_cases_reset.sv
+TESTS += tb-reset-ports
+.PHONY: tb-reset-ports
+
+tb-reset-ports:
+	$(call tb_run,noicache,reset_ports,15)
+	$(call tb_run,full,reset_ports,16)
+
 tb-random-debug:
 	$(call tb_run,full,random_debug,5)
 	$(call tb_run,full,random_debug,7)

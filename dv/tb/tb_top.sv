@@ -49,6 +49,10 @@ module tb_top
     core_reset_view = core_reset_age < 6 ? 2 : rst_n ? 0 : 1;
   end
 
+  // inversions of every AXI input of the core, which the reset-port test applies between edges
+  axi_rsp_t axi_m_rsp_flip = '0;
+  axi_req_t axi_s_req_flip = '0;
+
   smg_core #(
       .FPU_EN     (FPU_EN),
       .ICACHE_EN  (ICACHE_EN),
@@ -63,8 +67,8 @@ module tb_top
       .boot_addr_i(boot_addr),
       .irq_i      (irq),
       .axi_m_req_o(axi_m_req),
-      .axi_m_rsp_i(axi_m_rsp),
-      .axi_s_req_i(axi_s_req),
+      .axi_m_rsp_i(axi_m_rsp ^ axi_m_rsp_flip),
+      .axi_s_req_i(axi_s_req ^ axi_s_req_flip),
       .axi_s_rsp_o(axi_s_rsp),
       .apb_req_i  (apb_req),
       .apb_rsp_o  (apb_rsp),
@@ -2071,6 +2075,7 @@ module tb_top
       "reset_dbg": run_reset_dbg();
       "random_debug", "random_debug_irq": run_random_debug();
       "reset_full": run_reset_full();
+      "reset_ports": u_cases_reset.run_reset_ports();
       "case_fetch_boot": u_cases_loops.run_fetch_boot();
       "smoke", "random", "random_irq", "random_long", "random_compat", "random_irq_compat",
           "random_long_compat", "random_dcache", "random_dcache_irq", "random_dcache_long",
