@@ -36,7 +36,7 @@ module tb_smg_debug;
   logic tcm_gnt;
   tcm_rsp_t tcm_rsp;
   word_t [PERF_NUM-1:0] perf;
-  logic core_rst_n;
+  logic core_rst_n, port_rst_n;
 
   int passed = 0;
   int failed = 0;
@@ -78,7 +78,8 @@ module tb_smg_debug;
       .tcm_gnt_i      (tcm_gnt),
       .tcm_rsp_i      (tcm_rsp),
       .perf_i         (perf),
-      .core_rst_no    (core_rst_n)
+      .core_rst_no    (core_rst_n),
+      .port_rst_no    (port_rst_n)
   );
 
   task automatic check(input bit ok, input string what);
@@ -453,6 +454,7 @@ module tb_smg_debug;
         repeat (10) @(posedge clk);
         #0.7 rst_n = 1'b0;
         #0.1 check(core_rst_n, "core reset waits for a clock edge");
+        check(!port_rst_n, "port reset asserts with rst_ni");
         @(posedge clk);
         #0.1 check(core_rst_n, "core runs on at the first edge after rst_ni falls");
         @(posedge clk);
@@ -483,6 +485,13 @@ module tb_smg_debug;
     @(posedge clk);
     #1.9 rst_n = 1'b1;
     @(posedge core_rst_n);
+    fork
+      begin
+        #0.1 check(!port_rst_n, "port reset held at the edge that releases the core");
+        @(posedge clk);
+        #0.1 check(port_rst_n, "port reset released at the edge after the core");
+      end
+    join_none
     rd(DBG_DPC, BOOT_PC, 0, "DPC in the first cycle after the core reset");
     check(halted && halt_reason == HALT_RESET, "halted on leaving reset");
     rd(DBG_STATUS, {28'h0, 3'(HALT_RESET), 1'b1}, 0, "DSTATUS halted on reset");
@@ -602,7 +611,8 @@ check(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int i = 0; i < PERF_NUM; i++) perf[i] = $urandom();
-    #3.3 rst_n = 1'b1;
+    // rst_ni low over three edges, as the interface requires
+    #9.1 rst_n = 1'b1;
     #1.1 dbg_rst_n = 1'b1;
     repeat (4) @(negedge clk);
     test_register_map();
