@@ -57,7 +57,7 @@ module smg_rdc_top
   apb_req_t apb_q;
   apb_rsp_t apb_rsp;
   core_in_t core_q;
-  logic gnt_q, tcm_gnt_q, core_rst_n;
+  logic gnt_q, tcm_gnt_q, core_rst_n, port_rst_n;
 
   dbg_reg_req_t [BLOCKS/2-1:0] reg_req;
   dbg_mem_req_t mem_req;
@@ -122,7 +122,8 @@ module smg_rdc_top
       .tcm_gnt_i      (tcm_req.valid && tcm_gnt_q),
       .tcm_rsp_i      (core_q.tcm_rsp),
       .perf_i         (core_q.perf),
-      .core_rst_no    (core_rst_n)
+      .core_rst_no    (core_rst_n),
+      .port_rst_no    (port_rst_n)
   );
 
   // both resets held in the first step

@@ -43,7 +43,8 @@ module smg_debug
     input  logic                                       tcm_gnt_i,
     input  tcm_rsp_t                                   tcm_rsp_i,
     input  word_t        [         PERF_NUM-1:0]       perf_i,
-    output logic                                       core_rst_no
+    output logic                                       core_rst_no,
+    output logic                                       port_rst_no
 );
 
   localparam int unsigned ROW_WORDS = ROW_W / XLEN;
@@ -98,9 +99,10 @@ module smg_debug
   );
 
   smg_rst_sync u_core_rst (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_early_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_no     (core_early_n),
+      .port_rst_no(port_rst_no)
   );
 
   assign core_rst_no = core_early_n;

@@ -3,7 +3,8 @@
 module smg_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    output logic port_rst_no
 );
 
   // One synchronizer takes both edges of the reset, so the registers that it clears are cleared
@@ -18,8 +19,27 @@ module smg_rst_sync (
       .q_o   (rst_no)
   );
 
+  // port reset
+  // The raw reset clears this flop at once and the synchronized one releases it an edge after
+  // the core. Its input is still low as the raw reset rises, so that release cannot go metastable.
+  logic port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q <= 1'b0;
+    end else begin
+      port_q <= rst_no;
+    end
+  end
+
+  assign port_rst_no = port_q;
+
   // a reset level held over two edges reaches the output two edges later
   `SMG_ASSERT(FollowsTwoEdges_A, ##2 $past(rst_ni, 1) == $past(rst_ni, 2) |-> rst_no == $past
                                  (rst_ni, 2), clk_i, 1'b1)
+  `SMG_ASSERT(PortWithRaw_A, ##1 !rst_ni |-> !port_rst_no, clk_i, 1'b1)
+  `SMG_ASSERT(PortBehindCore_A, ##2 !rst_no |-> !port_rst_no, clk_i, 1'b1)
+  `SMG_ASSERT(PortEdgeAfterCore_A, ##1 rst_ni && $past(rst_ni) |-> port_rst_no == $past(rst_no),
+              clk_i, 1'b1)
 
 endmodule
