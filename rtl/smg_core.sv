@@ -40,6 +40,7 @@ module smg_core
 );
 
   logic       core_rst_n;
+  logic       port_rst_n;
 
   // pipeline control
 
@@ -635,7 +636,7 @@ module smg_core
   ) u_dma (
       .clk_i       (clk_i),
       .rst_ni      (core_rst_n),
-      .port_rst_ni (rst_ni),
+      .port_rst_ni (port_rst_n),
       .axi_req_i   (axi_s_req_i),
       .axi_rsp_o   (axi_s_rsp_o),
       .dma_req_o   (dma_req),
@@ -650,7 +651,7 @@ module smg_core
   smg_axi_master u_axi (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
-      .port_rst_ni  (rst_ni),
+      .port_rst_ni  (port_rst_n),
       .unc_req_i    (unc_req),
       .unc_gnt_o    (unc_gnt),
       .unc_rsp_o    (unc_rsp),
@@ -883,7 +884,8 @@ module smg_core
       .tcm_gnt_i      (dbg_tcm_gnt),
       .tcm_rsp_i      (dbg_tcm_rsp),
       .perf_i         (perf_counters),
-      .core_rst_no    (core_rst_n)
+      .core_rst_no    (core_rst_n),
+      .port_rst_no    (port_rst_n)
   );
 
   assign halted_o = halted;
