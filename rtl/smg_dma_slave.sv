@@ -25,12 +25,12 @@ module smg_dma_slave
 
   localparam int unsigned TXN_W = $clog2(DMA_OUTSTANDING + 1);
 
-  // A read beat holds its R buffer entry from the cycle after it is taken until the cycle after
-  // its R handshake: the port register, the registered grant and the SRAM read, the buffer's own
-  // register and the returned entry. The buffer covers that loop, so reads stream at one beat a
-  // cycle while R_READY stays high.
+  // A read beat holds its R buffer entry from the cycle after it is taken until two cycles after
+  // its R handshake: the port register, the registered grant and the SRAM read, the output
+  // register, the register that records the handshake and the returned entry. The buffer covers
+  // that loop, so reads stream at one beat a cycle while R_READY stays high.
   localparam int unsigned DMEM_READ_LATENCY = 2;
-  localparam int unsigned R_DEPTH = 3 + DMEM_READ_LATENCY;
+  localparam int unsigned R_DEPTH = 4 + DMEM_READ_LATENCY;
   localparam int unsigned R_CW = $clog2(R_DEPTH + 1);
   localparam int unsigned WQ_DEPTH = 2;
 
@@ -156,23 +156,22 @@ module smg_dma_slave
   logic wq_push, wq_pop, wq_empty;
   logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
 
-  // The handshakes are gated with the raw reset, so the port refuses transfers from its
-  // assertion, two edges before the registers behind it clear. The slices and the response
-  // registers see the same gated handshakes as the peer.
-  logic aw_valid, ar_valid, w_valid, aw_ready, ar_ready, w_ready;
-
-  assign aw_valid = port_rst_ni && axi_req_i.aw_valid;
-  assign ar_valid = port_rst_ni && axi_req_i.ar_valid;
-  assign w_valid  = port_rst_ni && axi_req_i.w_valid;
+  // Every register that takes an AXI input or drives a handshake is cleared by port_rst_ni: the
+  // slices, the transaction counts and turn, the R and B buffers and their output registers. That
+  // reset falls with ARESETn between clock edges and rises an edge after the core reset, so the
+  // handshakes leave flops and are low from its assertion. A core register that takes one of
+  // these can capture a changing value before the core reset clears it, so the memory requests
+  // leave only registers two core stages further on. The address and write queues, the write
+  // burst and the read reservation count are the first stage, and the port register the second.
 
   smg_skid_buf #(
       .T(axi_ax_t)
   ) u_aw_slice (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (port_rst_ni),
       .accept_i(aw_accept),
-      .valid_i (aw_valid),
-      .ready_o (aw_ready),
+      .valid_i (axi_req_i.aw_valid),
+      .ready_o (axi_rsp_o.aw_ready),
       .data_i  (axi_req_i.aw),
       .valid_o (aw_sliced),
       .ready_i (1'b1),
@@ -184,10 +183,10 @@ module smg_dma_slave
       .T(axi_ax_t)
   ) u_ar_slice (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (port_rst_ni),
       .accept_i(ar_accept),
-      .valid_i (ar_valid),
-      .ready_o (ar_ready),
+      .valid_i (axi_req_i.ar_valid),
+      .ready_o (axi_rsp_o.ar_ready),
       .data_i  (axi_req_i.ar),
       .valid_o (ar_sliced),
       .ready_i (1'b1),
@@ -199,10 +198,10 @@ module smg_dma_slave
       .T(axi_w_t)
   ) u_w_slice (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (port_rst_ni),
       .accept_i(1'b1),
-      .valid_i (w_valid),
-      .ready_o (w_ready),
+      .valid_i (axi_req_i.w_valid),
+      .ready_o (axi_rsp_o.w_ready),
       .data_i  (axi_req_i.w),
       .valid_o (w_sliced),
       .ready_i (w_take),
@@ -210,12 +209,8 @@ module smg_dma_slave
       .count_o (w_held)
   );
 
-  assign axi_rsp_o.aw_ready = port_rst_ni && aw_ready;
-  assign axi_rsp_o.ar_ready = port_rst_ni && ar_ready;
-  assign axi_rsp_o.w_ready = port_rst_ni && w_ready;
-
-  assign aw_hs = aw_valid && aw_ready;
-  assign ar_hs = ar_valid && ar_ready;
+  assign aw_hs = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+  assign ar_hs = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
   // outstanding transactions
 
@@ -238,16 +233,16 @@ module smg_dma_slave
   assign read_turn = (last_slot_q && (aw_sliced || ar_sliced)) ? aw_sliced : read_turn_q;
   assign read_turn_next = (last_slot && (aw_hs || ar_hs)) ? aw_hs : read_turn;
 
-  assign aw_wait = aw_valid && !aw_ready;
-  assign ar_wait = ar_valid && !ar_ready;
+  assign aw_wait = axi_req_i.aw_valid && !axi_rsp_o.aw_ready;
+  assign ar_wait = axi_req_i.ar_valid && !axi_rsp_o.ar_ready;
   assign give_read = read_turn_next ? !(aw_wait && !ar_wait) : (ar_wait && !aw_wait);
   assign aw_accept = txn_next < TXN_W'(DMA_OUTSTANDING - 1) ||
       (txn_next == TXN_W'(DMA_OUTSTANDING - 1) && !give_read);
   assign ar_accept = txn_next < TXN_W'(DMA_OUTSTANDING - 1) ||
       (txn_next == TXN_W'(DMA_OUTSTANDING - 1) && give_read);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
       wr_txn_q    <= '0;
       rd_txn_q    <= '0;
       last_slot_q <= 1'b0;
@@ -336,7 +331,7 @@ module smg_dma_slave
   // read address
 
   logic [R_CW-1:0] rd_resv_q;
-  logic rd_beat_avail;
+  logic rd_beat_avail, r_freed_q;
   beat_t r_beat;
 
   smg_mem_fifo #(
@@ -467,7 +462,7 @@ module smg_dma_slave
     end else begin
       pipe_valid_q  <= {pipe_valid_q[DMEM_READ_LATENCY-2:0], rd_done && port_q.target != TGT_TCM};
       tcm_rd_pend_q <= tcm_rd_pend_q + 3'(tcm_rd_issue) - 3'(tcm_rsp_i.valid);
-      rd_resv_q     <= rd_resv_q + R_CW'(take_read) - R_CW'(r_hs);
+      rd_resv_q     <= rd_resv_q + R_CW'(take_read) - R_CW'(r_freed_q);
     end
   end
 
@@ -520,11 +515,12 @@ module smg_dma_slave
   assign r_fill = r_push && !(r_out_load && r_empty);
 
   smg_mem_fifo #(
-      .T    (axi_r_t),
-      .DEPTH(R_DEPTH - 1)
+      .T            (axi_r_t),
+      .CLEAR_ENTRIES(1'b1),
+      .DEPTH        (R_DEPTH - 1)
   ) u_r_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (port_rst_ni),
       .push_i (r_fill),
       .data_i (r_in),
       .pop_i  (r_pop),
@@ -533,8 +529,8 @@ module smg_dma_slave
       .count_o(r_level)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
       r_out_valid_q <= 1'b0;
       r_out_q       <= '0;
     end else if (r_out_load) begin
@@ -543,7 +539,16 @@ module smg_dma_slave
     end
   end
 
-  assign axi_rsp_o.r_valid = port_rst_ni && r_out_valid_q;
+  // the freed entry is returned from a port register, to keep R_READY off the reservation count
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      r_freed_q <= 1'b0;
+    end else begin
+      r_freed_q <= r_hs;
+    end
+  end
+
+  assign axi_rsp_o.r_valid = r_out_valid_q;
   assign axi_rsp_o.r = r_out_q;
   assign r_hs = axi_rsp_o.r_valid && axi_req_i.r_ready;
   assign r_done = r_hs && axi_rsp_o.r.last;
@@ -638,11 +643,12 @@ module smg_dma_slave
   assign b_fill = b_push && !(b_out_load && b_empty);
 
   smg_mem_fifo #(
-      .T    (axi_b_t),
-      .DEPTH(DMA_OUTSTANDING - 1)
+      .T            (axi_b_t),
+      .CLEAR_ENTRIES(1'b1),
+      .DEPTH        (DMA_OUTSTANDING - 1)
   ) u_b_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (port_rst_ni),
       .push_i (b_fill),
       .data_i (b_in),
       .pop_i  (b_pop),
@@ -651,8 +657,8 @@ module smg_dma_slave
       .count_o(b_level)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
       b_out_valid_q <= 1'b0;
       b_out_q       <= '0;
     end else if (b_out_load) begin
@@ -661,24 +667,42 @@ module smg_dma_slave
     end
   end
 
-  assign axi_rsp_o.b_valid = port_rst_ni && b_out_valid_q;
+  assign axi_rsp_o.b_valid = b_out_valid_q;
   assign axi_rsp_o.b = b_out_q;
   assign b_hs = axi_rsp_o.b_valid && axi_req_i.b_ready;
 
-  // checks
-  `SMG_ASSERT(WLastMatches_A, w_take |-> w_slice.last == (wb_q.left == '0))
-  `SMG_ASSERT(TxnBound_A, txn_open <= TXN_W'(DMA_OUTSTANDING))
-  `SMG_ASSERT(LastSlotOnce_A, !(aw_hs && ar_hs && last_slot))
-  `SMG_ASSERT(AddrSliceFlows_A, aw_held <= 2'd1 && ar_held <= 2'd1)
-  `SMG_ASSERT(WSliceHeadFirst_A, w_held != '0 |-> w_sliced)
-  `SMG_ASSERT(ReadyIsAccept_A, $past(rst_ni) |-> aw_ready == $past(aw_accept) && ar_ready == $past
-                               (ar_accept))
-  `SMG_ASSERT(ReadRoom_A, rd_resv_q <= R_CW'(R_DEPTH))
-  `SMG_ASSERT(OneReadSource_A, !(pipe_valid_q[DMEM_READ_LATENCY-1] && tcm_rsp_i.valid))
-  `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
+  // checks of the port layer
+  `SMG_ASSERT(TxnBound_A, txn_open <= TXN_W'(DMA_OUTSTANDING), clk_i, port_rst_ni)
+  `SMG_ASSERT(LastSlotOnce_A, !(aw_hs && ar_hs && last_slot), clk_i, port_rst_ni)
+  `SMG_ASSERT(AddrSliceFlows_A, aw_held <= 2'd1 && ar_held <= 2'd1, clk_i, port_rst_ni)
+  `SMG_ASSERT(WSliceHeadFirst_A, w_held != '0 |-> w_sliced, clk_i, port_rst_ni)
+  `SMG_ASSERT(ReadyIsAccept_A, $past(port_rst_ni) |-> axi_rsp_o.aw_ready == $past(aw_accept)
+                               && axi_rsp_o.ar_ready == $past(ar_accept), clk_i, port_rst_ni)
+  `SMG_ASSERT(
+      BValidStable_A, axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable
+                      (axi_rsp_o.b), clk_i, port_rst_ni)
+  `SMG_ASSERT(
+      RValidStable_A, axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable
+                      (axi_rsp_o.r), clk_i, port_rst_ni)
+  `SMG_ASSERT(BBehindOut_A, !b_empty |-> b_out_valid_q, clk_i, port_rst_ni)
+  `SMG_ASSERT(BZeroIdle_A, !b_out_valid_q |-> b_out_q == '0, clk_i, port_rst_ni)
+  `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q, clk_i, port_rst_ni)
+  `SMG_ASSERT(RZeroIdle_A, !r_out_valid_q |-> r_out_q == '0, clk_i, port_rst_ni)
+  `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready},
+                    clk_i, port_rst_ni)
+
+  // checks across the two resets, while both are high
+  `SMG_ASSERT(WLastMatches_A, w_take |-> w_slice.last == (wb_q.left == '0), clk_i,
+              rst_ni && port_rst_ni)
   `SMG_ASSERT(
       FifoLevels_A,
-      aw_level <= wr_txn_q && ar_level <= rd_txn_q && TXN_W'(b_level) + TXN_W'(b_out_valid_q) <= wr_txn_q && tcm_level <= R_CW'(R_DEPTH) && R_CW'(r_level) + R_CW'(r_out_valid_q) <= rd_resv_q)
+      aw_level <= wr_txn_q && ar_level <= rd_txn_q && TXN_W'(b_level) + TXN_W'(b_out_valid_q) <= wr_txn_q && R_CW'(r_level) + R_CW'(r_out_valid_q) + R_CW'(r_freed_q) <= rd_resv_q,
+      clk_i, rst_ni && port_rst_ni)
+
+  // checks of the core side
+  `SMG_ASSERT(ReadRoom_A, rd_resv_q <= R_CW'(R_DEPTH) && tcm_level <= R_CW'(R_DEPTH))
+  `SMG_ASSERT(OneReadSource_A, !(pipe_valid_q[DMEM_READ_LATENCY-1] && tcm_rsp_i.valid))
+  `SMG_ASSERT(TcmRspExpected_A, tcm_rsp_i.valid |-> !tcm_tag_empty && !tcm_tag.err)
   `SMG_ASSERT(
       DmaRspInPipe_A,
       dma_rsp_i.valid |-> pipe_valid_q[DMEM_READ_LATENCY-1] && !pipe_tag_q[DMEM_READ_LATENCY-1].err)
@@ -686,17 +710,6 @@ module smg_dma_slave
                               (dma_req_o))
   `SMG_ASSERT(TcmReqStable_A, tcm_req_o.valid && !tcm_gnt_i |=> tcm_req_o.valid && $stable
                               (tcm_req_o))
-  `SMG_ASSERT(
-      BValidStable_A, axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable
-                      (axi_rsp_o.b), clk_i, rst_ni && port_rst_ni)
-  `SMG_ASSERT(
-      RValidStable_A, axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable
-                      (axi_rsp_o.r), clk_i, rst_ni && port_rst_ni)
-  `SMG_ASSERT(BBehindOut_A, !b_empty |-> b_out_valid_q)
-  `SMG_ASSERT(BZeroIdle_A, !b_out_valid_q |-> b_out_q == '0)
-  `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q)
-  `SMG_ASSERT(RZeroIdle_A, !r_out_valid_q |-> r_out_q == '0)
-  `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready})
   `SMG_ASSERT(WrErrOnMerge_A, dma_wr_err_i |-> wr_out.valid && wr_out.merge)
   `SMG_ASSERT(OneAnswerPerCycle_A, !(b_now && wr_out.valid && wr_out.b_wait))
   `SMG_ASSERT(NoAnswerBeforeMerge_A, b_now |-> !merge_pending && !wr_now.merge)

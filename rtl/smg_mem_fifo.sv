@@ -3,6 +3,7 @@
 module smg_mem_fifo #(
     parameter type T = logic,
     parameter int unsigned DEPTH = 4,
+    parameter bit CLEAR_ENTRIES = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CW = $clog2(DEPTH + 1)
 ) (
@@ -36,8 +37,18 @@ module smg_mem_fifo #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push_i) entry_q[wr_q] <= data_i;
+  if (CLEAR_ENTRIES) begin : g_clear
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int i = 0; i < DEPTH; i++) entry_q[i] <= '0;
+      end else if (push_i) begin
+        entry_q[wr_q] <= data_i;
+      end
+    end
+  end else begin : g_keep
+    always_ff @(posedge clk_i) begin
+      if (push_i) entry_q[wr_q] <= data_i;
+    end
   end
 
   // read pointers past DEPTH never occur; the guard keeps the read in range

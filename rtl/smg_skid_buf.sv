@@ -48,13 +48,19 @@ module smg_skid_buf #(
     end
   end
 
-  // payload
-  always_ff @(posedge clk_i) begin
-    if (head_free) begin
-      if (skid_valid_q) head_q <= skid_q;
-      else if (take) head_q <= data_i;
+  // The payload is cleared with the rest, because the slice takes its input from a port whose
+  // peer is reset by the same asynchronous reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      skid_q <= '0;
+    end else begin
+      if (head_free) begin
+        if (skid_valid_q) head_q <= skid_q;
+        else if (take) head_q <= data_i;
+      end
+      if (take && (skid_valid_q || !head_free)) skid_q <= data_i;
     end
-    if (take && (skid_valid_q || !head_free)) skid_q <= data_i;
   end
 
   assign ready_o = ready_q;
