@@ -7,9 +7,9 @@ progress
 
 [options]
 mode bmc
-traffic: depth 10
-limit: depth 13
-progress: depth 12
+traffic: depth 11
+limit: depth 14
+progress: depth 13
 
 [engines]
 smtbmc bitwuzla
@@ -22,13 +22,13 @@ prep -top smg_dma_slave
 
 # The traffic tasks split the assertions among them. A new assertion fails this count until it
 # joins the list of one of them, and a list fails its own count if a name matches nothing.
-traffic: select -assert-count 20 smg_dma_slave/c:u_props.*_P
+traffic: select -assert-count 21 smg_dma_slave/c:u_props.*_P
 write: select -set keep smg_dma_slave/c:u_props.WriteResponse_P smg_dma_slave/c:u_props.DmemWrite_P smg_dma_slave/c:u_props.TcmWrite_P smg_dma_slave/c:u_props.WriteBeatRoom_P smg_dma_slave/c:u_props.WriteCheck_P smg_dma_slave/c:u_props.WReadyKept_P smg_dma_slave/c:u_props.WReadyFirst_P smg_dma_slave/c:u_props.BHeld_P smg_dma_slave/c:u_props.BIdleZero_P
 write: select -assert-count 9 @keep
 read: select -set keep smg_dma_slave/c:u_props.ReadResponse_P smg_dma_slave/c:u_props.ReadData_P smg_dma_slave/c:u_props.ReadStrobe_P smg_dma_slave/c:u_props.RHeld_P smg_dma_slave/c:u_props.RIdleZero_P
 read: select -assert-count 5 @keep
-slots: select -set keep smg_dma_slave/c:u_props.Limit_P smg_dma_slave/c:u_props.Accept_P smg_dma_slave/c:u_props.AcceptLast_P smg_dma_slave/c:u_props.RefuseFull_P smg_dma_slave/c:u_props.LastSlotWaiting_P smg_dma_slave/c:u_props.LastSlotTurn_P
-slots: select -assert-count 6 @keep
+slots: select -set keep smg_dma_slave/c:u_props.Limit_P smg_dma_slave/c:u_props.Accept_P smg_dma_slave/c:u_props.AcceptLast_P smg_dma_slave/c:u_props.RefuseFull_P smg_dma_slave/c:u_props.LastSlotWaiting_P smg_dma_slave/c:u_props.LastSlotTurn_P smg_dma_slave/c:u_props.PortIdle_P
+slots: select -assert-count 7 @keep
 progress: select -set keep smg_dma_slave/c:u_props.WProgress_P
 progress: select -assert-count 1 @keep
 chformal -assert -remove smg_dma_slave/c:u_props.* @keep %d

@@ -53,7 +53,7 @@ FSIM_PKGS := -Irtl -Iformal rtl/smg_pkg.sv
 FSIM_bank_arb := rtl/smg_mem_pkg.sv rtl/smg_bank_arb.sv
 FSIM_store_queue := rtl/smg_mem_pkg.sv rtl/smg_ecc_enc.sv rtl/smg_store_queue.sv
 FSIM_dma_slave := rtl/smg_mem_pkg.sv rtl/smg_ecc_enc.sv rtl/smg_mem_fifo.sv rtl/smg_skid_buf.sv \
-  rtl/smg_dma_slave.sv
+  rtl/smg_dma_slave.sv rtl/smg_sync.sv rtl/smg_rst_sync.sv
 FSIM_intc := rtl/smg_sys_pkg.sv rtl/smg_sync.sv rtl/smg_intc.sv
 FSIM_axi_master := rtl/smg_axi_master.sv
 FSIM_imem := rtl/smg_ram_sp.sv rtl/smg_ptcm.sv rtl/smg_imem.sv

@@ -21,11 +21,36 @@ module smg_dma_slave_props
     input tcm_rsp_t tcm_rsp_i
 );
 
-  // The raw reset at the port is taken as the synchronized one. The two cycles between their
-  // assertions are left to the core's reset tests.
+  // ARESETn is free but held low over three edges, and both resets are made from it as the reset
+  // synchronizer makes them. The core reset follows two edges later, or three when its first
+  // stage takes a change late, and the port reset falls at once and rises an edge after the core
+  // reset. The proof thereby covers the cycles in which one reset is low and the other high.
 `ifdef FORMAL
-  always @* assume (port_rst_ni == rst_ni);
+  (* anyseq *)wire raw_n;
+  (* anyseq *)wire late;
+  logic raw_prev_q, meta_q;
+  logic sync_q = 1'b0;
+  logic port_q = 1'b0;
+  logic [1:0] raw_low_q = 2'd3;
+
+  always @(posedge clk_i) begin
+    raw_prev_q <= raw_n;
+    meta_q     <= (late && raw_n != raw_prev_q) ? raw_prev_q : raw_n;
+    sync_q     <= meta_q;
+    port_q     <= raw_n && sync_q;
+    raw_low_q  <= raw_n ? 2'd0 : (raw_low_q == 2'd3) ? 2'd3 : raw_low_q + 2'd1;
+  end
+
+  always @* begin
+    assume (rst_ni == sync_q);
+    assume (port_rst_ni == (raw_n && port_q));
+    if (raw_low_q == 2'd1 || raw_low_q == 2'd2) assume (!raw_n);
+  end
 `endif
+
+  // both resets high, the only time the master's rules and the port's timing checks apply
+  logic live;
+  assign live = rst_ni && port_rst_ni;
 
   localparam int unsigned QUEUE = 8;
   localparam int unsigned PTR_W = 4;
@@ -279,7 +304,7 @@ module smg_dma_slave_props
       if (aw_hs) burst_err_q[aw_tail_q[2:0]] <= 1'b0;
       if (dma_wr_err_i) burst_err_q[partial_burst_q[1][2:0]] <= 1'b1;
 
-      active_q <= 1'b1;
+      active_q <= port_rst_ni;
       if (outstanding == (PTR_W + 1)'(DMA_OUTSTANDING - 1) && (aw_hs || ar_hs))
         read_turn_q <= aw_hs;
       dmem_read_q <= {dmem_read_q[0], dmem_read};
@@ -337,14 +362,14 @@ module smg_dma_slave_props
   end
 
   // environment: a legal AXI master with small bursts, and the memories
-  `FV_ASSUME_NOW(AwHeld_M, !aw_wait_q || (axi_req_i.aw_valid && axi_req_i.aw == aw_prev_q))
-  `FV_ASSUME_NOW(ArHeld_M, !ar_wait_q || (axi_req_i.ar_valid && axi_req_i.ar == ar_prev_q))
-  `FV_ASSUME_NOW(WHeld_M, !w_wait_q || (axi_req_i.w_valid && axi_req_i.w == w_prev_q))
-  `FV_ASSUME_NOW(AwLegal_M, !axi_req_i.aw_valid || burst_legal(axi_req_i.aw))
-  `FV_ASSUME_NOW(ArLegal_M, !axi_req_i.ar_valid || burst_legal(axi_req_i.ar))
+  `FV_ASSUME_NOW(AwHeld_M, !aw_wait_q || (axi_req_i.aw_valid && axi_req_i.aw == aw_prev_q), live)
+  `FV_ASSUME_NOW(ArHeld_M, !ar_wait_q || (axi_req_i.ar_valid && axi_req_i.ar == ar_prev_q), live)
+  `FV_ASSUME_NOW(WHeld_M, !w_wait_q || (axi_req_i.w_valid && axi_req_i.w == w_prev_q), live)
+  `FV_ASSUME_NOW(AwLegal_M, !axi_req_i.aw_valid || burst_legal(axi_req_i.aw), live)
+  `FV_ASSUME_NOW(ArLegal_M, !axi_req_i.ar_valid || burst_legal(axi_req_i.ar), live)
   `FV_ASSUME_NOW(
       WAfterAw_M,
-      !axi_req_i.w_valid || (w_open != '0 && axi_req_i.w.last == (w_beat_q == w_burst.len)))
+      !axi_req_i.w_valid || (w_open != '0 && axi_req_i.w.last == (w_beat_q == w_burst.len)), live)
   `FV_ASSUME_NOW(DmemGrant_M, !dma_gnt_i || dma_req_o.valid)
   `FV_ASSUME_NOW(TcmGrant_M, !tcm_gnt_i || tcm_req_o.valid)
   `FV_ASSUME_NOW(
@@ -374,19 +399,23 @@ module smg_dma_slave_props
   `FV_ASSERT(Limit_P, outstanding <= (PTR_W + 1)'(DMA_OUTSTANDING))
   `FV_ASSERT(
       Accept_P,
-      !active_q || outstanding >= (PTR_W + 1)'(DMA_OUTSTANDING - 1) || (axi_rsp_o.aw_ready && axi_rsp_o.ar_ready))
+      !active_q || outstanding >= (PTR_W + 1)'(DMA_OUTSTANDING - 1) || (axi_rsp_o.aw_ready && axi_rsp_o.ar_ready),
+      clk_i, live)
   `FV_ASSERT(
       AcceptLast_P,
-      !active_q || outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || (axi_rsp_o.aw_ready != axi_rsp_o.ar_ready))
+      !active_q || outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || (axi_rsp_o.aw_ready != axi_rsp_o.ar_ready),
+      clk_i, live)
   `FV_ASSERT(
       RefuseFull_P,
       (active_q && outstanding < (PTR_W + 1)'(DMA_OUTSTANDING)) || (!axi_rsp_o.aw_ready && !axi_rsp_o.ar_ready))
   `FV_ASSERT(
       LastSlotWaiting_P,
-      outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || aw_wait_q == ar_wait_q || !active_q || axi_rsp_o.ar_ready == ar_wait_q)
+      outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || aw_wait_q == ar_wait_q || !active_q || axi_rsp_o.ar_ready == ar_wait_q,
+      clk_i, live)
   `FV_ASSERT(
       LastSlotTurn_P,
-      outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || aw_wait_q != ar_wait_q || !active_q || axi_rsp_o.ar_ready == read_turn_q)
+      outstanding != (PTR_W + 1)'(DMA_OUTSTANDING - 1) || aw_wait_q != ar_wait_q || !active_q || axi_rsp_o.ar_ready == read_turn_q,
+      clk_i, live)
 
   // one write response per burst, in order, after its last beat has reached memory and its
   // merges have been checked, SLVERR when a merged word was uncorrectable
@@ -422,19 +451,24 @@ module smg_dma_slave_props
 
   // W_READY leaves a flop of the slice, which fills only by a W handshake, so it falls only in
   // the cycle after one
-  `FV_ASSERT(WReadyKept_P, !w_ready_q || w_took_q || axi_rsp_o.w_ready)
-  `FV_ASSERT(WReadyFirst_P, !active_q || was_active_q || axi_rsp_o.w_ready)
+  `FV_ASSERT(WReadyKept_P, !w_ready_q || w_took_q || axi_rsp_o.w_ready, clk_i, live)
+  `FV_ASSERT(WReadyFirst_P, !active_q || was_active_q || axi_rsp_o.w_ready, clk_i, live)
 
   // With the memories granting at once and B and R taken at once, a W beat waits at most
   // W_WAIT_MAX cycles for W_READY.
 `ifdef FV_DMA_PROGRESS
-  `FV_ASSERT(WProgress_P, w_stall_q <= W_WAIT_MAX)
+  `FV_ASSERT(WProgress_P, w_stall_q <= W_WAIT_MAX, clk_i, live)
 `endif
+
+  // no handshake output high while the port reset is low
+  `FV_ASSERT(
+      PortIdle_P,
+      port_rst_ni || !(axi_rsp_o.aw_ready || axi_rsp_o.w_ready || axi_rsp_o.ar_ready || axi_rsp_o.b_valid || axi_rsp_o.r_valid))
 
   // responses held until taken, and zero while not valid
   `FV_ASSERT(BIdleZero_P, axi_rsp_o.b_valid || axi_rsp_o.b == '0)
   `FV_ASSERT(RIdleZero_P, axi_rsp_o.r_valid || axi_rsp_o.r == '0)
-  `FV_ASSERT(BHeld_P, !b_wait_q || (axi_rsp_o.b_valid && axi_rsp_o.b == b_prev_q))
-  `FV_ASSERT(RHeld_P, !r_wait_q || (axi_rsp_o.r_valid && axi_rsp_o.r == r_prev_q))
+  `FV_ASSERT(BHeld_P, !b_wait_q || (axi_rsp_o.b_valid && axi_rsp_o.b == b_prev_q), clk_i, live)
+  `FV_ASSERT(RHeld_P, !r_wait_q || (axi_rsp_o.r_valid && axi_rsp_o.r == r_prev_q), clk_i, live)
 
 endmodule

@@ -5,7 +5,8 @@ module tb_dma_slave;
   localparam int unsigned CYCLES = 100000;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_raw_n = 1'b0;
+  logic rst_ni, port_rst_ni, core_rst_n, port_rst_n;
   axi_req_t axi_req_i;
   axi_rsp_t axi_rsp_o;
   dma_req_t dma_req_o;
@@ -17,10 +18,22 @@ module tb_dma_slave;
 
   always #5 clk_i = ~clk_i;
 
+  // The core reset and the port reset are made from ARESETn as in the core. The synchronizer
+  // starts unknown, and an unknown reset counts as asserted.
+  smg_rst_sync u_rst (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_raw_n),
+      .rst_no     (core_rst_n),
+      .port_rst_no(port_rst_n)
+  );
+
+  assign rst_ni = core_rst_n === 1'b1;
+  assign port_rst_ni = port_rst_n === 1'b1;
+
   smg_dma_slave u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .port_rst_ni (rst_ni),
+      .port_rst_ni (port_rst_ni),
       .axi_req_i   (axi_req_i),
       .axi_rsp_o   (axi_rsp_o),
       .dma_req_o   (dma_req_o),
@@ -92,7 +105,7 @@ module tb_dma_slave;
       dma_rsp_i <= '0;
       tcm_rsp_i <= '0;
     end else begin
-      active_q <= 1'b1;
+      active_q <= port_rst_ni;
       dmem_read_q <= dma_req_o.valid && !dma_req_o.write && dma_gnt_i;
       dmem_row_q <= {dma_req_o.hb, dma_req_o.row};
       dmem_strb_q <= dma_req_o.strb;
@@ -119,21 +132,22 @@ module tb_dma_slave;
     dma_gnt_i = 1'b0;
     tcm_gnt_i = 1'b0;
     repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
+    rst_raw_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk_i);
       aw_taken = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
       ar_taken = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
       w_taken  = axi_req_i.w_valid && axi_rsp_o.w_ready;
-      if (rst_ni && axi_rsp_o.b_valid && axi_req_i.b_ready) begin
+      if (port_rst_ni && axi_rsp_o.b_valid && axi_req_i.b_ready) begin
         if (axi_rsp_o.b.resp == AXI_RESP_DECERR) decerr++;
         if (axi_rsp_o.b.resp == AXI_RESP_SLVERR) slverr_writes++;
       end
-      if (rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready && axi_rsp_o.r.resp == AXI_RESP_SLVERR)
+      if (port_rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready &&
+          axi_rsp_o.r.resp == AXI_RESP_SLVERR)
         slverr_reads++;
-      if (rst_ni && !axi_rsp_o.aw_ready && active_q) full_seen++;
+      if (port_rst_ni && !axi_rsp_o.aw_ready && active_q) full_seen++;
       if (rst_ni && tcm_req_o.valid && tcm_req_o.write && tcm_gnt_i) tcm_writes++;
-      if (rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready) beats++;
+      if (port_rst_ni && axi_rsp_o.r_valid && axi_req_i.r_ready) beats++;
       if (aw_taken) w_lens.push_back(axi_req_i.aw.len + 1);
       if (w_taken) begin
         w_beat++;
@@ -143,8 +157,13 @@ module tb_dma_slave;
         end
       end
       @(negedge clk_i);
-      rst_ni = !(cycle % 6007 == 6006);
-      if (!rst_ni) begin
+
+      // The memories answer on through the edges before the core reset clears the slave, and the
+      // master drops everything at ARESETn, held low over four edges.
+      dma_gnt_i = dma_req_o.valid && ($urandom_range(2) != 0);
+      tcm_gnt_i = tcm_req_o.valid && ($urandom_range(1) != 0);
+      rst_raw_n = !(cycle % 6007 >= 6003);
+      if (!rst_raw_n) begin
         axi_req_i = '0;
         w_lens.delete();
         w_beat = 0;
@@ -168,8 +187,6 @@ module tb_dma_slave;
       end
       axi_req_i.b_ready = ($urandom_range(3) != 0);
       axi_req_i.r_ready = ($urandom_range(3) != 0) && (cycle % 500 > 50);
-      dma_gnt_i = dma_req_o.valid && ($urandom_range(2) != 0);
-      tcm_gnt_i = tcm_req_o.valid && ($urandom_range(1) != 0);
     end
     if (decerr == 0 || slverr_writes == 0 || slverr_reads == 0 || full_seen == 0 ||
         tcm_writes == 0 || beats == 0)
