@@ -436,7 +436,8 @@ module tb_smg_axi_master;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     ready_pct = 60;
-    #3.3 rst_raw_n = 1'b1;
+    // rst_ni low over three edges, as the interface requires
+    #9.1 rst_raw_n = 1'b1;
     for (int phase = 0; phase < 3; phase++) begin
       ready_pct = phase == 0 ? 100 : (phase == 1 ? 60 : 25);
       repeat (CYCLES / 3) begin
