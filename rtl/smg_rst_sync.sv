@@ -7,25 +7,39 @@ module smg_rst_sync (
     output logic port_rst_no
 );
 
+  // The raw reset clears this flop at once, and the port reset below is cleared through it. The
+  // synchronizer samples it, so it sees every assertion before any port register clears.
+  logic assert_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      assert_q <= 1'b0;
+    end else begin
+      assert_q <= 1'b1;
+    end
+  end
+
   // One synchronizer takes both edges of the reset, so the registers that it clears are cleared
-  // and released only on clock edges, and nothing they drive changes between edges.
+  // and released only on clock edges, and nothing they drive changes between edges. Its input
+  // rises with the raw reset, so the release is not delayed by assert_q, which may go
+  // metastable there.
   smg_sync #(
       .WIDTH(1),
       .RESET_VALUE(1'b0)
   ) u_sync (
       .clk_i (clk_i),
       .rst_ni(1'b1),
-      .d_i   (rst_ni),
+      .d_i   (rst_ni || assert_q),
       .q_o   (rst_no)
   );
 
   // port reset
-  // The raw reset clears this flop at once and the synchronized one releases it an edge after
-  // the core. Its input is still low as the raw reset rises, so that release cannot go metastable.
+  // Cleared through assert_q at the assertion and released an edge after the core. Its input is
+  // still low as the raw reset rises, so that release cannot go metastable.
   logic port_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge assert_q) begin
+    if (!assert_q) begin
       port_q <= 1'b0;
     end else begin
       port_q <= rst_no;
