@@ -12,6 +12,7 @@ module tb_smg_axi_master;
   logic clk = 1'b0;
   logic rst_raw_n = 1'b0;
   logic rst_n;
+  logic port_rst_n;
   unc_req_t unc_req;
   logic unc_gnt;
   unc_rsp_t unc_rsp;
@@ -27,17 +28,25 @@ module tb_smg_axi_master;
 
   always #1.39 clk = ~clk;
 
-  // the core's registers clear on the synchronized reset, and the port and its peer on ARESETn
+  // The core's registers clear on the synchronized reset and the slave on ARESETn. The port
+  // reset falls with ARESETn and rises at the edge after the synchronized reset.
   smg_rst_sync u_rst (
       .clk_i (clk),
       .rst_ni(rst_raw_n),
       .rst_no(rst_n)
   );
 
+  always_ff @(posedge clk or negedge rst_raw_n) begin
+    if (!rst_raw_n) port_rst_n <= 1'b0;
+    else port_rst_n <= rst_n;
+  end
+
+  always_comb smg_pkg::core_rst_raw_n = rst_raw_n;
+
   smg_axi_master u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .port_rst_ni  (rst_raw_n),
+      .port_rst_ni  (port_rst_n),
       .unc_req_i    (unc_req),
       .unc_gnt_o    (unc_gnt),
       .unc_rsp_o    (unc_rsp),
