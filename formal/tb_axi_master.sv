@@ -4,7 +4,8 @@ module tb_axi_master;
   localparam int unsigned CYCLES = 100000;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_raw_n = 1'b0;
+  logic rst_meta_q = 1'b0, rst_ni = 1'b0, port_rst_ni = 1'b0;
   unc_req_t unc_req_i;
   logic unc_gnt_o, refill_gnt_o;
   unc_rsp_t unc_rsp_o;
@@ -15,10 +16,24 @@ module tb_axi_master;
 
   always #5 clk_i = ~clk_i;
 
+  // the core reset through a two-flop synchronizer, and the port reset one edge behind it, falling
+  // with the raw reset
+  always @(posedge clk_i) begin
+    rst_meta_q <= rst_raw_n;
+    rst_ni     <= rst_meta_q;
+  end
+
+  always @(posedge clk_i or negedge rst_raw_n) begin
+    if (!rst_raw_n) port_rst_ni <= 1'b0;
+    else port_rst_ni <= rst_ni;
+  end
+
+  always_comb smg_pkg::core_rst_raw_n = rst_raw_n;
+
   smg_axi_master u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .port_rst_ni  (rst_ni),
+      .port_rst_ni  (port_rst_ni),
       .unc_req_i    (unc_req_i),
       .unc_gnt_o    (unc_gnt_o),
       .unc_rsp_o    (unc_rsp_o),
@@ -45,14 +60,15 @@ module tb_axi_master;
     return req;
   endfunction
 
-  // the slave: random ready, answers only what it accepted, two beats for a refill
+  // the slave: random ready, answers only what it accepted, two beats for a refill; reset with
+  // the port
   int reads, writes, refills;
 
-  always @(posedge clk_i or negedge rst_ni) begin
+  always @(posedge clk_i or negedge rst_raw_n) begin
     static axi_rsp_t rsp = '0;
     static logic refill_open = 1'b0, refill_second = 1'b0;
     static logic data_read = 1'b0, data_write = 1'b0, data_w_done = 1'b0;
-    if (!rst_ni) begin
+    if (!rst_raw_n) begin
       rsp = '0;
       refill_open = 1'b0;
       refill_second = 1'b0;
@@ -114,17 +130,26 @@ module tb_axi_master;
   end
 
   initial begin
+    int hold;
+    hold = 0;
     unc_req_i = '0;
     refill_req_i = '0;
     repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
+    rst_raw_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       logic unc_taken, refill_taken;
       @(posedge clk_i);
       unc_taken = unc_gnt_o;
       refill_taken = refill_gnt_o;
       @(negedge clk_i);
-      rst_ni = !(cycle % 5003 == 5002);
+      // rst_ni is held low over three to five edges
+      if (hold > 0) begin
+        hold--;
+        if (hold == 0) rst_raw_n = 1'b1;
+      end else if (cycle % 5003 == 5002) begin
+        rst_raw_n = 1'b0;
+        hold = $urandom_range(3, 5);
+      end
       if (!unc_req_i.valid || unc_taken || !rst_ni) begin
         unc_req_i = '0;
         if ($urandom_range(3) == 0) unc_req_i = random_unc();

@@ -21,6 +21,7 @@ module smg_axi_master
   localparam logic [2:0] SIZE_BEAT = 3'(OFFSET_W);
   localparam logic [2:0] PROT_DATA = 3'b000;
   localparam logic [2:0] PROT_INSTR = 3'b100;
+  localparam int unsigned RSP_STAGES = 2;
 
   // The smallest aligned block that holds the access sets AxSIZE, because an AXI beat moves
   // only the bytes from its address to the end of its size-aligned container.
@@ -37,173 +38,259 @@ module smg_axi_master
     return size;
   endfunction
 
+  // core side
+  logic grant_en_q;
+  logic data_busy_q, refill_busy_q;
+  logic [RSP_STAGES-1:0] unc_valid_q, unc_err_q;
+  logic [RSP_STAGES-1:0] beat_valid_q, beat_last_q, beat_err_q;
+  logic [RSP_STAGES-1:0][AXI_DW-1:0] rsp_data_q;
+
+  // port layer
   logic ar_valid_q, aw_valid_q, w_valid_q;
   axi_ax_t ar_q, aw_q;
   axi_w_t w_q;
-  logic   ready_q;
-
-  logic data_busy_q, data_write_q;
-  logic refill_busy_q, refill_beat_seen_q;
+  logic data_slot_q, refill_slot_q;
+  axi_ax_t data_slot_ax_q, refill_slot_ax_q;
+  logic ready_q;
+  logic open_data_q, open_write_q, open_refill_q, refill_second_q;
+  logic in_unc_q, in_unc_err_q, in_beat_q, in_beat_last_q, in_beat_err_q;
+  logic [AXI_DW-1:0] in_data_q;
 
   logic unc_read_go, unc_write_go, refill_go;
+  axi_ax_t data_ax, refill_ax, data_next, refill_next;
+  logic data_pending, refill_pending, ar_free, ar_take_data, ar_take_refill;
   logic ar_done, aw_done, w_done;
   logic r_take, b_take, r_data, r_refill, b_data;
 
-  logic rsp_valid_q, rsp_err_q, beat_valid_q, beat_last_q, beat_err_q;
-  logic [AXI_DW-1:0] rdata_q;
-
-  // accept from the core
-  assign unc_read_go = unc_req_i.valid && !unc_req_i.write && !data_busy_q && !ar_valid_q;
-  assign unc_write_go = unc_req_i.valid && unc_req_i.write && !data_busy_q;
-  assign refill_go = refill_req_i.valid && !refill_busy_q && !ar_valid_q && !unc_read_go;
+  // The grants read only the requests and core-reset flags, so they never wait for the port
+  // layer and never see it change between edges.
+  assign unc_read_go = unc_req_i.valid && !unc_req_i.write && !data_busy_q && grant_en_q;
+  assign unc_write_go = unc_req_i.valid && unc_req_i.write && !data_busy_q && grant_en_q;
+  assign refill_go = refill_req_i.valid && !refill_busy_q && grant_en_q;
 
   assign unc_gnt_o = unc_read_go || unc_write_go;
   assign refill_gnt_o = refill_go;
 
-  // address and write channels
-  assign ar_done = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
-  assign aw_done = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
-  assign w_done = axi_req_o.w_valid && axi_rsp_i.w_ready;
-
+  // The port layer leaves reset one edge after the core, so a request granted in the core's
+  // first cycle would be lost. The grants open one edge after the core's release.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      aw_valid_q <= 1'b0;
-      w_valid_q  <= 1'b0;
-      ready_q    <= 1'b0;
+      grant_en_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
-      if (unc_read_go || refill_go) begin
-        ar_valid_q <= 1'b1;
-      end else if (ar_done) begin
-        ar_valid_q <= 1'b0;
+      grant_en_q <= 1'b1;
+    end
+  end
+
+  // busy until the response leaves the second stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_busy_q   <= 1'b0;
+      refill_busy_q <= 1'b0;
+    end else begin
+      if (unc_gnt_o) begin
+        data_busy_q <= 1'b1;
+      end else if (unc_valid_q[RSP_STAGES-1]) begin
+        data_busy_q <= 1'b0;
       end
-      if (unc_write_go) begin
-        aw_valid_q <= 1'b1;
-        w_valid_q  <= 1'b1;
-      end else begin
-        if (aw_done) aw_valid_q <= 1'b0;
-        if (w_done) w_valid_q <= 1'b0;
+      if (refill_go) begin
+        refill_busy_q <= 1'b1;
+      end else if (beat_valid_q[RSP_STAGES-1] && beat_last_q[RSP_STAGES-1]) begin
+        refill_busy_q <= 1'b0;
       end
+    end
+  end
+
+  // payloads at the grant
+  always_comb begin
+    data_ax         = '0;
+    data_ax.id      = AXI_ID_DATA;
+    data_ax.addr    = unc_req_i.addr;
+    data_ax.size    = size_of(unc_req_i.addr[OFFSET_W-1:0], unc_req_i.count);
+    data_ax.burst   = AXI_BURST_INCR;
+    data_ax.prot    = PROT_DATA;
+
+    refill_ax       = '0;
+    refill_ax.id    = AXI_ID_REFILL;
+    refill_ax.addr  = {refill_req_i.addr[AXI_AW-1:OFFSET_W], OFFSET_W'(0)};
+    refill_ax.len   = 8'd1;
+    refill_ax.size  = SIZE_BEAT;
+    refill_ax.burst = AXI_BURST_WRAP;
+    refill_ax.prot  = PROT_INSTR;
+  end
+
+  // A read waits in the slot of its ID while the AR register is taken, so that the grants need
+  // not look at the channel. The data read goes first.
+  assign ar_done = ar_valid_q && axi_rsp_i.ar_ready;
+  assign aw_done = aw_valid_q && axi_rsp_i.aw_ready;
+  assign w_done = w_valid_q && axi_rsp_i.w_ready;
+
+  assign data_pending = data_slot_q || unc_read_go;
+  assign refill_pending = refill_slot_q || refill_go;
+  assign data_next = data_slot_q ? data_slot_ax_q : data_ax;
+  assign refill_next = refill_slot_q ? refill_slot_ax_q : refill_ax;
+  assign ar_free = !ar_valid_q || ar_done;
+  assign ar_take_data = ar_free && data_pending;
+  assign ar_take_refill = ar_free && !data_pending && refill_pending;
+
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      data_slot_q      <= 1'b0;
+      refill_slot_q    <= 1'b0;
+      data_slot_ax_q   <= '0;
+      refill_slot_ax_q <= '0;
+    end else begin
+      data_slot_q   <= data_pending && !ar_take_data;
+      refill_slot_q <= refill_pending && !ar_take_refill;
+      if (unc_read_go) data_slot_ax_q <= data_ax;
+      if (refill_go) refill_slot_ax_q <= refill_ax;
     end
   end
 
   // Each payload register is cleared as its beat is accepted, so the port shows zero while its
   // valid is low without a gate between the register and the port.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_q <= '0;
-      aw_q <= '0;
-      w_q  <= '0;
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q       <= '0;
     end else begin
-      if (unc_read_go) begin
-        ar_q.id    <= AXI_ID_DATA;
-        ar_q.addr  <= unc_req_i.addr;
-        ar_q.len   <= 8'd0;
-        ar_q.size  <= size_of(unc_req_i.addr[OFFSET_W-1:0], unc_req_i.count);
-        ar_q.burst <= AXI_BURST_INCR;
-        ar_q.prot  <= PROT_DATA;
-      end else if (refill_go) begin
-        ar_q.id    <= AXI_ID_REFILL;
-        ar_q.addr  <= {refill_req_i.addr[AXI_AW-1:OFFSET_W], OFFSET_W'(0)};
-        ar_q.len   <= 8'd1;
-        ar_q.size  <= SIZE_BEAT;
-        ar_q.burst <= AXI_BURST_WRAP;
-        ar_q.prot  <= PROT_INSTR;
+      if (ar_take_data) begin
+        ar_valid_q <= 1'b1;
+        ar_q       <= data_next;
+      end else if (ar_take_refill) begin
+        ar_valid_q <= 1'b1;
+        ar_q       <= refill_next;
       end else if (ar_done) begin
-        ar_q <= '0;
+        ar_valid_q <= 1'b0;
+        ar_q       <= '0;
       end
+    end
+  end
 
+  // write address and data
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      aw_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
+      aw_q       <= '0;
+      w_q        <= '0;
+    end else begin
       if (unc_write_go) begin
-        aw_q.id    <= AXI_ID_DATA;
-        aw_q.addr  <= unc_req_i.addr;
-        aw_q.len   <= 8'd0;
-        aw_q.size  <= size_of(unc_req_i.addr[OFFSET_W-1:0], unc_req_i.count);
-        aw_q.burst <= AXI_BURST_INCR;
-        aw_q.prot  <= PROT_DATA;
+        aw_valid_q <= 1'b1;
+        w_valid_q  <= 1'b1;
+        aw_q       <= data_ax;
         w_q.data   <= unc_req_i.wdata;
         w_q.strb   <= unc_req_i.strb;
         w_q.last   <= 1'b1;
       end else begin
-        if (aw_done) aw_q <= '0;
-        if (w_done) w_q <= '0;
+        if (aw_done) begin
+          aw_valid_q <= 1'b0;
+          aw_q       <= '0;
+        end
+        if (w_done) begin
+          w_valid_q <= 1'b0;
+          w_q       <= '0;
+        end
       end
     end
   end
 
-  // The handshakes are gated with the raw reset, so the port refuses transfers from its
-  // assertion, two edges before the registers behind it clear. The registers see the same gated
-  // handshakes as the peer.
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.ar_valid = port_rst_ni && ar_valid_q;
+    axi_req_o.ar_valid = ar_valid_q;
     axi_req_o.ar       = ar_q;
-    axi_req_o.aw_valid = port_rst_ni && aw_valid_q;
+    axi_req_o.aw_valid = aw_valid_q;
     axi_req_o.aw       = aw_q;
-    axi_req_o.w_valid  = port_rst_ni && w_valid_q;
+    axi_req_o.w_valid  = w_valid_q;
     axi_req_o.w        = w_q;
-    axi_req_o.b_ready  = port_rst_ni && ready_q;
-    axi_req_o.r_ready  = port_rst_ni && ready_q;
+    axi_req_o.b_ready  = ready_q;
+    axi_req_o.r_ready  = ready_q;
   end
 
   // responses
-  // A response whose ID has nothing outstanding is dropped, so nothing from before a reset
-  // reaches the core even from a peer that was not reset.
-  assign r_take   = axi_rsp_i.r_valid && axi_req_o.r_ready;
-  assign b_take   = axi_rsp_i.b_valid && axi_req_o.b_ready;
-  assign r_refill = r_take && axi_rsp_i.r.id == AXI_ID_REFILL && refill_busy_q;
-  assign r_data   = r_take && axi_rsp_i.r.id == AXI_ID_DATA && data_busy_q && !data_write_q;
-  assign b_data   = b_take && axi_rsp_i.b.id == AXI_ID_DATA && data_busy_q && data_write_q;
+  // The port layer keeps its own record of what is outstanding and drops a response whose ID
+  // has nothing outstanding, so nothing from before a reset reaches the core even from a peer
+  // that was not reset.
+  assign r_take   = axi_rsp_i.r_valid && ready_q;
+  assign b_take   = axi_rsp_i.b_valid && ready_q;
+  assign r_refill = r_take && axi_rsp_i.r.id == AXI_ID_REFILL && open_refill_q;
+  assign r_data   = r_take && axi_rsp_i.r.id == AXI_ID_DATA && open_data_q && !open_write_q;
+  assign b_data   = b_take && axi_rsp_i.b.id == AXI_ID_DATA && open_data_q && open_write_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_busy_q        <= 1'b0;
-      data_write_q       <= 1'b0;
-      refill_busy_q      <= 1'b0;
-      refill_beat_seen_q <= 1'b0;
-      rsp_valid_q        <= 1'b0;
-      rsp_err_q          <= 1'b0;
-      beat_valid_q       <= 1'b0;
-      beat_last_q        <= 1'b0;
-      beat_err_q         <= 1'b0;
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      ready_q         <= 1'b0;
+      open_data_q     <= 1'b0;
+      open_write_q    <= 1'b0;
+      open_refill_q   <= 1'b0;
+      refill_second_q <= 1'b0;
     end else begin
+      ready_q <= 1'b1;
       if (unc_gnt_o) begin
-        data_busy_q  <= 1'b1;
-        data_write_q <= unc_req_i.write;
+        open_data_q  <= 1'b1;
+        open_write_q <= unc_req_i.write;
       end else if (r_data || b_data) begin
-        data_busy_q <= 1'b0;
+        open_data_q <= 1'b0;
       end
-
       if (refill_go) begin
-        refill_busy_q      <= 1'b1;
-        refill_beat_seen_q <= 1'b0;
+        open_refill_q   <= 1'b1;
+        refill_second_q <= 1'b0;
       end else if (r_refill) begin
-        refill_busy_q      <= !refill_beat_seen_q;
-        refill_beat_seen_q <= 1'b1;
+        open_refill_q   <= !refill_second_q;
+        refill_second_q <= 1'b1;
       end
-
-      rsp_valid_q  <= r_data || b_data;
-      beat_valid_q <= r_refill;
-      beat_last_q  <= refill_beat_seen_q;
-      // a refill beat and a write response can arrive together
-      if (r_data) rsp_err_q <= axi_rsp_i.r.resp != AXI_RESP_OKAY;
-      if (b_data) rsp_err_q <= axi_rsp_i.b.resp != AXI_RESP_OKAY;
-      if (r_refill) beat_err_q <= axi_rsp_i.r.resp != AXI_RESP_OKAY;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r_take) rdata_q <= axi_rsp_i.r.data;
+  // response capture
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      in_unc_q       <= 1'b0;
+      in_unc_err_q   <= 1'b0;
+      in_beat_q      <= 1'b0;
+      in_beat_last_q <= 1'b0;
+      in_beat_err_q  <= 1'b0;
+      in_data_q      <= '0;
+    end else begin
+      in_unc_q       <= r_data || b_data;
+      in_beat_q      <= r_refill;
+      in_beat_last_q <= refill_second_q;
+      // a refill beat and a write response can arrive together
+      if (r_data) in_unc_err_q <= axi_rsp_i.r.resp != AXI_RESP_OKAY;
+      if (b_data) in_unc_err_q <= axi_rsp_i.b.resp != AXI_RESP_OKAY;
+      if (r_refill) in_beat_err_q <= axi_rsp_i.r.resp != AXI_RESP_OKAY;
+      if (r_take) in_data_q <= axi_rsp_i.r.data;
+    end
+  end
+
+  // Two core-reset stages stand between the capture and the core. The port layer clears between
+  // clock edges, so the first stage can take a changing value at the assertion, and only the
+  // second is cleared before any register behind the outputs can hold it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unc_valid_q  <= '0;
+      unc_err_q    <= '0;
+      beat_valid_q <= '0;
+      beat_last_q  <= '0;
+      beat_err_q   <= '0;
+      rsp_data_q   <= '0;
+    end else begin
+      unc_valid_q  <= {unc_valid_q[0], in_unc_q};
+      unc_err_q    <= {unc_err_q[0], in_unc_err_q};
+      beat_valid_q <= {beat_valid_q[0], in_beat_q};
+      beat_last_q  <= {beat_last_q[0], in_beat_last_q};
+      beat_err_q   <= {beat_err_q[0], in_beat_err_q};
+      rsp_data_q   <= {rsp_data_q[0], in_data_q};
+    end
   end
 
   always_comb begin
-    unc_rsp_o.valid = rsp_valid_q;
-    unc_rsp_o.err = rsp_err_q;
-    unc_rsp_o.rdata = rdata_q;
-    refill_beat_o.valid = beat_valid_q;
-    refill_beat_o.last = beat_last_q;
-    refill_beat_o.err = beat_err_q;
-    refill_beat_o.data = rdata_q;
+    unc_rsp_o.valid     = unc_valid_q[RSP_STAGES-1];
+    unc_rsp_o.err       = unc_err_q[RSP_STAGES-1];
+    unc_rsp_o.rdata     = rsp_data_q[RSP_STAGES-1];
+    refill_beat_o.valid = beat_valid_q[RSP_STAGES-1];
+    refill_beat_o.last  = beat_last_q[RSP_STAGES-1];
+    refill_beat_o.err   = beat_err_q[RSP_STAGES-1];
+    refill_beat_o.data  = rsp_data_q[RSP_STAGES-1];
   end
 
   // requester side
@@ -218,29 +305,53 @@ module smg_axi_master
       unc_req_i.valid && unc_req_i.write |-> (unc_req_i.strb & ~(((BEAT_BYTES)'(1) << {unc_req_i.count, 2'b00}) - 1'b1) << unc_req_i.addr[OFFSET_W-1:0]) == '0)
   `SMG_ASSERT(UncHeld_A, unc_req_i.valid && !unc_gnt_o |=> unc_req_i.valid && $stable(unc_req_i))
 
-  // valid held and payload stable until ready, while the port is out of reset
+  // no grant while the port layer is held in reset, outside the two edges before the core's
+  `SMG_ASSERT(GrantPortOut_A, unc_gnt_o || refill_gnt_o |-> port_rst_ni)
+
+  // valid held and payload stable until ready
   `SMG_ASSERT(ArHeld_A, axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable
-                        (axi_req_o.ar), clk_i, rst_ni && port_rst_ni)
+                        (axi_req_o.ar), clk_i, port_rst_ni)
   `SMG_ASSERT(AwHeld_A, axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable
-                        (axi_req_o.aw), clk_i, rst_ni && port_rst_ni)
+                        (axi_req_o.aw), clk_i, port_rst_ni)
   `SMG_ASSERT(WHeld_A, axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable
-                       (axi_req_o.w), clk_i, rst_ni && port_rst_ni)
-  // a payload is loaded only into an idle channel and is zero while its valid is low
-  `SMG_ASSERT(ArLoadIdle_A, unc_read_go || refill_go |-> !ar_valid_q)
-  `SMG_ASSERT(WriteLoadIdle_A, unc_write_go |-> !aw_valid_q && !w_valid_q)
-  `SMG_ASSERT(ArZeroIdle_A, !ar_valid_q |-> ar_q == '0)
-  `SMG_ASSERT(AwZeroIdle_A, !aw_valid_q |-> aw_q == '0)
-  `SMG_ASSERT(WZeroIdle_A, !w_valid_q |-> w_q == '0)
-  `SMG_ASSERT_KNOWN(ValidKnown_A, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid})
+                       (axi_req_o.w), clk_i, port_rst_ni)
+
+  // a request is loaded only where its ID has nothing, and a payload is zero while its valid is
+  // low
+  `SMG_ASSERT(DataSlotIdle_A,
+              unc_read_go |-> !data_slot_q && !(ar_valid_q && ar_q.id == AXI_ID_DATA), clk_i,
+              rst_ni && port_rst_ni)
+  `SMG_ASSERT(RefillSlotIdle_A,
+              refill_go |-> !refill_slot_q && !(ar_valid_q && ar_q.id == AXI_ID_REFILL), clk_i,
+              rst_ni && port_rst_ni)
+  `SMG_ASSERT(WriteLoadIdle_A, unc_write_go |-> !aw_valid_q && !w_valid_q, clk_i,
+              rst_ni && port_rst_ni)
+  `SMG_ASSERT(
+      SlotsApart_A,
+      !(data_slot_q && ar_valid_q && ar_q.id == AXI_ID_DATA) && !(refill_slot_q && ar_valid_q && ar_q.id == AXI_ID_REFILL),
+      clk_i, port_rst_ni)
+  `SMG_ASSERT(ArZeroIdle_A, !ar_valid_q |-> ar_q == '0, clk_i, port_rst_ni)
+  `SMG_ASSERT(AwZeroIdle_A, !aw_valid_q |-> aw_q == '0, clk_i, port_rst_ni)
+  `SMG_ASSERT(WZeroIdle_A, !w_valid_q |-> w_q == '0, clk_i, port_rst_ni)
+  `SMG_ASSERT_KNOWN(ValidKnown_A, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid},
+                    clk_i, port_rst_ni)
 
   // one outstanding per ID, and responses only to what is outstanding
   `SMG_ASSERT(OneData_A, unc_gnt_o |-> !data_busy_q)
   `SMG_ASSERT(OneRefill_A, refill_gnt_o |-> !refill_busy_q)
-  `SMG_ASSERT(RespExpected_A, r_take |-> r_refill || r_data)
-  `SMG_ASSERT(BRespExpected_A, b_take |-> b_data)
-  `SMG_ASSERT(BAfterWrite_A, b_data |-> !aw_valid_q && !w_valid_q)
-  `SMG_ASSERT(RAfterAddr_A, r_data || r_refill |-> !ar_valid_q || ar_q.id != axi_rsp_i.r.id)
-  `SMG_ASSERT(RefillTwoBeats_A, r_refill |-> axi_rsp_i.r.last == refill_beat_seen_q)
-  `SMG_ASSERT(DataSingleBeat_A, r_data |-> axi_rsp_i.r.last)
+  `SMG_ASSERT(OpenDataBusy_A, open_data_q |-> data_busy_q, clk_i, rst_ni && port_rst_ni)
+  `SMG_ASSERT(OpenRefillBusy_A, open_refill_q |-> refill_busy_q, clk_i, rst_ni && port_rst_ni)
+  `SMG_ASSERT(AnswerBusy_A, unc_rsp_o.valid |-> data_busy_q)
+  `SMG_ASSERT(BeatBusy_A, refill_beat_o.valid |-> refill_busy_q)
+  `SMG_ASSERT(RespExpected_A, r_take |-> r_refill || r_data, clk_i, port_rst_ni)
+  `SMG_ASSERT(BRespExpected_A, b_take |-> b_data, clk_i, port_rst_ni)
+  `SMG_ASSERT(BAfterWrite_A, b_data |-> !aw_valid_q && !w_valid_q, clk_i, port_rst_ni)
+  `SMG_ASSERT(
+      RAfterAddr_A,
+      r_data || r_refill |-> !(ar_valid_q && ar_q.id == axi_rsp_i.r.id) && !(r_data && data_slot_q) && !(r_refill && refill_slot_q),
+      clk_i, port_rst_ni)
+  `SMG_ASSERT(RefillTwoBeats_A, r_refill |-> axi_rsp_i.r.last == refill_second_q, clk_i,
+              port_rst_ni)
+  `SMG_ASSERT(DataSingleBeat_A, r_data |-> axi_rsp_i.r.last, clk_i, port_rst_ni)
 
 endmodule
