@@ -230,6 +230,49 @@ module tb_smg_axi_master;
     end
   end
 
+  // Every response reaches the core in the second cycle after its R or B handshake. The
+  // handshakes are forgotten when the raw reset falls, since the port reset clears the capture at
+  // once.
+  localparam int RspLatency = 2;
+
+  longint clock_count = 0;
+  longint unc_due[$];
+  longint beat_due[$];
+  int latency_least = 1000, latency_most = 0;
+
+  task automatic answer_seen(input string what, input bit valid, ref longint due[$]);
+    int latency;
+    if (valid) begin
+      check(due.size() > 0, $sformatf("%s with no handshake before it", what));
+      if (due.size() == 0) return;
+      latency = int'(clock_count - due.pop_front()) + RspLatency;
+      if (latency < latency_least) latency_least = latency;
+      if (latency > latency_most) latency_most = latency;
+      check(latency == RspLatency, $sformatf(
+            "%s %0d cycles after its handshake, %0d expected", what, latency, RspLatency));
+    end else if (due.size() > 0 && due[0] == clock_count) begin
+      check(1'b0, $sformatf("%s missing %0d cycles after its handshake", what, RspLatency));
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_raw_n) begin
+    if (!rst_raw_n) begin
+      unc_due.delete();
+      beat_due.delete();
+    end else begin
+      if (rst_n) begin
+        answer_seen("uncached response", unc_rsp.valid, unc_due);
+        answer_seen("refill beat", refill_beat.valid, beat_due);
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready) unc_due.push_back(clock_count + RspLatency);
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        if (axi_rsp.r.id == AXI_ID_DATA) unc_due.push_back(clock_count + RspLatency);
+        else beat_due.push_back(clock_count + RspLatency);
+      end
+      clock_count++;
+    end
+  end
+
   // master outputs obey the handshake rules
   axi_req_t axi_req_prev;
   always @(posedge clk) begin
@@ -468,6 +511,7 @@ module tb_smg_axi_master;
         reads > 100 && writes > 100 && refills > 100 && errors > 20 && resets > 10 &&
           first_cycle > 5,
         "traffic mix reached");
+    $display("responses %0d to %0d cycles after their handshakes", latency_least, latency_most);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_smg_axi_master failed");
     $finish;
