@@ -3,48 +3,42 @@
 module smg_axi_master_props
   import smg_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  port_rst_ni,
-    input unc_req_t                              unc_req_i,
-    input logic                                  unc_gnt_o,
-    input unc_rsp_t                              unc_rsp_o,
-    input refill_req_t                           refill_req_i,
-    input logic                                  refill_gnt_o,
-    input refill_beat_t                          refill_beat_o,
-    input axi_req_t                              axi_req_o,
-    input axi_rsp_t                              axi_rsp_i,
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      port_rst_ni,
+    input unc_req_t                  unc_req_i,
+    input logic                      unc_gnt_o,
+    input unc_rsp_t                  unc_rsp_o,
+    input refill_req_t               refill_req_i,
+    input logic                      refill_gnt_o,
+    input refill_beat_t              refill_beat_o,
+    input axi_req_t                  axi_req_o,
+    input axi_rsp_t                  axi_rsp_i,
     // state read for the inductive step
-    input logic                                  data_busy_q,
-    input logic                                  refill_busy_q,
-    input logic                                  open_data_q,
-    input logic                                  open_write_q,
-    input logic                                  open_refill_q,
-    input logic                                  refill_second_q,
-    input logic                                  ar_valid_q,
-    input logic                                  aw_valid_q,
-    input logic                                  w_valid_q,
-    input logic                                  data_slot_q,
-    input logic                                  refill_slot_q,
-    input axi_ax_t                               data_slot_ax_q,
-    input axi_ax_t                               refill_slot_ax_q,
-    input logic                                  in_unc_q,
-    input logic                                  in_unc_err_q,
-    input logic                                  in_beat_q,
-    input logic                                  in_beat_last_q,
-    input logic                                  in_beat_err_q,
-    input logic         [AXI_DW-1:0]             in_data_q,
-    input logic         [       1:0]             unc_valid_q,
-    input logic         [       1:0]             unc_err_q,
-    input logic         [       1:0]             beat_valid_q,
-    input logic         [       1:0]             beat_last_q,
-    input logic         [       1:0]             beat_err_q,
-    input logic         [       1:0][AXI_DW-1:0] rsp_data_q
+    input logic                      data_busy_q,
+    input logic                      refill_busy_q,
+    input logic                      open_data_q,
+    input logic                      open_write_q,
+    input logic                      open_refill_q,
+    input logic                      refill_second_q,
+    input logic                      ar_valid_q,
+    input logic                      aw_valid_q,
+    input logic                      w_valid_q,
+    input logic                      data_slot_q,
+    input logic                      refill_slot_q,
+    input axi_ax_t                   data_slot_ax_q,
+    input axi_ax_t                   refill_slot_ax_q,
+    input logic                      in_unc_q,
+    input logic                      in_unc_err_q,
+    input logic                      in_beat_q,
+    input logic                      in_beat_last_q,
+    input logic                      in_beat_err_q,
+    input logic         [AXI_DW-1:0] in_data_q
 );
 
   localparam int unsigned BEAT_BYTES = AXI_DW / 8;
   // from the R or B handshake to the response at the core
-  localparam int unsigned RSP_DELAY = 3;
+  localparam int unsigned RSP_DELAY = 2;
 
   // transfer state per ID, as the slave sees it, and the answer on its way to the core
   typedef enum logic [1:0] {
@@ -310,7 +304,7 @@ module smg_axi_master_props
       clk_i, fv_rst_n)
   `FV_ASSERT(
       ResponsePipe_P,
-      in_unc_q == due_unc_q[0] && (!in_unc_q || in_unc_err_q == due_unc_err_q[0]) && in_beat_q == due_beat_q[0] && (!in_beat_q || (in_beat_last_q == due_last_q[0] && in_beat_err_q == due_beat_err_q[0])) && (!(in_beat_q || in_unc_q && !unc_q.write) || in_data_q == due_data_q[0]) && unc_valid_q[0] == due_unc_q[1] && (!unc_valid_q[0] || unc_err_q[0] == due_unc_err_q[1]) && beat_valid_q[0] == due_beat_q[1] && (!beat_valid_q[0] || (beat_last_q[0] == due_last_q[1] && beat_err_q[0] == due_beat_err_q[1])) && (!(beat_valid_q[0] || unc_valid_q[0] && !unc_q.write) || rsp_data_q[0] == due_data_q[1]),
+      in_unc_q == due_unc_q[0] && (!in_unc_q || in_unc_err_q == due_unc_err_q[0]) && in_beat_q == due_beat_q[0] && (!in_beat_q || (in_beat_last_q == due_last_q[0] && in_beat_err_q == due_beat_err_q[0])) && (!(in_beat_q || in_unc_q && !unc_q.write) || in_data_q == due_data_q[0]),
       clk_i, fv_rst_n)
 
   // the answers due agree with the transfer state
@@ -375,7 +369,7 @@ module smg_axi_master_props
   `FV_ASSERT(RefillGranted_P, !(refill_req_i.valid && !refill_open_q && core_up_q) || refill_gnt_o,
              clk_i, fv_rst_n)
 
-  // every answer reaches the core once, three cycles after its handshake
+  // every answer reaches the core once, in the second cycle after its handshake
   `FV_ASSERT(
       UncAnswer_P,
       unc_rsp_o.valid == unc_delivered && (!unc_rsp_o.valid || (unc_rsp_o.err == due_unc_err_q[RSP_DELAY-1] && (unc_q.write || unc_rsp_o.rdata == due_data_q[RSP_DELAY-1]))),

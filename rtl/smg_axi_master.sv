@@ -21,7 +21,6 @@ module smg_axi_master
   localparam logic [2:0] SIZE_BEAT = 3'(OFFSET_W);
   localparam logic [2:0] PROT_DATA = 3'b000;
   localparam logic [2:0] PROT_INSTR = 3'b100;
-  localparam int unsigned RSP_STAGES = 2;
 
   // The smallest aligned block that holds the access sets AxSIZE, because an AXI beat moves
   // only the bytes from its address to the end of its size-aligned container.
@@ -41,9 +40,9 @@ module smg_axi_master
   // core side
   logic grant_en_q;
   logic data_busy_q, refill_busy_q;
-  logic [RSP_STAGES-1:0] unc_valid_q, unc_err_q;
-  logic [RSP_STAGES-1:0] beat_valid_q, beat_last_q, beat_err_q;
-  logic [RSP_STAGES-1:0][AXI_DW-1:0] rsp_data_q;
+  logic unc_valid_q, unc_err_q;
+  logic beat_valid_q, beat_last_q, beat_err_q;
+  logic [AXI_DW-1:0] rsp_data_q;
 
   // port layer
   logic ar_valid_q, aw_valid_q, w_valid_q;
@@ -81,7 +80,7 @@ module smg_axi_master
     end
   end
 
-  // busy until the response leaves the second stage
+  // busy until the response leaves the core stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_busy_q   <= 1'b0;
@@ -89,12 +88,12 @@ module smg_axi_master
     end else begin
       if (unc_gnt_o) begin
         data_busy_q <= 1'b1;
-      end else if (unc_valid_q[RSP_STAGES-1]) begin
+      end else if (unc_valid_q) begin
         data_busy_q <= 1'b0;
       end
       if (refill_go) begin
         refill_busy_q <= 1'b1;
-      end else if (beat_valid_q[RSP_STAGES-1] && beat_last_q[RSP_STAGES-1]) begin
+      end else if (beat_valid_q && beat_last_q) begin
         refill_busy_q <= 1'b0;
       end
     end
@@ -262,35 +261,35 @@ module smg_axi_master
     end
   end
 
-  // Two core-reset stages stand between the capture and the core. The port layer clears between
-  // clock edges, so the first stage can take a changing value at the assertion, and only the
-  // second is cleared before any register behind the outputs can hold it.
+  // One core-reset stage stands between the capture and the core. The port layer clears between
+  // clock edges, so this stage can take a changing value at the assertion, and the core reset
+  // clears it at the next edge, together with any register behind the outputs that took it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unc_valid_q  <= '0;
-      unc_err_q    <= '0;
-      beat_valid_q <= '0;
-      beat_last_q  <= '0;
-      beat_err_q   <= '0;
+      unc_valid_q  <= 1'b0;
+      unc_err_q    <= 1'b0;
+      beat_valid_q <= 1'b0;
+      beat_last_q  <= 1'b0;
+      beat_err_q   <= 1'b0;
       rsp_data_q   <= '0;
     end else begin
-      unc_valid_q  <= {unc_valid_q[0], in_unc_q};
-      unc_err_q    <= {unc_err_q[0], in_unc_err_q};
-      beat_valid_q <= {beat_valid_q[0], in_beat_q};
-      beat_last_q  <= {beat_last_q[0], in_beat_last_q};
-      beat_err_q   <= {beat_err_q[0], in_beat_err_q};
-      rsp_data_q   <= {rsp_data_q[0], in_data_q};
+      unc_valid_q  <= in_unc_q;
+      unc_err_q    <= in_unc_err_q;
+      beat_valid_q <= in_beat_q;
+      beat_last_q  <= in_beat_last_q;
+      beat_err_q   <= in_beat_err_q;
+      rsp_data_q   <= in_data_q;
     end
   end
 
   always_comb begin
-    unc_rsp_o.valid     = unc_valid_q[RSP_STAGES-1];
-    unc_rsp_o.err       = unc_err_q[RSP_STAGES-1];
-    unc_rsp_o.rdata     = rsp_data_q[RSP_STAGES-1];
-    refill_beat_o.valid = beat_valid_q[RSP_STAGES-1];
-    refill_beat_o.last  = beat_last_q[RSP_STAGES-1];
-    refill_beat_o.err   = beat_err_q[RSP_STAGES-1];
-    refill_beat_o.data  = rsp_data_q[RSP_STAGES-1];
+    unc_rsp_o.valid     = unc_valid_q;
+    unc_rsp_o.err       = unc_err_q;
+    unc_rsp_o.rdata     = rsp_data_q;
+    refill_beat_o.valid = beat_valid_q;
+    refill_beat_o.last  = beat_last_q;
+    refill_beat_o.err   = beat_err_q;
+    refill_beat_o.data  = rsp_data_q;
   end
 
   // requester side
