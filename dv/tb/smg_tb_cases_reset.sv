@@ -703,11 +703,16 @@ module smg_tb_cases_reset
     tb_top.u_dma.probe_write = 1'b1;
     fork
       tb_top.power_on();
+      // At power-on a flip-flop behind an internal reset net that starts at its reset value sees
+      // no falling edge in the simulator and keeps its random start value until the first clock
+      // edge, so the power-on check is made after that edge.
       begin
         string names;
         #2ps;
+        @(posedge clk_i);
+        #1ps;
         names = not_low();
-        check(names == "", {names, " not low 1 ps after the assertion of rst_ni at power-on"});
+        check(names == "", {names, " not low after the first clock edge of the power-on reset"});
         assert_ps = 1;
         watch_from(Never);
         outputs_q = outputs;
