@@ -186,7 +186,35 @@ before the assertion may still take effect although it is refused.
 The core's registers are cleared in the same way, by the synchronized core
 reset at the second clock edge after ``rst_ni`` falls, and leave reset at
 the second edge after it rises, the edges at which the debug port sees the
-reset begin and end. The core runs on up to that edge, so a DMA write
-accepted before the reset can still be written. Both AXI ports refuse
-transfers from the assertion of ``rst_ni``, because their handshake outputs
-are gated with it.
+reset begin and end. An assertion or release that falls within the
+synchronizer's sampling window is seen one edge later, and every edge count
+after it moves by one. The core runs on up to that edge, so a DMA write
+that has left the slave's port registers can still be written.
+
+The port registers of the two AXI interfaces (:doc:`interface`) are those
+that take an AXI input or drive an AXI handshake. They are cleared by a port
+reset at the assertion of ``rst_ni``, before the next clock edge, and leave
+reset one edge after the core. The peers are reset by the same ARESETn and
+can change their signals between clock edges at the assertion, so no
+register that runs on takes an AXI input, and the ports refuse transfers
+from the assertion because their handshake outputs come from port
+registers. ``rst_ni`` feeds only the synchronizer and a flop that it clears
+at once. That flop clears the port reset, and the synchronizer samples it
+together with ``rst_ni``, so the synchronizer has seen an assertion before
+any port register changes.
+
+A core register that takes an output of a port register can capture a
+changing value at the first edge after the assertion. The synchronizer saw
+the assertion first, so the core reset clears such a register at the next
+edge at the latest, and a second core register behind it never holds the
+value past the edge at which it is cleared itself. The data memory, the
+program TCM and the debug unit therefore take values from the ports only
+through at least two core registers. The AXI master's outputs come from one
+core register behind its port registers and reach those units only through
+registers of the load-store unit and the caches. The DMA slave's requests
+come from two, because the program TCM takes them without a register of its
+own. The instruction and data cache RAMs take the master's outputs directly,
+which is allowed because a core reset leaves every cache line invalid. This
+holds while the delay from that flop through the port reset to the output of
+a port register is longer than the sampling window of a flip-flop and
+shorter than a clock period, as it is for any reset tree of the layout.

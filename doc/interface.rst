@@ -169,7 +169,7 @@ The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 carry the protocol names (``aw_valid``, ``aw.addr``, ``w.strb``, ``r.resp``
 and so on). Every output is known from the first clock edge after both
 resets are released, and the payload of an AXI channel is zero while its
-valid is low, except in the two cycles after ``rst_ni`` falls. The outputs
+valid is low. The outputs
 ``halted_o``, ``idle_o``, ``ecc_ce_o`` and ``ecc_ue_o`` come from core
 registers, which keep their values in those two cycles and are arbitrary
 there at power-up.
@@ -181,6 +181,15 @@ The master issues wrapping two-beat reads for instruction refill, critical
 beat first, with ID 0, and single-beat reads and writes for external data
 with ID 1. At most one transaction of each ID is outstanding, so the next
 data transfer starts only after the R or B handshake of the one before it.
+
+The master's address and write registers, its record of the IDs outstanding
+and its capture of R and B are its port registers (:doc:`debug`, Resets).
+ARVALID, AWVALID and WVALID are low from the assertion of ``rst_ni``, and
+RREADY and BREADY rise at the fourth clock edge after it rises. A response
+reaches the core through one core register, in the second cycle after its R
+or B handshake, and the next transfer of the same ID can be granted in the
+cycle after that. A request is granted from the core's second cycle out of
+reset, when the port registers have left reset.
 
 .. list-table:: Data transfers (ID 1)
    :header-rows: 1
@@ -262,21 +271,25 @@ requests its first beat in cycle T+5 at the earliest. BVALID and RVALID rise
 in the cycle after the response is known, because their output registers
 take the arriving response directly when the buffers behind them are empty.
 
-The port takes no transfer while ``rst_ni`` is asserted, because AWREADY,
-WREADY, ARREADY, BVALID and RVALID are gated with it. The slices, queues and
-response buffers are cleared by the core's synchronized reset at the second
-clock edge after ``rst_ni`` falls, so a write accepted before the reset can
-still be written at the first two edges. Nothing accepted before a reset is
-answered after its assertion or written after its second edge. The readies
-rise at the third clock edge after ``rst_ni`` rises.
+The slices, the counts of open transactions, the B and R buffers and their
+output registers are the slave's port registers (:doc:`debug`, Resets). They
+are cleared at the assertion of ``rst_ni``, so the port takes no transfer
+from then on, and a beat still in a slice is dropped. The bursts, the write
+queue and the memory port register behind them are cleared by the core
+reset at the second clock edge after ``rst_ni`` falls, so a write beat that
+has left the W slice can still be written at the first two edges. Nothing
+accepted before a reset is answered after its assertion or written after
+its second edge. The readies rise at the fourth clock edge after ``rst_ni``
+rises.
 
 One full beat is moved per cycle into a half-bank that the core leaves free,
 so a long stream of reads or of writes runs at one beat a cycle while RREADY
-and BREADY stay high. The read buffer holds five beats. A read beat keeps
+and BREADY stay high. The read buffer holds six beats. A read beat keeps
 its entry from the cycle after the slave takes it from its burst until the
-cycle after its R handshake: one cycle in the memory port register, two in
-the data memory (registered grant, then the SRAM read), one in the buffer
-and one to return the entry. Five entries cover that loop, so no read waits
+second cycle after its R handshake: one cycle in the memory port register,
+two in the data memory (registered grant, then the SRAM read), one in the
+buffer and two to return the entry, the first of them in a port register
+that records the handshake. Six entries cover that loop, so no read waits
 for room while R is taken every cycle.
 
 .. list-table::
@@ -681,12 +694,12 @@ Where requests meet
        line stays invalid
    * - reset in mid-transfer
      - rst_ni ends every AXI transaction of both interfaces; nothing from
-       before it is answered after its assertion, a DMA write accepted
-       before it can still be written up to the second clock edge after
-       rst_ni falls, and the peers are reset with the core
+       before it is answered after its assertion, a DMA write beat that has
+       left the W slice can still be written up to the second clock edge
+       after rst_ni falls, and the peers are reset with the core
    * - reset in mid-refill of the data cache
      - as for any read of the master: ARVALID is low from the assertion,
-       RREADY is low until the third clock edge after the release, the
+       RREADY is low until the fourth clock edge after the release, the
        refill writes nothing into the cache, every cache line is invalid
        and DCCTL.EN is clear after the reset, and the next data transfer
        is one that the restarted program makes

@@ -144,11 +144,14 @@ Weaknesses
      - For two cycles after ``rst_ni`` falls the core runs on. At power-up
        its registers, and so ``halted_o``, ``idle_o``, ``ecc_ce_o`` and
        ``ecc_ue_o``, hold arbitrary values until the second edge. The RTL
-       assertions are held off in that window. The rule that no port input
-       reaches a register that crosses to the debug unit without a core
-       register between them was checked by reading the RTL, and the DMA
-       slave's unit tests tie its port reset to its core reset, so the
-       window is exercised only at the top level.
+       assertions are held off in that window. That the data memory, the
+       program TCM and the debug unit take values from the ports only
+       through two core registers was checked by reading the RTL of the
+       load-store unit and the caches. The argument of :doc:`debug`
+       (Resets) needs the port reset tree to be longer than the sampling
+       window of a flip-flop, which the layout's timing does not check.
+       The data memory's unit tests other than the DMA slave's formal
+       testbench tie the port reset to the core reset.
    * - stale lookups after an early LOOP setup
      - Since F1 predicts the block after an early LOOP setup with the new
        loop in place, F2's correction of a stale lookup is no longer made
@@ -277,7 +280,7 @@ Weaknesses
        outside the slices is shown by construction and by the layout's path
        report, not by the formal proof.
    * - DMA read buffer
-     - It holds exactly the beats of its loop (five), sized from the data
+     - It holds exactly the beats of its loop (six), sized from the data
        memory's read latency; an assertion fails if that latency changes
        without the buffer.
    * - boot testbench
@@ -420,12 +423,21 @@ Data cache
        cache's unit tests, not by a top-level test, and has no cover point
        in ``make coverage``.
    * - refill freeze
-     - A plain miss froze the pipeline for up to two cycles more than the
-       L + 4 cycles that :doc:`microarchitecture` gives, depending on where
-       the missing line fell among the lines before it. Every
-       measured freeze met the goal of at most 6 cycles beyond the AR to R
-       latency, and tb-case-dc_busy_freeze checks a range rather than an
+     - A plain miss was seen to freeze the pipeline for up to two cycles
+       more than the L + 5 cycles that :doc:`microarchitecture` gives,
+       depending on where the missing line fell among the lines before it,
+       which would be one over the goal of at most 6 cycles beyond the AR
+       to R latency. tb-case-dc_miss_latency measures 5 on each of its 16
+       misses, and tb-case-dc_busy_freeze checks a range rather than an
        exact count. The cause of the extra cycles was not traced.
+   * - stale miss against the miss goal
+     - A stale miss whose second tag read waits for a younger line's grant
+       freezes the pipeline for L + 7 cycles by the timeline of
+       :doc:`microarchitecture`, one more than the goal of at most 6 cycles
+       beyond the AR to R latency. The extra cycle is the AXI master's core
+       register behind its port registers (:doc:`debug`, Resets).
+       tb-case-dc_busy_freeze takes such a miss and passes, because it
+       checks the sum of three freezes.
    * - reference model of the cache
      - The model keeps tags, valid and LRU bits but no cache data, and
        assumes that only the core writes cacheable memory. Cached lookups

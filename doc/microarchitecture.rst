@@ -587,24 +587,27 @@ A that misses runs as follows.
    * - 3
      - ARVALID is high and the AR handshake takes place
    * - 3 + L
-     - the R handshake; the master registers the beat
+     - the R handshake; the master's port register takes the beat
    * - 4 + L
+     - the master's core register holds the beat (:doc:`debug`, Resets)
+   * - 5 + L
      - the beat writes data, tag and valid bit of the victim way and enters
        E4's load register (and pair 1's in the four-block build)
-   * - 5 + L
+   * - 6 + L
      - A commits and the pipeline moves; the refilled words reach the
        bypass of a consumer in E1 in this cycle
 
-The freeze of a plain miss lasts L + 4 cycles. A miss whose lookup is stale
+The freeze of a plain miss lasts L + 5 cycles. A miss whose lookup is stale
 cannot read the tags again in cycle 1, because a younger line's granted read
 drives the RAMs then. It reads them in cycle 2, compares in cycle 3 and
 registers the request then, which moves every later step two cycles on.
-That freeze lasts L + 6 cycles. Without such a grant the second read is
-made a cycle earlier, and the freeze lasts L + 5 cycles. Both ports missing
+That freeze lasts L + 7 cycles. Without such a grant the second read is
+made a cycle earlier, and the freeze lasts L + 6 cycles. Both ports missing
 on one cache line take
-one refill and the same time as one port. The limit is therefore a freeze
-of at most 6 cycles beyond L, for one port and for both ports on one cache
-line, counted as the rise of STALL_FRZ over the miss. A stale lookup that
+one refill and the same time as one port. A freeze is therefore at most 7
+cycles beyond L, for one port and for both ports on one cache line, counted
+as the rise of STALL_FRZ over the miss, and at most 6 beyond L unless the
+lookup is stale. A stale lookup that
 hits on its second read freezes the pipeline for 3 cycles when a younger
 line's granted read drives the cache RAMs in the first frozen cycle, and for
 2 cycles otherwise.

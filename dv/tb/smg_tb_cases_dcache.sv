@@ -402,15 +402,15 @@ module smg_tb_cases_dcache
   endtask
 
   // The last part of the busy-freeze case: a plain miss of C, a stale miss of A and a stale hit of
-  // A, frozen for L + 4, at least L + 5 and 3 cycles with L from AR to R of each refill. The stale
-  // miss takes L + 6 when line 3's grant holds off its second read, and L + 5 when the run's bus
+  // A, frozen for L + 5, at least L + 6 and 3 cycles with L from AR to R of each refill. The stale
+  // miss takes L + 7 when line 3's grant holds off its second read, and L + 6 when the run's bus
   // timing leaves line 3 ungranted in that cycle. A re-read of A in its first frozen cycle or a
   // lookup of line 3 made after the fill brings the rise below that sum. A plain miss may take up
   // to the goal of 6 cycles beyond L.
   localparam word_t ReReadLineC = Cached + 32'h9400;
   localparam word_t ReReadLineA = ReReadLineC + WayStride;
-  localparam int PlainMissFreeze = 4;
-  localparam int StaleMissFreeze = 5;
+  localparam int PlainMissFreeze = 5;
+  localparam int StaleMissFreeze = 6;
   localparam int StaleHitFreeze = 3;
 
   task automatic busy_freeze_figure();
