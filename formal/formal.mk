@@ -16,6 +16,10 @@ formal-force:
 # edges; proof only, since a simulator samples only the clock edges that the check is about
 FORMAL_BLOCKS += rdc
 
+# the AXI port units between the raw reset, the port reset and the core reset, with the reset
+# and the AXI peers free between clock edges; proof only, for the same reason
+FORMAL_BLOCKS += rdc_ports
+
 # the data cache at four sets: no set holds one line in two valid ways
 FORMAL_BLOCKS += dcache
 FSIM_dcache = rtl/smg_mem_pkg.sv rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_dcache.sv
@@ -23,7 +27,7 @@ FSIM_dcache = rtl/smg_mem_pkg.sv rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_dca
 # each job writes its line of the table into a result file, and the table is printed in order; a
 # job of several tasks shows the first summary line that is not a pass
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_BLOCKS)))
-FSIM_RESULTS := $(addprefix $(FORMAL_BUILD)/sim/,$(addsuffix .result,$(filter-out rdc,$(FORMAL_BLOCKS))))
+FSIM_RESULTS := $(addprefix $(FORMAL_BUILD)/sim/,$(addsuffix .result,$(filter-out rdc rdc_ports,$(FORMAL_BLOCKS))))
 
 # the lines of a list of result files and the count; a missing file is a failure
 formal_summary = passed=0; failed=0; \

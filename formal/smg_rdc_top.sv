@@ -1,4 +1,5 @@
 `include "smg_formal.svh"
+`include "smg_rdc.svh"
 
 package smg_rdc_pkg;
   import smg_pkg::*;
@@ -19,23 +20,6 @@ package smg_rdc_pkg;
   } core_in_t;
 
 endpackage
-
-// the value of the previous proof step, whatever the clock does
-module smg_rdc_step #(
-    parameter int unsigned WIDTH = 1
-) (
-    input  logic             step_i,
-    input  logic [WIDTH-1:0] d_i,
-    output logic [WIDTH-1:0] q_o
-);
-
-  logic [WIDTH-1:0] q = '0;
-
-  always_ff @(posedge step_i) q <= d_i;
-
-  assign q_o = q;
-
-endmodule
 
 module smg_rdc_top
   import smg_pkg::*;
@@ -151,14 +135,6 @@ module smg_rdc_top
   );
 
   assign edge_now = clk_i && !clk_prev;
-
-  // A checked signal may change only in a step with a rising clock edge.
-  `define RDC_STABLE_W(__name, __width, __sig) \
-  logic [(__width)-1:0] __name``_prev; \
-  smg_rdc_step #(.WIDTH(__width)) u_step_``__name (.step_i(step_i), .d_i(__sig), \
-                                                   .q_o(__name``_prev)); \
-  always @* if (started && !edge_now) __name : assert (__sig == __name``_prev);
-  `define RDC_STABLE(__name, __sig) `RDC_STABLE_W(__name, $bits(__sig), __sig)
 
   // debug unit toward the core
   `RDC_STABLE(CoreClear_P, core_rst_n)

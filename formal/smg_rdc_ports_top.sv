@@ -1,0 +1,330 @@
+`include "smg_formal.svh"
+`include "smg_rdc.svh"
+
+module smg_rdc_ports_top
+  import smg_pkg::*;
+  import smg_mem_pkg::*;
+(
+    input logic        step_i,
+    input logic        clk_i,
+    input logic        rst_ni,
+    // AXI peers: the values they take at the next clock edge, and where they are free
+    input axi_req_t    axi_s_req_d_i,
+    input axi_req_t    axi_s_req_free_i,
+    input axi_rsp_t    axi_m_rsp_d_i,
+    input axi_rsp_t    axi_m_rsp_free_i,
+    // core side, the values taken at the next clock edge
+    input logic        dma_gnt_d_i,
+    input dma_rsp_t    dma_rsp_d_i,
+    input logic        dma_wr_err_d_i,
+    input logic        tcm_gnt_d_i,
+    input tcm_rsp_t    tcm_rsp_d_i,
+    input unc_req_t    unc_req_d_i,
+    input refill_req_t refill_req_d_i
+);
+
+  logic core_rst_n, port_rst_n;
+
+  smg_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(core_rst_n)
+  );
+
+  // the ports take the raw reset, as the core wires them
+  assign port_rst_n = rst_ni;
+
+  // reset held in the first step
+  logic started;
+
+  smg_rdc_step u_step_started (
+      .step_i(step_i),
+      .d_i   (1'b1),
+      .q_o   (started)
+  );
+
+  always @* if (!started) assume (!rst_ni);
+
+  // the AXI inputs alone, with the reset high after the first step
+`ifdef RDC_PORT_INPUTS
+  always @* if (started) assume (rst_ni);
+`endif
+
+  // a rising clock edge in this step
+  logic clk_prev, edge_now;
+
+  smg_rdc_step u_step_clk (
+      .step_i(step_i),
+      .d_i   (clk_i),
+      .q_o   (clk_prev)
+  );
+
+  assign edge_now = clk_i && !clk_prev;
+
+  // AXI peers
+
+  // Both peers are reset by the same rst_ni. Their VALID outputs are flops that it clears at
+  // once, and the rest of their outputs is free in every step while it is low. Out of reset
+  // every output changes only at a rising clock edge. In the task of the inputs alone every
+  // output of both peers is free in every step, so that a register that takes one through
+  // logic sees it change between edges.
+  axi_req_t axi_s_req, axi_s_req_q;
+  axi_rsp_t axi_s_rsp, axi_m_rsp, axi_m_rsp_q;
+  axi_req_t axi_m_req;
+  logic aw_valid_q, w_valid_q, ar_valid_q, b_valid_q, r_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
+      ar_valid_q <= 1'b0;
+      b_valid_q  <= 1'b0;
+      r_valid_q  <= 1'b0;
+    end else begin
+      aw_valid_q <= axi_s_req_d_i.aw_valid;
+      w_valid_q  <= axi_s_req_d_i.w_valid;
+      ar_valid_q <= axi_s_req_d_i.ar_valid;
+      b_valid_q  <= axi_m_rsp_d_i.b_valid;
+      r_valid_q  <= axi_m_rsp_d_i.r_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    axi_s_req_q <= axi_s_req_d_i;
+    axi_m_rsp_q <= axi_m_rsp_d_i;
+  end
+
+`ifdef RDC_PORT_INPUTS
+  assign axi_s_req = axi_s_req_free_i;
+  assign axi_m_rsp = axi_m_rsp_free_i;
+`else
+  always_comb begin
+    axi_s_req          = rst_ni ? axi_s_req_q : axi_s_req_free_i;
+    axi_s_req.aw_valid = aw_valid_q;
+    axi_s_req.w_valid  = w_valid_q;
+    axi_s_req.ar_valid = ar_valid_q;
+    axi_m_rsp          = rst_ni ? axi_m_rsp_q : axi_m_rsp_free_i;
+    axi_m_rsp.b_valid  = b_valid_q;
+    axi_m_rsp.r_valid  = r_valid_q;
+  end
+`endif
+
+  // AXI rules out of reset: a valid is held until its ready with a stable payload, and a burst
+  // is one that the specification allows
+  function automatic logic burst_legal(axi_ax_t ax);
+    logic [12:0] page_end;
+    page_end = 13'(ax.addr[11:0] & ~((12'd1 << ax.size) - 12'd1)) +
+               13'((13'(ax.len) + 13'd1) << ax.size);
+    if (ax.size > 3'd5) return 1'b0;
+    if (ax.burst == AXI_BURST_INCR) return page_end <= 13'h1000;
+    if (ax.burst == AXI_BURST_WRAP)
+      return ax.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
+             (ax.addr & ((word_t'(1) << ax.size) - word_t'(1))) == '0;
+    return ax.burst == AXI_BURST_FIXED && ax.len < 8'd16;
+  endfunction
+
+  always @* begin
+    if (rst_ni) begin
+      if (axi_s_req.aw_valid && !axi_s_rsp.aw_ready)
+        AwHeld_M : assume (axi_s_req_d_i.aw_valid && axi_s_req_d_i.aw == axi_s_req.aw);
+      if (axi_s_req.w_valid && !axi_s_rsp.w_ready)
+        WHeld_M : assume (axi_s_req_d_i.w_valid && axi_s_req_d_i.w == axi_s_req.w);
+      if (axi_s_req.ar_valid && !axi_s_rsp.ar_ready)
+        ArHeld_M : assume (axi_s_req_d_i.ar_valid && axi_s_req_d_i.ar == axi_s_req.ar);
+      if (axi_m_rsp.b_valid && !axi_m_req.b_ready)
+        BHeld_M : assume (axi_m_rsp_d_i.b_valid && axi_m_rsp_d_i.b == axi_m_rsp.b);
+      if (axi_m_rsp.r_valid && !axi_m_req.r_ready)
+        RHeld_M : assume (axi_m_rsp_d_i.r_valid && axi_m_rsp_d_i.r == axi_m_rsp.r);
+    end
+    AwLegal_M : assume (!axi_s_req_d_i.aw_valid || burst_legal(axi_s_req_d_i.aw));
+    ArLegal_M : assume (!axi_s_req_d_i.ar_valid || burst_legal(axi_s_req_d_i.ar));
+  end
+
+  // core side
+
+  // The memories, the arbiters and the requesters are registers cleared by the core reset,
+  // and a memory grants only a request.
+  dma_rsp_t dma_rsp_q;
+  tcm_rsp_t tcm_rsp_q;
+  unc_req_t unc_req_q;
+  refill_req_t refill_req_q;
+  logic dma_gnt_q, dma_wr_err_q, tcm_gnt_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dma_gnt_q    <= 1'b0;
+      dma_rsp_q    <= '0;
+      dma_wr_err_q <= 1'b0;
+      tcm_gnt_q    <= 1'b0;
+      tcm_rsp_q    <= '0;
+      unc_req_q    <= '0;
+      refill_req_q <= '0;
+    end else begin
+      dma_gnt_q    <= dma_gnt_d_i;
+      dma_rsp_q    <= dma_rsp_d_i;
+      dma_wr_err_q <= dma_wr_err_d_i;
+      tcm_gnt_q    <= tcm_gnt_d_i;
+      tcm_rsp_q    <= tcm_rsp_d_i;
+      unc_req_q    <= unc_req_d_i;
+      refill_req_q <= refill_req_d_i;
+    end
+  end
+
+  // port units
+  dma_req_t dma_req;
+  tcm_req_t tcm_req;
+  logic unc_gnt, refill_gnt;
+  unc_rsp_t unc_rsp;
+  refill_beat_t refill_beat;
+
+  smg_dma_slave u_dma (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .port_rst_ni (port_rst_n),
+      .axi_req_i   (axi_s_req),
+      .axi_rsp_o   (axi_s_rsp),
+      .dma_req_o   (dma_req),
+      .dma_gnt_i   (dma_req.valid && dma_gnt_q),
+      .dma_rsp_i   (dma_rsp_q),
+      .dma_wr_err_i(dma_wr_err_q),
+      .tcm_req_o   (tcm_req),
+      .tcm_gnt_i   (tcm_req.valid && tcm_gnt_q),
+      .tcm_rsp_i   (tcm_rsp_q)
+  );
+
+  smg_axi_master u_axi (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .port_rst_ni  (port_rst_n),
+      .unc_req_i    (unc_req_q),
+      .unc_gnt_o    (unc_gnt),
+      .unc_rsp_o    (unc_rsp),
+      .refill_req_i (refill_req_q),
+      .refill_gnt_o (refill_gnt),
+      .refill_beat_o(refill_beat),
+      .axi_req_o    (axi_m_req),
+      .axi_rsp_i    (axi_m_rsp)
+  );
+
+  // handshakes refused from the assertion until the port reset is released
+  always @* begin
+    if (!rst_ni || !port_rst_n) begin
+      SlaveRefuses_P :
+      assert (!axi_s_rsp.aw_ready && !axi_s_rsp.w_ready && !axi_s_rsp.ar_ready &&
+              !axi_s_rsp.b_valid && !axi_s_rsp.r_valid);
+      MasterRefuses_P :
+      assert (!axi_m_req.ar_valid && !axi_m_req.aw_valid && !axi_m_req.w_valid &&
+              !axi_m_req.r_ready && !axi_m_req.b_ready);
+    end
+  end
+
+  // The cover task starts from a cleared core and shows that the environment reaches the
+  // assertion in mid-transfer at both ports and the release after it.
+`ifdef RDC_PORT_COVER
+  always @* if (!started) assume (!core_rst_n);
+`endif
+
+  logic rst_prev, w_taken_prev, read_prev, master_prev, cut_seen;
+
+  smg_rdc_step #(
+      .WIDTH(5)
+  ) u_step_cover (
+      .step_i(step_i),
+      .d_i({
+        rst_ni,
+        axi_s_req.w_valid && axi_s_rsp.w_ready,
+        dma_req.valid && !dma_req.write,
+        axi_m_req.ar_valid || axi_m_req.w_valid,
+        cut_seen || (rst_prev && !rst_ni && w_taken_prev)
+      }),
+      .q_o({rst_prev, w_taken_prev, read_prev, master_prev, cut_seen})
+  );
+
+  always @* begin
+    if (started && rst_prev && !rst_ni) begin
+      CutWrite_C : cover (w_taken_prev);
+      CutRead_C : cover (read_prev);
+      CutMaster_C : cover (master_prev);
+    end
+    Released_C : cover (cut_seen && port_rst_n);
+  end
+
+  // outputs toward the core
+  `RDC_STABLE(DmaRequest_P, dma_req)
+  `RDC_STABLE(TcmRequest_P, tcm_req)
+  `RDC_STABLE(UncGrant_P, unc_gnt)
+  `RDC_STABLE(UncAnswer_P, unc_rsp)
+  `RDC_STABLE(RefillGrant_P, refill_gnt)
+  `RDC_STABLE(RefillBeat_P, refill_beat)
+
+  // inputs of the DMA slave's registers on the core reset, but for the first stage
+  `RDC_STABLE_H(AwSlice_P, {u_dma.u_aw_slice.accept_i, u_dma.u_aw_slice.valid_i,
+                            u_dma.u_aw_slice.data_i, u_dma.u_aw_slice.ready_i})
+  `RDC_STABLE_H(ArSlice_P, {u_dma.u_ar_slice.accept_i, u_dma.u_ar_slice.valid_i,
+                            u_dma.u_ar_slice.data_i, u_dma.u_ar_slice.ready_i})
+  `RDC_STABLE_H(WSlice_P, {u_dma.u_w_slice.accept_i, u_dma.u_w_slice.valid_i,
+                           u_dma.u_w_slice.data_i, u_dma.u_w_slice.ready_i})
+  `RDC_STABLE_H(Transactions_P, {u_dma.aw_sliced, u_dma.ar_sliced, u_dma.b_hs, u_dma.r_done,
+                                 u_dma.last_slot, u_dma.read_turn})
+  `RDC_STABLE_H(ReadBuffer_P, {u_dma.u_r_fifo.push_i, u_dma.u_r_fifo.pop_i, u_dma.u_r_fifo.data_i})
+  `RDC_STABLE_H(ReadOut_P, {u_dma.r_out_load, u_dma.r_empty, u_dma.r_push, u_dma.r_in, u_dma.r_head
+                })
+  `RDC_STABLE_H(WriteAnswers_P, {u_dma.u_b_fifo.push_i, u_dma.u_b_fifo.pop_i, u_dma.u_b_fifo.data_i
+                })
+  `RDC_STABLE_H(WriteOut_P, {
+                u_dma.b_out_load, u_dma.b_empty, u_dma.b_push, u_dma.b_in, u_dma.b_head})
+  `RDC_STABLE_H(MemoryPort_P, {u_dma.take_read, u_dma.wq_pop, u_dma.port_done, u_dma.r_beat,
+                               u_dma.wq_head, u_dma.rb_load, u_dma.ar_head})
+  `RDC_STABLE_H(ReadPipe_P, {u_dma.rd_done, u_dma.issue_tag, u_dma.tcm_rd_issue,
+                             u_dma.tcm_rsp_i.valid})
+  `RDC_STABLE_H(TcmTags_P, {
+                u_dma.u_tcm_tags.push_i, u_dma.u_tcm_tags.pop_i, u_dma.u_tcm_tags.data_i})
+  `RDC_STABLE_H(WriteTrack_P, {u_dma.wr_now, u_dma.b_push, u_dma.burst_err})
+
+  // inputs of the AXI master's registers on the core reset, but for the first stage
+  `RDC_STABLE_H(ReadAddress_P, {u_axi.unc_read_go, u_axi.refill_go, u_axi.ar_done})
+  `RDC_STABLE_H(WriteAddress_P, {u_axi.unc_write_go, u_axi.aw_done, u_axi.w_done})
+  `RDC_STABLE_H(Outstanding_P, {u_axi.unc_gnt_o, u_axi.r_data, u_axi.b_data, u_axi.r_refill})
+  `RDC_STABLE_H(Response_P, {u_axi.r_data, u_axi.b_data, u_axi.r_refill, u_axi.axi_rsp_i.r.resp,
+                             u_axi.axi_rsp_i.b.resp})
+  `RDC_STABLE_H(ResponseData_P, {u_axi.r_take, u_axi.axi_rsp_i.r.data})
+
+  // The first stage may take a changing port-layer output at the assertion, but never an AXI
+  // input.
+`ifdef RDC_PORT_INPUTS
+  `RDC_STABLE_H(AddressQueues_P, {u_dma.u_aw_fifo.push_i, u_dma.u_aw_fifo.pop_i,
+                                  u_dma.u_aw_fifo.data_i, u_dma.u_ar_fifo.push_i,
+                                  u_dma.u_ar_fifo.pop_i, u_dma.u_ar_fifo.data_i})
+  `RDC_STABLE_H(WriteBurst_P, {u_dma.wb_load, u_dma.aw_head, u_dma.w_take, u_dma.u_wq.push_i,
+                               u_dma.u_wq.pop_i, u_dma.u_wq.data_i})
+  `RDC_STABLE_H(ReadRoom_P, {u_dma.take_read, u_dma.r_hs})
+`endif
+
+  // registers of the port layer, cleared while the port reset is low
+  always @* begin
+    if (!port_rst_n) begin
+      DmaSlices_P :
+      assert (!u_dma.u_aw_slice.ready_q && !u_dma.u_aw_slice.head_valid_q &&
+              !u_dma.u_aw_slice.skid_valid_q && !u_dma.u_ar_slice.ready_q &&
+              !u_dma.u_ar_slice.head_valid_q && !u_dma.u_ar_slice.skid_valid_q &&
+              !u_dma.u_w_slice.ready_q && !u_dma.u_w_slice.head_valid_q &&
+              !u_dma.u_w_slice.skid_valid_q);
+      DmaCounts_P :
+      assert (u_dma.wr_txn_q == '0 && u_dma.rd_txn_q == '0 && !u_dma.last_slot_q &&
+              !u_dma.read_turn_q);
+      DmaAnswers_P :
+      assert (u_dma.u_r_fifo.count_q == '0 && u_dma.u_r_fifo.rd_q == '0 &&
+              u_dma.u_r_fifo.wr_q == '0 && !u_dma.r_out_valid_q && u_dma.r_out_q == '0 &&
+              u_dma.u_b_fifo.count_q == '0 && u_dma.u_b_fifo.rd_q == '0 &&
+              u_dma.u_b_fifo.wr_q == '0 && !u_dma.b_out_valid_q && u_dma.b_out_q == '0);
+      AxiChannels_P :
+      assert (!u_axi.ar_valid_q && !u_axi.aw_valid_q && !u_axi.w_valid_q && u_axi.ar_q == '0 &&
+              u_axi.aw_q == '0 && u_axi.w_q == '0 && !u_axi.ready_q);
+      AxiCapture_P :
+      assert (!u_axi.data_busy_q && !u_axi.data_write_q && !u_axi.refill_busy_q &&
+              !u_axi.refill_beat_seen_q && !u_axi.rsp_valid_q && !u_axi.rsp_err_q &&
+              !u_axi.beat_valid_q && !u_axi.beat_last_q && !u_axi.beat_err_q);
+    end
+  end
+
+endmodule
