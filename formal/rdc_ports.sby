@@ -16,6 +16,7 @@ multiclock on
 smtbmc bitwuzla
 
 [script]
+inputs: script rdc_ports_netlist.ys
 reset: read_slang --unroll-limit=200000 -Werror=port-width-trunc -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_skid_buf.sv smg_sync.sv smg_rst_sync.sv smg_dma_slave.sv smg_axi_master.sv smg_rdc_step.sv smg_rdc_ports_top.sv --top smg_rdc_ports_top
 cover: read_slang --unroll-limit=200000 -Werror=port-width-trunc -DRDC_PORT_COVER -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_skid_buf.sv smg_sync.sv smg_rst_sync.sv smg_dma_slave.sv smg_axi_master.sv smg_rdc_step.sv smg_rdc_ports_top.sv --top smg_rdc_ports_top
 inputs: read_slang --unroll-limit=200000 -Werror=port-width-trunc -DRDC_PORT_INPUTS -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_skid_buf.sv smg_sync.sv smg_rst_sync.sv smg_dma_slave.sv smg_axi_master.sv smg_rdc_step.sv smg_rdc_ports_top.sv --top smg_rdc_ports_top
@@ -38,3 +39,4 @@ smg_formal.svh
 smg_rdc.svh
 smg_rdc_step.sv
 smg_rdc_ports_top.sv
+rdc_ports_netlist.ys
