@@ -2,7 +2,7 @@
 # single-bit gates and nets, so that a cone follows exactly the bits that drive it and ends at
 # a flip-flop. A failure lists the output bits of the offending flip-flops or gates.
 
-read_slang --unroll-limit=200000 -DFORMAL -DSYNTHESIS -I. smg_pkg.sv smg_mem_pkg.sv smg_ecc_enc.sv smg_mem_fifo.sv smg_skid_buf.sv smg_dma_slave.sv smg_axi_master.sv --top smg_dma_slave --top smg_axi_master
+read_slang --unroll-limit=200000 -DFORMAL -DSYNTHESIS -Irtl rtl/smg_pkg.sv rtl/smg_mem_pkg.sv rtl/smg_ecc_enc.sv rtl/smg_mem_fifo.sv rtl/smg_skid_buf.sv rtl/smg_dma_slave.sv rtl/smg_axi_master.sv --top smg_dma_slave --top smg_axi_master
 proc
 memory -nomap
 memory_map
@@ -30,9 +30,29 @@ select -assert-any @port_layer smg_axi_master/c:* %i
 select -assert-none @axi_in %co*:-[Q] @storage %i @port_layer %d %co1:+[Q] w:* %i
 select -assert-none @axi_out %ci*:-[C,D,E,R,S,L,AD] @storage %i @port_layer %d %co1:+[Q] w:* %i
 
-# The first stage takes port-layer outputs. No port-layer or first-stage flip-flop reaches an
-# output toward the core through logic alone.
-select -set first_stage @port_layer %co1:+[Q] %co*:-[Q] @storage %i @port_layer %d
-select -assert-none @core_out %ci*:-[C,D,E,R,S,L,AD] @storage %i @port_layer @first_stage %u %i %co1:+[Q] w:* %i
+# the outputs toward the core take neither an AXI input nor a port-layer flip-flop through logic
+select -set behind_core_out @core_out %ci*:-[C,D,E,R,S,L,AD]
+select -assert-none @behind_core_out @axi_in %i
+select -assert-none @behind_core_out @port_layer %i %co1:+[Q] w:* %i
+
+design -reset
+
+# The core's wiring: the raw reset reaches, through logic, one asynchronous clear and the D
+# input of the synchronizer's first flip-flop, and nothing else. The port reset of both units
+# leaves one flip-flop and reaches only asynchronous clears.
+read_slang --unroll-limit=2000000 -DSYNTHESIS -F rtl/smg_core.f
+proc
+opt_clean
+opt_dff -nodffe -nosdff
+opt_clean
+
+select -set raw_cone w:rst_ni %co*:-[Q]
+select -assert-count 2 @raw_cone t:$*ff* %i
+select -assert-count 1 @raw_cone t:$*ff* %i w:rst_ni %co1:+[ARST] %i
+select -assert-count 1 @raw_cone w:u_debug.u_core_rst.u_sync.meta_q %ci1:+[Q] %i
+select -set port_reset c:$driver$u_dma.u_w_slice.ready_q %ci1:+[ARST] w:* %i
+select -assert-count 1 @port_reset %ci1:+[Q] t:$*ff* %i
+select -assert-none @port_reset %co1:-[ARST] c:* %i
+select -assert-any @port_reset %co1 c:$driver$u_axi.* %i
 
 design -reset
