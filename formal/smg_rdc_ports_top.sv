@@ -26,13 +26,11 @@ module smg_rdc_ports_top
   logic core_rst_n, port_rst_n;
 
   smg_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_rst_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_no     (core_rst_n),
+      .port_rst_no(port_rst_n)
   );
-
-  // the ports take the raw reset, as the core wires them
-  assign port_rst_n = rst_ni;
 
   // reset held in the first step
   logic started;
@@ -257,22 +255,9 @@ module smg_rdc_ports_top
   `RDC_STABLE(RefillGrant_P, refill_gnt)
   `RDC_STABLE(RefillBeat_P, refill_beat)
 
-  // inputs of the DMA slave's registers on the core reset, but for the first stage
-  `RDC_STABLE_H(AwSlice_P, {u_dma.u_aw_slice.accept_i, u_dma.u_aw_slice.valid_i,
-                            u_dma.u_aw_slice.data_i, u_dma.u_aw_slice.ready_i})
-  `RDC_STABLE_H(ArSlice_P, {u_dma.u_ar_slice.accept_i, u_dma.u_ar_slice.valid_i,
-                            u_dma.u_ar_slice.data_i, u_dma.u_ar_slice.ready_i})
-  `RDC_STABLE_H(WSlice_P, {u_dma.u_w_slice.accept_i, u_dma.u_w_slice.valid_i,
-                           u_dma.u_w_slice.data_i, u_dma.u_w_slice.ready_i})
-  `RDC_STABLE_H(Transactions_P, {u_dma.aw_sliced, u_dma.ar_sliced, u_dma.b_hs, u_dma.r_done,
-                                 u_dma.last_slot, u_dma.read_turn})
-  `RDC_STABLE_H(ReadBuffer_P, {u_dma.u_r_fifo.push_i, u_dma.u_r_fifo.pop_i, u_dma.u_r_fifo.data_i})
-  `RDC_STABLE_H(ReadOut_P, {u_dma.r_out_load, u_dma.r_empty, u_dma.r_push, u_dma.r_in, u_dma.r_head
-                })
-  `RDC_STABLE_H(WriteAnswers_P, {u_dma.u_b_fifo.push_i, u_dma.u_b_fifo.pop_i, u_dma.u_b_fifo.data_i
-                })
-  `RDC_STABLE_H(WriteOut_P, {
-                u_dma.b_out_load, u_dma.b_empty, u_dma.b_push, u_dma.b_in, u_dma.b_head})
+  // Inputs of the core-reset registers beyond the first stage. The first stage takes port-layer
+  // outputs: the address queues, the write burst, the write queue and the read reservation
+  // count of the DMA slave, and the response stage of the AXI master.
   `RDC_STABLE_H(MemoryPort_P, {u_dma.take_read, u_dma.wq_pop, u_dma.port_done, u_dma.r_beat,
                                u_dma.wq_head, u_dma.rb_load, u_dma.ar_head})
   `RDC_STABLE_H(ReadPipe_P, {u_dma.rd_done, u_dma.issue_tag, u_dma.tcm_rd_issue,
@@ -280,14 +265,8 @@ module smg_rdc_ports_top
   `RDC_STABLE_H(TcmTags_P, {
                 u_dma.u_tcm_tags.push_i, u_dma.u_tcm_tags.pop_i, u_dma.u_tcm_tags.data_i})
   `RDC_STABLE_H(WriteTrack_P, {u_dma.wr_now, u_dma.b_push, u_dma.burst_err})
-
-  // inputs of the AXI master's registers on the core reset, but for the first stage
-  `RDC_STABLE_H(ReadAddress_P, {u_axi.unc_read_go, u_axi.refill_go, u_axi.ar_done})
-  `RDC_STABLE_H(WriteAddress_P, {u_axi.unc_write_go, u_axi.aw_done, u_axi.w_done})
-  `RDC_STABLE_H(Outstanding_P, {u_axi.unc_gnt_o, u_axi.r_data, u_axi.b_data, u_axi.r_refill})
-  `RDC_STABLE_H(Response_P, {u_axi.r_data, u_axi.b_data, u_axi.r_refill, u_axi.axi_rsp_i.r.resp,
-                             u_axi.axi_rsp_i.b.resp})
-  `RDC_STABLE_H(ResponseData_P, {u_axi.r_take, u_axi.axi_rsp_i.r.data})
+  `RDC_STABLE_H(AxiBusy_P, {u_axi.unc_gnt_o, u_axi.refill_go, u_axi.unc_valid_q,
+                            u_axi.beat_valid_q, u_axi.beat_last_q})
 
   // The first stage may take a changing port-layer output at the assertion, but never an AXI
   // input.
@@ -297,33 +276,61 @@ module smg_rdc_ports_top
                                   u_dma.u_ar_fifo.pop_i, u_dma.u_ar_fifo.data_i})
   `RDC_STABLE_H(WriteBurst_P, {u_dma.wb_load, u_dma.aw_head, u_dma.w_take, u_dma.u_wq.push_i,
                                u_dma.u_wq.pop_i, u_dma.u_wq.data_i})
-  `RDC_STABLE_H(ReadRoom_P, {u_dma.take_read, u_dma.r_hs})
+  `RDC_STABLE_H(ReadRoom_P, {u_dma.take_read, u_dma.r_freed_q})
+  `RDC_STABLE_H(AxiFirstStage_P, {u_axi.in_unc_q, u_axi.in_unc_err_q, u_axi.in_beat_q,
+                                  u_axi.in_beat_last_q, u_axi.in_beat_err_q, u_axi.in_data_q})
 `endif
+
+  // The buffers' depths are parameters inside the DMA slave, so their entries are checked up to
+  // a bound that is itself asserted.
+  localparam int unsigned ENTRIES_MAX = 16;
+  logic r_entries_clear, b_entries_clear;
+
+  always_comb begin
+    r_entries_clear = 1'b1;
+    b_entries_clear = 1'b1;
+    for (int i = 0; i < ENTRIES_MAX; i++) begin
+      if (i < u_dma.u_r_fifo.DEPTH && u_dma.u_r_fifo.entry_q[i] != '0) r_entries_clear = 1'b0;
+      if (i < u_dma.u_b_fifo.DEPTH && u_dma.u_b_fifo.entry_q[i] != '0) b_entries_clear = 1'b0;
+    end
+  end
+
+  always @* begin
+    BufferBound_P :
+    assert (u_dma.u_r_fifo.DEPTH <= ENTRIES_MAX && u_dma.u_b_fifo.DEPTH <= ENTRIES_MAX);
+  end
 
   // registers of the port layer, cleared while the port reset is low
   always @* begin
     if (!port_rst_n) begin
       DmaSlices_P :
       assert (!u_dma.u_aw_slice.ready_q && !u_dma.u_aw_slice.head_valid_q &&
-              !u_dma.u_aw_slice.skid_valid_q && !u_dma.u_ar_slice.ready_q &&
+              !u_dma.u_aw_slice.skid_valid_q && u_dma.u_aw_slice.head_q == '0 &&
+              u_dma.u_aw_slice.skid_q == '0 && !u_dma.u_ar_slice.ready_q &&
               !u_dma.u_ar_slice.head_valid_q && !u_dma.u_ar_slice.skid_valid_q &&
+              u_dma.u_ar_slice.head_q == '0 && u_dma.u_ar_slice.skid_q == '0 &&
               !u_dma.u_w_slice.ready_q && !u_dma.u_w_slice.head_valid_q &&
-              !u_dma.u_w_slice.skid_valid_q);
+              !u_dma.u_w_slice.skid_valid_q && u_dma.u_w_slice.head_q == '0 &&
+              u_dma.u_w_slice.skid_q == '0);
       DmaCounts_P :
       assert (u_dma.wr_txn_q == '0 && u_dma.rd_txn_q == '0 && !u_dma.last_slot_q &&
-              !u_dma.read_turn_q);
+              !u_dma.read_turn_q && !u_dma.r_freed_q);
       DmaAnswers_P :
       assert (u_dma.u_r_fifo.count_q == '0 && u_dma.u_r_fifo.rd_q == '0 &&
-              u_dma.u_r_fifo.wr_q == '0 && !u_dma.r_out_valid_q && u_dma.r_out_q == '0 &&
-              u_dma.u_b_fifo.count_q == '0 && u_dma.u_b_fifo.rd_q == '0 &&
-              u_dma.u_b_fifo.wr_q == '0 && !u_dma.b_out_valid_q && u_dma.b_out_q == '0);
+              u_dma.u_r_fifo.wr_q == '0 && r_entries_clear && !u_dma.r_out_valid_q &&
+              u_dma.r_out_q == '0 && u_dma.u_b_fifo.count_q == '0 &&
+              u_dma.u_b_fifo.rd_q == '0 && u_dma.u_b_fifo.wr_q == '0 && b_entries_clear &&
+              !u_dma.b_out_valid_q && u_dma.b_out_q == '0);
       AxiChannels_P :
       assert (!u_axi.ar_valid_q && !u_axi.aw_valid_q && !u_axi.w_valid_q && u_axi.ar_q == '0 &&
-              u_axi.aw_q == '0 && u_axi.w_q == '0 && !u_axi.ready_q);
+              u_axi.aw_q == '0 && u_axi.w_q == '0 && !u_axi.data_slot_q &&
+              !u_axi.refill_slot_q && u_axi.data_slot_ax_q == '0 &&
+              u_axi.refill_slot_ax_q == '0);
       AxiCapture_P :
-      assert (!u_axi.data_busy_q && !u_axi.data_write_q && !u_axi.refill_busy_q &&
-              !u_axi.refill_beat_seen_q && !u_axi.rsp_valid_q && !u_axi.rsp_err_q &&
-              !u_axi.beat_valid_q && !u_axi.beat_last_q && !u_axi.beat_err_q);
+      assert (!u_axi.ready_q && !u_axi.open_data_q && !u_axi.open_write_q &&
+              !u_axi.open_refill_q && !u_axi.refill_second_q && !u_axi.in_unc_q &&
+              !u_axi.in_unc_err_q && !u_axi.in_beat_q && !u_axi.in_beat_last_q &&
+              !u_axi.in_beat_err_q && u_axi.in_data_q == '0);
     end
   end
 
