@@ -145,9 +145,10 @@ Weaknesses
        its registers, and so ``halted_o``, ``idle_o``, ``ecc_ce_o`` and
        ``ecc_ue_o``, hold arbitrary values until the second edge. The RTL
        assertions are held off in that window. That the data memory, the
-       program TCM and the debug unit take values from the ports only
-       through two core registers was checked by reading the RTL of the
-       load-store unit and the caches. The argument of :doc:`debug`
+       program TCM and the debug unit take the AXI master's outputs only
+       through a further core register rests on reading where those outputs
+       go in the load-store unit and the two caches, and no check covers
+       it. The argument of :doc:`debug`
        (Resets) needs the port reset tree to be longer than the sampling
        window of a flip-flop, which the layout's timing does not check.
        The data memory's unit tests other than the DMA slave's formal
@@ -270,15 +271,25 @@ Weaknesses
        may fill its DAB, because the range compares are made in E2. No
        architectural state changes.
    * - DMA slave port
-     - AW, AR and W inputs end at the port's register slices, but BREADY and
-       RREADY still reach the B and R output registers, the buffers behind
-       them and the count of open transactions. Their setup slack in the
-       layout is large, so the hold repair has room, but an output slice on B
-       and R would be needed to keep them off every other flop. The second
-       entry of each address slice is never used, because an address slice
-       never backs up, and costs area. That no port input reaches a flop
-       outside the slices is shown by construction and by the layout's path
-       report, not by the formal proof.
+     - AW, AR and W inputs end at the port's register slices, and BREADY
+       and RREADY reach the B and R output registers, the buffers behind
+       them, the counts of open transactions and the register that returns
+       a read-buffer entry, all of them port registers. An output slice on
+       B and R would confine them to that slice. The second entry of
+       each address slice is never used, because an address slice never
+       backs up, and costs area. That no AXI input reaches a flop outside
+       the port registers is shown by construction and checked on the two
+       units' netlists by the port reset job.
+   * - APB peer at a debug reset
+     - The debug unit's registers that take the APB inputs, and the debug
+       settings that an APB write sets, run on until the synchronized debug
+       reset clears them. An APB requester reset by the same ``dbg_rst_ni``
+       can change its signals between clock edges at the assertion, and
+       such a register can then capture a changing value in the last cycle
+       before that reset, while its outputs still reach the core. The port
+       reset of the AXI interfaces has no counterpart on the APB port, and
+       the reset crossing job takes the APB requester as changing only on
+       clock edges.
    * - DMA read buffer
      - It holds exactly the beats of its loop (six), sized from the data
        memory's read latency; an assertion fails if that latency changes
