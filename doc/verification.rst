@@ -207,12 +207,16 @@ fails the build, so that the list is kept to the tests that fail.
        the cache at 128 sets on the macro models of ``dv/gate``, and
        the whole front end against a line-level model with mispredict
        penalty, zero-bubble single and nested loops, return prediction, a
-       full BTB set that a missing branch leaves alone, and fetch past a
-       program's end into words without end bits
+       full BTB set that a missing branch leaves alone, fetch past a
+       program's end into words without end bits, and a late LOOP setup
+       that lands while a block predicted with a younger LOOP of the same
+       loop waits in F2 for a refill
    * - test-ctrl
      - the scoreboard against the delay table under random stalls, decode of
        random legal and illegal lines, and short core-level programs for
-       interlocks, traps, system registers, debug, external accesses, FP
+       interlocks, traps, system registers, debug (among them halt-mode and
+       fault-mode watchpoint matches of lines still in flight at a debug
+       reset, which must neither halt nor fault), external accesses, FP
        flags and class-HFP decode and counters (both FP builds)
    * - test-sys
      - the interrupt controller, the debug port (register map, PSLVERR
@@ -415,7 +419,10 @@ fails the build, so that the list is kept to the tests that fail.
        cycle). Every AXI input of the core is inverted in the middle of each
        high phase, and every change of the ten handshake outputs of both
        ports is timed. A change must fall on a rising edge or at the
-       assertion, all ten are low 1 ps after the assertion, none rises while
+       assertion, all ten are low 1 ps after the assertion (after the
+       first clock edge at power-on, where the simulator's random start
+       leaves a flip-flop behind an internal reset net without a falling
+       edge), none rises while
        the ports are in reset, and the readies of both ports first rise at
        the fourth edge after the release. At the second edge each DMA write
        beat taken before the reset is found in memory whole or not at all,
