@@ -23,13 +23,17 @@ module smg_rst_sync (
   // and released only on clock edges, and nothing they drive changes between edges. Its input
   // rises with the raw reset, so the release is not delayed by assert_q, which may go
   // metastable there.
+  logic sync_in;
+
+  assign sync_in = rst_ni || assert_q;
+
   smg_sync #(
       .WIDTH(1),
       .RESET_VALUE(1'b0)
   ) u_sync (
       .clk_i (clk_i),
       .rst_ni(1'b1),
-      .d_i   (rst_ni || assert_q),
+      .d_i   (sync_in),
       .q_o   (rst_no)
   );
 
@@ -48,9 +52,12 @@ module smg_rst_sync (
 
   assign port_rst_no = port_q;
 
-  // a reset level held over two edges reaches the output two edges later
-  `SMG_ASSERT(FollowsTwoEdges_A, ##2 $past(rst_ni, 1) == $past(rst_ni, 2) |-> rst_no == $past
-                                 (rst_ni, 2), clk_i, 1'b1)
+  // At every edge the synchronizer's input is the reset level, and a level held over two edges
+  // reaches the output two edges later. A simulation that starts with rst_ni low gives assert_q
+  // no falling edge, so it is unknown until the first edge.
+  `SMG_ASSERT(InputIsReset_A, !$isunknown(assert_q) |-> sync_in == rst_ni, clk_i, 1'b1)
+  `SMG_ASSERT(FollowsTwoEdges_A, ##2 $past(sync_in, 1) == $past(sync_in, 2) |-> rst_no == $past
+                                 (sync_in, 2), clk_i, 1'b1)
   `SMG_ASSERT(PortWithRaw_A, ##1 !rst_ni |-> !port_rst_no, clk_i, 1'b1)
   `SMG_ASSERT(PortBehindCore_A, ##2 !rst_no |-> !port_rst_no, clk_i, 1'b1)
   `SMG_ASSERT(PortEdgeAfterCore_A, ##1 rst_ni && $past(rst_ni) |-> port_rst_no == $past(rst_no),
