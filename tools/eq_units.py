@@ -764,8 +764,8 @@ class Prover:
         if resets:
             lines.append("reset: {" + ", ".join(f"{port}: 0" for port in resets) + "}")
             lines.append("reset_cycles: 1")
-        if rtl_module in self.args.plain_controls:
-            lines += ["controls: plain", "control_rule: off"]
+        if rtl_module in self.args.rule_off:
+            lines.append("control_rule: off")
         if self.args.hints:
             lines.append("hints: ['in/stages']")
         open(os.path.join(folder, "job.yaml"), "w").write("\n".join(lines) + "\n")
@@ -861,7 +861,7 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--hints")
     parser.add_argument("--synthesized", help="the synthesized netlist, by default 1_2_yosys.v beside --netlist")
-    parser.add_argument("--plain-controls", action="append", default=[])
+    parser.add_argument("--rule-off", action="append", default=[])
     parser.add_argument("--budget", type=int, default=1200)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--parallel", type=int, default=4)
