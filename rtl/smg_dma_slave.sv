@@ -672,32 +672,41 @@ module smg_dma_slave
   assign b_hs = axi_rsp_o.b_valid && axi_req_i.b_ready;
 
   // checks of the port layer
-  `SMG_ASSERT(TxnBound_A, txn_open <= TXN_W'(DMA_OUTSTANDING), clk_i, port_rst_ni)
-  `SMG_ASSERT(LastSlotOnce_A, !(aw_hs && ar_hs && last_slot), clk_i, port_rst_ni)
-  `SMG_ASSERT(AddrSliceFlows_A, aw_held <= 2'd1 && ar_held <= 2'd1, clk_i, port_rst_ni)
-  `SMG_ASSERT(WSliceHeadFirst_A, w_held != '0 |-> w_sliced, clk_i, port_rst_ni)
+  `SMG_ASSERT(TxnBound_A, txn_open <= TXN_W'(DMA_OUTSTANDING), clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(LastSlotOnce_A, !(aw_hs && ar_hs && last_slot), clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(AddrSliceFlows_A, aw_held <= 2'd1 && ar_held <= 2'd1, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(WSliceHeadFirst_A, w_held != '0 |-> w_sliced, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(ReadyIsAccept_A, $past(port_rst_ni) |-> axi_rsp_o.aw_ready == $past(aw_accept)
-                               && axi_rsp_o.ar_ready == $past(ar_accept), clk_i, port_rst_ni)
+                               && axi_rsp_o.ar_ready == $past(ar_accept), clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(
       BValidStable_A, axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable
-                      (axi_rsp_o.b), clk_i, port_rst_ni)
+                      (axi_rsp_o.b), clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(
       RValidStable_A, axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable
-                      (axi_rsp_o.r), clk_i, port_rst_ni)
-  `SMG_ASSERT(BBehindOut_A, !b_empty |-> b_out_valid_q, clk_i, port_rst_ni)
-  `SMG_ASSERT(BZeroIdle_A, !b_out_valid_q |-> b_out_q == '0, clk_i, port_rst_ni)
-  `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q, clk_i, port_rst_ni)
-  `SMG_ASSERT(RZeroIdle_A, !r_out_valid_q |-> r_out_q == '0, clk_i, port_rst_ni)
+                      (axi_rsp_o.r), clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(BBehindOut_A, !b_empty |-> b_out_valid_q, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(BZeroIdle_A, !b_out_valid_q |-> b_out_q == '0, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(RBehindOut_A, !r_empty |-> r_out_valid_q, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(RZeroIdle_A, !r_out_valid_q |-> r_out_q == '0, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT_KNOWN(ReadyKnown_A, {axi_rsp_o.aw_ready, axi_rsp_o.w_ready, axi_rsp_o.ar_ready},
-                    clk_i, port_rst_ni)
+                    clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
 
   // checks across the two resets, while both are high
   `SMG_ASSERT(WLastMatches_A, w_take |-> w_slice.last == (wb_q.left == '0), clk_i,
-              rst_ni && port_rst_ni)
+              rst_ni && port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(
       FifoLevels_A,
       aw_level <= wr_txn_q && ar_level <= rd_txn_q && TXN_W'(b_level) + TXN_W'(b_out_valid_q) <= wr_txn_q && R_CW'(r_level) + R_CW'(r_out_valid_q) + R_CW'(r_freed_q) <= rd_resv_q,
-      clk_i, rst_ni && port_rst_ni)
+      clk_i, rst_ni && port_rst_ni && smg_pkg::core_rst_raw_n)
 
   // checks of the core side
   `SMG_ASSERT(ReadRoom_A, rd_resv_q <= R_CW'(R_DEPTH) && tcm_level <= R_CW'(R_DEPTH))
