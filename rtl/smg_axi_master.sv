@@ -80,7 +80,9 @@ module smg_axi_master
     end
   end
 
-  // busy until the response leaves the core stage
+  // Busy until the response leaves the port layer's capture, so that the next grant can come in
+  // the cycle in which the response reaches the core. The flags feed only the grants, which go to
+  // core registers, so they may take the capture.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_busy_q   <= 1'b0;
@@ -88,12 +90,12 @@ module smg_axi_master
     end else begin
       if (unc_gnt_o) begin
         data_busy_q <= 1'b1;
-      end else if (unc_valid_q) begin
+      end else if (in_unc_q) begin
         data_busy_q <= 1'b0;
       end
       if (refill_go) begin
         refill_busy_q <= 1'b1;
-      end else if (beat_valid_q && beat_last_q) begin
+      end else if (in_beat_q && in_beat_last_q) begin
         refill_busy_q <= 1'b0;
       end
     end
@@ -309,48 +311,55 @@ module smg_axi_master
 
   // valid held and payload stable until ready
   `SMG_ASSERT(ArHeld_A, axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable
-                        (axi_req_o.ar), clk_i, port_rst_ni)
+                        (axi_req_o.ar), clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(AwHeld_A, axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable
-                        (axi_req_o.aw), clk_i, port_rst_ni)
+                        (axi_req_o.aw), clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(WHeld_A, axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable
-                       (axi_req_o.w), clk_i, port_rst_ni)
+                       (axi_req_o.w), clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
 
   // a request is loaded only where its ID has nothing, and a payload is zero while its valid is
   // low
   `SMG_ASSERT(DataSlotIdle_A,
               unc_read_go |-> !data_slot_q && !(ar_valid_q && ar_q.id == AXI_ID_DATA), clk_i,
-              rst_ni && port_rst_ni)
+              rst_ni && port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(RefillSlotIdle_A,
               refill_go |-> !refill_slot_q && !(ar_valid_q && ar_q.id == AXI_ID_REFILL), clk_i,
-              rst_ni && port_rst_ni)
+              rst_ni && port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(WriteLoadIdle_A, unc_write_go |-> !aw_valid_q && !w_valid_q, clk_i,
-              rst_ni && port_rst_ni)
+              rst_ni && port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(
       SlotsApart_A,
       !(data_slot_q && ar_valid_q && ar_q.id == AXI_ID_DATA) && !(refill_slot_q && ar_valid_q && ar_q.id == AXI_ID_REFILL),
-      clk_i, port_rst_ni)
-  `SMG_ASSERT(ArZeroIdle_A, !ar_valid_q |-> ar_q == '0, clk_i, port_rst_ni)
-  `SMG_ASSERT(AwZeroIdle_A, !aw_valid_q |-> aw_q == '0, clk_i, port_rst_ni)
-  `SMG_ASSERT(WZeroIdle_A, !w_valid_q |-> w_q == '0, clk_i, port_rst_ni)
+      clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(ArZeroIdle_A, !ar_valid_q |-> ar_q == '0, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(AwZeroIdle_A, !aw_valid_q |-> aw_q == '0, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(WZeroIdle_A, !w_valid_q |-> w_q == '0, clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT_KNOWN(ValidKnown_A, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid},
-                    clk_i, port_rst_ni)
+                    clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
 
   // one outstanding per ID, and responses only to what is outstanding
   `SMG_ASSERT(OneData_A, unc_gnt_o |-> !data_busy_q)
   `SMG_ASSERT(OneRefill_A, refill_gnt_o |-> !refill_busy_q)
-  `SMG_ASSERT(OpenDataBusy_A, open_data_q |-> data_busy_q, clk_i, rst_ni && port_rst_ni)
-  `SMG_ASSERT(OpenRefillBusy_A, open_refill_q |-> refill_busy_q, clk_i, rst_ni && port_rst_ni)
-  `SMG_ASSERT(AnswerBusy_A, unc_rsp_o.valid |-> data_busy_q)
-  `SMG_ASSERT(BeatBusy_A, refill_beat_o.valid |-> refill_busy_q)
-  `SMG_ASSERT(RespExpected_A, r_take |-> r_refill || r_data, clk_i, port_rst_ni)
-  `SMG_ASSERT(BRespExpected_A, b_take |-> b_data, clk_i, port_rst_ni)
-  `SMG_ASSERT(BAfterWrite_A, b_data |-> !aw_valid_q && !w_valid_q, clk_i, port_rst_ni)
+  `SMG_ASSERT(OpenDataBusy_A, open_data_q |-> data_busy_q, clk_i,
+              rst_ni && port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(OpenRefillBusy_A, open_refill_q |-> refill_busy_q, clk_i,
+              rst_ni && port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(AnswerBusy_A, unc_rsp_o.valid |-> $past(data_busy_q))
+  `SMG_ASSERT(BeatBusy_A, refill_beat_o.valid |-> $past(refill_busy_q))
+  `SMG_ASSERT(RespExpected_A, r_take |-> r_refill || r_data, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(BRespExpected_A, b_take |-> b_data, clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(BAfterWrite_A, b_data |-> !aw_valid_q && !w_valid_q, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(
       RAfterAddr_A,
       r_data || r_refill |-> !(ar_valid_q && ar_q.id == axi_rsp_i.r.id) && !(r_data && data_slot_q) && !(r_refill && refill_slot_q),
-      clk_i, port_rst_ni)
+      clk_i, port_rst_ni && smg_pkg::core_rst_raw_n)
   `SMG_ASSERT(RefillTwoBeats_A, r_refill |-> axi_rsp_i.r.last == refill_second_q, clk_i,
-              port_rst_ni)
-  `SMG_ASSERT(DataSingleBeat_A, r_data |-> axi_rsp_i.r.last, clk_i, port_rst_ni)
+              port_rst_ni && smg_pkg::core_rst_raw_n)
+  `SMG_ASSERT(DataSingleBeat_A, r_data |-> axi_rsp_i.r.last, clk_i,
+              port_rst_ni && smg_pkg::core_rst_raw_n)
 
 endmodule
