@@ -37,7 +37,9 @@ module smg_axi_master_props
 );
 
   localparam int unsigned BEAT_BYTES = AXI_DW / 8;
-  // from the R or B handshake to the response at the core
+  // From the R or B handshake to the response at the core. The ID is free again from the
+  // cycle after the capture holds the response (due stage 0), so the answer at the last stage
+  // is checked only against what the due stages carry.
   localparam int unsigned RSP_DELAY = 2;
 
   // transfer state per ID, as the slave sees it, and the answer on its way to the core
@@ -151,38 +153,43 @@ module smg_axi_master_props
   unc_req_t unc_q;
   word_t refill_addr_q;
   logic unc_open_q, refill_open_q;
-  logic [RSP_DELAY-1:0] due_unc_q, due_unc_err_q, due_beat_q, due_last_q, due_beat_err_q;
+  logic [RSP_DELAY-1:0] due_unc_q, due_unc_err_q, due_unc_write_q;
+  logic [RSP_DELAY-1:0] due_beat_q, due_last_q, due_beat_err_q;
   logic [RSP_DELAY-1:0][AXI_DW-1:0] due_data_q;
-  logic unc_delivered, refill_delivered;
+  logic unc_captured, refill_captured, unc_delivered, refill_delivered;
 
+  assign unc_captured = due_unc_q[0];
+  assign refill_captured = due_beat_q[0] && due_last_q[0];
   assign unc_delivered = due_unc_q[RSP_DELAY-1];
   assign refill_delivered = due_beat_q[RSP_DELAY-1] && due_last_q[RSP_DELAY-1];
 
   always_ff @(posedge clk_i or negedge fv_rst_n) begin
     if (!fv_rst_n) begin
-      refill_txn_q   <= TXN_IDLE;
-      data_txn_q     <= TXN_IDLE;
-      txn_write_q    <= 1'b0;
-      second_beat_q  <= 1'b0;
-      w_sent_q       <= 1'b0;
-      unc_q          <= '0;
-      refill_addr_q  <= '0;
-      unc_open_q     <= 1'b0;
-      refill_open_q  <= 1'b0;
-      due_unc_q      <= '0;
-      due_unc_err_q  <= '0;
-      due_beat_q     <= '0;
-      due_last_q     <= '0;
-      due_beat_err_q <= '0;
-      due_data_q     <= '0;
+      refill_txn_q    <= TXN_IDLE;
+      data_txn_q      <= TXN_IDLE;
+      txn_write_q     <= 1'b0;
+      second_beat_q   <= 1'b0;
+      w_sent_q        <= 1'b0;
+      unc_q           <= '0;
+      refill_addr_q   <= '0;
+      unc_open_q      <= 1'b0;
+      refill_open_q   <= 1'b0;
+      due_unc_q       <= '0;
+      due_unc_err_q   <= '0;
+      due_unc_write_q <= '0;
+      due_beat_q      <= '0;
+      due_last_q      <= '0;
+      due_beat_err_q  <= '0;
+      due_data_q      <= '0;
     end else begin
       for (int s = RSP_DELAY - 1; s > 0; s--) begin
-        due_unc_q[s]      <= due_unc_q[s-1];
-        due_unc_err_q[s]  <= due_unc_err_q[s-1];
-        due_beat_q[s]     <= due_beat_q[s-1];
-        due_last_q[s]     <= due_last_q[s-1];
-        due_beat_err_q[s] <= due_beat_err_q[s-1];
-        due_data_q[s]     <= due_data_q[s-1];
+        due_unc_q[s]       <= due_unc_q[s-1];
+        due_unc_err_q[s]   <= due_unc_err_q[s-1];
+        due_unc_write_q[s] <= due_unc_write_q[s-1];
+        due_beat_q[s]      <= due_beat_q[s-1];
+        due_last_q[s]      <= due_last_q[s-1];
+        due_beat_err_q[s]  <= due_beat_err_q[s-1];
+        due_data_q[s]      <= due_data_q[s-1];
       end
       due_unc_q[0]  <= 1'b0;
       due_beat_q[0] <= 1'b0;
@@ -215,22 +222,24 @@ module smg_axi_master_props
         due_data_q[0]     <= axi_rsp_i.r.data;
       end
       if (r_hs && axi_rsp_i.r.id == AXI_ID_DATA) begin
-        data_txn_q       <= TXN_RSP;
-        due_unc_q[0]     <= 1'b1;
-        due_unc_err_q[0] <= axi_rsp_i.r.resp != AXI_RESP_OKAY;
-        due_data_q[0]    <= axi_rsp_i.r.data;
+        data_txn_q         <= TXN_RSP;
+        due_unc_q[0]       <= 1'b1;
+        due_unc_err_q[0]   <= axi_rsp_i.r.resp != AXI_RESP_OKAY;
+        due_unc_write_q[0] <= 1'b0;
+        due_data_q[0]      <= axi_rsp_i.r.data;
       end
       if (b_hs) begin
-        data_txn_q       <= TXN_RSP;
-        due_unc_q[0]     <= 1'b1;
-        due_unc_err_q[0] <= axi_rsp_i.b.resp != AXI_RESP_OKAY;
+        data_txn_q         <= TXN_RSP;
+        due_unc_q[0]       <= 1'b1;
+        due_unc_err_q[0]   <= axi_rsp_i.b.resp != AXI_RESP_OKAY;
+        due_unc_write_q[0] <= 1'b1;
       end
 
-      if (unc_delivered) begin
+      if (unc_captured) begin
         data_txn_q <= TXN_IDLE;
         unc_open_q <= 1'b0;
       end
-      if (refill_delivered) begin
+      if (refill_captured) begin
         refill_txn_q  <= TXN_IDLE;
         refill_open_q <= 1'b0;
       end
@@ -304,7 +313,7 @@ module smg_axi_master_props
       clk_i, fv_rst_n)
   `FV_ASSERT(
       ResponsePipe_P,
-      in_unc_q == due_unc_q[0] && (!in_unc_q || in_unc_err_q == due_unc_err_q[0]) && in_beat_q == due_beat_q[0] && (!in_beat_q || (in_beat_last_q == due_last_q[0] && in_beat_err_q == due_beat_err_q[0])) && (!(in_beat_q || in_unc_q && !unc_q.write) || in_data_q == due_data_q[0]),
+      in_unc_q == due_unc_q[0] && (!in_unc_q || in_unc_err_q == due_unc_err_q[0]) && in_beat_q == due_beat_q[0] && (!in_beat_q || (in_beat_last_q == due_last_q[0] && in_beat_err_q == due_beat_err_q[0])) && (!(in_beat_q || in_unc_q && !due_unc_write_q[0]) || in_data_q == due_data_q[0]),
       clk_i, fv_rst_n)
 
   // the answers due agree with the transfer state
@@ -314,9 +323,15 @@ module smg_axi_master_props
 
   `FV_ASSERT(
       DueMatches_P, at_most_one(due_unc_q
-      ) && (|due_unc_q) == (data_txn_q == TXN_RSP) && at_most_one(due_first) && at_most_one(
-      due_second
-      ) && (|due_second) == (refill_txn_q == TXN_RSP) && (!(|due_beat_q) || refill_open_q) && (!(|due_first) || ((|due_second) ? due_first > due_second : refill_txn_q == TXN_DATA && second_beat_q)),
+      ) && unc_captured == (data_txn_q == TXN_RSP) && (!unc_captured || (unc_open_q && due_unc_write_q[0] == unc_q.write && due_unc_write_q[0] == txn_write_q)) && at_most_one(
+      due_first) && at_most_one(due_second
+      ) && refill_captured == (refill_txn_q == TXN_RSP) && (!(|due_first) || refill_open_q) && (!refill_captured || refill_open_q) && (!(|due_first) || ((|due_second) ? due_first > due_second : refill_txn_q == TXN_DATA && second_beat_q)),
+      clk_i, fv_rst_n)
+
+  // an answer past the capture belongs to an ID that is already free
+  `FV_ASSERT(
+      DueReleased_P,
+      (!(|due_unc_q[RSP_DELAY-1:1]) || (!unc_open_q && data_txn_q == TXN_IDLE)) && (!(|due_second[RSP_DELAY-1:1]) || (!refill_open_q && refill_txn_q == TXN_IDLE && !second_beat_q)),
       clk_i, fv_rst_n)
 
   // valid held until ready, with a stable payload
@@ -372,7 +387,7 @@ module smg_axi_master_props
   // every answer reaches the core once, in the second cycle after its handshake
   `FV_ASSERT(
       UncAnswer_P,
-      unc_rsp_o.valid == unc_delivered && (!unc_rsp_o.valid || (unc_rsp_o.err == due_unc_err_q[RSP_DELAY-1] && (unc_q.write || unc_rsp_o.rdata == due_data_q[RSP_DELAY-1]))),
+      unc_rsp_o.valid == unc_delivered && (!unc_rsp_o.valid || (unc_rsp_o.err == due_unc_err_q[RSP_DELAY-1] && (due_unc_write_q[RSP_DELAY-1] || unc_rsp_o.rdata == due_data_q[RSP_DELAY-1]))),
       clk_i, fv_rst_n)
   `FV_ASSERT(
       RefillBeat_P,
