@@ -3,7 +3,9 @@ Known issues
 
 Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
-in ``dv/known_failures.txt`` without failing the build.
+in ``dv/known_failures.txt`` without failing the build, and ``make
+coverage`` does the same for a run listed there as
+``coverage/BUILD/TEST@SEED``.
 
 Sign-off
 --------
@@ -446,9 +448,15 @@ Data cache
        freezes the pipeline for L + 7 cycles by the timeline of
        :doc:`microarchitecture`, one more than the goal of at most 6 cycles
        beyond the AR to R latency. The extra cycle is the AXI master's core
-       register behind its port registers (:doc:`debug`, Resets).
-       tb-case-dc_busy_freeze takes such a miss and passes, because it
-       checks the sum of three freezes.
+       register behind its port registers (:doc:`debug`, Resets). With
+       that register a stale miss also waits a cycle longer for the data
+       ID of a refill just answered. tb-case-dc_busy_freeze passes in the
+       simulator, where its two refills take 3 cycles from AR to R and the
+       sum of its three freezes rises by 20 against 20 to 21. Its run in
+       ``make coverage``, where they take 1 and 3 cycles, rose by 21
+       against at most 19 by the goal and fails; it is listed in
+       ``dv/known_failures.txt`` as ``coverage/tb-full/case_dc_busy_freeze@1``,
+       which ``make coverage`` counts as expected.
    * - reference model of the cache
      - The model keeps tags, valid and LRU bits but no cache data, and
        assumes that only the core writes cacheable memory. Cached lookups
