@@ -187,8 +187,8 @@ and its capture of R and B are its port registers (:doc:`debug`, Resets).
 ARVALID, AWVALID and WVALID are low from the assertion of ``rst_ni``, and
 RREADY and BREADY rise at the fourth clock edge after it rises. A response
 reaches the core through one core register, in the second cycle after its R
-or B handshake, and the next transfer of the same ID can be granted in the
-cycle after that. A request is granted from the core's second cycle out of
+or B handshake, and the next transfer of the same ID can be granted in that
+cycle. A request is granted from the core's second cycle out of
 reset, when the port registers have left reset.
 
 .. list-table:: Data transfers (ID 1)
