@@ -1002,7 +1002,7 @@ like a refill.
    * - tb-case-dc_counters
      - DC46; CORE_ID bit 3; DC_REFILL set by MTS; STALL_FRZ raised by a
        miss by at least 1 and at most the cycles of its line
-     - passes: STALL_FRZ rose by 5 over a miss line of 7 cycles
+     - passes: STALL_FRZ rose by 7 over a miss line of 9 cycles
    * - tb-case-dc_busy_freeze
      - DC44, review D1: a miss followed by six lines that each load from
        the cache; one to four lines behind the miss a line loads from L,
@@ -1012,13 +1012,14 @@ like a refill.
        whose re-read meets a younger grant: a refill of C with port 1
        waiting in E2, a load of A right behind it and another two lines
        behind that, C and A in one set. The rise of STALL_FRZ must lie
-       between L + 4, L + 5 and 3 added up and the miss goal. The stale
-       miss takes L + 6 when the younger line's grant holds off its second
-       read and L + 5 when the bus timing of the run leaves that line
+       between L + 5, L + 6 and 3 added up and the miss goal. The stale
+       miss takes L + 7 when the younger line's grant holds off its second
+       read and L + 6 when the bus timing of the run leaves that line
        ungranted in the cycle, as in the Verilator build of coverage
-     - passes, 87 refills; STALL_FRZ rose by 19 against 17 to 20 in the
-       simulator; in the coverage build it rose by 16 with 2 cycles less
-       of AR to R
+     - passes in the simulator, 87 refills; STALL_FRZ rose by 20 against
+       20 to 21; fails in the coverage build, where it rose by 21 against
+       18 to 19 with 2 cycles less of AR to R on the first refill (known
+       issues)
    * - tb-case-dc_en_toggle
      - DC35, DC36, review D2: EN cleared and set again around stores of 1, 2
        and 4 words with 0 to 2 lines between, around a store made while EN
@@ -1078,14 +1079,14 @@ with the model. A run below a goal fails.
        with the cache warm, reaches at least 80% of 16 MACs a cycle by
        CYCLE_LO and MAC_OPS read by MFS around it. The outputs are checked
        against NumPy, and the coefficients may take at most 7 refills
-     - met: 97.59% warm (3,279 cycles), 95.07% cold (3,366 cycles), 7
+     - met: 97.59% warm (3,279 cycles), 94.90% cold (3,372 cycles), 7
        refills, outputs within 0.4993 LSB of NumPy
    * - tb-case-dc_miss_latency
      - eight misses on one port and eight on both ports of one line, on an
        idle bus with up to 4 cycles of latency: the cycles of the missing
        line less those of the same line hitting, less the cycles from AR to
        R of its refill, at most 6
-     - met: 4 cycles beyond AR to R on every miss, on one port and on both
+     - met: 5 cycles beyond AR to R on every miss, on one port and on both
        ports, with 1 to 5 cycles from AR to R
    * - tb-dc-en-fir_fp32, tb-dc-en-fir_q15, tb-dc-en-fir_fp32_dma,
        tb-dc-en-fir_q15_dma, tb-dc-en-case_dma_stream,

@@ -164,8 +164,8 @@ they ran on.
 | packed FP16 50-tap FIR, 1,024 samples | no target | 15.54 half-lane FMAs a cycle, 97.1% of 16 (3,295 cycles); within the checker's bound of NumPy | tb-fir-fp16 |
 | BF16 50-tap FIR accumulated in binary32 by the widening FMA, 1,024 samples | no target | 7.80 FMAs a cycle, 97.5% of 8 (6,565 cycles); within the checker's bound of NumPy | tb-fir-bf16 |
 | FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
-| 16-bit 50-tap FIR, coefficients in cacheable external memory, EN set, cache warmed by one pass | at least 80% of 16 MACs a cycle (the specification's goal) | 97.59% warm (3,279 cycles), 95.07% on the cold pass (3,366 cycles), 7 refills | tb-fir-q15-dcache |
-| data cache miss on an idle bus, one port and both ports on one line | freeze at most 6 cycles beyond the AR to R latency (the specification's goal) | 4 cycles beyond for both | tb-case-dc_miss_latency |
+| 16-bit 50-tap FIR, coefficients in cacheable external memory, EN set, cache warmed by one pass | at least 80% of 16 MACs a cycle (the specification's goal) | 97.59% warm (3,279 cycles), 94.90% on the cold pass (3,372 cycles), 7 refills | tb-fir-q15-dcache |
+| data cache miss on an idle bus, one port and both ports on one line | freeze at most 6 cycles beyond the AR to R latency (the specification's goal) | 5 cycles beyond for both | tb-case-dc_miss_latency |
 | release figures whose data sit in the data memory, EN set | as with EN clear | equal results and cycle counts in all 9: FP32 and 16-bit FIR, both with DMA, DMA stream, limit and word, interrupt latency, mispredict penalty | tb-dc-en-TEST |
 | cached programs on both builds | same results and cycle counts | equal: 2 directed programs and 2 random programs | tb-b4-same-case_dc_fill_lru, tb-b4-same-case_dc_stale_hit, tb-b4-same-random_dcache_compat, tb-b4-same-random_dcache_irq_compat |
 | four-block build: 16-bit 50-tap FIR, 1,024 samples | at least 80% of 32 MACs a cycle (the specification's goal for this build) | 96.97% (1,650 cycles) | tb-fir-q15-b4 |
@@ -173,7 +173,7 @@ they ran on.
 | four-block build: FP32 50-tap FIR, 1,024 samples | no goal, rate reported | 95.38% of 16 FMAs a cycle counted (3,460 cycles) | tb-fir-fp32-b4 |
 | four-block build: FIR slowdown with DMA streaming into another bank | at most 3% | -0.06% (1,649 cycles against 1,650) | tb-fir-dma-b4 |
 | four-block build: programs legal in both builds | same results and cycle counts | equal on both builds: 61 of 61 kernels and directed tests, 3 of 3 random programs and 9 of 9 release figures with the code on | tb-b4-compat, tb-b4-same-random_compat, tb-b4-same-random_irq_compat, tb-b4-same-random_long_compat, tb-b4-same-ecc-TEST |
-| first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.8 and 11.0 at commit, as a cross-check) | tb-case-irq_latency |
+| first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.3 and 10.9 at commit, as a cross-check) | tb-case-irq_latency |
 | the same behind a full store queue and a load waiting on it | at most 20 cycles | 15 running, 11 from IDLE | tb-case-irq_latency_stores |
 | mispredict penalty | at most 6 cycles | 5, or 6 when the target straddles two fetch blocks | tb-case-mispredict |
 | result delays 1, 2, 3, 4 | as specified | all 29 producer and distance pairs exact | tb-case-delays |
@@ -185,7 +185,7 @@ they ran on.
 | calls and returns discarded by an exception or interrupt | no mispredict beyond each transfer's first BTB miss | 8 mispredicts for 8 transfers in each test | tb-case-ras_exception, tb-case-ras_irq |
 | four taken branches sharing one BTB set, alone and beside a taken branch to the next line | one mispredict for each branch's first miss | 4 mispredicts in both | tb-case-btb_alias4, tb-case-btb_seq_target |
 | loops closed by a BTB-predicted taken branch, one to eight lines, and loops that branch into their own fetch block | one fetch cycle per taken branch, hidden where fetch runs ahead; two mispredicts a loop | cycles a pass and mispredicts as derived, for all ten loops | tb-case-btb_taken_bubble, tb-case-btb_self_block |
-| three hot lines of one cache set against misses beside them, 24 passes | no target | 4 refills of the hot lines (36 with one global round-robin victim), 1,397 cycles | tb-case-icache_plru |
+| three hot lines of one cache set against misses beside them, 24 passes | no target | 4 refills of the hot lines (36 with one global round-robin victim), 1,461 cycles | tb-case-icache_plru |
 | FP lanes against softfloat vectors, with every class-HFP operation | all pass | 31,500 binary32 and 17,980 half-precision instructions, 0 failures | test-mac |
 | half-precision datapath against the model's FP16 and BF16 lanes | all pass | 224,722 checks, 0 failures | test-fma-half |
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
