@@ -16,19 +16,32 @@ Sign-off
 
    * - Item
      - State
+   * - sign-off of this revision's layouts
+     - Missed after two layouts of each build on this revision's RTL. The
+       default build's layout (``make pnr``) routes, has no DRC violation
+       and meets setup (+156.6 ps at WC) and hold at both corners, but its
+       proofs find the load-store unit and the data cache not equivalent
+       to their RTL (38 of 40 modules proved); the cause was not traced,
+       and the layout before it, on the same RTL of those units, proved
+       both. The four-block layout did not finish: one run was stopped
+       for an RTL change and the next ran out of memory in its clock tree
+       step beside other runs. The last layouts that passed sign-off are
+       release 1.2's, before this revision's repairs (the synthesis
+       README).
    * - 360 MHz in the slow corner
-     - Met at reduced memory depths by the routed layout of each build
-       (``make pnr``, ``make pnr BLOCKS=4``; figures in the README). The
+     - Met at reduced memory depths by the routed layout of the default
+       build (``make pnr``, setup met as above) and by both layouts of
+       release 1.2. The
        full-size core is synthesized only (``make synth``): the synthesis
-       tool's estimate of the layout meets 2,777.8 ps with 3 ps to spare
-       on the default build and 1 ps on the four-block build, and with
+       tool's estimate of the layout meets 2,777.8 ps with 8 ps to spare
+       on the default build and 34 ps on the four-block build, and with
        ideal clocks and wires by fan-out, before repair, the worst setup
-       slack is -1,558.0 ps, on nets that synthesis leaves unbuffered
+       slack is -1,813.0 ps, on nets that synthesis leaves unbuffered
        (the write enables of the data macros behind the word enable of a
        repair or merge write, the instruction cache's valid bits). The
        full-size memories have not been laid out.
    * - setup margin of the four-block layout
-     - The four-block layout meets setup at WC by +35.5 ps, on the load
+     - Release 1.2's four-block layout met setup at WC by +35.5 ps, on the load
        paths from the load-store unit's E4 registers into the compute
        blocks, and three of its input port bits have less than 250 ps of
        setup slack, the least +179.5 ps. The default build's layout has

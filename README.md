@@ -6,20 +6,20 @@ compute blocks and two address units. The blocks are fed from a 256 KB
 four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
-This revision is release 1.2: release 1.1 with a 16 KB data cache for
-external memory.
-The cache, its ordering model, its reference model, the random and directed
-tests and the plan's goals for it are in, and every test of release 1.1
-still passes. The core clock is constrained to 2,777.8 ps (360 MHz). The
-default build's layout (`make pnr`), at 256 rows per data memory
-half-bank, 256 rows of program TCM and 128 instruction cache sets with all
-logic, the data cache included, at full size, routes every net, has no
-violation in the design rule check of the whole final layout, meets setup
-and hold at both corners, and proves all 40 kept modules equal to their
-RTL. The four-block build's layout (`make pnr BLOCKS=4`) at the same
-depths passes in the same way, with 58 of 58 modules proved. The full-size synthesis (`make synth`) and the netlist run
-of the booted FIR from X (`make gate`) pass on both builds on the same
-RTL.
+This revision is release 1.2 (release 1.1 with a 16 KB data cache for
+external memory) with three repairs: a debug reset now cancels the
+watchpoint matches of lines in flight, a fetch check no longer fires on a
+legal late LOOP setup, and the registers of both AXI ports are cleared at
+the assertion of `rst_ni` by a port reset, so that no register that runs on
+takes an input that the asynchronous reset changes. Every test passes in
+the simulator (a coverage run of one data cache case misses the miss goal
+and is listed in `doc/known_issues.rst`). The layouts of this RTL do not
+yet pass sign-off: the default build's layout (`make pnr`) routes every
+net, has no violation in the design rule check of the whole final layout
+and meets setup and hold at both corners, but proves 38 of its 40 kept
+modules, and the four-block layout (`make pnr BLOCKS=4`) did not finish.
+The figures are in `syn/README.rst`. The layouts that passed sign-off are
+those of release 1.2 before these repairs.
 Release 1.1 holds every feature of the first
 release, packed FP16 and BF16, single-error-correct, double-error-detect
 protection of the data memory with its patrol scrub, and the four-block
@@ -127,14 +127,13 @@ Each stage runs its own jobs in parallel, with these limits:
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
 clean clone of this revision's RTL, with an empty home folder and
-`COV_JOBS=3 MUTANT_JOBS=3 TEST_JOBS=3 FORMAL_JOBS=4`, it took 2,387 s
-(40 min) on an eight-core machine with 24 GB, beside the four-block
-layout. That run passed lint and elab on all six builds, all 283 tests,
-all eight proofs and the seven testbenches of their properties, and all 63
-mutants (61 caught, 2 waived). Its coverage stage failed, because
-Verilator refused a declaration after a statement in one new testbench
-task. With that corrected, `make coverage` alone passed in 2,038 s: 164 of
-164 runs, 61 of 61 cover points, 98.4% of lines and 97.3% of branches.
+`COV_JOBS=2 MUTANT_JOBS=2 TEST_JOBS=2 FORMAL_JOBS=3`, beside both layouts,
+it took 5,944 s on an eight-core machine with 24 GB. It passed lint and
+elab on all six builds, all 287 tests, all nine proofs and the seven
+testbenches of their properties, all 63 mutants (61 caught, 2 waived) and
+coverage (164 of 165 runs, the listed known failure the one that failed).
+Its test stage failed only because the test summary also counted that
+coverage run as a missing test, which was corrected afterwards.
 
 Outside CI:
 
@@ -203,7 +202,7 @@ they ran on.
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +977.7 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 164 of 164 runs | coverage |
+| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 164 of 165 runs (the listed known failure the one left) | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 3 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,558.0 ps; 557,925 cells, 54,567 registers, the data cache included | synth |
 | whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | all met: every net routed, 0 violations in the check of the whole final layout, setup +235.5 ps at WC and +800.6 ps at BC, hold +61.2 ps at WC and +24.4 ps at BC; 40 of 40 modules proved equal to their RTL; no input port bit within 250 ps of setup | pnr |
