@@ -190,7 +190,7 @@ they ran on.
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full, minimal and four-block builds | results equal to the model | 65,536 data words and 134 or 291 registers equal; on four blocks 337 and 451 registers | tb-boot-full, tb-boot-min, tb-boot-b4 |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 29 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 47 s | gate, gate BLOCKS=4 |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 25 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 77 s | gate, gate BLOCKS=4 |
 | one-line RTL faults | each caught or waived | 61 of 63 caught, 2 waived with their reasons; m74 to m79 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
@@ -204,7 +204,7 @@ they ran on.
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
 | RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 164 of 165 runs (the listed known failure the one left) | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 3 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,558.0 ps; 557,925 cells, 54,567 registers, the data cache included | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | all met: every net routed, 0 violations in the check of the whole final layout, setup +235.5 ps at WC and +800.6 ps at BC, hold +61.2 ps at WC and +24.4 ps at BC; 40 of 40 modules proved equal to their RTL; no input port bit within 250 ps of setup | pnr |
-| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 1 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,715.8 ps; 905,223 cells, 78,785 registers, the data cache included | synth BLOCKS=4 |
-| four-block build: whole-core layout at the same depths | as for the default build | all met: every net routed, 0 violations in the check of the whole final layout, setup +35.5 ps at WC and +702.9 ps at BC, hold +56.9 ps at WC and +26.4 ps at BC; 58 of 58 modules proved equal to their RTL; 3 input port bits within 250 ps of setup, the least +179.5 ps | pnr BLOCKS=4 |
+| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 8 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,813.0 ps; 562,802 cells, 55,069 registers, the data cache included | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | missed: every net routed, 0 violations in the check of the whole final layout, setup +156.6 ps at WC and +797.9 ps at BC, hold +62.3 ps at WC and +20.1 ps at BC; 38 of 40 modules proved, the load-store unit and the data cache found not equivalent (known issues) | pnr |
+| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 34 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,737.2 ps; 904,821 cells, 79,286 registers, the data cache included | synth BLOCKS=4 |
+| four-block build: whole-core layout at the same depths | as for the default build | missed: the layout did not finish (known issues) | pnr BLOCKS=4 |
