@@ -21,6 +21,8 @@ module smg_tb_axi_mem
   // traffic shape, set by the test
   int ready_pct = 100;
   int latency_max = 2;
+  // no more than latency_max, and equal to it for a fixed latency
+  int latency_min = 0;
   bit slow = 1'b0;
 
   // ready from the first cycle after a reset with no latency, for that many cycles
@@ -89,7 +91,7 @@ module smg_tb_axi_mem
   function automatic int pick_delay();
     if (eager_left > 0) return 0;
     if (slow) return 10 + $urandom_range(50);
-    return $urandom_range(latency_max);
+    return latency_min + $urandom_range(latency_max - latency_min);
   endfunction
 
   function automatic word_t beat_addr(axi_ax_t ax, int beat);
