@@ -470,6 +470,9 @@ Data cache
        against at most 19 by the goal and fails; it is listed in
        ``dv/known_failures.txt`` as ``coverage/tb-full/case_dc_busy_freeze@1``,
        which ``make coverage`` counts as expected.
+       tb-case-dc_stale_freeze and tb-case-dc_stale_freeze_b4 measure each
+       kind of miss at fixed latencies of 1 to 25 cycles and fail, because
+       a stale miss with the younger grant takes L + 7 at each of them.
    * - reference model of the cache
      - The model keeps tags, valid and LRU bits but no cache data, and
        assumes that only the core writes cacheable memory. Cached lookups
@@ -478,7 +481,7 @@ Data cache
        the same line. Staleness across lines, a pipeline effect, is checked
        by the directed cases and the unit tests.
    * - directed cases and builds
-     - The cache's directed cases run on the full build, two of them also
+     - The cache's directed cases run on the full build, three of them also
        on the four-block build. The build without the data cache runs the
        cached random programs only, and the minimal build runs none of
        them. The result delay of device loads (ready only at commit) is

@@ -1051,7 +1051,7 @@ an error can never be present in the cache. The LRU state after a core
 reset (DC43) is not observable by a program, because every way is invalid
 then.
 
-The directed cases run on the default build, and two of them also on the
+The directed cases run on the default build, and three of them also on the
 four-block build. They do not run on the build without the cache, where
 their lines with two cacheable accesses fault. The miss goal is measured on
 an idle bus only, and a refill under backpressure is reached by the random
@@ -1088,6 +1088,26 @@ with the model. A run below a goal fails.
        R of its refill, at most 6
      - met: 5 cycles beyond AR to R on every miss, on one port and on both
        ports, with 1 to 5 cycles from AR to R
+   * - tb-case-dc_stale_freeze, tb-case-dc_stale_freeze_b4
+     - the miss goal on the default and the four-block build, on an idle
+       bus with fixed latencies of 1, 2, 3, 4, 9 and 25 cycles from AR to
+       R. At each latency, in a set that holds L (least recent) and M, line
+       A loads N on port 0 or on both ports. The line right behind it loads
+       L on port 1 or on both ports (DC12, a stale miss), loads another
+       word of N (DC13, a stale hit) or makes no access. Two lines behind
+       the last load, a hit of a line of another set is granted the cache
+       in that load's first frozen cycle, or an ALU line stands in its
+       place. A freeze is the rise of STALL_FRZ between MFS lines around
+       these lines, and that of the stale line is the rise less that of
+       the plain one-port miss at the same latency. Each miss may freeze
+       at most 6 cycles beyond AR to R, and a stale hit at most 3 cycles
+       with the grant and 2 without (:doc:`microarchitecture`). Loads of
+       N, L and M follow each variant with DC_REFILL checked
+     - missed on both builds at every latency: a stale miss with the
+       younger grant freezes 7 cycles beyond AR to R on one port and on
+       both ports (8 to 32 cycles for 1 to 25). Without the grant it
+       freezes 6, a plain miss 5 with or without it, and a stale hit 2
+       and 3 cycles. 301 refills
    * - tb-dc-en-fir_fp32, tb-dc-en-fir_q15, tb-dc-en-fir_fp32_dma,
        tb-dc-en-fir_q15_dma, tb-dc-en-case_dma_stream,
        tb-dc-en-case_dma_limit, tb-dc-en-case_dma_word,

@@ -45,6 +45,17 @@ TESTS += $(DC_EN_TARGETS)
 $(DC_EN_TARGETS): tb-dc-en-%:
 	$(call dc_en_same,$*)
 
+# the miss goal on plain and stale misses at fixed bus latencies, on the default and the
+# four-block build
+TESTS += tb-case-dc_stale_freeze tb-case-dc_stale_freeze_b4
+.PHONY: tb-case-dc_stale_freeze tb-case-dc_stale_freeze_b4
+
+tb-case-dc_stale_freeze:
+	$(call tb_run,full,case_dc_stale_freeze,1)
+
+tb-case-dc_stale_freeze_b4:
+	$(call tb_run,b4,case_dc_stale_freeze,1)
+
 # cached programs on the two-block and the four-block build, with the same lines
 DC_B4_SAME := $(addprefix tb-b4-same-case_,dc_fill_lru dc_stale_hit)
 TESTS += $(DC_B4_SAME)

@@ -445,6 +445,193 @@ module smg_tb_cases_dcache
           ));
   endtask
 
+  // The stale-freeze case: ten kinds of miss or stale hit in each of six sections, each section
+  // at a fixed latency from AR to R that is set at its mark. The freeze of a plain miss is the rise
+  // of STALL_FRZ over it. The stale line behind a plain miss is given the rise less that of the
+  // section's plain one-port miss without a grant. The commit cycles of both lines go to the log.
+  localparam word_t FreezeInfo = 32'h0000_3000;
+  localparam word_t FreezeLines = Cached + 32'h1000;
+  localparam int FreezeKinds = 10;
+  localparam int FreezeSections = 6;
+  localparam int FreezeLatency[FreezeSections] = '{1, 2, 3, 4, 9, 25};
+
+  // freeze of a stale hit with and without a younger grant
+  localparam int StaleHitGrantFreezeMax = 3;
+  localparam int StaleHitFreezeMax = 2;
+
+  typedef enum int {
+    FRZ_PLAIN,
+    FRZ_PLAIN_GRANT,
+    FRZ_BOTH,
+    FRZ_BOTH_GRANT,
+    FRZ_STALE_MISS,
+    FRZ_STALE_MISS_GRANT,
+    FRZ_STALE_BOTH,
+    FRZ_STALE_BOTH_GRANT,
+    FRZ_STALE_HIT,
+    FRZ_STALE_HIT_GRANT
+  } freeze_kind_e;
+
+  function automatic string freeze_kind_name(int kind);
+    string name;
+    case (kind)
+      FRZ_PLAIN, FRZ_PLAIN_GRANT: name = "plain miss, one port";
+      FRZ_BOTH, FRZ_BOTH_GRANT: name = "plain miss, both ports";
+      FRZ_STALE_MISS, FRZ_STALE_MISS_GRANT: name = "stale miss, one port";
+      FRZ_STALE_BOTH, FRZ_STALE_BOTH_GRANT: name = "stale miss, both ports";
+      default: name = "stale hit, one port";
+    endcase
+    return {name, kind % 2 ? ", younger grant" : ", no grant"};
+  endfunction
+
+  bit freeze_capture = 1'b0;
+  longint commit_at[word_t];
+
+  always @(rec_event) begin
+    if (freeze_capture && last_rec.kind == REC_COMMIT) commit_at[last_rec.pc] = last_rec.cycle;
+  end
+
+  function automatic word_t freeze_info(int index);
+    return dmem_expected_word(FreezeInfo + 4 * index);
+  endfunction
+
+  // AR to R of a refill read, -1 when it is missing or unanswered
+  function automatic int read_latency(int index);
+    if (index < 0 || !reads[index].answered) return -1;
+    return int'(reads[index].r_at - reads[index].ar_at);
+  endfunction
+
+  // A response delay of d gives d + 1 cycles from AR to R on a bus that is always ready.
+  task automatic stale_freeze_latency();
+    for (int s = 0; s < FreezeSections && !stop_request; s++) begin
+      bit ok;
+      wait_mark(s + 1, 400000, ok);
+      if (!ok) return;
+      tb_top.u_axi_mem.latency_max = FreezeLatency[s] - 1;
+      tb_top.u_axi_mem.latency_min = FreezeLatency[s] - 1;
+    end
+  endtask
+
+  task automatic stale_freeze_figures();
+    int worst[FreezeKinds];
+    freeze_capture = 1'b1;
+    stale_freeze_latency();
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    check(freeze_info(0) == FreezeKinds * FreezeSections, $sformatf(
+          "%0d freeze figures left, %0d expected", freeze_info(0), FreezeKinds * FreezeSections));
+    foreach (worst[k]) worst[k] = -1000;
+    for (int s = 0; s < FreezeSections; s++) begin
+      int latency;
+      int plain;
+      string line;
+      latency = FreezeLatency[s];
+      plain = -1;
+      line = "";
+      for (int k = 0; k < FreezeKinds; k++) begin
+        int f;
+        word_t l;
+        word_t n;
+        int rise;
+        word_t pc_a;
+        word_t pc_b;
+        bit stale;
+        bit stale_miss;
+        int bus_a;
+        int bus_b;
+        int freeze;
+        int excess;
+        string commits_at;
+        string name;
+        f = s * FreezeKinds + k;
+        name = freeze_kind_name(k);
+        l = FreezeLines + 32'h20 * f;
+        n = l + 2 * WayStride;
+        rise = int'(freeze_info(1 + 3 * f));
+        pc_a = freeze_info(2 + 3 * f);
+        pc_b = freeze_info(3 + 3 * f);
+        stale = k >= FRZ_STALE_MISS;
+        stale_miss = stale && k < FRZ_STALE_HIT;
+
+        // A's refill of N, and the stale line's refill of L after the one that placed L
+        bus_a = read_latency(read_index(n));
+        bus_b = stale_miss ? read_latency(read_index(l, read_index(l) + 1)) : -1;
+        check(bus_a == latency, $sformatf(
+              "%s at AR to R %0d: the refill of %08h took %0d cycles from AR to R",
+              name,
+              latency,
+              n,
+              bus_a
+              ));
+        if (stale_miss) begin
+          check(bus_b == latency, $sformatf(
+                "%s at AR to R %0d: the second refill of %08h took %0d cycles from AR to R",
+                name,
+                latency,
+                l,
+                bus_b
+                ));
+        end
+        check(stale == (pc_b != 0), $sformatf("%s: the PC of the stale line is %08h", name, pc_b));
+
+        freeze = stale ? rise - plain : rise;
+        if (k == FRZ_PLAIN) plain = rise;
+        commits_at = "";
+        if (commit_at.exists(pc_a))
+          commits_at = $sformatf(", A at %08h commits in cycle %0d", pc_a, commit_at[pc_a]);
+        if (stale && commit_at.exists(pc_b))
+          commits_at = {
+            commits_at, $sformatf(", the stale line at %08h in cycle %0d", pc_b, commit_at[pc_b])
+          };
+        if (stale && !stale_miss) begin
+          int most;
+          most   = k == FRZ_STALE_HIT_GRANT ? StaleHitGrantFreezeMax : StaleHitFreezeMax;
+          excess = freeze;
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, %0d for the stale line%s, at most %0d",
+              test_name, latency, name, rise, freeze, commits_at, most);
+          check(freeze <= most, $sformatf(
+                "%s at AR to R %0d froze the pipeline %0d cycles, at most %0d%s",
+                name,
+                latency,
+                freeze,
+                most,
+                commits_at
+                ));
+        end else begin
+          excess = freeze - latency;
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, %0d for the %s line (L + %0d)%s, goal L + %0d %s",
+              test_name, latency, name, rise, freeze, stale ? "stale" : "missing", excess,
+              commits_at, MissExcessMax, excess <= MissExcessMax ? "MET" : "MISSED");
+          check(excess <= MissExcessMax, $sformatf(
+                "%s at AR to R %0d froze the pipeline %0d cycles, L + %0d, goal at most L + %0d%s",
+                name,
+                latency,
+                freeze,
+                excess,
+                MissExcessMax,
+                commits_at
+                ));
+        end
+        if (excess > worst[k]) worst[k] = excess;
+        line = {line, $sformatf(" %0d", freeze)};
+      end
+      $display("%s: AR to R %0d, freeze of each kind in order:%s", test_name, latency, line);
+    end
+    for (int k = 0; k < FreezeKinds; k++) begin
+      string name;
+      name = freeze_kind_name(k);
+      if (k >= FRZ_STALE_HIT) begin
+        $display("%s: %s: at most %0d cycles, at most %0d wanted", test_name, name, worst[k],
+                 k == FRZ_STALE_HIT_GRANT ? StaleHitGrantFreezeMax : StaleHitFreezeMax);
+      end else begin
+        $display("%s: %s: at most L + %0d, goal L + %0d %s", test_name, name, worst[k],
+                 MissExcessMax, worst[k] <= MissExcessMax ? "MET" : "MISSED");
+      end
+    end
+  endtask
+
   // the cached FIR: both passes printed, the goal on the warm one, the outputs for NumPy
 
   function automatic word_t kernel_info(int index);
@@ -615,6 +802,7 @@ module smg_tb_cases_dcache
           tb_top.u_axi_mem.ready_pct   = 100;
           tb_top.u_axi_mem.latency_max = 4;
         end
+        "case_dc_stale_freeze": tb_top.u_axi_mem.ready_pct = 100;
         default: ;
       endcase
       fork
@@ -629,6 +817,7 @@ module smg_tb_cases_dcache
           "case_dc_en_toggle": en_toggle();
           "case_dc_miss_latency": miss_latency();
           "case_dc_busy_freeze": busy_freeze_figure();
+          "case_dc_stale_freeze": stale_freeze_figures();
           default: ;
         endcase
         at_end();

@@ -814,6 +814,7 @@ static const case_entry_t cases[] = {
   {"case_dc_en_toggle", case_dc_en_toggle},
   {"case_dc_operand_wait", case_dc_operand_wait},
   {"case_dc_stale_hit", case_dc_stale_hit},
+  {"case_dc_stale_freeze", case_dc_stale_freeze},
   {"case_dc_errors", case_dc_errors},
 };
 

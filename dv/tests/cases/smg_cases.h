@@ -136,6 +136,7 @@ void case_dc_busy_freeze(case_t *c);
 void case_dc_en_toggle(case_t *c);
 void case_dc_operand_wait(case_t *c);
 void case_dc_stale_hit(case_t *c);
+void case_dc_stale_freeze(case_t *c);
 void case_dc_errors(case_t *c);
 int smg_dcache_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
 

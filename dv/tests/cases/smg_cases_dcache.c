@@ -1057,6 +1057,113 @@ void case_dc_stale_hit(case_t *c) {
 }
 
 
+/* The miss goal on plain and stale misses, at the fixed latencies that the testbench sets at each
+   mark. Each variant has a set of its own, with L in way 0 (least recent) and M in way 1. Line A
+   loads N on port 0 or on both ports. The line behind it loads L on port 1 or on both ports
+   (DC12), loads another word of N (DC13) or is an ALU line. Line C, two lines behind the last
+   load, hits Q and is granted the cache in the first frozen cycle of that load, or is an ALU line.
+   The kinds with a grant are the odd ones. */
+enum {
+  FRZ_PLAIN,
+  FRZ_PLAIN_GRANT,
+  FRZ_BOTH,
+  FRZ_BOTH_GRANT,
+  FRZ_STALE_MISS,
+  FRZ_STALE_MISS_GRANT,
+  FRZ_STALE_BOTH,
+  FRZ_STALE_BOTH_GRANT,
+  FRZ_STALE_HIT,
+  FRZ_STALE_HIT_GRANT,
+  FRZ_KINDS
+};
+
+/* words shared with smg_tb_cases_dcache.sv: the count of figures, then the rise of STALL_FRZ and
+   the PCs of A and of the line behind it (0 for an ALU line) for each */
+#define FREEZE_INFO 0x00003000u
+#define FREEZE_LATENCIES 6
+#define FREEZE_LINES (CACHED + 0x1000u)
+#define FREEZE_Q (CACHED + 0x0F00u)
+
+static void freeze_word(smg_prog_t *p, int word, int reg) {
+  line_const(p, SMG_J, R_INFO, FREEZE_INFO + 4u * (uint32_t)word);
+  store_j(p, reg, R_INFO, 0);
+}
+
+static void freeze_const(smg_prog_t *p, int word, uint32_t value) {
+  line_const(p, SMG_J, R_VALUE, value);
+  freeze_word(p, word, R_VALUE);
+}
+
+/* ALU lines that write a different register in turn, so that none waits for the one before */
+static int alu_turn;
+
+static void alu_line(smg_prog_t *p) {
+  int rd = 40 + alu_turn++ % 8;
+  smg_line1(p, smg_e_alu(SMG_BLK_Y, SMG_ADD_W, rd, rd, 1, SMG_SZ_1));
+}
+
+void case_dc_stale_freeze(case_t *c) {
+  dc_begin();
+  alu_turn = 0;
+  smg_prog_t *p = c->p;
+  dcctl(p, DCCTL_EN);
+  point2(p, 4, FREEZE_Q, FREEZE_Q);
+  load_line(p, SMG_K, 4, 0);
+  refills_are(p);
+
+  int figure = 0;
+  for (int section = 0; section < FREEZE_LATENCIES; section++) {
+    mark(p, (uint32_t)section + 1);
+    pause(p, 8);
+    for (int kind = 0; kind < FRZ_KINDS; kind++, figure++) {
+      uint32_t l = FREEZE_LINES + 0x20u * (uint32_t)figure, m = l + DC_WAY_STRIDE, n = l + 2u * DC_WAY_STRIDE;
+      int both = kind == FRZ_BOTH || kind == FRZ_BOTH_GRANT;
+      int stale = kind >= FRZ_STALE_MISS;
+      int grant = kind & 1;
+
+      // L in way 0 and least recent, M in way 1, Q present
+      point2(p, 1, n, l);
+      point2(p, 2, m, n);
+      point(p, SMG_J, 3, l);
+      load_line(p, SMG_K, 1, 0);
+      load_line(p, SMG_J, 2, 0);
+      for (int i = 0; i < 4; i++) alu_line(p);
+      line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_STALL_FRZ));
+      uint32_t pc_a = smg_here(p), pc_b = 0;
+      if (both)
+        line2(p, ld(SMG_J, 4, SMG_RT_X, 8, 1, 0), ld(SMG_K, 4, SMG_RT_Y, 8, 2, 16));
+      else
+        line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0));
+      if (stale) {
+        pc_b = smg_here(p);
+        if (kind == FRZ_STALE_MISS || kind == FRZ_STALE_MISS_GRANT)
+          line1(p, ld(SMG_K, 8, SMG_RT_Y, 16, 1, 0));
+        else if (kind == FRZ_STALE_BOTH || kind == FRZ_STALE_BOTH_GRANT)
+          line2(p, ld(SMG_J, 4, SMG_RT_X, 16, 3, 0), ld(SMG_K, 4, SMG_RT_Y, 16, 1, 16));
+        else
+          line1(p, ld(SMG_K, 4, SMG_RT_Y, 16, 2, 16));
+      }
+      alu_line(p);
+      if (grant)
+        line1(p, ld(SMG_J, 1, SMG_RT_X, 24, 4, 4));
+      else
+        alu_line(p);
+      for (int i = 0; i < 4; i++) alu_line(p);
+      line1(p, smg_e_mfs(R_T_END, SMG_SR_STALL_FRZ));
+      line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
+      freeze_word(p, 1 + 3 * figure, R_T_END);
+      freeze_const(p, 2 + 3 * figure, pc_a);
+      freeze_const(p, 3 + 3 * figure, pc_b);
+
+      // DC_REFILL, and the set's contents and LRU bit shown by the misses of loads in this order
+      const uint32_t order[3] = {n, l, m};
+      probe(p, order, 3);
+    }
+  }
+  freeze_const(p, 0, (uint32_t)figure);
+  close_case(p);
+}
+
 int smg_fir_q15_dcache_build(smg_state_t *img, uint32_t seed);
 
 int smg_dcache_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en) {
