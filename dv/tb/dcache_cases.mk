@@ -52,3 +52,19 @@ TESTS += $(DC_B4_SAME)
 
 $(DC_B4_SAME): tb-b4-same-%:
 	$(call b4_same,$*,1,)
+
+# Plain misses at every position of the sweep, at each latency from AR to R, on the default and the
+# four-block build. Every run is made even when one fails.
+DC_SWEEP_CASES := case_dc_freeze_flow case_dc_freeze_lines
+DC_SWEEP_LATENCIES := 1 2 3 4 9
+dc_sweep = status=0; for test in $(DC_SWEEP_CASES); do for latency in $(DC_SWEEP_LATENCIES); do \
+    $(call tb_run,$(1),$$test,1,+dc_latency=$$latency) || status=1; done; done; exit $$status
+
+TESTS += tb-case-dc_freeze_sweep tb-case-dc_freeze_sweep_b4
+.PHONY: tb-case-dc_freeze_sweep tb-case-dc_freeze_sweep_b4
+
+tb-case-dc_freeze_sweep:
+	$(call dc_sweep,full)
+
+tb-case-dc_freeze_sweep_b4:
+	$(call dc_sweep,b4)

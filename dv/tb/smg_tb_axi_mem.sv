@@ -21,6 +21,7 @@ module smg_tb_axi_mem
   // traffic shape, set by the test
   int ready_pct = 100;
   int latency_max = 2;
+  int latency_min = 0;
   bit slow = 1'b0;
 
   // ready from the first cycle after a reset with no latency, for that many cycles
@@ -89,6 +90,7 @@ module smg_tb_axi_mem
   function automatic int pick_delay();
     if (eager_left > 0) return 0;
     if (slow) return 10 + $urandom_range(50);
+    if (latency_min > 0) return latency_min + $urandom_range(latency_max - latency_min);
     return $urandom_range(latency_max);
   endfunction
 

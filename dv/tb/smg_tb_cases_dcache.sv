@@ -10,6 +10,14 @@ module smg_tb_cases_dcache
     input apb_rsp_t apb_rsp_i
 );
 
+  import "DPI-C" function int smg_dc_sweep_count();
+  import "DPI-C" function int unsigned smg_dc_sweep_line(input int index);
+  import "DPI-C" function int unsigned smg_dc_sweep_prior(input int index);
+  import "DPI-C" function int smg_dc_sweep_reference(input int index);
+  import "DPI-C" function int smg_dc_sweep_present(input int index);
+  import "DPI-C" function int smg_dc_sweep_quiet(input int index);
+  import "DPI-C" function string smg_dc_sweep_what(input int index);
+
   // words and lines shared with the C cases
   localparam word_t Info = 32'h0000_0D00;
   localparam int InfoRefills = 0;
@@ -53,6 +61,14 @@ module smg_tb_cases_dcache
   word_t write_addrs[$];
   longint refill_reads = 0;
 
+  // instruction refills, from AR to the last R beat
+  typedef struct {
+    longint ar_at;
+    longint end_at;
+  } fetch_refill_t;
+
+  fetch_refill_t fetch_refills[$];
+
   function automatic bit refill_shaped(axi_ax_t ar);
     return ar.id == AXI_ID_DATA && ar.size == 3'd5 && ar.addr[4:0] == 5'd0 && ar.addr < DEVICE_BASE &&
         !in_dmem(ar.addr) && !in_ptcm(ar.addr);
@@ -62,8 +78,19 @@ module smg_tb_cases_dcache
     if (!rst_ni) begin
       reads.delete();
       write_addrs.delete();
+      fetch_refills.delete();
       refill_reads = 0;
     end else begin
+      if (axi_req_i.ar_valid && axi_rsp_i.ar_ready && axi_req_i.ar.id == AXI_ID_REFILL)
+        fetch_refills.push_back('{ar_at: cycle, end_at: -1});
+      if (axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.id == AXI_ID_REFILL && axi_rsp_i.r.last) begin
+        foreach (fetch_refills[i]) begin
+          if (fetch_refills[i].end_at < 0) begin
+            fetch_refills[i].end_at = cycle;
+            break;
+          end
+        end
+      end
       if (axi_req_i.ar_valid && axi_rsp_i.ar_ready && axi_req_i.ar.id == AXI_ID_DATA) begin
         bus_read_t r;
         r.addr = axi_req_i.ar.addr;
@@ -105,6 +132,16 @@ module smg_tb_cases_dcache
     for (int i = from; i < reads.size(); i++)
     if (reads[i].size == 5 && reads[i].addr < DEVICE_BASE) n++;
     return n;
+  endfunction
+
+  // an instruction refill on the bus from a little before the AR of a read to its R
+  function automatic bit fetch_beside(int index);
+    foreach (fetch_refills[i]) begin
+      if (fetch_refills[i].ar_at <= reads[index].r_at &&
+          (fetch_refills[i].end_at < 0 || fetch_refills[i].end_at + 4 >= reads[index].ar_at))
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic word_t info(int index);
@@ -445,6 +482,135 @@ module smg_tb_cases_dcache
           ));
   endtask
 
+  // The freeze sweep: each miss's rise of STALL_FRZ less that of the same lines without its access,
+  // against the goal of at most 6 cycles beyond the AR-to-R latency of its refill, and the same for
+  // the hit of the run with the cache line present, which must not freeze. Every refill of the run
+  // takes the latency set by +dc_latency.
+  localparam word_t SweepTable = 32'h0000_8000;
+  int sweep_latency = 3;
+
+  task automatic freeze_sweep();
+    int n;
+    int misses;
+    int busy;
+    int worst;
+    int counts[int];
+    int excess_of;
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    n = smg_dc_sweep_count();
+    check(n > 0, "the sweep holds measurements");
+    misses = 0;
+    busy   = 0;
+    worst  = -1000;
+    for (int i = 0; i < n; i++) begin
+      int ref_index;
+      int hit_index;
+      int alone;
+      string figures;
+      word_t line;
+      word_t prior;
+      int older;
+      int index;
+      int bus;
+      int rise;
+      int present;
+      string where;
+      ref_index = smg_dc_sweep_reference(i);
+      if (ref_index < 0) continue;
+      hit_index = smg_dc_sweep_present(i);
+      line = smg_dc_sweep_line(i);
+      prior = smg_dc_sweep_prior(i);
+      index = read_index(line);
+      check(reads_of(line) == 1, $sformatf(
+            "one refill of %08h, the line absent in the first run only, %0d seen",
+            line,
+            reads_of(
+                line
+            )
+            ));
+      if (index < 0 || !reads[index].answered) continue;
+      bus = int'(reads[index].r_at - reads[index].ar_at);
+      check(bus == sweep_latency, $sformatf(
+            "the refill of %08h took %0d cycles from AR to R, the run sets %0d",
+            line,
+            bus,
+            sweep_latency
+            ));
+      rise = int'(dmem_expected_word(SweepTable + 4 * i));
+      alone = int'(dmem_expected_word(SweepTable + 4 * ref_index));
+      present = hit_index < 0 ? alone : int'(dmem_expected_word(SweepTable + 4 * hit_index));
+      excess_of = rise - alone - bus;
+      where = smg_dc_sweep_what(i);
+      older = prior == 0 ? -1 : read_index(prior);
+      if (older >= 0) begin
+        where = $sformatf(
+            "%s (older refill %0d cycles AR to R)",
+            where,
+            int'(reads[older].r_at - reads[older].ar_at)
+        );
+      end
+      if (hit_index < 0)
+        figures = $sformatf(
+            "STALL_FRZ rose by %0d, by %0d with the line present: miss L + %0d",
+            rise,
+            alone,
+            excess_of
+        );
+      else
+        figures = $sformatf(
+            "STALL_FRZ rose by %0d, by %0d with the line present, by %0d without the access: miss L + %0d, hit %0d",
+            rise,
+            present,
+            alone,
+            excess_of,
+            present - alone
+        );
+      if (fetch_beside(index)) begin
+        $display("%s: L %0d, miss of %08h %s: %s, with an instruction refill on the bus, no goal",
+                 test_name, bus, line, where, figures);
+        busy++;
+        continue;
+      end
+      misses++;
+      if (excess_of > worst) worst = excess_of;
+      if (!counts.exists(excess_of)) counts[excess_of] = 0;
+      counts[excess_of]++;
+      $display("%s: L %0d, miss of %08h %s: %s", test_name, bus, line, where, figures);
+      if (smg_dc_sweep_quiet(i) != 0) begin
+        check(alone == 0, $sformatf(
+              "%08h %s: STALL_FRZ rose by %0d over the lines around the access, none of which freezes",
+              line,
+              where,
+              alone
+              ));
+      end
+      check(present == alone, $sformatf(
+            "%08h %s: the hit of the present line froze the pipeline for %0d cycles, though no refill made its lookup stale",
+            line,
+            where,
+            present - alone
+            ));
+      check(excess_of <= MissExcessMax, $sformatf(
+            "miss of %08h %s froze the pipeline for L + %0d with L %0d, goal at most L + %0d",
+            line,
+            where,
+            excess_of,
+            bus,
+            MissExcessMax
+            ));
+    end
+    check(misses > 0, "the sweep measured misses");
+    foreach (counts[k]) begin
+      $display("%s: L %0d: %0d of %0d misses froze the pipeline for L + %0d", test_name,
+               sweep_latency, counts[k], misses, k);
+    end
+    $display(
+        "%s: L %0d: %0d misses on an idle bus, at most L + %0d, goal at most L + %0d %s; %0d beside an instruction refill",
+        test_name, sweep_latency, misses, worst, MissExcessMax,
+        worst <= MissExcessMax ? "MET" : "MISSED", busy);
+  endtask
+
   // the cached FIR: both passes printed, the goal on the warm one, the outputs for NumPy
 
   function automatic word_t kernel_info(int index);
@@ -615,6 +781,12 @@ module smg_tb_cases_dcache
           tb_top.u_axi_mem.ready_pct   = 100;
           tb_top.u_axi_mem.latency_max = 4;
         end
+        "case_dc_freeze_flow", "case_dc_freeze_lines": begin
+          void'($value$plusargs("dc_latency=%d", sweep_latency));
+          tb_top.u_axi_mem.ready_pct   = 100;
+          tb_top.u_axi_mem.latency_min = sweep_latency - 1;
+          tb_top.u_axi_mem.latency_max = sweep_latency - 1;
+        end
         default: ;
       endcase
       fork
@@ -629,6 +801,7 @@ module smg_tb_cases_dcache
           "case_dc_en_toggle": en_toggle();
           "case_dc_miss_latency": miss_latency();
           "case_dc_busy_freeze": busy_freeze_figure();
+          "case_dc_freeze_flow", "case_dc_freeze_lines": freeze_sweep();
           default: ;
         endcase
         at_end();

@@ -815,6 +815,8 @@ static const case_entry_t cases[] = {
   {"case_dc_operand_wait", case_dc_operand_wait},
   {"case_dc_stale_hit", case_dc_stale_hit},
   {"case_dc_errors", case_dc_errors},
+  {"case_dc_freeze_flow", case_dc_freeze_flow},
+  {"case_dc_freeze_lines", case_dc_freeze_lines},
 };
 
 /* builds a directed program into img; 0 when built, 1 for a name it does not know, -1 on failure */

@@ -137,6 +137,8 @@ void case_dc_en_toggle(case_t *c);
 void case_dc_operand_wait(case_t *c);
 void case_dc_stale_hit(case_t *c);
 void case_dc_errors(case_t *c);
+void case_dc_freeze_flow(case_t *c);
+void case_dc_freeze_lines(case_t *c);
 int smg_dcache_kernel_build(const char *test, smg_state_t *img, uint32_t seed, int fpu_en, int icache_en);
 
 /* checks of the half-precision cases, read by the testbench over DPI */
@@ -147,6 +149,14 @@ int smg_hfp_check_count(void);
 unsigned int smg_hfp_check_want(int i);
 unsigned int smg_hfp_check_mask(int i);
 const char *smg_hfp_check_what(int i);
+
+/* the measurements of the freeze sweep, read by the testbench over DPI */
+int smg_dc_sweep_count(void);
+unsigned int smg_dc_sweep_line(int i);
+unsigned int smg_dc_sweep_prior(int i);
+int smg_dc_sweep_reference(int i);
+int smg_dc_sweep_quiet(int i);
+const char *smg_dc_sweep_what(int i);
 #ifdef __cplusplus
 }
 #endif

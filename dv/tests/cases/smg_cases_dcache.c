@@ -1,3 +1,4 @@
+#include <stdio.h>
 #include <string.h>
 
 #include "smg_cases.h"
@@ -1056,6 +1057,912 @@ void case_dc_stale_hit(case_t *c) {
   close_case(p);
 }
 
+
+/* The freeze sweep. Each measurement runs three times at the same code alignment: with the cache
+   line absent, with it present, and with the access taken out of its line. The rise of STALL_FRZ of
+   the last run is that of the lines around the access, so the differences are the freezes of the
+   miss and of the hit. An older miss inside a measurement takes a fresh line in every run. */
+
+#define SWEEP_TABLE 0x00008000u
+#define SWEEP_STORES 0x00006000u
+#define SWEEP_POINTERS 0x00006800u
+#define SWEEP_HALF_BANK 0x00002000u
+#define SWEEP_LINES (CACHED + 0x08000000u)
+#define SWEEP_SAME_SET 0x04000000u
+#define SWEEP_NEAR_SETS (CACHED + 0x0A000000u)
+#define SWEEP_DEVICE (DEVICE + 0x800u)
+#define SWEEP_MAX 1024
+#define SWEEP_WHAT 192
+#define SWEEP_CODE_END (SMG_PTCM_BASE + SMG_PTCM_SIZE - 64u)
+#define SWEEP_EXTERNAL_CODE (SMG_EXT_CODE + 0x00030000u)
+
+/* J registers of the sweep beside the measurement's own */
+#define R_TABLE 17
+#define R_LOOP_COUNT 18
+#define R_SCRATCH 12
+
+enum { PORT0 = 1, PORT1 = 2, BOTH = 3 };
+
+typedef struct {
+  int ports;
+  int words;
+  int offset[2];
+  int route[2];
+  int dab;
+} shape_t;
+
+/* the first twelve rotate through the positions: port 0, port 1 and both ports in turn, each
+   width on each */
+static const shape_t shapes[] = {
+    {PORT0, 8, {0, 0}, {SMG_RT_X, SMG_RT_Y}, 0}, {PORT1, 8, {0, 0}, {SMG_RT_X, SMG_RT_Y}, 0},
+    {BOTH, 4, {0, 4}, {SMG_RT_X, SMG_RT_Y}, 0},  {PORT0, 1, {5, 0}, {SMG_RT_X, SMG_RT_Y}, 0},
+    {PORT1, 2, {0, 6}, {SMG_RT_X, SMG_RT_Y}, 0}, {BOTH, 2, {2, 2}, {SMG_RT_X, SMG_RT_Y}, 0},
+    {PORT0, 4, {4, 0}, {SMG_RT_X, SMG_RT_Y}, 0}, {PORT1, 1, {0, 3}, {SMG_RT_X, SMG_RT_Y}, 0},
+    {BOTH, 8, {0, 0}, {SMG_RT_X, SMG_RT_Y}, 0},  {PORT0, 2, {6, 0}, {SMG_RT_X, SMG_RT_Y}, 0},
+    {PORT1, 4, {0, 4}, {SMG_RT_X, SMG_RT_Y}, 0}, {BOTH, 1, {7, 0}, {SMG_RT_X, SMG_RT_Y}, 0},
+    {PORT0, 8, {0, 0}, {SMG_RT_SPLIT, SMG_RT_Y}, 0}, {PORT1, 4, {0, 0}, {SMG_RT_X, SMG_RT_BCAST}, 0},
+    {PORT0, 1, {2, 0}, {SMG_RT_J, SMG_RT_Y}, 0}, {PORT1, 8, {0, 0}, {SMG_RT_X, SMG_RT_Y}, 1},
+    {BOTH, 4, {4, 0}, {SMG_RT_SPLIT, SMG_RT_BCAST}, 0}};
+#define SHAPES_ROTATING 12
+#define SHAPES_ALL ((int)(sizeof(shapes) / sizeof(shapes[0])))
+
+/* positions among the lines before the miss, and what follows it */
+enum {
+  AT_PLAIN,
+  AT_JUMP,
+  AT_CALL,
+  AT_PREDICTED,
+  AT_NOT_TAKEN,
+  AT_LOOP_EXIT,
+  AT_LOOP_BACK,
+  AT_LOOP_END,
+  AT_MTS,
+  AT_HIT,
+  AT_MISS,
+  AT_MISS_POINTER,
+  AT_STORE,
+  AT_DEVICE,
+  AT_LOCAL,
+  AT_MFS,
+  AT_BEHIND,
+  AT_STALL,
+  AT_LONG_LINES,
+  AT_BESIDE,
+  AT_OWN
+};
+
+typedef struct {
+  int at;
+  int variant;
+  int gap;
+  const shape_t *shape;
+  int align;
+  int fill;
+  int passes;
+  char what[SWEEP_WHAT];
+  /* lines and state of the run being emitted */
+  uint32_t line;
+  uint32_t prior;
+  uint32_t other;
+  int ptr[2];
+  uint32_t extra;
+  uint32_t beside;
+  int immx;
+  int branch;
+  int target;
+  int run;
+  int post;
+  int manual;
+  int pad;
+  uint32_t miss_pc;
+} scene_t;
+
+typedef struct {
+  uint32_t line;
+  uint32_t prior;
+  int reference;
+  int present;
+  int quiet;
+  char what[SWEEP_WHAT + 24];
+} sweep_entry_t;
+
+static sweep_entry_t sweep[SWEEP_MAX];
+static int nsweep;
+static uint32_t sweep_next;
+static int sweep_slot;
+static uint32_t sweep_tag;
+
+int smg_dc_sweep_count(void) { return nsweep; }
+unsigned int smg_dc_sweep_line(int i) { return i >= 0 && i < nsweep ? sweep[i].line : 0u; }
+unsigned int smg_dc_sweep_prior(int i) { return i >= 0 && i < nsweep ? sweep[i].prior : 0u; }
+int smg_dc_sweep_reference(int i) { return i >= 0 && i < nsweep ? sweep[i].reference : -1; }
+int smg_dc_sweep_present(int i) { return i >= 0 && i < nsweep ? sweep[i].present : -1; }
+int smg_dc_sweep_quiet(int i) { return i >= 0 && i < nsweep ? sweep[i].quiet : 0; }
+const char *smg_dc_sweep_what(int i) { return i >= 0 && i < nsweep ? sweep[i].what : ""; }
+
+/* consecutive cache lines never used before, so each lies in a set of its own */
+static uint32_t fresh(int n) {
+  uint32_t a = sweep_next;
+  sweep_next += DC_LINE * (uint32_t)n;
+  return a;
+}
+
+/* a line never used before in the set that differs from that of line in one set bit */
+static uint32_t near_set(uint32_t line, int bit) {
+  uint32_t set = set_of(line) ^ (1u << bit);
+  return SWEEP_NEAR_SETS + DC_WAY_STRIDE * sweep_tag++ + DC_LINE * set;
+}
+
+static uint32_t filler(int k) {
+  switch (k) {
+    case 0: return smg_e_alu(SMG_BLK_X, SMG_ADD_W, 46, 44, 45, SMG_SZ_1);
+    case 1: return smg_e_alu(SMG_BLK_Y, SMG_ADD_W, 46, 44, 45, SMG_SZ_1);
+    default: return smg_e_shfi(SMG_BLK_X, SMG_SHLI_W, 47, 44, 1, SMG_SZ_1);
+  }
+}
+
+static void mfs_begin(smg_prog_t *p) { line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_STALL_FRZ)); }
+
+static void loop_at(smg_prog_t *p, int num, int count, int end) {
+  smg_emit_loop(p, num, 0, count, end);
+  smg_endl(p);
+}
+
+/* the measured line: the loads of the shape, then its extra word and fillers */
+static void miss(smg_prog_t *p, scene_t *s) {
+  uint32_t w[4];
+  int n = 0;
+  s->miss_pc = smg_here(p);
+  if (s->immx) w[n++] = smg_e_immx(0);
+  for (int port = 0; port < 2; port++) {
+    if (!(s->shape->ports & (1 << port))) continue;
+    int route = s->shape->route[port];
+    int reg = port ? 8 : route == SMG_RT_J ? 19 : 0;
+    int mode = s->post ? SMG_AM_POST : SMG_AM_OFF;
+    int imm = s->post ? (int)DC_LINE / 2 : 2 * s->shape->offset[port];
+    if (s->run == 2) {
+      // the pointer is read, and moved as the load would move it
+      if (s->post)
+        w[n++] = smg_e_agui(port, SMG_A_ADD, s->ptr[port], s->ptr[port], (int)DC_LINE);
+      else
+        w[n++] = smg_e_agui(port, SMG_A_ADD, 19, s->ptr[port], 0);
+      continue;
+    }
+    w[n++] = smg_e_mem(port, 0, s->shape->words, route, s->shape->dab, reg, s->ptr[port], mode, imm);
+    if (!s->post && !s->manual) queue(port, 0, dc.ptr[port][s->ptr[port]] + 4u * (uint32_t)s->shape->offset[port]);
+  }
+  if (s->beside) w[n++] = s->beside;
+  if (s->extra) w[n++] = s->extra;
+  int room = s->branch ? 3 : 4;
+  for (int k = 0; k < s->fill && n < room; k++) w[n++] = filler(k);
+  for (int k = 0; k < n; k++) smg_emit(p, w[k]);
+  if (s->branch < 0) smg_emit_jump(p, s->target);
+  if (s->branch > 0) smg_emit_br(p, SMG_C_JEQ, 0, s->target);
+  smg_endl(p);
+  line_steps();
+}
+
+/* the copy of the cache for the misses of a loop, pass by pass */
+static void loop_shadow(const scene_t *s, int passes) {
+  if (s->run == 2) return;
+  for (int k = 0; k < passes; k++) {
+    for (int port = 0; port < 2; port++)
+      if (s->shape->ports & (1 << port))
+        queue(port, 0, s->line + 4u * (uint32_t)s->shape->offset[port] + DC_LINE * (uint32_t)k);
+    line_steps();
+  }
+}
+
+static void record(scene_t *s, uint32_t line, uint32_t prior, int quiet, int pass) {
+  if (nsweep == SWEEP_MAX) return;
+  sweep_entry_t *e = &sweep[nsweep++];
+  e->line = line;
+  e->prior = prior;
+  e->reference = -1;
+  e->present = -1;
+  e->quiet = quiet;
+  if (s->passes > 1)
+    snprintf(e->what, sizeof(e->what), "%s, pass %d", s->what, pass + 1);
+  else
+    snprintf(e->what, sizeof(e->what), "%s", s->what);
+}
+
+static void measure_end(smg_prog_t *p) {
+  line1(p, smg_e_mfs(R_T_END, SMG_SR_STALL_FRZ));
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, R_T_END, R_T_END, R_T_BEGIN));
+  store_j(p, R_T_END, R_TABLE, 4);
+}
+
+static void tail(smg_prog_t *p, scene_t *s, int quiet) {
+  nops(p, 3);
+  measure_end(p);
+  record(s, s->line, s->prior, quiet, 0);
+}
+
+/* pointers and present lines of one run */
+static void scene_setup(case_t *c, scene_t *s) {
+  smg_prog_t *p = c->p;
+  uint32_t base[2] = {s->line, s->line};
+  s->ptr[0] = s->ptr[1] = 1;
+  s->extra = 0;
+  s->post = s->at == AT_PREDICTED || s->at == AT_LOOP_BACK || s->at == AT_LOOP_END;
+  if (s->post)
+    for (int port = 0; port < 2; port++) base[port] += 4u * (uint32_t)s->shape->offset[port];
+  point2(p, 1, base[0], base[1]);
+
+  switch (s->at) {
+    case AT_HIT:
+      if (s->variant == 5) s->other = near_set(s->line, 0);
+      if (s->variant == 3) {
+        point2(p, 4, s->line + SWEEP_SAME_SET, s->line + SWEEP_SAME_SET);
+        load_line(p, SMG_J, 4, 0);
+      } else {
+        point2(p, 3, s->other, s->other);
+        load_line(p, SMG_J, 3, 0);
+      }
+      if (s->variant == 4) {
+        point(p, SMG_K, 4, s->other + DC_LINE);
+        load_line(p, SMG_K, 4, 0);
+      }
+      break;
+    case AT_MISS:
+      if (s->variant >= 3) s->prior = near_set(s->line, s->variant - 3);
+      point2(p, 2, s->prior, s->variant == 2 ? s->other : s->prior);
+      break;
+    case AT_MISS_POINTER:
+      point2(p, 2, s->prior, s->prior);
+      smg_wr32(c->img, s->prior, s->line);
+      dc.ptr[SMG_J][10] = dc.ptr[SMG_K][10] = s->line;
+      if (s->shape->ports & PORT0)
+        s->ptr[0] = 10;
+      else
+        s->ptr[1] = 10;
+      break;
+    case AT_STORE:
+      if (s->variant >= 5) s->other = s->line + SWEEP_SAME_SET;
+      point2(p, 3, s->other, s->other);
+      if (s->variant <= 1 || s->variant >= 5) load_line(p, SMG_J, 3, 0);
+      break;
+    case AT_BEHIND:
+      point2(p, 8, s->other, s->other);
+      load_line(p, SMG_J, 8, 0);
+      break;
+    case AT_BESIDE:
+      if (s->variant == 5) s->other = s->line + SWEEP_SAME_SET;
+      if (s->variant <= 1 || s->variant == 5) {
+        point2(p, 3, s->other, s->other);
+        load_line(p, SMG_J, 3, 0);
+      }
+      break;
+    case AT_STALL:
+      if (s->variant <= 2) {
+        uint32_t words = SWEEP_POINTERS + 8u * (uint32_t)(sweep_slot++ % 256);
+        smg_wr32(c->img, words, s->line);
+        smg_wr32(c->img, words + 4u, s->line);
+        point2(p, 11, words, words + 4u);
+        dc.ptr[SMG_J][9] = dc.ptr[SMG_K][9] = s->line;
+        s->ptr[0] = s->ptr[1] = 9;
+      }
+      break;
+    case AT_LOOP_EXIT:
+      if (s->variant == 3) line_const(p, SMG_J, R_LOOP_COUNT, 3);
+      break;
+    default: break;
+  }
+}
+
+/* the lines of one run from the first MFS to the store of the rise */
+static void scene_body(case_t *c, scene_t *s) {
+  smg_prog_t *p = c->p;
+  int quiet = 1;
+  nops(p, s->pad);
+
+  switch (s->at) {
+    case AT_PLAIN:
+      mfs_begin(p);
+      nops(p, s->gap);
+      miss(p, s);
+      tail(p, s, 1);
+      return;
+
+    case AT_JUMP: {
+      int target = smg_new_label(p);
+      mfs_begin(p);
+      nops(p, 1);
+      if (s->variant == 3) line1(p, smg_e_agu(SMG_J, SMG_A_CMP, 0, R_ZERO, R_ZERO));
+      if (s->variant == 1) smg_emit(p, filler(0));
+      if (s->variant <= 1)
+        smg_emit_jump(p, target);
+      else
+        smg_emit_br(p, s->variant == 2 ? SMG_C_ALWAYS : SMG_C_JEQ, 0, target);
+      smg_endl(p);
+      nops(p, 2);
+      smg_bind(p, target);
+      miss(p, s);
+      tail(p, s, 1);
+      return;
+    }
+
+    case AT_CALL: {
+      int callee = smg_new_label(p), done = smg_new_label(p);
+      mfs_begin(p);
+      nops(p, 1);
+      smg_emit_call(p, callee);
+      smg_endl(p);
+      if (s->variant == 1) miss(p, s);
+      tail(p, s, 1);
+      smg_emit_jump(p, done);
+      smg_endl(p);
+      smg_bind(p, callee);
+      if (s->variant == 0) miss(p, s);
+      nops(p, 1);
+      line1(p, smg_e_ret());
+      smg_bind(p, done);
+      return;
+    }
+
+    case AT_PREDICTED: {
+      int end = smg_new_label(p), target = smg_new_label(p);
+      loop_at(p, 0, s->passes, end);
+      mfs_begin(p);
+      nops(p, 1);
+      smg_emit_br(p, SMG_C_ALWAYS, 0, target);
+      smg_endl(p);
+      nops(p, 1);
+      smg_bind(p, target);
+      miss(p, s);
+      nops(p, 3);
+      measure_end(p);
+      smg_bind_last(p, end);
+      loop_shadow(s, s->passes);
+      for (int k = 0; k < s->passes; k++) record(s, s->line + DC_LINE * (uint32_t)k, 0, 1, k);
+      return;
+    }
+
+    case AT_NOT_TAKEN: {
+      int skip = smg_new_label(p);
+      mfs_begin(p);
+      line1(p, smg_e_agu(SMG_J, SMG_A_CMP, 0, R_ZERO, R_TABLE));
+      smg_emit_br(p, SMG_C_JEQ, 0, skip);
+      smg_endl(p);
+      miss(p, s);
+      tail(p, s, 1);
+      smg_bind(p, skip);
+      return;
+    }
+
+    case AT_LOOP_EXIT: {
+      int end = smg_new_label(p), inner = smg_new_label(p);
+      mfs_begin(p);
+      if (s->variant == 3) {
+        smg_emit_loop(p, 0, 1, R_LOOP_COUNT, end);
+        smg_endl(p);
+      } else {
+        loop_at(p, 0, s->variant == 2 ? 2 : 3, end);
+      }
+      if (s->variant == 2) loop_at(p, 1, 2, inner);
+      if (s->variant == 1) line1(p, filler(1));
+      line1(p, filler(0));
+      smg_bind_last(p, end);
+      smg_bind_last(p, inner);
+      miss(p, s);
+      tail(p, s, 1);
+      return;
+    }
+
+    case AT_LOOP_BACK: {
+      int end = smg_new_label(p);
+      mfs_begin(p);
+      loop_at(p, 0, s->passes, end);
+      miss(p, s);
+      nops(p, 3);
+      measure_end(p);
+      mfs_begin(p);
+      line1(p, filler(0));
+      smg_bind_last(p, end);
+      loop_shadow(s, s->passes);
+      for (int k = 0; k < s->passes; k++) record(s, s->line + DC_LINE * (uint32_t)k, 0, 1, k);
+      return;
+    }
+
+    case AT_LOOP_END: {
+      int end = smg_new_label(p);
+      loop_at(p, 0, 2, end);
+      mfs_begin(p);
+      nops(p, 1);
+      miss(p, s);
+      smg_bind_last(p, end);
+      loop_shadow(s, 2);
+      nops(p, 3);
+      measure_end(p);
+      record(s, s->line + DC_LINE, 0, 1, 0);
+      return;
+    }
+
+    case AT_MTS:
+      mfs_begin(p);
+      nops(p, 1);
+      line1(p, smg_e_mts(SMG_SR_FPCR, R_ZERO));
+      miss(p, s);
+      tail(p, s, 1);
+      return;
+
+    case AT_HIT:
+      mfs_begin(p);
+      nops(p, 1);
+      switch (s->variant) {
+        case 2: line2(p, ld(SMG_J, 4, SMG_RT_X, 32, 3, 0), ld(SMG_K, 4, SMG_RT_Y, 36, 3, 16)); break;
+        case 3: line1(p, ld(SMG_J, 8, SMG_RT_X, 32, 4, 0)); break;
+        case 4: line2(p, ld(SMG_J, 4, SMG_RT_X, 32, 3, 0), ld(SMG_K, 4, SMG_RT_Y, 36, 4, 0)); break;
+        default: line1(p, ld(SMG_J, 8, SMG_RT_X, 32, 3, 0)); break;
+      }
+      break;
+
+    case AT_MISS:
+      quiet = 0;
+      mfs_begin(p);
+      nops(p, 1);
+      if (s->variant == 0 || s->variant >= 3)
+        line1(p, ld(SMG_J, 8, SMG_RT_X, 16, 2, 0));
+      else
+        line2(p, ld(SMG_J, 4 << (s->variant - 1), SMG_RT_X, 16, 2, 0),
+              ld(SMG_K, 4 << (s->variant - 1), SMG_RT_Y, 24, 2, s->variant == 1 ? 16 : 0));
+      break;
+
+    case AT_MISS_POINTER:
+      quiet = 0;
+      mfs_begin(p);
+      nops(p, 1);
+      if (s->shape->ports & PORT0)
+        line1(p, ld(SMG_J, 1, SMG_RT_J, 10, 2, 0));
+      else
+        line1(p, ld(SMG_K, 1, SMG_RT_K, 10, 2, 0));
+      break;
+
+    case AT_STORE:
+      quiet = 0;
+      mfs_begin(p);
+      nops(p, 1);
+      if (s->variant == 3 || s->variant == 4)
+        line1(p, st(SMG_J, 1, SMG_RT_X, 48, 1, 28));
+      else
+        line1(p, st(SMG_J, 1, SMG_RT_X, 48, 3, 8));
+      break;
+
+    case AT_DEVICE:
+      quiet = 0;
+      mfs_begin(p);
+      nops(p, 1);
+      if (s->variant <= 2)
+        line1(p, st(SMG_J, 1, SMG_RT_X, 48, 5, 0));
+      else
+        line1(p, ld(SMG_J, 1, SMG_RT_X, 49, 5, 4));
+      break;
+
+    case AT_LOCAL: {
+      static const int store_lines[] = {1, 1, 3, 1, 6};
+      quiet = s->variant >= 5;
+      mfs_begin(p);
+      nops(p, 1);
+      if (s->variant == 0) {
+        line1(p, st(SMG_J, 1, SMG_RT_X, 48, 6, 0));
+      } else if (s->variant <= 4) {
+        for (int k = 0; k < store_lines[s->variant]; k++)
+          line2(p, st(SMG_J, 1, SMG_RT_X, 48, 6, 4 * k), st(SMG_K, 1, SMG_RT_Y, 48, 6, 4 * k));
+      } else if (s->variant == 5) {
+        line1(p, ld(SMG_J, 1, SMG_RT_X, 56, 6, 0));
+      } else {
+        line2(p, ld(SMG_J, 1, SMG_RT_X, 56, 7, 0), ld(SMG_K, 1, SMG_RT_Y, 56, 7, 0));
+      }
+      break;
+    }
+
+    case AT_MFS:
+      mfs_begin(p);
+      if (s->variant == 0) break;
+      nops(p, 1);
+      if (s->variant == 3) {
+        s->extra = smg_e_mfs(R_SCRATCH, SR_DC_REFILL);
+        break;
+      }
+      line1(p, smg_e_mfs(R_SCRATCH, s->variant == 1 ? SR_DC_REFILL : SMG_SR_CYCLE_LO));
+      break;
+
+    case AT_BEHIND:
+      mfs_begin(p);
+      nops(p, 2);
+      miss(p, s);
+      if (s->variant == 0) {
+        line1(p, ld(SMG_J, 4, SMG_RT_X, 32, 8, 0));
+        line2(p, ld(SMG_J, 2, SMG_RT_X, 34, 8, 16), ld(SMG_K, 2, SMG_RT_Y, 34, 8, 8));
+        line1(p, ld(SMG_K, 4, SMG_RT_Y, 36, 8, 0));
+      } else if (s->variant == 1) {
+        nops(p, 1);
+        line1(p, ld(SMG_J, 4, SMG_RT_X, 32, 8, 0));
+      } else {
+        nops(p, 5);
+      }
+      tail(p, s, 1);
+      return;
+
+    case AT_STALL:
+      mfs_begin(p);
+      nops(p, 2);
+      switch (s->variant) {
+        case 0:
+          line2(p, smg_e_agui(SMG_J, SMG_A_ADD, 9, 1, 0), smg_e_agui(SMG_K, SMG_A_ADD, 9, 1, 0));
+          break;
+        case 1:
+        case 2:
+          line2(p, smg_e_ld(SMG_J, 1, SMG_RT_J, 9, 11, SMG_AM_OFF, 0), smg_e_ld(SMG_K, 1, SMG_RT_K, 9, 11, SMG_AM_OFF, 0));
+          if (s->variant == 2) nops(p, 1);
+          break;
+        case 3:
+          line1(p, smg_e_alu(SMG_BLK_X, SMG_ADD_W, 50, 44, 45, SMG_SZ_1));
+          s->extra = smg_e_alu(SMG_BLK_X, SMG_ADD_W, 51, 50, 44, SMG_SZ_1);
+          break;
+        case 4:
+          line1(p, smg_e_mac(SMG_BLK_X, SMG_FMUL, 52, 44, 45, SMG_SZ_1));
+          s->extra = smg_e_alu(SMG_BLK_X, SMG_ADD_W, 53, 52, 44, SMG_SZ_1);
+          break;
+        default:
+          line1(p, smg_e_mfs(R_SCRATCH, SMG_SR_CYCLE_LO));
+          s->extra = smg_e_alu(SMG_BLK_X, SMG_MOVJ, 54, R_SCRATCH, 0, SMG_SZ_1);
+          break;
+      }
+      miss(p, s);
+      tail(p, s, 1);
+      return;
+
+    case AT_OWN:
+      mfs_begin(p);
+      nops(p, 1);
+      line1(p, smg_e_agu(SMG_J, SMG_A_CMP, 0, R_ZERO, R_TABLE));
+      s->target = smg_new_label(p);
+      switch (s->variant) {
+        case 0: s->extra = smg_e_mac(SMG_BLK_X, SMG_FMUL, 55, 44, 45, SMG_SZ_1); break;
+        case 1: s->extra = smg_e_mac(SMG_BLK_Y, SMG_MAC_SS, 0, 44, 45, SMG_SZ_1); break;
+        case 2: s->branch = -1; break;
+        case 3: s->branch = 1; break;
+        default: s->immx = 1; break;
+      }
+      miss(p, s);
+      if (s->branch < 0) nops(p, 2);
+      smg_bind(p, s->target);
+      tail(p, s, 1);
+      return;
+
+    case AT_BESIDE: {
+      int port = s->shape->ports == PORT0 ? SMG_K : SMG_J;
+      mfs_begin(p);
+      nops(p, 2);
+      if (s->variant <= 1 || s->variant == 5)
+        s->beside = ld(port, 4, port ? SMG_RT_Y : SMG_RT_X, 32, 3, 0);
+      else if (s->variant <= 3)
+        s->beside = ld(port, 2, port ? SMG_RT_Y : SMG_RT_X, 56, 6, 8);
+      else
+        s->beside = st(port, 1, port ? SMG_RT_Y : SMG_RT_X, 48, 6, 12);
+      miss(p, s);
+      tail(p, s, 1);
+      return;
+    }
+
+    default:
+      mfs_begin(p);
+      nops(p, 1);
+      for (int k = 0; k < s->variant; k++) {
+        smg_emit_const(p, SMG_J, R_SCRATCH, 0x12345u * (uint32_t)(k + 1));
+        smg_emit_const(p, SMG_K, R_SCRATCH, 0x54321u * (uint32_t)(k + 1));
+        smg_endl(p);
+      }
+      break;
+  }
+
+  nops(p, s->gap);
+  miss(p, s);
+  tail(p, s, quiet);
+}
+
+typedef struct {
+  int n, nfix, nlabels;
+  dc_t dc;
+  int npending;
+  access_t pending[2];
+  int nsweep;
+} sweep_mark_t;
+
+static void sweep_save(const smg_prog_t *p, sweep_mark_t *m) {
+  m->n = p->n;
+  m->nfix = p->nfix;
+  m->nlabels = p->nlabels;
+  m->dc = dc;
+  m->npending = npending;
+  memcpy(m->pending, pending, sizeof(pending));
+  m->nsweep = nsweep;
+}
+
+static void sweep_restore(smg_prog_t *p, const sweep_mark_t *m) {
+  smg_prog_truncate(p, m->n, m->nfix, m->nlabels);
+  dc = m->dc;
+  npending = m->npending;
+  memcpy(pending, m->pending, sizeof(pending));
+  nsweep = m->nsweep;
+}
+
+static void describe(char *what, const char *where, const shape_t *shape, int added, int align) {
+  char words[32], route[32];
+  if (shape->ports == BOTH)
+    snprintf(words, sizeof(words), "words %d and %d", shape->offset[0], shape->offset[1]);
+  else
+    snprintf(words, sizeof(words), "word %d", shape->offset[shape->ports - 1]);
+  snprintf(route, sizeof(route), "%s%s%s%s", shape->dab ? ", DAB" : "",
+           shape->route[0] == SMG_RT_SPLIT && shape->ports & PORT0 ? ", split" : "",
+           shape->route[1] == SMG_RT_BCAST && shape->ports & PORT1 ? ", broadcast" : "",
+           shape->route[0] == SMG_RT_J && shape->ports & PORT0 ? ", to J" : "");
+  int length = (shape->ports == BOTH ? 2 : 1) + added;
+  if (length > 4) length = 4;
+  snprintf(what, SWEEP_WHAT, "%s; %s, %d word%s at %s%s, a line of %d word%s at word %d of its block", where,
+           shape->ports == BOTH ? "both ports" : shape->ports == PORT0 ? "port 0" : "port 1", shape->words,
+           shape->words > 1 ? "s" : "", words, route, length, length > 1 ? "s" : "", align);
+}
+
+/* one position in its three runs */
+static void scene(case_t *c, int at, int variant, int gap, const shape_t *shape, int align, int fill,
+                  const char *where) {
+  static sweep_mark_t mark_before;
+  smg_prog_t *p = c->p;
+  scene_t s;
+  memset(&s, 0, sizeof(s));
+  s.at = at;
+  s.variant = variant;
+  s.gap = gap;
+  s.shape = shape;
+  s.align = align;
+  s.fill = fill;
+  s.passes = at == AT_PREDICTED || at == AT_LOOP_BACK ? 3 : 1;
+  s.line = fresh(at == AT_LOOP_END ? 2 : s.passes);
+  int extra_words = at == AT_BESIDE || at == AT_OWN || (at == AT_STALL && variant >= 3) || (at == AT_MFS && variant == 3);
+  describe(s.what, where, shape, extra_words + fill, align);
+
+  int first = nsweep, per_run = 0;
+  for (int run = 0; run < 3; run++) {
+    s.run = run;
+    s.prior = at == AT_MISS || at == AT_MISS_POINTER ? fresh(1) : 0;
+    s.other = fresh(2);
+    scene_setup(c, &s);
+    nops(p, 4);
+    sweep_save(p, &mark_before);
+    uint32_t extra = s.extra;
+    for (s.pad = 0; s.pad < 4; s.pad++) {
+      s.extra = extra;
+      s.beside = 0;
+      s.immx = 0;
+      s.branch = 0;
+      scene_body(c, &s);
+      if (((s.miss_pc >> 2) & 3u) == (uint32_t)align) break;
+      sweep_restore(p, &mark_before);
+    }
+    if (s.pad == 4 || nsweep == SWEEP_MAX) p->error = 1;
+    if (run == 0) per_run = nsweep - first;
+  }
+  for (int k = 0; k < per_run; k++) {
+    sweep[first + k].present = first + per_run + k;
+    sweep[first + k].reference = first + 2 * per_run + k;
+  }
+}
+
+/* The miss in a routine of external code, fetched through the instruction cache. A first call
+   misses on a line of its own and warms the cache, the second misses on the measured line and the
+   third finds it present. */
+static uint32_t external_next;
+
+static void external_scene(case_t *c, const shape_t *shape, int align, const char *where) {
+  smg_prog_t *p = c->p, x;
+  scene_t s;
+  memset(&s, 0, sizeof(s));
+  s.at = AT_PLAIN;
+  s.shape = shape;
+  s.align = align;
+  s.passes = 1;
+  s.manual = 1;
+  s.ptr[0] = s.ptr[1] = 1;
+  s.line = fresh(1);
+  uint32_t warm = fresh(1);
+  describe(s.what, where, shape, 0, align);
+
+  smg_prog_init(&x, external_next);
+  uint32_t routine = external_next;
+  external_next += 0x100u;
+  nops(&x, (align + 1) % 4);
+  mfs_begin(&x);
+  nops(&x, 2);
+  miss(&x, &s);
+  nops(&x, 3);
+  measure_end(&x);
+  smg_line1(&x, smg_e_ret());
+  if (smg_prog_finish(&x) == 0 && ((s.miss_pc >> 2) & 3u) == (uint32_t)align)
+    smg_gen_load(c->img, &x);
+  else
+    p->error = 1;
+  smg_prog_free(&x);
+
+  for (int call = 0; call < 3; call++) {
+    uint32_t line = call == 0 ? warm : s.line;
+    point2(p, 1, line, line);
+    nops(p, 4);
+    line_const(p, SMG_J, R_SCRATCH, routine);
+    smg_line1(p, smg_e_callr(0, R_SCRATCH));
+    for (int port = 0; port < 2; port++)
+      if (shape->ports & (1 << port)) queue(port, 0, line + 4u * (uint32_t)shape->offset[port]);
+    line_steps();
+    record(&s, line, 0, 1, 0);
+  }
+  sweep[nsweep - 2].reference = nsweep - 1;
+}
+
+static int rotation;
+
+static void sweep_begin(case_t *c) {
+  smg_prog_t *p = c->p;
+  dc_begin();
+  nsweep = 0;
+  sweep_next = SWEEP_LINES;
+  sweep_slot = 0;
+  sweep_tag = 0;
+  rotation = 0;
+  external_next = SWEEP_EXTERNAL_CODE;
+  dcctl(p, DCCTL_EN);
+  line_const(p, SMG_J, R_TABLE, SWEEP_TABLE);
+  point2(p, 5, SWEEP_DEVICE, SWEEP_DEVICE);
+  point2(p, 6, SWEEP_STORES, SWEEP_STORES + 0x100u);
+  point2(p, 7, SWEEP_HALF_BANK, SWEEP_HALF_BANK + 0x40u);
+  refills_are(p);
+}
+
+static void sweep_close(case_t *c) {
+  refills_are(c->p);
+  close_case(c->p);
+  if (smg_here(c->p) > SWEEP_CODE_END) c->p->error = 1;
+}
+
+static void checkpoint(case_t *c) {
+  if (++rotation % 16 == 0) refills_are(c->p);
+}
+
+/* a position with the miss on port 0, on port 1 and on both ports, the width, the word of the
+   line in its fetch block and the fillers of the line turning from one position to the next */
+static void three_ways(case_t *c, int at, int variant, int gap, const char *where) {
+  for (int k = 0; k < 3; k++) {
+    int turn = rotation / SHAPES_ROTATING;
+    int fill = at == AT_STALL ? 0 : (rotation + turn) % 3;
+    scene(c, at, variant, gap, &shapes[rotation % SHAPES_ROTATING], (rotation + turn) % 4, fill, where);
+    checkpoint(c);
+  }
+}
+
+/* control flow, loops, interlocks and the fetch of the missing line */
+void case_dc_freeze_flow(case_t *c) {
+  static const char *const exits[] = {"after the exit of a loop of one line", "after the exit of a loop of two lines",
+                                      "after the exit of two loops that share their end line",
+                                      "after the exit of a loop counted by a J register"};
+  static const char *const stalls[] = {"pointer from an AGU operation of the line before",
+                                       "pointer loaded from the data memory by the line before",
+                                       "pointer loaded from the data memory, one line between",
+                                       "an operand from an ALU operation of the line before",
+                                       "an operand from an FMUL of the line before",
+                                       "an operand from an MFS of the line before"};
+  static const char *const own[] = {"an FMUL in its own line", "a MAC in its own line", "a jump in its own line",
+                                    "a branch not taken in its own line", "its offset extended by an IMMX"};
+  sweep_begin(c);
+  three_ways(c, AT_PLAIN, 0, 2, "two empty lines after the first MFS");
+  three_ways(c, AT_JUMP, 0, 0, "target of a jump");
+  three_ways(c, AT_JUMP, 1, 0, "target of a jump beside an ALU operation");
+  three_ways(c, AT_JUMP, 2, 0, "target of an unconditional branch");
+  three_ways(c, AT_JUMP, 3, 0, "target of a branch on JF, taken");
+  three_ways(c, AT_CALL, 0, 0, "first line of a called routine");
+  three_ways(c, AT_CALL, 1, 0, "return address of a call");
+  three_ways(c, AT_PREDICTED, 0, 0, "target of a branch in a loop, predicted from the second pass");
+  three_ways(c, AT_NOT_TAKEN, 0, 0, "after a branch not taken");
+  for (int v = 0; v < 4; v++) three_ways(c, AT_LOOP_EXIT, v, 0, exits[v]);
+  three_ways(c, AT_LOOP_BACK, 0, 0, "first line of a loop body, behind the loop end from the second pass");
+  three_ways(c, AT_LOOP_END, 0, 0, "loop end line of the last of two passes");
+  three_ways(c, AT_MTS, 0, 0, "after an MTS, which refetches it");
+  for (int v = 0; v < 6; v++) three_ways(c, AT_STALL, v, 0, stalls[v]);
+  three_ways(c, AT_LONG_LINES, 1, 0, "after a line of four words");
+  three_ways(c, AT_LONG_LINES, 3, 0, "after three lines of four words");
+  for (int v = 0; v < 5; v++) three_ways(c, AT_OWN, v, 0, own[v]);
+
+  // every word of the fetch block with every length of line
+  for (int align = 0; align < 4; align++) {
+    for (int fill = 0; fill < 4; fill++) {
+      scene(c, AT_PLAIN, 0, 2, &shapes[3 * (fill & 1) + (align & 1) + 3 * (align & 2)], align, fill,
+            "two empty lines after the first MFS");
+      checkpoint(c);
+    }
+    for (int fill = 0; fill < 3; fill++) {
+      scene(c, AT_PLAIN, 0, 2, &shapes[2 + 3 * ((align + fill) % 4)], align, fill, "two empty lines after the first MFS");
+      checkpoint(c);
+    }
+  }
+  for (int k = 0; k < SHAPES_ALL; k++) {
+    scene(c, AT_PLAIN, 0, 1, &shapes[k], k % 4, 0, "one empty line after the first MFS");
+    checkpoint(c);
+  }
+  if (c->img->icache_en) {
+    for (int k = 0; k < 6; k++) {
+      external_scene(c, &shapes[k], (k + 1) % 4, "in external code, the instruction cache warm");
+      checkpoint(c);
+    }
+  }
+  sweep_close(c);
+}
+
+/* the lines in front of the miss: hits, misses, stores, uncached accesses, MFS, and hits behind it */
+void case_dc_freeze_lines(case_t *c) {
+  static const char *const stores[] = {"a store to a present line right before", "a store to a present line, one line between",
+                                       "a store to an absent line right before", "a store to its own line right before",
+                                       "a store to its own line, one line between",
+                                       "a store to a present line of its own set right before",
+                                       "a store to a present line of its own set, one line between"};
+  static const char *const device[] = {"a device store right before", "a device store, one line between",
+                                       "a device store, three lines between", "a device load right before",
+                                       "a device load, two lines between"};
+  static const int device_gaps[] = {0, 1, 3, 0, 2};
+  static const char *const local[] = {"a data-memory store right before", "two data-memory stores right before",
+                                      "three lines of two data-memory stores before",
+                                      "two data-memory stores, one line between", "six lines of two data-memory stores before",
+                                      "a data-memory load right before",
+                                      "two data-memory loads on one half-bank right before",
+                                      "two data-memory loads on one half-bank, one line between"};
+  static const char *const mfs[] = {"the first MFS right before", "an MFS of DC_REFILL right before",
+                                    "an MFS of CYCLE_LO right before", "an MFS of DC_REFILL in its own line"};
+  static const char *const behind[] = {"hits of other sets on the three lines behind",
+                                       "a hit of another set two lines behind", "eight empty lines behind"};
+  static const char *const beside[] = {"port 0 hitting another set in its own line",
+                                       "port 1 hitting another set in its own line",
+                                       "port 1 loading from the data memory in its own line",
+                                       "port 0 loading from the data memory in its own line",
+                                       "port 1 storing to the data memory in its own line",
+                                       "port 0 hitting its own set in its own line"};
+  char where[64];
+  sweep_begin(c);
+  three_ways(c, AT_HIT, 0, 0, "a hit of another set right before");
+  three_ways(c, AT_HIT, 1, 1, "a hit of another set, one line between");
+  three_ways(c, AT_HIT, 2, 0, "a hit on both ports right before");
+  three_ways(c, AT_HIT, 3, 0, "a hit of its own set right before");
+  three_ways(c, AT_HIT, 4, 0, "hits of two sets right before, port 1 waiting");
+  three_ways(c, AT_HIT, 5, 0, "a hit of the next set right before");
+  for (int gap = 0; gap <= 4; gap++) {
+    snprintf(where, sizeof(where), "a miss on port 0, %d lines between", gap);
+    three_ways(c, AT_MISS, 0, gap, where);
+  }
+  three_ways(c, AT_MISS, 1, 0, "a miss on both ports of one line right before");
+  three_ways(c, AT_MISS, 1, 2, "a miss on both ports of one line, two lines between");
+  three_ways(c, AT_MISS, 2, 0, "misses of two sets in one line right before");
+  for (int bit = 0; bit < 8; bit++) {
+    snprintf(where, sizeof(where), "a miss right before in the set across set bit %d", bit);
+    three_ways(c, AT_MISS, 3 + bit, 0, where);
+  }
+  for (int gap = 0; gap <= 2; gap++) {
+    snprintf(where, sizeof(where), "its pointer loaded by a miss, %d lines between", gap);
+    three_ways(c, AT_MISS_POINTER, 0, gap, where);
+  }
+  for (int v = 0; v < 7; v++) three_ways(c, AT_STORE, v, v == 1 || v == 4 || v == 6 ? 1 : 0, stores[v]);
+  for (int v = 0; v < 5; v++) three_ways(c, AT_DEVICE, v, device_gaps[v], device[v]);
+  for (int v = 0; v < 8; v++) three_ways(c, AT_LOCAL, v, v == 3 || v == 7 ? 1 : 0, local[v]);
+  for (int v = 0; v < 4; v++) three_ways(c, AT_MFS, v, 0, mfs[v]);
+  for (int v = 0; v < 3; v++) three_ways(c, AT_BEHIND, v, 0, behind[v]);
+
+  // the other port of the line hits another set, loads from or stores to the data memory
+  for (int v = 0; v < 6; v++) {
+    for (int k = 0; k < 2; k++) {
+      int missing = v == 0 || v == 3 || v == 5 ? 1 : 0;
+      scene(c, AT_BESIDE, v, 0, &shapes[missing + 3 * ((v + 2 * k) % 4)], (v + k) % 4, k, beside[v]);
+      checkpoint(c);
+    }
+  }
+  sweep_close(c);
+}
 
 int smg_fir_q15_dcache_build(smg_state_t *img, uint32_t seed);
 
