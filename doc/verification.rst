@@ -1088,6 +1088,24 @@ with the model. A run below a goal fails.
        R of its refill, at most 6
      - met: 5 cycles beyond AR to R on every miss, on one port and on both
        ports, with 1 to 5 cycles from AR to R
+   * - tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4
+     - 318 plain misses of 1 to 8 words on port 0, port 1 or both ports of
+       one line, each at its own place among the lines before it: the
+       target of a jump, of a taken branch (also predicted), of a call or
+       of a return, behind a branch not taken, a loop exit or loop end, an
+       MTS, a hit, a miss 0 to 4 lines ahead or in any set one bit from its
+       own, a pointer loaded by a miss, a cached store to a present, absent
+       or own line, a device store or load, data-memory stores and loads,
+       an MFS and an interlock of 1 to 3 cycles, at every word of its fetch
+       block in lines of 1 to 4 words, and in external code. Each runs with
+       an AR to R latency L of 1, 2, 3, 4 and 9 cycles on an idle bus, and
+       three times at one code alignment: with its cache line absent,
+       present, and without the access. The differences of the rises of
+       STALL_FRZ, read by MFS around it, give a miss of at most L + 6 and a
+       hit that does not freeze. Results and DC_REFILL are checked against
+       the model
+     - met on both builds: every miss froze the pipeline for L + 5 at each
+       latency, and no hit froze
    * - tb-dc-en-fir_fp32, tb-dc-en-fir_q15, tb-dc-en-fir_fp32_dma,
        tb-dc-en-fir_q15_dma, tb-dc-en-case_dma_stream,
        tb-dc-en-case_dma_limit, tb-dc-en-case_dma_word,
