@@ -667,6 +667,8 @@ module smg_tb_cases_dcache
                  MissExcessMax, worst[k] <= MissExcessMax ? "MET" : "MISSED");
       end
     end
+  endtask
+
   // The freeze sweep: each miss's rise of STALL_FRZ less that of the same lines without its access,
   // against the goal of at most 6 cycles beyond the AR-to-R latency of its refill, and the same for
   // the hit of the run with the cache line present, which must not freeze. Every refill of the run

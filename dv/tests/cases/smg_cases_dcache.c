@@ -1163,6 +1163,8 @@ void case_dc_stale_freeze(case_t *c) {
   }
   freeze_const(p, 0, (uint32_t)figure);
   close_case(p);
+}
+
 /* The freeze sweep. Each measurement runs three times at the same code alignment: with the cache
    line absent, with it present, and with the access taken out of its line. The rise of STALL_FRZ of
    the last run is that of the lines around the access, so the differences are the freezes of the
