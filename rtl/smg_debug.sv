@@ -58,16 +58,23 @@ module smg_debug
 
   assign perf_padded = {{(2 ** PERF_SEL_W - PERF_NUM) {32'h0}}, perf_i};
 
-  logic dbg_early_n, core_early_n;
+  logic dbg_early_n, core_early_n, apb_rst_n;
   logic dbg_live, core_live, core_halted, stopped;
   word_t status_word;
 
+  logic port_valid, port_write;
+  logic [APB_AW-1:0] port_addr;
+  word_t port_wdata;
+  logic cmd_valid_q, cmd_write_q;
+  logic [APB_AW-1:0] cmd_addr_q;
+  word_t cmd_wdata_q;
+
   dbg_state_e state_d, state_q;
   logic [APB_AW-1:0] addr_q;
-  logic write_q, err_d, err_q, pready_q, pslverr_q;
-  word_t wdata_q, prdata_d, prdata_q;
+  logic write_q, err_d, err_q, answer;
+  word_t wdata_q, prdata_d;
 
-  logic setup, complete, commit_write;
+  logic setup, commit_write;
   logic dec_known, dec_read_only, dec_core, dec_halted, dec_reg, dec_mem, dec_err;
   word_t dec_rdata;
   word_t mem_addr;
@@ -80,23 +87,18 @@ module smg_debug
   logic  [BP_NUM-1:0] bp_en_q;
   word_t [BP_NUM-1:0] bp_addr_q;
   word_t [WP_NUM-1:0] wp_lo_q, wp_hi_q;
-  logic [WP_NUM*WPCTRL_FIELD-1:0] wpctrl_q, wpctrl_live;
-  logic write_live;
-  word_t mem_addr_live;
+  logic [WP_NUM*WPCTRL_FIELD-1:0] wpctrl_q;
   logic [3:0] regsel_file_q;
   logic reg_file_ok;
   logic [7:0] regsel_index_q;
   logic [XLEN-1:2] memaddr_q;
 
   // resets
-  smg_sync #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b0)
-  ) u_dbg_sync (
-      .clk_i (clk_i),
-      .rst_ni(1'b1),
-      .d_i   (dbg_rst_ni),
-      .q_o   (dbg_early_n)
+  smg_rst_sync u_dbg_rst (
+      .clk_i      (clk_i),
+      .rst_ni     (dbg_rst_ni),
+      .rst_no     (dbg_early_n),
+      .port_rst_no(apb_rst_n)
   );
 
   smg_rst_sync u_core_rst (
@@ -160,14 +162,45 @@ module smg_debug
     status_word[DSTATUS_IDLE] = core_live && core_idle_i;
   end
 
+  // APB port layer
+  smg_apb_port u_apb_port (
+      .clk_i      (clk_i),
+      .rst_ni     (apb_rst_n),
+      .apb_req_i  (apb_req_i),
+      .apb_rsp_o  (apb_rsp_o),
+      .req_valid_o(port_valid),
+      .req_write_o(port_write),
+      .req_addr_o (port_addr),
+      .req_wdata_o(port_wdata),
+      .rsp_valid_i(answer),
+      .rsp_err_i  (err_d),
+      .rsp_rdata_i(prdata_d)
+  );
+
+  // The command registers are the first stage behind the port layer. They can capture a value
+  // that changes at the assertion of dbg_rst_ni, and the early reset clears them at the next
+  // edge, so every register behind them, and every signal toward the core, is at least one
+  // further stage on.
+  always_ff @(posedge clk_i or negedge dbg_early_n) begin
+    if (!dbg_early_n) begin
+      cmd_valid_q <= 1'b0;
+      cmd_write_q <= 1'b0;
+      cmd_addr_q  <= '0;
+      cmd_wdata_q <= '0;
+    end else begin
+      cmd_valid_q <= port_valid;
+      cmd_write_q <= port_write;
+      cmd_addr_q  <= port_addr;
+      cmd_wdata_q <= port_wdata;
+    end
+  end
+
   // transfer phases
-  // The registers behind the port clear on the early reset, which falls and rises on clock edges,
-  // and the outputs toward the core are forced idle while it is low. Only PREADY and PSLVERR see
-  // the raw reset, so the port refuses transfers from its assertion, and nothing inside reads
-  // them. A transfer whose setup phase fell inside the reset release starts from its access phase.
-  assign setup = state_q == DBG_ST_IDLE && apb_req_i.psel;
-  assign complete = apb_req_i.psel && apb_req_i.penable && state_q == DBG_ST_RESP;
-  assign commit_write = complete && write_q && !err_q;
+  // The answer leaves with PREADY in the cycle of the response state, which is also the cycle in
+  // which a write takes effect.
+  assign setup = state_q == DBG_ST_IDLE && cmd_valid_q;
+  assign answer = state_d == DBG_ST_RESP;
+  assign commit_write = state_q == DBG_ST_RESP && write_q && !err_q;
 
   // register map
   always_comb begin
@@ -178,10 +211,10 @@ module smg_debug
     dec_reg       = 1'b0;
     dec_mem       = 1'b0;
     dec_rdata     = '0;
-    unique case (apb_req_i.paddr)
+    unique case (cmd_addr_q)
       DBG_CTRL: begin
         dec_rdata[DCTRL_HALT_ON_RESET] = halt_on_reset_q;
-        dec_core = apb_req_i.pwrite && |apb_req_i.pwdata[DCTRL_STEP:DCTRL_HALT];
+        dec_core = cmd_write_q && |cmd_wdata_q[DCTRL_STEP:DCTRL_HALT];
       end
       DBG_STATUS: begin
         dec_read_only = 1'b1;
@@ -189,7 +222,7 @@ module smg_debug
       end
       DBG_DPC: begin
         dec_core   = 1'b1;
-        dec_halted = apb_req_i.pwrite;
+        dec_halted = cmd_write_q;
         dec_rdata  = dpc_i;
       end
       DBG_DLEVEL: begin
@@ -198,7 +231,7 @@ module smg_debug
         dec_rdata     = word_t'(dlevel_i);
       end
       DBG_BPADDR0, DBG_BPADDR0 + 12'h4, DBG_BPADDR0 + 12'h8, DBG_BPADDR0 + 12'hC: begin
-        dec_rdata = bp_addr_q[apb_req_i.paddr[3:2]];
+        dec_rdata = bp_addr_q[cmd_addr_q[3:2]];
       end
       DBG_BPCTRL:  dec_rdata = word_t'(bp_en_q);
       DBG_WP0LO:   dec_rdata = wp_lo_q[0];
@@ -222,17 +255,17 @@ module smg_debug
         dec_mem    = 1'b1;
       end
       default: begin
-        if (apb_req_i.paddr >= DBG_PERF0 && apb_req_i.paddr <= DBG_PERF_LAST &&
-            apb_req_i.paddr[1:0] == 2'b00) begin
+        if (cmd_addr_q >= DBG_PERF0 && cmd_addr_q <= DBG_PERF_LAST &&
+            cmd_addr_q[1:0] == 2'b00) begin
           dec_read_only = 1'b1;
           dec_core      = 1'b1;
-          dec_rdata     = perf_padded[PERF_SEL_W'(apb_req_i.paddr[2+:PERF_SEL_W])];
+          dec_rdata     = perf_padded[PERF_SEL_W'(cmd_addr_q[2+:PERF_SEL_W])];
         end else begin
           dec_known = 1'b0;
         end
       end
     endcase
-    dec_err = !dec_known || (dec_read_only && apb_req_i.pwrite) || (dec_core && !core_live) ||
+    dec_err = !dec_known || (dec_read_only && cmd_write_q) || (dec_core && !core_live) ||
               (dec_halted && !stopped) || (dec_reg && !reg_file_ok);
   end
 
@@ -246,7 +279,7 @@ module smg_debug
   // An access that is waiting on the core ends with an error when the core enters reset.
   always_comb begin
     state_d  = state_q;
-    prdata_d = prdata_q;
+    prdata_d = '0;
     unique case (state_q)
       DBG_ST_IDLE: begin
         if (setup) begin
@@ -262,9 +295,7 @@ module smg_debug
           end
         end
       end
-      DBG_ST_RESP: begin
-        if (complete || !apb_req_i.psel) state_d = DBG_ST_IDLE;
-      end
+      DBG_ST_RESP: state_d = DBG_ST_IDLE;
       DBG_ST_REG: state_d = DBG_ST_REG_DATA;
       DBG_ST_REG_DATA: begin
         state_d  = DBG_ST_RESP;
@@ -314,37 +345,16 @@ module smg_debug
       err_q   <= 1'b0;
       write_q <= 1'b0;
       addr_q  <= '0;
+      wdata_q <= '0;
     end else begin
       state_q <= state_d;
       err_q   <= err_d;
       if (setup) begin
-        write_q <= apb_req_i.pwrite;
-        addr_q  <= apb_req_i.paddr;
+        write_q <= cmd_write_q;
+        addr_q  <= cmd_addr_q;
+        wdata_q <= cmd_wdata_q;
       end
     end
-  end
-
-  // PREADY and PSLVERR leave from flops that hold the next cycle's response state. They clear
-  // on the port reset itself and feed nothing but the port.
-  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
-    if (!dbg_rst_ni) begin
-      pready_q  <= 1'b0;
-      pslverr_q <= 1'b0;
-    end else begin
-      pready_q  <= dbg_early_n && state_d == DBG_ST_RESP;
-      pslverr_q <= dbg_early_n && state_d == DBG_ST_RESP && err_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (setup) wdata_q <= apb_req_i.pwdata;
-    prdata_q <= prdata_d;
-  end
-
-  always_comb begin
-    apb_rsp_o.pready  = pready_q;
-    apb_rsp_o.pslverr = pslverr_q;
-    apb_rsp_o.prdata  = prdata_q;
   end
 
   // run control
@@ -425,29 +435,27 @@ module smg_debug
   end
 
   // toward the core
+  // Every signal here leaves registers that the early reset clears, at least two stages behind
+  // the port layer, so none needs a gate of its own in the debug reset.
   assign dbg_reset_o = core_live && !dbg_live;
-  assign halt_req_o = core_live && dbg_live && halt_pend_q;
-  assign resume_req_o = core_live && dbg_live && resume_q;
-  assign step_req_o = core_live && dbg_live && step_q;
-  assign halt_on_reset_o = dbg_live && halt_on_reset_q;
-  assign dpc_we_o = core_live && dbg_live && dpc_we_q;
+  assign halt_req_o = core_live && halt_pend_q;
+  assign resume_req_o = core_live && resume_q;
+  assign step_req_o = core_live && step_q;
+  assign halt_on_reset_o = halt_on_reset_q;
+  assign dpc_we_o = core_live && dpc_we_q;
   assign dpc_wdata_o = wdata_q;
 
-  assign bp_en_o = dbg_live ? bp_en_q : '0;
-  assign bp_addr_o = dbg_live ? bp_addr_q : '0;
-  assign wp_lo_o = dbg_live ? wp_lo_q : '0;
-  assign wp_hi_o = dbg_live ? wp_hi_q : '0;
-  assign wpctrl_live = dbg_live ? wpctrl_q : '0;
+  assign bp_en_o = bp_en_q;
+  assign bp_addr_o = bp_addr_q;
+  assign wp_lo_o = wp_lo_q;
+  assign wp_hi_o = wp_hi_q;
 
   for (genvar w = 0; w < WP_NUM; w++) begin : g_wp
-    assign wp_en_o[w] = wpctrl_live[w*WPCTRL_FIELD];
-    assign wp_on_load_o[w] = wpctrl_live[w*WPCTRL_FIELD+1];
-    assign wp_on_store_o[w] = wpctrl_live[w*WPCTRL_FIELD+2];
-    assign wp_fault_o[w] = !wpctrl_live[w*WPCTRL_FIELD+3];
+    assign wp_en_o[w] = wpctrl_q[w*WPCTRL_FIELD];
+    assign wp_on_load_o[w] = wpctrl_q[w*WPCTRL_FIELD+1];
+    assign wp_on_store_o[w] = wpctrl_q[w*WPCTRL_FIELD+2];
+    assign wp_fault_o[w] = !wpctrl_q[w*WPCTRL_FIELD+3];
   end
-
-  assign write_live = dbg_live && write_q;
-  assign mem_addr_live = dbg_live ? mem_addr : '0;
 
   // Z and W take the codes of X, Y, XA and YA on the request of their own pair
   function automatic logic [2:0] pair1_code(logic [3:0] file);
@@ -461,51 +469,33 @@ module smg_debug
 
   always_comb begin
     for (int q = 0; q < BLOCKS / 2; q++) begin
-      reg_req_o[q].valid = core_live && dbg_live && state_q == DBG_ST_REG &&
-                           regsel_file_q[3] == 1'(q);
-      reg_req_o[q].write = write_live;
-      reg_req_o[q].file = '0;
-      if (dbg_live) reg_req_o[q].file = q == 0 ? regsel_file_q[2:0] : pair1_code(regsel_file_q);
-      reg_req_o[q].index = dbg_live ? regsel_index_q : '0;
+      reg_req_o[q].valid = core_live && state_q == DBG_ST_REG && regsel_file_q[3] == 1'(q);
+      reg_req_o[q].write = write_q;
+      reg_req_o[q].file  = q == 0 ? regsel_file_q[2:0] : pair1_code(regsel_file_q);
+      reg_req_o[q].index = regsel_index_q;
       reg_req_o[q].wdata = wdata_q;
     end
 
-    mem_req_o.valid = core_live && dbg_live && state_q == DBG_ST_MEM && !mem_outstanding_q;
-    mem_req_o.write = write_live;
-    mem_req_o.addr  = mem_addr_live;
+    mem_req_o.valid = core_live && state_q == DBG_ST_MEM && !mem_outstanding_q;
+    mem_req_o.write = write_q;
+    mem_req_o.addr  = mem_addr;
     mem_req_o.wdata = wdata_q;
 
-    tcm_req_o.valid = core_live && dbg_live && state_q == DBG_ST_TCM;
-    tcm_req_o.write = write_live;
-    tcm_req_o.addr  = mem_addr_live[TCM_OFFSET_W-1:0];
+    tcm_req_o.valid = core_live && state_q == DBG_ST_TCM;
+    tcm_req_o.write = write_q;
+    tcm_req_o.addr  = mem_addr[TCM_OFFSET_W-1:0];
     tcm_req_o.strb  = '0;
-    if (write_live) tcm_req_o.strb[mem_addr_live[2+:WORD_SEL_W]*(XLEN/8)+:XLEN/8] = '1;
+    if (write_q) tcm_req_o.strb[mem_addr[2+:WORD_SEL_W]*(XLEN/8)+:XLEN/8] = '1;
     tcm_req_o.wdata = {ROW_WORDS{wdata_q}};
   end
 
-  // APB protocol of the requester
-  `SMG_ASSERT(ApbAccessAfterSetup_A, apb_req_i.psel && apb_req_i.penable |-> $past(apb_req_i.psel),
-              clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
-  `SMG_ASSERT(
-      ApbHeld_A,
-      apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=> apb_req_i.psel && apb_req_i.penable && $stable
-      (apb_req_i.paddr) && $stable(apb_req_i.pwrite) && $stable(apb_req_i.pwdata), clk_i,
-      dbg_rst_ni && dbg_early_n === 1'b1)
-  `SMG_ASSERT(ApbSetupToAccess_A,
-              apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable, clk_i,
-              dbg_rst_ni && dbg_early_n === 1'b1)
-
-  // APB protocol of this port
-  `SMG_ASSERT(ApbReadyInAccess_A, apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable, clk_i,
-              dbg_rst_ni && dbg_early_n === 1'b1)
-  `SMG_ASSERT(ApbErrWithReady_A, apb_rsp_o.pslverr |-> apb_rsp_o.pready, clk_i,
-              dbg_rst_ni && dbg_early_n === 1'b1)
-  `SMG_ASSERT_KNOWN(ApbReadyKnown_A, apb_rsp_o.pready, clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
+  // answers
   `SMG_ASSERT(
       ApbRspTiming_A,
-      $past(dbg_early_n)
-      |-> apb_rsp_o.pready == (state_q == DBG_ST_RESP) && apb_rsp_o.pslverr == (state_q == DBG_ST_RESP && err_q),
-      clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
+      apb_rsp_o.pready == (state_q == DBG_ST_RESP) && apb_rsp_o.pslverr == (state_q == DBG_ST_RESP && err_q),
+      clk_i, dbg_rst_ni && apb_rst_n === 1'b1)
+  `SMG_ASSERT(CommandBehindPort_A, cmd_valid_q |-> state_q == DBG_ST_IDLE, clk_i,
+              dbg_rst_ni && apb_rst_n === 1'b1)
 
   // requests toward the core
   `SMG_ASSERT(RegReqOneCycle_A, reg_req_valid |=> !reg_req_valid, clk_i,
@@ -526,9 +516,11 @@ module smg_debug
   `SMG_ASSERT(ResumeOrStep_A, !(resume_q && step_q), clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
   `SMG_ASSERT(RunControlKnown_A, !$isunknown({halt_req_o, resume_req_o, step_req_o, dpc_we_o}),
               clk_i, dbg_rst_ni && dbg_early_n === 1'b1)
+  // A reset that starts low in a simulation from random state clears nothing before the first
+  // edge, so that edge is not checked.
   `SMG_ASSERT(
       IdleInDebugReset_A,
-      !dbg_live |-> !halt_req_o && !resume_req_o && !step_req_o && !dpc_we_o && !halt_on_reset_o && bp_en_o == '0 && wp_en_o == '0 && !reg_req_valid && !mem_req_o.valid && !tcm_req_o.valid,
+      ##1 !dbg_live |-> !halt_req_o && !resume_req_o && !step_req_o && !dpc_we_o && !halt_on_reset_o && bp_en_o == '0 && wp_en_o == '0 && !reg_req_valid && !mem_req_o.valid && !tcm_req_o.valid,
       clk_i, 1'b1)
   `SMG_COVER(DebugResetWhileHalted_C, $fell(dbg_early_n) && core_halted, clk_i, 1'b1)
 

@@ -9,6 +9,7 @@ smg_sys_pkg.sv
 smg_addr_calc.sv
 smg_addr_unit.sv
 smg_alu.sv
+smg_apb_port.sv
 smg_axi_master.sv
 smg_bank_arb.sv
 smg_btb.sv
