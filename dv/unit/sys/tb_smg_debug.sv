@@ -608,6 +608,58 @@ check(
     wr(DBG_CTRL, 32'h2, 0, "resume");
   endtask
 
+  // dbg_rst_ni just before the clock edge that ends the setup phase or one of the first three
+  // access cycles of a write, with the requester reset by it too, so that its signals change at
+  // the assertion. Only a write cut in its setup phase must leave the old value.
+  task automatic test_reset_cut();
+    for (int cut = 0; cut < 4; cut++) begin
+      for (int target = 0; target < 2; target++) begin
+        automatic logic [11:0] addr = target == 0 ? DBG_DPC : DBG_REGDATA;
+        word_t old_value, new_value, after;
+        wr(DBG_CTRL, 32'h1, 0, "halt request");
+        wait_halted(HALT_REQ, "halt request");
+        if (target == 1) begin
+          wr(DBG_REGSEL, {16'h0, 8'd5, 4'h0, 4'(DREG_J)}, 0, "REGSEL");
+          wr(DBG_REGDATA, $urandom(), 0, "register write");
+        end
+        old_value = target == 0 ? dpc : regs[DREG_J][5];
+        new_value = old_value ^ ($urandom() | 32'h1);
+        @(negedge clk);
+        apb_req = '{psel: 1'b1, penable: 1'b0, pwrite: 1'b1, paddr: addr, pwdata: new_value};
+        repeat (cut) begin
+          @(negedge clk);
+          apb_req.penable = 1'b1;
+        end
+        #1.3 dbg_rst_n = 1'b0;
+        apb_req = '{
+            psel: 1'b0,
+            penable: 1'b0,
+            pwrite: 1'($urandom()),
+            paddr: 12'($urandom()),
+            pwdata: $urandom()
+        };
+        #0.05 check(!apb_rsp.pready && !apb_rsp.pslverr, "cut transfer refused from the assertion");
+        repeat (4) @(posedge clk);
+        #0.5 dbg_rst_n = 1'b1;
+        apb_req = '0;
+        repeat (5) @(negedge clk);
+        after = target == 0 ? dpc : regs[DREG_J][5];
+        check(after == old_value || after == new_value, $sformatf(
+              "write to %h cut at cycle %0d left %h, want %h or %h",
+              addr,
+              cut,
+              after,
+              old_value,
+              new_value
+              ));
+        if (cut == 0) begin
+          check(after == old_value, $sformatf("write to %h cut in its setup phase took effect", addr
+                ));
+        end
+      end
+    end
+  endtask
+
   initial begin
     #1ms;
     $fatal(1, "tb_smg_debug timed out");
@@ -627,6 +679,7 @@ check(
     test_halt_and_access();
     test_core_reset();
     test_debug_reset();
+    test_reset_cut();
     repeat (5) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_smg_debug failed");
