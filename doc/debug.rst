@@ -65,6 +65,23 @@ from the last halt. The debug port
 sees the core's reset two clock edges after ``rst_ni`` falls and its end two
 edges after it rises.
 
+The debug unit decodes a transfer at the second clock edge after its setup
+phase, and applies the rules above there. PREADY comes after these wait
+states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Transfer
+     - Wait states
+   * - REGDATA, unless refused at its decode
+     - 4
+   * - MEMDATA, unless refused at its decode
+     - 3 or more, as the data memory, the program TCM or the bus answers
+   * - every other transfer
+     - 2
+
 REGSEL holds and reads back any file number written. A REGDATA access while
 REGSEL selects file 12 to 15, or file 8 to 11 (blocks Z and W and their
 accumulators) in the two-block build, ends with PSLVERR and changes
@@ -173,15 +190,12 @@ otherwise.
 The assertion of either reset may come at any time relative to the clock.
 Each reset is taken through one synchronizer to ``clk_i``, which gives
 both its assertion and its release on clock edges. The debug unit's
-registers are cleared by the synchronized debug reset at the second clock
-edge after ``dbg_rst_ni`` falls, and the signals that it sends to the core
-are forced to their idle values from that edge, so none of them changes
-between clock edges. The core is told of the reset by a signal of its own
-from the debug unit, high from that edge to the second edge after
-``dbg_rst_ni`` rises. The port refuses transfers from the asynchronous
-assertion, because PREADY and PSLVERR are cleared by ``dbg_rst_ni`` itself.
-Nothing inside the unit reads them, so a write whose setup phase came
-before the assertion may still take effect although it is refused.
+registers behind its APB port are cleared by the synchronized debug reset at
+the second clock edge after ``dbg_rst_ni`` falls, and the signals that it
+sends to the core leave registers that it clears, so they take their idle
+values at that edge and none of them changes between clock edges. The core
+is told of the reset by a signal of its own from the debug unit, high from
+that edge to the second edge after ``dbg_rst_ni`` rises.
 
 The core's registers are cleared in the same way, by the synchronized core
 reset at the second clock edge after ``rst_ni`` falls, and leave reset at
@@ -191,30 +205,40 @@ synchronizer's sampling window is seen one edge later, and every edge count
 after it moves by one. The core runs on up to that edge, so a DMA write
 that has left the slave's port registers can still be written.
 
-The port registers of the two AXI interfaces (:doc:`interface`) are those
-that take an AXI input or drive an AXI handshake. They are cleared by a port
-reset at the assertion of ``rst_ni``, before the next clock edge, and leave
-reset one edge after the core. The peers are reset by the same ARESETn and
-can change their signals between clock edges at the assertion, so no
-register that runs on takes an AXI input, and the ports refuse transfers
-from the assertion because their handshake outputs come from port
-registers. ``rst_ni`` feeds only the synchronizer and a flop that it clears
-at once. That flop clears the port reset, and the synchronizer samples it
-together with ``rst_ni``, so the synchronizer has seen an assertion before
-any port register changes.
+The port registers of the two AXI interfaces and of the APB port
+(:doc:`interface`) are those that take an input of the port or drive an AXI
+handshake, PREADY, PRDATA or PSLVERR. Those of the AXI interfaces are
+cleared by a port reset at the assertion of ``rst_ni``, and those of the APB
+port by a port reset at the assertion of ``dbg_rst_ni``, before the next
+clock edge. Each port reset rises one edge after the synchronized reset of
+its domain, so the APB port takes a transfer from the fourth clock edge
+after ``dbg_rst_ni`` rises. The peers are reset by the same ARESETn or
+PRESETn and can change their signals between clock edges at the assertion,
+so no register that runs on takes an input of a port, and the ports refuse
+transfers from the assertion because their handshake outputs come from port
+registers. An APB write whose setup phase ended before the assertion may
+still take effect although it is refused, and one whose setup phase the
+assertion cuts never takes effect. Each raw reset feeds only its
+synchronizer and a flop that it clears at once. That flop clears the port
+reset, and the synchronizer samples it together with the raw reset, so the
+synchronizer has seen an assertion before any port register changes.
 
-A core register that takes an output of a port register can capture a
-changing value at the first edge after the assertion. The synchronizer saw
-the assertion first, so the core reset clears such a register at the next
-edge at the latest, and a second core register behind it never holds the
-value past the edge at which it is cleared itself. The data memory, the
-program TCM and the debug unit therefore take values from the ports only
-through at least two core registers. The AXI master's outputs come from one
+A register that takes an output of a port register, a core register at the
+AXI ports and a debug register at the APB port, can capture a changing value
+at the first edge after the assertion. The synchronizer saw the assertion
+first, so its reset clears such a register at the next edge at the latest,
+and a second register of the same reset behind it never holds the value
+past the edge at which it is cleared itself. The data memory, the program
+TCM and the debug unit therefore take values from the AXI ports only
+through at least two core registers, and the core takes values from the APB
+port only through at least two debug registers: the command registers that
+take each request from the port registers, and the transfer registers,
+settings and requests behind them. The AXI master's outputs come from one
 core register behind its port registers and reach those units only through
 registers of the load-store unit and the caches. The DMA slave's requests
 come from two, because the program TCM takes them without a register of its
 own. The instruction and data cache RAMs take the master's outputs directly,
 which is allowed because a core reset leaves every cache line invalid. This
-holds while the delay from that flop through the port reset to the output of
-a port register is longer than the sampling window of a flip-flop and
-shorter than a clock period, as it is for any reset tree of the layout.
+holds while the delay from each such flop through its port reset to the
+output of a port register is longer than the sampling window of a flip-flop
+and shorter than a clock period, as it is for any reset tree of the layout.

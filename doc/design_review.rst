@@ -204,12 +204,14 @@ Second review
      - Each reset is taken through one synchronizer, whose output clears
        the registers of its domain on clock edges, and the crossing
        signals are forced idle from the second clock edge after the reset
-       asserts; the port behind it refuses transfers at once. The AXI port
-       registers are cleared at the assertion of rst_ni by a port reset
-       that the synchronizer sees first, and the core takes them only
-       through its own registers.
+       asserts; the port behind it refuses transfers at once. The port
+       registers of the AXI interfaces and of the APB port are cleared at
+       the assertion of rst_ni and of dbg_rst_ni by port resets that their
+       synchronizers see first, and the core and the debug unit take them
+       only through registers of their own.
      - tb-reset-core; tb-reset-dbg; tb-reset-ports; test-sys (each reset
-       alone at any clock phase); make formal (rdc, rdc_ports)
+       alone at any clock phase, APB writes cut by a debug reset); make
+       formal (rdc, rdc_ports)
    * - Q5
      - A debug reset alone cleared the saved resume PC and level of a core
        halted inside an interrupt handler.

@@ -100,8 +100,8 @@ Ports
    * - dbg_rst_ni
      - in
      - logic
-     - debug reset, active low, asserted asynchronously; PRESETn of the APB
-       port
+     - debug reset, active low, asserted asynchronously and held low over
+       at least two rising edges of clk_i; PRESETn of the APB port
    * - boot_addr_i
      - in
      - logic [31:0]
@@ -161,8 +161,8 @@ Ports
        since software last cleared it; it rises in the cycle after the error
        is reported (:doc:`memory`)
 
-PREADY, PSLVERR and PRDATA of the APB port are driven straight from
-flip-flops.
+PREADY, PSLVERR and PRDATA of the APB port are driven straight from its port
+registers (:doc:`debug`, Resets).
 
 The AXI and APB signals are carried in the packed structs ``axi_req_t``,
 ``axi_rsp_t``, ``apb_req_t`` and ``apb_rsp_t`` of ``smg_pkg``, whose fields
@@ -703,6 +703,9 @@ Where requests meet
        refill writes nothing into the cache, every cache line is invalid
        and DCCTL.EN is clear after the reset, and the next data transfer
        is one that the restarted program makes
+   * - debug reset in mid-transfer on the APB port
+     - the port refuses the transfer from the assertion; which writes
+       still take effect is given in :doc:`debug` (Resets)
    * - debug reset and a step, halt request or watchpoint match that the
        core has already taken
      - each is cancelled, as given in :doc:`debug` (Resets)

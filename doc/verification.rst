@@ -220,7 +220,9 @@ fails the build, so that the list is kept to the tests that fail.
        flags and class-HFP decode and counters (both FP builds)
    * - test-sys
      - the interrupt controller, the debug port (register map, PSLVERR
-       rules, each reset alone at any clock phase), the AXI master (random
+       rules, wait states, each reset alone at any clock phase, and DPC and
+       REGDATA writes cut by a debug reset in their setup phase and in each
+       of their first three access cycles), the AXI master (random
        backpressure, errors, resets in mid-transfer), the counters, and the
        error-correction registers against a register model (reset values,
        clamping, write-1-to-clear beside events, saturation, the ECCADDR

@@ -110,7 +110,7 @@ summary line of `make test`.
 | `make lint` | Verilator -Wall and slang on the six builds (full, without FP, without the instruction cache, without the data cache, the minimal build without all three, and the four-block build), and Verilator -Wall on their synthesis view, where a signal that nothing reads is an error |
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
-| `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller, AXI master and data cache, and the same properties in the simulator; a bounded proof that every signal between the core's and the debug unit's reset domains changes only on clock edges, and a proof with netlist checks that the AXI ports' registers are cleared at the assertion of `rst_ni` and that the core takes them only through its own registers (proofs only) |
+| `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller, AXI master and data cache, and the same properties in the simulator; a bounded proof that every signal between the core's and the debug unit's reset domains changes only on clock edges, and a proof with netlist checks that the registers of the AXI ports and of the APB port are cleared at the assertion of `rst_ni` and of `dbg_rst_ni` and that the core and the debug unit take them only through registers of their own (proofs only) |
 | `make mutants` | the 63 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
