@@ -85,6 +85,8 @@ static struct {
   int expect_either;
   int first;
   int in_reset;
+  uint32_t dpc_either;
+  int dpc_either_on;
 } G;
 
 /* registers written since the core reset; the others hold whatever the flip-flops or RAMs held */
@@ -179,6 +181,7 @@ static void dbg_core_reset(void) {
   G.expect_alt = R_NONE;
   G.expect_either = 0;
   G.first = 1;
+  G.dpc_either_on = 0;
 }
 
 /* data addresses of the last lines, for debug tests that aim watchpoints */
@@ -457,6 +460,12 @@ int smg_dpi_rec_end(void) {
   int nwords = 0;
   if (!s) return 1;
   smg_ecc_note_clear(s);
+
+  // the first record after a cut DPC write shows whether the write took effect
+  if (G.dpc_either_on) {
+    G.dpc_either_on = 0;
+    if (D.seen.pc == G.dpc_either) s->pc = G.dpc_either;
+  }
   for (int i = 0; i < 4; i++) {
     words[i] = smg_rd32(s, s->pc + 4u * (uint32_t)i);
     nwords++;
@@ -814,6 +823,12 @@ void smg_dpi_dbg_release(void) {
     G.expect_alt = R_NONE;
     G.expect_either = 0;
   }
+}
+
+void smg_dpi_dbg_dpc_either(unsigned int pc) {
+  if (!G.halted) return;
+  G.dpc_either = pc;
+  G.dpc_either_on = 1;
 }
 
 int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rdata, int err, int core_reset,

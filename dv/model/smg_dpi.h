@@ -158,6 +158,10 @@ void smg_dpi_dbg_release(void);
 int smg_dpi_dbg_access(int write, int addr, unsigned int wdata, unsigned int rdata, int err, int core_reset,
                        int check);
 
+/* void smg_dpi_dbg_dpc_either(int unsigned pc); a DPC write to pc, made while halted, was cut by a
+   debug reset and may still have taken effect; the next record may start at DPC or at pc */
+void smg_dpi_dbg_dpc_either(unsigned int pc);
+
 /* Data-memory code. The testbench flips bits by backdoor and passes each flip here; a write of the
    word clears them. The model then predicts data, MEMERR and PSLVERR, and holds the ECCSTAT and
    ECCADDR values read by MFS or the debugger against bounds, since patrol and repairs run on their

@@ -72,6 +72,7 @@ package smg_tb_pkg;
   import "DPI-C" function int unsigned smg_dpi_recent_access(input int k);
   import "DPI-C" function void smg_dpi_dbg_reset();
   import "DPI-C" function void smg_dpi_dbg_release();
+  import "DPI-C" function void smg_dpi_dbg_dpc_either(input int unsigned pc);
   import "DPI-C" function int smg_dpi_dbg_access(
     input int write,
     input int addr,
