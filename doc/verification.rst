@@ -23,7 +23,9 @@ Environment
        It also receives every completed APB transfer, from which it predicts
        breakpoint, step, request and watchpoint halts, WATCH faults, PSLVERR
        and the values read, and applies the debugger's register, memory and
-       DPC writes
+       DPC writes. After a debug reset that cut a DPC write made while the
+       core was halted, it takes the first line from DPC or from the word of
+       that write, as the record shows
    * - encoder library
      - one C function per instruction form and a program builder; directed
        kernels and the random line generator are written with it
@@ -432,6 +434,42 @@ fails the build, so that the list is kept to the tests that fail.
        An AR, an AW and a W presented through the reset are taken at the
        fifth edge and answered first, with their data checked, and the first
        master transfer after the release is answered
+   * - tb-case-dbg_rst_apb
+     - on the full build, 240 debug resets, each cutting an APB write of one
+       of twenty kinds: DPC, a register through REGSEL and REGDATA, a word of
+       data memory or of the program TCM through MEMADDR and MEMDATA, a
+       breakpoint address or its enable, a watchpoint bound or its enable,
+       and DCTRL with HALT, STEP, RESUME or HALT_ON_RESET, with the core
+       halted, or running a loop inside a level-5 handler. The assertion
+       falls in the setup phase, in a wait state or with PREADY high, at one
+       of nine points of the clock period from the time step of an edge to
+       2 ps before the next. There the requester drops PSEL and PENABLE and
+       turns PADDR, PWRITE and PWDATA to another register or word or to all
+       ones, all at once, 4 ps apart in either order, or each at its own
+       time, so that in a third of the rounds the edge after the assertion
+       sees the transfer still selected with the changed address and word.
+       The changed word would move DPC to another line of the loop, arm a
+       breakpoint or watchpoint on it, or request a halt or step. In half of
+       the rounds a write of a third word is offered while the port is in
+       reset. PREADY and PSLVERR are low 1 ps after the assertion and at
+       every edge until the debug unit leaves reset, and every change of
+       the APB response falls on an edge or at an assertion. A transfer
+       presented in the first cycle after the release is answered no earlier
+       than the fourth edge after it and no later than one started at the
+       second edge, when the unit leaves reset. Every debug register that the
+       reset clears then reads 0, a halt has ended (``halted_o`` falls no
+       earlier than the third edge after the assertion), the core resumes at
+       DPC or at the word of the cut DPC write, and DPC and DLEVEL read while
+       it runs hold their values from the last halt. The register and the
+       memory word hold their old value or the word of the cut write, and
+       their old value when the core was running. No halt, step or WATCH
+       exception follows, other than a halt inside the reset from a cut HALT
+       or STEP. The program runs in lockstep, and every X, Y, J and K
+       register is read back against the model at the end. The test also
+       reports the wait states of each register class and the halt, step
+       and resume latencies, for which the specification gives no figure.
+       Simulation shows what the flip-flops take at the edges after an
+       assertion, never a metastable capture
    * - tb-random-debug
      - a random program in lockstep under 16 rounds of debug: halts,
        breakpoints on recently run lines, ranged watchpoints around recent

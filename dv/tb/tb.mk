@@ -93,6 +93,16 @@ tb-reset-ports:
 	$(call tb_run,noicache,reset_ports,15)
 	$(call tb_run,full,reset_ports,16)
 
+# dbg_rst_ni at many points of the clock period, cutting APB writes to each kind of debug target in
+# their setup and access phases while the requester changes its signals, with the core halted and
+# running, and the port's wait states and the halt, step and resume latencies measured
+TB_SV += $(TB_DIR)/smg_tb_cases_apb_reset.sv
+TESTS += tb-case-dbg_rst_apb
+.PHONY: tb-case-dbg_rst_apb
+
+tb-case-dbg_rst_apb:
+	$(call tb_run,full,case_dbg_rst_apb,1)
+
 tb-random-debug:
 	$(call tb_run,full,random_debug,5)
 	$(call tb_run,full,random_debug,7)

@@ -763,6 +763,7 @@ static const case_entry_t cases[] = {
   {"case_dbg_rst_step", case_dbg_rst_step},
   {"case_dbg_rst_halt_frozen", case_dbg_rst_halt_frozen},
   {"case_dbg_rst_watch", case_dbg_rst_watch},
+  {"case_dbg_rst_apb", case_dbg_rst_apb},
   {"case_irq_latency_stores", case_irq_latency_stores},
   {"case_branch_delays", case_branch_delays},
   {"case_stall_counters", case_stall_counters},

@@ -53,6 +53,7 @@ void case_dbg_idle_watch(case_t *c);
 void case_dbg_rst_step(case_t *c);
 void case_dbg_rst_halt_frozen(case_t *c);
 void case_dbg_rst_watch(case_t *c);
+void case_dbg_rst_apb(case_t *c);
 
 /* timing, counter and DMA-order cases of smg_cases_timing.c */
 void case_irq_latency_stores(case_t *c);

@@ -165,3 +165,57 @@ void case_dbg_rst_watch(case_t *c) {
   smg_bind(p, after);
   mark(p, 2);
 }
+
+/* A loop of five lines for the debug resets that cut APB writes, run inside the handler of an
+   interrupt, so that DLEVEL is not 0 at its halts. The handler never returns; the testbench leaves
+   the loop by writing DPC. The loop loads one word and stores STATUS to another each pass. Info
+   words: the PCs of the five lines and of the program after the loop, then the two words. */
+#define APB_SRC 9
+#define APB_PRIO 5
+#define APB_LOAD_WORD 0x00002000u
+#define APB_STORE_WORD 0x00002100u
+
+void case_dbg_rst_apb(case_t *c) {
+  smg_prog_t *p = c->p;
+  static const int src[1] = {APB_SRC}, prio[1] = {APB_PRIO};
+  int line[5], after = smg_new_label(p), spin = smg_new_label(p);
+  for (int i = 0; i < 5; i++) line[i] = smg_new_label(p);
+  irq_setup(p, src, prio, 1);
+  line_const(p, SMG_J, R_INFO, INFO_ADDR);
+  for (int i = 0; i < 5; i++) info_label(p, line[i]);
+  info_label(p, after);
+  info_word(p, APB_LOAD_WORD);
+  info_word(p, APB_STORE_WORD);
+  line_const(p, SMG_J, R_PTR, APB_LOAD_WORD);
+  line_const(p, SMG_J, 15, APB_STORE_WORD);
+  line_const(p, SMG_J, 7, 0);
+  line_const(p, SMG_K, 8, 0);
+  line_const(p, SMG_K, R_SPIN, 0);
+  mark(p, 1);
+
+  smg_align16(p);
+  smg_bind(p, spin);
+  smg_line1(p, smg_e_agui(SMG_K, SMG_A_ADD, R_SPIN, R_SPIN, 1));
+  smg_emit_jump(p, spin);
+  smg_endl(p);
+
+  smg_align16(p);
+  smg_bind(p, line[0]);
+  alu_pair(p);
+  smg_bind(p, line[1]);
+  smg_line2(p, smg_e_ld(SMG_J, 1, SMG_RT_X, 30, R_PTR, SMG_AM_OFF, 0), smg_e_agui(SMG_K, SMG_A_ADD, 8, 8, 1));
+  smg_bind(p, line[2]);
+  smg_line1(p, smg_e_mfs(7, SMG_SR_STATUS));
+  smg_bind(p, line[3]);
+  smg_line2(p, smg_e_st(SMG_J, 1, SMG_RT_J, 7, 15, SMG_AM_OFF, 0), smg_e_alu(SMG_BLK_XY, SMG_ADD_W, 42, 42, 3, SMG_SZ_1));
+  smg_bind(p, line[4]);
+  smg_emit_jump(p, line[0]);
+  smg_endl(p);
+
+  smg_align16(p);
+  smg_bind(p, after);
+  mark(p, 2);
+
+  smg_prog_t *h = handler_begin(c, APB_SRC);
+  smg_line1(h, smg_e_jump((int32_t)(smg_label_addr(p, line[0]) - smg_here(h)) / 4));
+}
