@@ -19,12 +19,12 @@ module smg_tb_cases_apb_reset
   // edge after the fall of dbg_rst_ni at which the debug unit is cleared
   localparam int ClearEdge = 2;
 
-  // First edge after the rise of dbg_rst_ni at which the port takes a transfer. The unit leaves
-  // reset at the second edge, so its registers first take one at the third.
-  localparam int TakeEdge = 3;
+  // first edge after the rise of dbg_rst_ni at which the port takes a transfer (debug chapter,
+  // Resets: the port reset rises one edge after the unit's at the second)
+  localparam int TakeEdge = 4;
 
-  // a write whose setup phase the assertion cuts may still take effect
-  localparam bit SetupCutTakes = 1'b1;
+  // a write whose setup phase the assertion cuts never takes effect
+  localparam bit SetupCutTakes = 1'b0;
   localparam int HaltFigure = NoFigure;
   localparam int StepFigure = NoFigure;
   localparam int ResumeFigure = NoFigure;
@@ -44,13 +44,13 @@ module smg_tb_cases_apb_reset
   // least and most PREADY wait states of an APB transfer of each class
   function automatic void wait_figure(class_e c, output int least, output int most);
     case (c)
-      CLASS_CONTROL: {least, most} = {NoFigure, NoFigure};
-      CLASS_STATE: {least, most} = {NoFigure, NoFigure};
-      CLASS_REGDATA: {least, most} = {NoFigure, NoFigure};
-      CLASS_MEM_DATA: {least, most} = {NoFigure, NoFigure};
-      CLASS_MEM_TCM: {least, most} = {NoFigure, NoFigure};
-      CLASS_PERF: {least, most} = {NoFigure, NoFigure};
-      default: {least, most} = {NoFigure, NoFigure};
+      CLASS_CONTROL: {least, most} = {2, 2};
+      CLASS_STATE: {least, most} = {2, 2};
+      CLASS_REGDATA: {least, most} = {4, 4};
+      CLASS_MEM_DATA: {least, most} = {3, NoFigure};
+      CLASS_MEM_TCM: {least, most} = {3, NoFigure};
+      CLASS_PERF: {least, most} = {2, 2};
+      default: {least, most} = {2, 2};
     endcase
   endfunction
 
