@@ -15,6 +15,7 @@ module smg_dcache_props
     input logic     [        1:0]            look_gnt_o,
     input logic                              e3_first_i,
     input logic                              e4_load_i,
+    input logic     [        1:0]            e3_cached_i,
     input dc_look_t [        1:0]            e4_look_o,
     input logic                              reread_i,
     input word_t                             reread_addr_i,
@@ -31,6 +32,7 @@ module smg_dcache_props
     input logic     [        1:0]            rd_port_q,
     input logic                              rd_again_q,
     input logic     [        1:0]            rd_again_ports_q,
+    input logic     [        1:0]            e3_stale,
     input dc_look_t [        1:0]            held_q,
     input dc_look_t [        1:0]            e3_look_q,
     input dc_look_t [        1:0]            e4_look_q,
@@ -135,8 +137,17 @@ module smg_dcache_props
 
   `FV_ASSERT(NoLineTwice_P, twice == '0)
 
-  // E4's own reads never meet a granted lookup
+  // E4's own reads never meet a granted lookup, and a stale lookup that enters E4 finds the RAMs
+  // free in its first cycle there
+  logic stale_entered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stale_entered_q <= 1'b0;
+    else stale_entered_q <= e4_load_i && (e3_cached_i & e3_stale) != '0;
+  end
+
   `FV_ASSERT(RereadApart_P, !reread_ok_o || !look_rd_q)
+  `FV_ASSERT(StaleEntersFree_P, !stale_entered_q || !look_rd_q)
 
   // A record that is neither a hit nor stale names a line that its set does not hold. The records
   // keep the set of their line.

@@ -8,6 +8,7 @@ module tb_dcache;
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
   logic [1:0] look_req_i, look_gnt_o, e3_hit_o, reread_ports_i, touch_i, touch_way_i;
+  logic [1:0] e3_cached_i;
   word_t [1:0] look_addr_i, touch_addr_i;
   logic e3_first_i, e4_load_i, reread_i, reread_ok_o, reread_valid_o, fill_i;
   logic update_i, update_ok_i, update_way_i, inv_i;
@@ -30,6 +31,7 @@ module tb_dcache;
       .look_gnt_o    (look_gnt_o),
       .e3_first_i    (e3_first_i),
       .e4_load_i     (e4_load_i),
+      .e3_cached_i   (e3_cached_i),
       .e3_hit_o      (e3_hit_o),
       .e3_row_o      (e3_row_o),
       .e4_look_o     (e4_look_o),
@@ -80,6 +82,7 @@ module tb_dcache;
     look_addr_i = '0;
     e3_first_i = 1'b0;
     e4_load_i = 1'b0;
+    e3_cached_i = '0;
     reread_i = 1'b0;
     reread_addr_i = '0;
     reread_ports_i = '0;
@@ -107,6 +110,7 @@ module tb_dcache;
       look_req_i = '0;
       e3_first_i = 1'b0;
       e4_load_i = 1'b0;
+      e3_cached_i = ($urandom_range(3) == 0) ? 2'($urandom) : '0;
       reread_i = 1'b0;
       reread_ports_i = '0;
       wrote = fill_i || update_i || inv_i || touch_i != '0;

@@ -12,9 +12,10 @@ module smg_dcache
     input  logic      [1:0] look_req_i,
     input  word_t     [1:0] look_addr_i,
     output logic      [1:0] look_gnt_o,
-    // pipeline motion
+    // pipeline motion, and the ports of the line in E3 that hold a cached access
     input  logic            e3_first_i,
     input  logic            e4_load_i,
+    input  logic      [1:0] e3_cached_i,
     // what the line in E3 and the line in E4 found
     output logic      [1:0] e3_hit_o,
     output row_data_t [1:0] e3_row_o,
@@ -66,13 +67,19 @@ module smg_dcache
   logic [WAYS-1:0] valid_q[SETS];
   logic lru_q[SETS];
 
-  // one set a cycle; port 1 shares port 0's set or waits
+  // One set a cycle; port 1 shares port 0's set or waits. A stale lookup in E3 reads its set
+  // again in its first cycle in E4, so no lookup is granted while one is there, and the younger
+  // line asks again from E2.
   set_t [1:0] req_set;
+  logic [1:0] e3_stale;
+  logic keep_free;
+
+  assign keep_free = |(e3_cached_i & e3_stale);
 
   always_comb begin
     for (int p = 0; p < 2; p++) req_set[p] = set_of(look_addr_i[p]);
-    look_gnt_o[0] = look_req_i[0];
-    look_gnt_o[1] = look_req_i[1] && (!look_req_i[0] || req_set[0] == req_set[1]);
+    look_gnt_o[0] = look_req_i[0] && !keep_free;
+    look_gnt_o[1] = look_req_i[1] && !keep_free && (!look_req_i[0] || req_set[0] == req_set[1]);
   end
 
   // granted lookup, which drives the RAMs in the next cycle
@@ -258,6 +265,7 @@ module smg_dcache
     assign e3_look[p] = !e3_first_i ? e3_look_q[p] : live_now ? live[p] : held_q[p];
     assign e3_set[p] = !e3_first_i ? e3_set_q[p] : live_now ? rd_set_q : held_set_q[p];
     assign e3_hit_o[p] = e3_look[p].hit;
+    assign e3_stale[p] = e3_look[p].stale;
     assign e3_row_o[p] = live_now ? live_row[p] : held_row_q[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

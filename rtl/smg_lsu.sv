@@ -459,6 +459,7 @@ module smg_lsu
   row_data_t [1:0] dc_e3_row;
   dc_look_t [1:0] e4_look;
   logic dc_fill, dc_update, dc_update_ok, dc_update_way;
+  logic [1:0] dc_e3_cached;
   word_t dc_fill_addr, dc_update_addr;
   wmask_t dc_update_mask;
   logic [1:0] dc_touch, dc_touch_way;
@@ -999,6 +1000,13 @@ module smg_lsu
 
   assign perf_refill_o = refill_rsp;
 
+  // accesses in E3 whose lookup may be stale, which keep the cache free for their second read
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      dc_e3_cached[p] = e3_valid_q[p] && e3_acc_q[p].cached && !e3_acc_q[p].fault.valid;
+    end
+  end
+
   if (DCACHE_EN) begin : g_dcache
     word_t [1:0] look_addr;
 
@@ -1016,6 +1024,7 @@ module smg_lsu
         .look_gnt_o    (c_gnt),
         .e3_first_i    (e3_first_q),
         .e4_load_i     (active),
+        .e3_cached_i   (dc_e3_cached),
         .e3_hit_o      (dc_e3_hit),
         .e3_row_o      (dc_e3_row),
         .e4_look_o     (e4_look),
@@ -1058,6 +1067,7 @@ module smg_lsu
       dc_reread_ports,
       dc_fill,
       dc_fill_addr,
+      dc_e3_cached,
       dc_update,
       dc_update_ok,
       dc_update_addr,

@@ -32,6 +32,7 @@ module tb_mem_dcache;
   logic [1:0] look_req, look_gnt;
   word_t [1:0] look_addr;
   logic e3_first, e4_load;
+  logic [1:0] e3_cached;
   logic [1:0] e3_hit;
   row_data_t [1:0] e3_row;
   dc_look_t [1:0] e4_look;
@@ -61,6 +62,7 @@ module tb_mem_dcache;
       .look_gnt_o    (look_gnt),
       .e3_first_i    (e3_first),
       .e4_load_i     (e4_load),
+      .e3_cached_i   (e3_cached),
       .e3_hit_o      (e3_hit),
       .e3_row_o      (e3_row),
       .e4_look_o     (e4_look),
@@ -153,6 +155,7 @@ module tb_mem_dcache;
     look_addr = '0;
     e3_first = 1'b0;
     e4_load = 1'b0;
+    e3_cached = '0;
     reread = 1'b0;
     reread_addr = '0;
     reread_ports = '0;
@@ -275,13 +278,13 @@ module tb_mem_dcache;
 
   // A lookup of one or both ports through E2 and E3 into E4. The line may wait in E2 after its
   // data return (held) and in E3 (frozen); a fill may land in either wait or in E4.
-  int unsigned stale_seen = 0, held_seen = 0, shared_seen = 0, waits_seen = 0;
+  int unsigned stale_seen = 0, held_seen = 0, shared_seen = 0, waits_seen = 0, kept_seen = 0;
 
   task automatic do_lookup(word_t a0, bit r0, word_t a1, bit r1, int unsigned e2_hold,
                            int unsigned e3_hold, int unsigned fills);
     found_t f[2];
     logic [1:0] gnt_exp;
-    bit fill_at_e2, fill_at_e3, fill_at_e4;
+    bit fill_at_e2, fill_at_e3, fill_at_e4, keep_exp;
     word_t fill_line;
 
     fill_at_e2 = fills[0] && e2_hold > 0;
@@ -342,8 +345,24 @@ module tb_mem_dcache;
         do_fill(fill_line);
       end
     end
-    e4_load  = 1'b1;
-    e3_first = (e3_hold == 0);
+    e4_load   = 1'b1;
+    e3_first  = (e3_hold == 0);
+
+    // A stale lookup in E3 holds off every lookup grant. The requests are withdrawn before the
+    // edge, so that the lookups in flight are not disturbed.
+    e3_cached = gnt_exp & 2'($urandom);
+    look_req  = 2'($urandom);
+    look_addr = {in_line(random_line()), in_line(random_line())};
+    keep_exp  = (e3_cached[0] && exp_stale[0]) || (e3_cached[1] && exp_stale[1]);
+    #0.1;
+    if (keep_exp) begin
+      check(look_gnt == '0, $sformatf("grant %b beside a stale lookup in E3", look_gnt));
+      if (look_req != '0) kept_seen++;
+    end else begin
+      check(look_gnt[0] == look_req[0], "grant of port 0 beside a fresh lookup in E3");
+    end
+    look_req  = '0;
+    e3_cached = '0;
     tick();
 
     if (fill_at_e4) begin
@@ -456,8 +475,10 @@ module tb_mem_dcache;
     end
     check_all();
 
-    $display("stale marks %0d, held lookups %0d, shared reads %0d, port 1 waits %0d", stale_seen,
-             held_seen, shared_seen, waits_seen);
+    $display(
+        "stale marks %0d, held lookups %0d, shared reads %0d, port 1 waits %0d, grants held off %0d",
+        stale_seen, held_seen, shared_seen, waits_seen, kept_seen);
+    check(kept_seen > 0, "grants held off beside a stale lookup");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mem_dcache failed");
     $finish;
