@@ -23,6 +23,7 @@ module smg_dcache_props
     input logic                              reread_ok_o,
     input logic                              fill_i,
     input word_t                             fill_addr_i,
+    input logic     [        1:0]            fill_other_i,
     input logic                              update_i,
     input logic                              inv_i,
     // state read for the inductive step
@@ -124,6 +125,18 @@ module smg_dcache_props
       RereadOwnLine_M,
       !reread_i || ((!reread_ports_i[0] || e4_line_q[0] == reread_addr_i[XLEN-1:DC_LINE_W]) && (!reread_ports_i[1] || e4_line_q[1] == reread_addr_i[XLEN-1:DC_LINE_W])))
   `FV_ASSUME_NOW(RereadNotInLoad_M, !(reread_i || rd_again_q) || !e4_load_i)
+
+  // a fill names as other lines only ports of E4 whose line is not the one filled
+  logic [1:0] other_ok;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      other_ok[p] = !fill_other_i[p] || !e4_def_q[p] ||
+          e4_line_q[p] != fill_addr_i[XLEN-1:DC_LINE_W];
+    end
+  end
+
+  `FV_ASSUME_NOW(FillOtherLine_M, !fill_i || other_ok == '1)
 
   // no set holds one line in two valid ways
   logic [SETS-1:0] twice;

@@ -8,7 +8,7 @@ module tb_dcache;
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
   logic [1:0] look_req_i, look_gnt_o, e3_hit_o, reread_ports_i, touch_i, touch_way_i;
-  logic [1:0] e3_cached_i;
+  logic [1:0] e3_cached_i, fill_other_i;
   word_t [1:0] look_addr_i, touch_addr_i;
   logic e3_first_i, e4_load_i, reread_i, reread_ok_o, reread_valid_o, fill_i;
   logic update_i, update_ok_i, update_way_i, inv_i;
@@ -45,6 +45,7 @@ module tb_dcache;
       .fill_i        (fill_i),
       .fill_addr_i   (fill_addr_i),
       .fill_data_i   (fill_data_i),
+      .fill_other_i  (fill_other_i),
       .update_i      (update_i),
       .update_ok_i   (update_ok_i),
       .update_addr_i (update_addr_i),
@@ -89,6 +90,7 @@ module tb_dcache;
     fill_i = 1'b0;
     fill_addr_i = '0;
     fill_data_i = '0;
+    fill_other_i = '0;
     update_i = 1'b0;
     update_ok_i = 1'b0;
     update_way_i = 1'b0;
@@ -115,6 +117,7 @@ module tb_dcache;
       reread_ports_i = '0;
       wrote = fill_i || update_i || inv_i || touch_i != '0;
       fill_i = 1'b0;
+      fill_other_i = '0;
       update_i = 1'b0;
       touch_i = '0;
       inv_i = 1'b0;
@@ -157,6 +160,9 @@ module tb_dcache;
                   u_dut.u_props.e4_def_q[p] && !e4_look_o[p].hit && !e4_look_o[p].stale) begin
                 fill_i = 1'b1;
                 fill_data_i = random_row();
+                // the other port may be named when its line is another
+                fill_other_i[!p] = u_dut.u_props.e4_line_q[!p] != u_dut.u_props.e4_line_q[p] &&
+                    $urandom_range(1);
                 fill_due = 1'b0;
                 fills++;
               end else if (u_dut.u_props.e4_def_q[p] && !e4_look_o[p].hit && !e4_look_o[p].stale) begin

@@ -28,10 +28,11 @@ module smg_dcache
     output logic            reread_valid_o,
     output dc_look_t        reread_look_o,
     output row_data_t       reread_row_o,
-    // refill beat
+    // refill beat, and the ports of the line in E4 on other cache lines than the beat's
     input  logic            fill_i,
     input  word_t           fill_addr_i,
     input  row_data_t       fill_data_i,
+    input  logic      [1:0] fill_other_i,
     // write response of a store or debug write that found its line
     input  logic            update_i,
     input  logic            update_ok_i,
@@ -253,14 +254,16 @@ module smg_dcache
   end
 
   // Lookup records: one held for a line still in E2, one for the line in E3 and one for the
-  // line in E4. A fill marks every record of its set stale.
+  // line in E4. A fill marks every record of its set stale. The line in E4 made the fill, though,
+  // so its record of another cache line still stands if it missed or hit the other way.
   dc_look_t [1:0] held_q, e3_look, e3_look_q, e4_look_q;
   set_t [1:0] held_set_q, e3_set, e3_set_q, e4_set_q;
   row_data_t [1:0] held_row_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_record
-    logic live_now;
+    logic live_now, stands;
     assign live_now = rd_port_q[p];
+    assign stands = fill_other_i[p] && !(e4_look_q[p].hit && e4_look_q[p].way == fill_way);
 
     assign e3_look[p] = !e3_first_i ? e3_look_q[p] : live_now ? live[p] : held_q[p];
     assign e3_set[p] = !e3_first_i ? e3_set_q[p] : live_now ? rd_set_q : held_set_q[p];
@@ -280,7 +283,7 @@ module smg_dcache
         if (fill_i) begin
           if (held_set_q[p] == fill_set) held_q[p].stale <= 1'b1;
           if (e3_set[p] == fill_set) e3_look_q[p].stale <= 1'b1;
-          if (e4_set_q[p] == fill_set) e4_look_q[p].stale <= 1'b1;
+          if (e4_set_q[p] == fill_set && !stands) e4_look_q[p].stale <= 1'b1;
         end
         if (rd_again_ports_q[p]) e4_look_q[p] <= live[p];
       end

@@ -459,7 +459,7 @@ module smg_lsu
   row_data_t [1:0] dc_e3_row;
   dc_look_t [1:0] e4_look;
   logic dc_fill, dc_update, dc_update_ok, dc_update_way;
-  logic [1:0] dc_e3_cached;
+  logic [1:0] dc_e3_cached, dc_fill_other;
   word_t dc_fill_addr, dc_update_addr;
   wmask_t dc_update_mask;
   logic [1:0] dc_touch, dc_touch_way;
@@ -982,6 +982,10 @@ module smg_lsu
   always_comb begin
     dc_fill = refill_rsp && !unc_rsp_i.err;
     dc_fill_addr = unc_req_q.addr;
+    for (int p = 0; p < 2; p++) begin
+      dc_fill_other[p] = e4_valid_q[p] && e4_acc_q[p].cached &&
+                         e4_acc_q[p].addr[XLEN-1:DC_LINE_W] != unc_req_q.addr[XLEN-1:DC_LINE_W];
+    end
     dc_update = update_rsp;
     dc_update_ok = !unc_rsp_i.err;
     dc_update_addr = unc_req_q.addr;
@@ -1038,6 +1042,7 @@ module smg_lsu
         .fill_i        (dc_fill),
         .fill_addr_i   (dc_fill_addr),
         .fill_data_i   (unc_rsp_i.rdata),
+        .fill_other_i  (dc_fill_other),
         .update_i      (dc_update),
         .update_ok_i   (dc_update_ok),
         .update_addr_i (dc_update_addr),
@@ -1067,6 +1072,7 @@ module smg_lsu
       dc_reread_ports,
       dc_fill,
       dc_fill_addr,
+      dc_fill_other,
       dc_e3_cached,
       dc_update,
       dc_update_ok,

@@ -32,7 +32,7 @@ module tb_mem_dcache;
   logic [1:0] look_req, look_gnt;
   word_t [1:0] look_addr;
   logic e3_first, e4_load;
-  logic [1:0] e3_cached;
+  logic [1:0] e3_cached, fill_other;
   logic [1:0] e3_hit;
   row_data_t [1:0] e3_row;
   dc_look_t [1:0] e4_look;
@@ -76,6 +76,7 @@ module tb_mem_dcache;
       .fill_i        (fill),
       .fill_addr_i   (fill_addr),
       .fill_data_i   (fill_data),
+      .fill_other_i  (fill_other),
       .update_i      (update),
       .update_ok_i   (update_ok),
       .update_addr_i (update_addr),
@@ -161,6 +162,7 @@ module tb_mem_dcache;
     reread_ports = '0;
     fill = 1'b0;
     fill_data = '0;
+    fill_other = '0;
     update = 1'b0;
     update_ok = 1'b0;
     update_way = 1'b0;
@@ -179,12 +181,16 @@ module tb_mem_dcache;
     idle();
   endtask
 
-  // stale marks the testbench expects on each port's lookup in flight
+  // Stale marks the testbench expects on each port's lookup in flight. A fill made while the
+  // lookup is in E4 may name its ports on other lines, whose records then stand unless they hit
+  // the filled way.
   bit exp_stale[2];
   int unsigned look_set[2];
+  found_t e4_found[2];
+  int unsigned stood_seen = 0;
 
   // a fill of a line the cache does not hold, into the victim the rules name
-  task automatic do_fill(word_t addr);
+  task automatic do_fill(word_t addr, logic [1:0] other = '0);
     int unsigned s = set_of(addr);
     bit way;
     row_data_t data = random_row();
@@ -197,12 +203,17 @@ module tb_mem_dcache;
     else way = m_lru[s];
     fill = 1'b1;
     fill_data = data;
+    fill_other = other;
     tick();
     m_valid[s][way] = 1'b1;
     m_tag[s][way] = tag_of(addr);
     m_data[s][way] = data;
     m_lru[s] = !way;
-    for (int p = 0; p < 2; p++) if (look_set[p] == s) exp_stale[p] = 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      if (look_set[p] != s) continue;
+      if (other[p] && !(e4_found[p].hit && e4_found[p].way == way)) stood_seen++;
+      else exp_stale[p] = 1'b1;
+    end
   endtask
 
   // a write response of a store that found its line, or an error that drops it
@@ -283,7 +294,7 @@ module tb_mem_dcache;
   task automatic do_lookup(word_t a0, bit r0, word_t a1, bit r1, int unsigned e2_hold,
                            int unsigned e3_hold, int unsigned fills);
     found_t f[2];
-    logic [1:0] gnt_exp;
+    logic [1:0] gnt_exp, other;
     bit fill_at_e2, fill_at_e3, fill_at_e4, keep_exp;
     word_t fill_line;
 
@@ -367,7 +378,11 @@ module tb_mem_dcache;
 
     if (fill_at_e4) begin
       fill_line = line_addr($urandom_range(TAGS - 1), set_of($urandom_range(1) ? a0 : a1));
-      do_fill(fill_line);
+      e4_found  = f;
+      for (int p = 0; p < 2; p++) begin
+        other[p] = gnt_exp[p] && (p ? a1 : a0) >> 5 != fill_line >> 5 && $urandom_range(3) != 0;
+      end
+      do_fill(fill_line, other);
     end
     for (int p = 0; p < 2; p++) begin
       if (gnt_exp[p]) begin
@@ -476,9 +491,9 @@ module tb_mem_dcache;
     check_all();
 
     $display(
-        "stale marks %0d, held lookups %0d, shared reads %0d, port 1 waits %0d, grants held off %0d",
-        stale_seen, held_seen, shared_seen, waits_seen, kept_seen);
-    check(kept_seen > 0, "grants held off beside a stale lookup");
+        "stale marks %0d, held lookups %0d, shared reads %0d, port 1 waits %0d, records that stood %0d, grants held off %0d",
+        stale_seen, held_seen, shared_seen, waits_seen, stood_seen, kept_seen);
+    check(stood_seen > 0 && kept_seen > 0, "fills that left a record standing and grants held off");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mem_dcache failed");
     $finish;
