@@ -41,9 +41,12 @@ module smg_tb_cases_dcache
 
   // data reads and writes of the AXI master since the last core reset
 
+  // ARVALID's rise is kept beside the AR handshake, so that a figure can leave out the cycles
+  // that ARREADY held the address back
   typedef struct {
     word_t  addr;
     int     size;
+    longint valid_at;
     longint ar_at;
     longint r_at;
     bit     answered;
@@ -52,6 +55,7 @@ module smg_tb_cases_dcache
   bus_read_t reads[$];
   word_t write_addrs[$];
   longint refill_reads = 0;
+  longint ar_valid_at = -1;
 
   function automatic bit refill_shaped(axi_ax_t ar);
     return ar.id == AXI_ID_DATA && ar.size == 3'd5 && ar.addr[4:0] == 5'd0 && ar.addr < DEVICE_BASE &&
@@ -63,12 +67,18 @@ module smg_tb_cases_dcache
       reads.delete();
       write_addrs.delete();
       refill_reads = 0;
+      ar_valid_at  = -1;
     end else begin
+      if (axi_req_i.ar_valid && axi_req_i.ar.id == AXI_ID_DATA && ar_valid_at < 0) begin
+        ar_valid_at = cycle;
+      end
       if (axi_req_i.ar_valid && axi_rsp_i.ar_ready && axi_req_i.ar.id == AXI_ID_DATA) begin
         bus_read_t r;
         r.addr = axi_req_i.ar.addr;
         r.size = int'(axi_req_i.ar.size);
+        r.valid_at = ar_valid_at;
         r.ar_at = cycle;
+        ar_valid_at = -1;
         r.r_at = -1;
         r.answered = 1'b0;
         reads.push_back(r);
@@ -401,17 +411,15 @@ module smg_tb_cases_dcache
     end
   endtask
 
-  // The last part of the busy-freeze case: a plain miss of C, a stale miss of A and a stale hit of
-  // A, frozen for L + 5, at least L + 6 and 3 cycles with L from AR to R of each refill. The stale
-  // miss takes L + 7 when line 3's grant holds off its second read, and L + 6 when the run's bus
-  // timing leaves line 3 ungranted in that cycle. A re-read of A in its first frozen cycle or a
-  // lookup of line 3 made after the fill brings the rise below that sum. A plain miss may take up
-  // to the goal of 6 cycles beyond L.
+  // The last part of the busy-freeze case: a plain miss of C and a stale miss of A, frozen for
+  // L + 5 and L + 6 cycles with L from ARVALID to R of each refill, so that ARREADY's backpressure
+  // is not counted as the core's. Line 3's lookup of A is held off while line 2 waits in E3 with a
+  // stale lookup, and is made again after A's refill, so line 3 hits without a freeze. Either miss
+  // may take up to the goal of 6 cycles beyond L.
   localparam word_t ReReadLineC = Cached + 32'h9400;
   localparam word_t ReReadLineA = ReReadLineC + WayStride;
   localparam int PlainMissFreeze = 5;
   localparam int StaleMissFreeze = 6;
-  localparam int StaleHitFreeze = 3;
 
   task automatic busy_freeze_figure();
     int c;
@@ -429,16 +437,16 @@ module smg_tb_cases_dcache
     check(reads_of(ReReadLineC) == 1 && reads_of(ReReadLineA) == 1 && c >= 0 && a > c,
           "one refill of C and then one of A");
     if (c < 0 || a < 0 || !reads[c].answered || !reads[a].answered) return;
-    bus_c = int'(reads[c].r_at - reads[c].ar_at);
-    bus_a = int'(reads[a].r_at - reads[a].ar_at);
-    least = bus_c + PlainMissFreeze + bus_a + StaleMissFreeze + StaleHitFreeze;
-    most  = bus_c + MissExcessMax + bus_a + MissExcessMax + StaleHitFreeze;
+    bus_c = int'(reads[c].r_at - reads[c].valid_at);
+    bus_a = int'(reads[a].r_at - reads[a].valid_at);
+    least = bus_c + PlainMissFreeze + bus_a + StaleMissFreeze;
+    most  = bus_c + MissExcessMax + bus_a + MissExcessMax;
     seen  = int'(info(InfoTimes));
     $display(
-        "%s: stale miss behind a refill: STALL_FRZ rose by %0d, AR to R %0d and %0d, %0d to %0d expected",
+        "%s: stale miss behind a refill: STALL_FRZ rose by %0d, ARVALID to R %0d and %0d, %0d to %0d expected",
         test_name, seen, bus_c, bus_a, least, most);
     check(seen >= least && seen <= most, $sformatf(
-          "STALL_FRZ rose by %0d over the plain miss, the stale miss and the stale hit, %0d to %0d expected",
+          "STALL_FRZ rose by %0d over the plain miss and the stale miss, %0d to %0d expected",
           seen,
           least,
           most
