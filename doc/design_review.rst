@@ -547,9 +547,10 @@ the table of cache cases in :doc:`memory`.
      - major
      - A lookup is used as it is unless a fill of its own set came after it,
        so a plain miss needs no second read. E4 reads the cache RAMs only in
-       a cycle in which no younger line's granted read drives them, which
-       excludes the first cycle of a freeze. One refill serves both ports
-       when they miss on the same cache line.
+       a cycle in which no younger line's granted read drives them. No
+       lookup is granted while the line in E3 holds a stale lookup, so that
+       line's second read is made in its first frozen cycle. One refill
+       serves both ports when they miss on the same cache line.
      - tb-case-dc_busy_freeze (DC44, DC7)
    * - D2
      - Clearing EN and setting it again left stale data in the cache. A
@@ -590,9 +591,11 @@ the table of cache cases in :doc:`memory`.
      - medium
      - Every fill records its set. A lookup made before a fill of its own
        set is stale, and its line reads the set's tags again in E4 and then
-       hits or refills. A store updates the way that a lookup made after the
-       last fill found. The cache then holds what a cache that served the
-       committed lines in program order would hold.
+       hits or refills. A refill leaves its own line's lookup of another
+       cache line as it is when that lookup missed or hit the other way. A
+       store updates the way that a lookup made after the last fill found.
+       The cache then holds what a cache that served the committed lines in
+       program order would hold.
      - tb-case-dc_stale_hit (DC11 to DC16)
 
 The reviewer recomputed the budgets and found them reachable: the E3 load

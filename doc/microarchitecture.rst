@@ -597,20 +597,21 @@ A that misses runs as follows.
      - A commits and the pipeline moves; the refilled words reach the
        bypass of a consumer in E1 in this cycle
 
-The freeze of a plain miss lasts L + 5 cycles. A miss whose lookup is stale
-cannot read the tags again in cycle 1, because a younger line's granted read
-drives the RAMs then. It reads them in cycle 2, compares in cycle 3 and
-registers the request then, which moves every later step two cycles on.
-That freeze lasts L + 7 cycles. Without such a grant the second read is
-made a cycle earlier, and the freeze lasts L + 6 cycles. Both ports missing
-on one cache line take
-one refill and the same time as one port. A freeze is therefore at most 7
-cycles beyond L, for one port and for both ports on one cache line, counted
-as the rise of STALL_FRZ over the miss, and at most 6 beyond L unless the
-lookup is stale. A stale lookup that
-hits on its second read freezes the pipeline for 3 cycles when a younger
-line's granted read drives the cache RAMs in the first frozen cycle, and for
-2 cycles otherwise.
+The freeze of a plain miss lasts L + 5 cycles, and every cycle in which
+ARREADY holds the address back adds one. Both ports missing on one cache
+line take one refill and the same time as one port. A line whose lookup is
+stale reads the tags again in cycle 1 and compares them in cycle 2, where a
+miss registers its request, so every later step moves one cycle on and the
+freeze lasts L + 6 cycles. The cache RAMs are free in cycle 1
+because no lookup is granted while the line in E3 holds a cached access
+with a stale lookup. The younger line waits in E2 instead and asks again
+once the pipeline moves, so its lookup sees the refill. A stale lookup that
+hits on its second read freezes the pipeline for 2 cycles. When port 0
+misses and port 1 hits another cache line of the same set, the refill
+leaves port 1's lookup as it is unless it replaced port 1's way, and the
+line commits in cycle 6 + L as for a plain miss. A freeze of one refill is
+therefore at most 6 cycles beyond L, for one port and for both ports on one
+cache line, counted as the rise of STALL_FRZ over the miss.
 
 A store to a cacheable address is made as an uncached store is. Its update
 of the cache is written in the cycle in which the master passes on the OKAY

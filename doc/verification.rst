@@ -1009,17 +1009,14 @@ like a refill.
        stores to L, stores to N or loads from N, the others hit lines of
        four other sets on both ports. Each of the 16 variants is followed
        by loads of N, L and M with DC_REFILL checked. Last, a stale miss
-       whose re-read meets a younger grant: a refill of C with port 1
+       with a younger cached load behind it: a refill of C with port 1
        waiting in E2, a load of A right behind it and another two lines
-       behind that, C and A in one set. The rise of STALL_FRZ must lie
-       between L + 5, L + 6 and 3 added up and the miss goal. The stale
-       miss takes L + 7 when the younger line's grant holds off its second
-       read and L + 6 when the bus timing of the run leaves that line
-       ungranted in the cycle, as in the Verilator build of coverage
-     - passes in the simulator, 87 refills; STALL_FRZ rose by 20 against
-       20 to 21; fails in the coverage build, where it rose by 21 against
-       18 to 19 with 2 cycles less of AR to R on the first refill (known
-       issues)
+       behind that, C and A in one set. The younger load is held off while
+       the stale line is in E3 and hits after A's refill. The rise of
+       STALL_FRZ must lie between L + 5 and L + 6 added up and the miss
+       goal, with L counted from ARVALID to R of each refill
+     - passes in the simulator, 87 refills; STALL_FRZ rose by 17 against
+       17 to 18; not run in the coverage build for this revision
    * - tb-case-dc_en_toggle
      - DC35, DC36, review D2: EN cleared and set again around stores of 1, 2
        and 4 words with 0 to 2 lines between, around a store made while EN
