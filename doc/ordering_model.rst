@@ -613,10 +613,11 @@ Parts
    * - E1
      - EN is taken from the committed value. The line requests the cache for
        one set a cycle, port 0 first and port 1 with it when both are in
-       one set, and the grant is registered. A load whose line is stored by
-       an older line in E2, E3 or E4 is not granted, but its set is still
-       read. A consumer forms its operand from E4's load register or from
-       the register file.
+       one set, and the grant is registered. Nothing is granted while E3
+       holds a cached access whose lookup is stale. A load whose line is
+       stored by an older line in E2, E3 or E4 is not granted, but its set
+       is still read. A consumer forms its operand from E4's load register
+       or from the register file.
    * - E2
      - The granted read takes the valid, tag and watched bits of both ways.
        A line with an access left ungranted waits in E2 and requests from
@@ -628,8 +629,9 @@ Parts
        RAMs, and a miss is refilled. The store or uncached access comes
        last. A cached store updates its way and its LRU bit at OKAY and
        invalidates the way at an error. A fill marks every lookup of its
-       set that is made and not yet served as stale. Load hits make their
-       ways most recent at commit, port 0 first.
+       set that is made and not yet served as stale, except a lookup of
+       E4's own line of another cache line that missed or hit the other
+       way. Load hits make their ways most recent at commit, port 0 first.
    * - Freeze
      - E4 freezes the pipeline while its line cannot commit. A frozen
        pipeline makes no cache request.
@@ -712,17 +714,17 @@ Results
      - Time
      - Target
    * - ``dcache_pipeline.m``
-     - 4,667,166
-     - 15,498,312
-     - 146 s
+     - 4,078,774
+     - 13,137,564
+     - 89 s
      - ``model-dcache``
 
-It was measured with ``make model`` (2 verifier threads) on the same
-machine as the models above, and found no error. Its targets, with the
-six variants that must fail, take about 7 minutes. With another master
-writing (``OtherMaster`` set to true) the model was run once, outside
-``make model`` because it takes longer than five minutes. It found no error
-in 12,841,994 states and 59,734,578 rules fired, in 461 s.
+It was measured with ``make model`` (2 verifier threads) on a machine
+shared with other runs, and found no error. Its targets, with the seven
+variants that must fail, took 271 s. With another master writing
+(``OtherMaster`` set to true) the model was run once, outside ``make
+model``. It found no error in 11,120,090 states and 51,266,934 rules
+fired, in 290 s.
 
 Rules settled by the cache model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -732,12 +734,15 @@ Rules settled by the cache model
     returns. Port 1 loading the line of port 0 shares its lookup, re-read
     and beat, and makes no LRU update of its own.
 16. A fill makes stale every lookup of its set that has been read and not
-    yet served, including those of the other accesses of its own line. A
-    store is served last, so its lookup is stale after any refill of its
-    set by its own line (see Counterexamples).
+    yet served. The refill of the line in E4 writes only its victim way,
+    so that line's own lookup of another cache line stays as it is when
+    it missed or hit the other way. Its lookup of the refilled cache line
+    and a hit in the victim way are stale (see Counterexamples).
 17. A re-read takes one cycle, in which the tags and data of the set are
     read. It waits while the registered grant drives the RAMs, also when
-    the grant's read is discarded for an overlap.
+    the grant's read is discarded for an overlap. No lookup is granted
+    while E3 holds a cached access whose lookup is stale, so a line that
+    enters E4 with one re-reads in its first frozen cycle.
 18. The overlap check uses the stages at the start of the cycle. A load
     waits through the commit cycle of the store's line and is granted in
     the next cycle, so its read follows the store's update.
@@ -801,18 +806,31 @@ Load granted past an older store
 
 E4 re-read in the first cycle of a freeze
    Target ``model-dcache-reread-in-freeze``, in which E4 reads the RAMs
-   again as soon as its line arrives. Line 1 loads C on port 0 and D on
-   port 1 and waits a cycle in E2. Line 2 loads A and misses. Line 3
-   follows after one line without memory access and loads A. Line 1's refill makes line 2's lookup stale. In
-   line 1's commit cycle line 3 is granted, and in the next cycle line 2
-   re-reads in E4 while line 3's read drives the RAMs.
+   again as soon as its line arrives and a lookup is granted while E3
+   holds a stale one. Line 1 loads C on port 0 and D on port 1 and waits a
+   cycle in E2. Line 2 loads A and misses. Line 3 follows after one line
+   without memory access and loads A. Line 1's refill makes line 2's
+   lookup stale. In line 1's commit cycle line 3 is granted, and in the
+   next cycle line 2 re-reads in E4 while line 3's read drives the RAMs.
 
    Test: with the cache empty, the lines above with a line without memory
-   access between lines 2 and 3. Expected: line 2 re-reads in its second
-   frozen cycle and refills A, line 3's lookup is then stale and its
-   re-read hits, so DC_REFILL rises by 2, and both loads of A return its
-   word. ``tb-case-dc_busy_freeze`` covers it in its last part, with D
-   present, and checks the rise of STALL_FRZ.
+   access between lines 2 and 3. Expected: line 3 is not granted while
+   line 2 is in E3, line 2 re-reads in its first frozen cycle and refills
+   A, and line 3 asks again from E2 after line 2 commits and hits, so
+   DC_REFILL rises by 2, and both loads of A return its word.
+   ``tb-case-dc_busy_freeze`` covers it in its last part, with D present,
+   and checks the rise of STALL_FRZ.
+
+Own hit in the victim way trusted
+   Target ``model-dcache-own-fill-victim-trusted``, in which a refill
+   leaves its own line's hit in the victim way standing. A line loads C
+   on port 0 and A on port 1, with A in the least recent way. Port 0
+   refills C over A, and port 1 keeps its hit of A, where the reference
+   misses and refills A.
+
+   Test: case DC11 of :doc:`memory`. Expected: refill N is followed by
+   refill L, so DC_REFILL rises by 2. ``tb-case-dc_two_ports`` covers it in
+   its DC11 part.
 
 Held operand kept
    Target ``model-dcache-operand-kept``, in which a line held in E1 by an

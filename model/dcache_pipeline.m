@@ -19,6 +19,8 @@ const
   -- rule switches
   StaleLookups: true;
   OwnFillStale: true;
+  OwnFillExact: true;
+  HoldForStale: true;
   OverlapWait: true;
   RereadAfterGrant: true;
   ReformHeldOperand: true;
@@ -261,6 +263,19 @@ begin
   end;
 end;
 
+-- E4's own fill leaves its lookup of another line standing when it missed or hit the other way
+procedure MarkOwn(set: SetIndex; a: Address; v: Way);
+begin
+  for q: Port do
+    alias s: e4.slot[q] do
+      if Cached(s) & s.lookup = Read & !s.served & SetOf(s.address) = set
+         & (!OwnFillExact | s.address = a | (s.hit & s.way = v)) then
+        s.stale := true;
+      end;
+    end;
+  end;
+end;
+
 procedure ServeLoad(var s: Slot);
 begin
   s.served := true;
@@ -415,7 +430,7 @@ begin
     end;
   end;
 
-  if OwnFillStale then MarkLine(e4, set); end;
+  if OwnFillStale then MarkOwn(set, e4.slot[p].address, v); end;
   MarkLine(e3, set);
   MarkLine(e2, set);
 end;
@@ -596,17 +611,26 @@ begin
   mtsOpen := lineOpen & e1.kind = Empty & e2.kind = Empty & e3.kind = Empty;
 end;
 
--- cache request of one line, one set a cycle, port 0 first
+-- a line that holds a stale lookup of a cached access
+function HoldsStale(l: Line): boolean;
+begin
+  return StaleLookups & l.kind = Access
+       & exists p: Port do Cached(l.slot[p]) & l.slot[p].lookup = Read & l.slot[p].stale end;
+end;
+
+-- cache request of one line, one set a cycle, port 0 first, none while E3 holds a stale lookup
 procedure Request(var l: Line; fromE2: boolean; var waitNext: boolean);
 var
   requested: boolean;
+  held: boolean;
   set: SetIndex;
 begin
   if l.kind != Access then return; end;
   requested := false;
+  held := HoldForStale & HoldsStale(e3);
   for p: Port do
     alias s: l.slot[p] do
-      if Cached(s) & s.lookup = NotRead then
+      if Cached(s) & s.lookup = NotRead & !held then
         if !requested then
           requested := true;
           set := SetOf(s.address);

@@ -24,12 +24,12 @@ endef
 .PHONY: model model-tools model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 .PHONY: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
 .PHONY: model-sweep model-sweep-whole-words model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
-.PHONY: model-dcache model-dcache-trusted-stale model-dcache-own-fill-trusted model-dcache-no-overlap-wait model-dcache-reread-in-freeze model-dcache-operand-kept model-dcache-enable-keeps-lines
+.PHONY: model-dcache model-dcache-trusted-stale model-dcache-own-fill-trusted model-dcache-own-fill-victim-trusted model-dcache-no-overlap-wait model-dcache-reread-in-freeze model-dcache-operand-kept model-dcache-enable-keeps-lines
 
 model: model-messages model-pipeline model-messages-plan-rule model-messages-late-clear model-pipeline-plan-rule
 model: model-scrub model-scrub-repair-ignores-dma model-scrub-sweep-in-lock
 model: model-sweep model-sweep-whole-words model-sweep-repair-ignores-dma model-sweep-start-in-lock model-sweep-pending-locks model-sweep-slow-figure
-model: model-dcache model-dcache-trusted-stale model-dcache-own-fill-trusted model-dcache-no-overlap-wait model-dcache-reread-in-freeze model-dcache-operand-kept model-dcache-enable-keeps-lines
+model: model-dcache model-dcache-trusted-stale model-dcache-own-fill-trusted model-dcache-own-fill-victim-trusted model-dcache-no-overlap-wait model-dcache-reread-in-freeze model-dcache-operand-kept model-dcache-enable-keeps-lines
 
 model-tools:
 	@command -v $(RUMUR) > /dev/null || { apt-get update && apt-get install -y rumur; }
@@ -100,13 +100,18 @@ model-dcache-trusted-stale: model-tools
 model-dcache-own-fill-trusted: model-tools
 	$(call model_run,dcache_pipeline,s/OwnFillStale: true;/OwnFillStale: false;/,the reference\|a valid copy of A equals memory while EN is set)
 
+# a refill leaves its own line's hit in the way it replaces trusted
+model-dcache-own-fill-victim-trusted: model-tools
+	$(call model_run,dcache_pipeline,s/(s.hit \& s.way = v)/false/,the reference)
+
 # a cached load granted while an older store of its line is in E2 to E4
 model-dcache-no-overlap-wait: model-tools
 	$(call model_run,dcache_pipeline,s/OverlapWait: true;/OverlapWait: false;/,a load does not return the latest accepted write)
 
-# E4 reads the cache RAMs again in the first cycle of its freeze
+# E4 reads the cache RAMs again in the first cycle of its freeze, and lookups are granted while E3
+# holds a stale one
 model-dcache-reread-in-freeze: model-tools
-	$(call model_run,dcache_pipeline,s/RereadAfterGrant: true;/RereadAfterGrant: false;/,two accesses to the cache RAMs in one cycle)
+	$(call model_run,dcache_pipeline,s/RereadAfterGrant: true;/RereadAfterGrant: false;/;s/HoldForStale: true;/HoldForStale: false;/,two accesses to the cache RAMs in one cycle)
 
 # a line held in E1 by an E2 wait keeps the operand of its first cycle there
 model-dcache-operand-kept: model-tools
