@@ -15,6 +15,7 @@ module smg_dcache_props
     input logic     [        1:0]            look_gnt_o,
     input logic                              e3_first_i,
     input logic                              e4_load_i,
+    input logic     [        1:0]            e3_cached_i,
     input dc_look_t [        1:0]            e4_look_o,
     input logic                              reread_i,
     input word_t                             reread_addr_i,
@@ -22,6 +23,7 @@ module smg_dcache_props
     input logic                              reread_ok_o,
     input logic                              fill_i,
     input word_t                             fill_addr_i,
+    input logic     [        1:0]            fill_other_i,
     input logic                              update_i,
     input logic                              inv_i,
     // state read for the inductive step
@@ -31,6 +33,7 @@ module smg_dcache_props
     input logic     [        1:0]            rd_port_q,
     input logic                              rd_again_q,
     input logic     [        1:0]            rd_again_ports_q,
+    input logic     [        1:0]            e3_stale,
     input dc_look_t [        1:0]            held_q,
     input dc_look_t [        1:0]            e3_look_q,
     input dc_look_t [        1:0]            e4_look_q,
@@ -123,6 +126,18 @@ module smg_dcache_props
       !reread_i || ((!reread_ports_i[0] || e4_line_q[0] == reread_addr_i[XLEN-1:DC_LINE_W]) && (!reread_ports_i[1] || e4_line_q[1] == reread_addr_i[XLEN-1:DC_LINE_W])))
   `FV_ASSUME_NOW(RereadNotInLoad_M, !(reread_i || rd_again_q) || !e4_load_i)
 
+  // a fill names as other lines only ports of E4 whose line is not the one filled
+  logic [1:0] other_ok;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      other_ok[p] = !fill_other_i[p] || !e4_def_q[p] ||
+          e4_line_q[p] != fill_addr_i[XLEN-1:DC_LINE_W];
+    end
+  end
+
+  `FV_ASSUME_NOW(FillOtherLine_M, !fill_i || other_ok == '1)
+
   // no set holds one line in two valid ways
   logic [SETS-1:0] twice;
 
@@ -135,8 +150,17 @@ module smg_dcache_props
 
   `FV_ASSERT(NoLineTwice_P, twice == '0)
 
-  // E4's own reads never meet a granted lookup
+  // E4's own reads never meet a granted lookup, and a stale lookup that enters E4 finds the RAMs
+  // free in its first cycle there
+  logic stale_entered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stale_entered_q <= 1'b0;
+    else stale_entered_q <= e4_load_i && (e3_cached_i & e3_stale) != '0;
+  end
+
   `FV_ASSERT(RereadApart_P, !reread_ok_o || !look_rd_q)
+  `FV_ASSERT(StaleEntersFree_P, !stale_entered_q || !look_rd_q)
 
   // A record that is neither a hit nor stale names a line that its set does not hold. The records
   // keep the set of their line.

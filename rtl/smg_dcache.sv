@@ -12,9 +12,10 @@ module smg_dcache
     input  logic      [1:0] look_req_i,
     input  word_t     [1:0] look_addr_i,
     output logic      [1:0] look_gnt_o,
-    // pipeline motion
+    // pipeline motion, and the ports of the line in E3 that hold a cached access
     input  logic            e3_first_i,
     input  logic            e4_load_i,
+    input  logic      [1:0] e3_cached_i,
     // what the line in E3 and the line in E4 found
     output logic      [1:0] e3_hit_o,
     output row_data_t [1:0] e3_row_o,
@@ -27,10 +28,11 @@ module smg_dcache
     output logic            reread_valid_o,
     output dc_look_t        reread_look_o,
     output row_data_t       reread_row_o,
-    // refill beat
+    // refill beat, and the ports of the line in E4 on other cache lines than the beat's
     input  logic            fill_i,
     input  word_t           fill_addr_i,
     input  row_data_t       fill_data_i,
+    input  logic      [1:0] fill_other_i,
     // write response of a store or debug write that found its line
     input  logic            update_i,
     input  logic            update_ok_i,
@@ -66,13 +68,19 @@ module smg_dcache
   logic [WAYS-1:0] valid_q[SETS];
   logic lru_q[SETS];
 
-  // one set a cycle; port 1 shares port 0's set or waits
+  // One set a cycle; port 1 shares port 0's set or waits. A stale lookup in E3 reads its set
+  // again in its first cycle in E4, so no lookup is granted while one is there, and the younger
+  // line asks again from E2.
   set_t [1:0] req_set;
+  logic [1:0] e3_stale;
+  logic keep_free;
+
+  assign keep_free = |(e3_cached_i & e3_stale);
 
   always_comb begin
     for (int p = 0; p < 2; p++) req_set[p] = set_of(look_addr_i[p]);
-    look_gnt_o[0] = look_req_i[0];
-    look_gnt_o[1] = look_req_i[1] && (!look_req_i[0] || req_set[0] == req_set[1]);
+    look_gnt_o[0] = look_req_i[0] && !keep_free;
+    look_gnt_o[1] = look_req_i[1] && !keep_free && (!look_req_i[0] || req_set[0] == req_set[1]);
   end
 
   // granted lookup, which drives the RAMs in the next cycle
@@ -246,18 +254,21 @@ module smg_dcache
   end
 
   // Lookup records: one held for a line still in E2, one for the line in E3 and one for the
-  // line in E4. A fill marks every record of its set stale.
+  // line in E4. A fill marks every record of its set stale. The line in E4 made the fill, though,
+  // so its record of another cache line still stands if it missed or hit the other way.
   dc_look_t [1:0] held_q, e3_look, e3_look_q, e4_look_q;
   set_t [1:0] held_set_q, e3_set, e3_set_q, e4_set_q;
   row_data_t [1:0] held_row_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_record
-    logic live_now;
+    logic live_now, stands;
     assign live_now = rd_port_q[p];
+    assign stands = fill_other_i[p] && !(e4_look_q[p].hit && e4_look_q[p].way == fill_way);
 
     assign e3_look[p] = !e3_first_i ? e3_look_q[p] : live_now ? live[p] : held_q[p];
     assign e3_set[p] = !e3_first_i ? e3_set_q[p] : live_now ? rd_set_q : held_set_q[p];
     assign e3_hit_o[p] = e3_look[p].hit;
+    assign e3_stale[p] = e3_look[p].stale;
     assign e3_row_o[p] = live_now ? live_row[p] : held_row_q[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -272,7 +283,7 @@ module smg_dcache
         if (fill_i) begin
           if (held_set_q[p] == fill_set) held_q[p].stale <= 1'b1;
           if (e3_set[p] == fill_set) e3_look_q[p].stale <= 1'b1;
-          if (e4_set_q[p] == fill_set) e4_look_q[p].stale <= 1'b1;
+          if (e4_set_q[p] == fill_set && !stands) e4_look_q[p].stale <= 1'b1;
         end
         if (rd_again_ports_q[p]) e4_look_q[p] <= live[p];
       end

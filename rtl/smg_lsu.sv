@@ -459,6 +459,7 @@ module smg_lsu
   row_data_t [1:0] dc_e3_row;
   dc_look_t [1:0] e4_look;
   logic dc_fill, dc_update, dc_update_ok, dc_update_way;
+  logic [1:0] dc_e3_cached, dc_fill_other;
   word_t dc_fill_addr, dc_update_addr;
   wmask_t dc_update_mask;
   logic [1:0] dc_touch, dc_touch_way;
@@ -981,6 +982,10 @@ module smg_lsu
   always_comb begin
     dc_fill = refill_rsp && !unc_rsp_i.err;
     dc_fill_addr = unc_req_q.addr;
+    for (int p = 0; p < 2; p++) begin
+      dc_fill_other[p] = e4_valid_q[p] && e4_acc_q[p].cached &&
+                         e4_acc_q[p].addr[XLEN-1:DC_LINE_W] != unc_req_q.addr[XLEN-1:DC_LINE_W];
+    end
     dc_update = update_rsp;
     dc_update_ok = !unc_rsp_i.err;
     dc_update_addr = unc_req_q.addr;
@@ -999,6 +1004,13 @@ module smg_lsu
 
   assign perf_refill_o = refill_rsp;
 
+  // accesses in E3 whose lookup may be stale, which keep the cache free for their second read
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      dc_e3_cached[p] = e3_valid_q[p] && e3_acc_q[p].cached && !e3_acc_q[p].fault.valid;
+    end
+  end
+
   if (DCACHE_EN) begin : g_dcache
     word_t [1:0] look_addr;
 
@@ -1016,6 +1028,7 @@ module smg_lsu
         .look_gnt_o    (c_gnt),
         .e3_first_i    (e3_first_q),
         .e4_load_i     (active),
+        .e3_cached_i   (dc_e3_cached),
         .e3_hit_o      (dc_e3_hit),
         .e3_row_o      (dc_e3_row),
         .e4_look_o     (e4_look),
@@ -1029,6 +1042,7 @@ module smg_lsu
         .fill_i        (dc_fill),
         .fill_addr_i   (dc_fill_addr),
         .fill_data_i   (unc_rsp_i.rdata),
+        .fill_other_i  (dc_fill_other),
         .update_i      (dc_update),
         .update_ok_i   (dc_update_ok),
         .update_addr_i (dc_update_addr),
@@ -1058,6 +1072,8 @@ module smg_lsu
       dc_reread_ports,
       dc_fill,
       dc_fill_addr,
+      dc_fill_other,
+      dc_e3_cached,
       dc_update,
       dc_update_ok,
       dc_update_addr,
