@@ -88,7 +88,7 @@ while read -r known; do
     *" $known "*) ;;
     *) echo "known failure $known is not in the suite"; unexpected=$((unexpected + 1)) ;;
   esac
-done < <(grep -v '^#\|^coverage/' "$known_file" 2>/dev/null)
+done < <(grep -v '^#' "$known_file" 2>/dev/null)
 echo "unexpected failures: $unexpected"
 echo "$passed passed, $failed failed" | tee "$log_dir/summary.txt"
 [ "$unexpected" -eq 0 ]

@@ -184,14 +184,7 @@ coverage:
 	$(PYTHON) $(COV_DIR)/report.py $(COV_BUILD)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
 	  --target $(COV_TARGET) --detail $(COV_BUILD)/uncovered.txt > $(COV_BUILD)/report.txt || status=1; \
 	cat $(COV_BUILD)/report.txt; \
-	known=$$(sed -n 's|^coverage/||p' dv/known_failures.txt | tr '\n' ' '); \
-	for entry in $$known; do \
-	  grep -q "^FAIL $${entry%%/*} $${entry#*/} " $(COV_BUILD)/results.txt || \
-	    { echo "coverage/$$entry is listed as failing but did not fail"; status=1; }; \
-	done; \
-	unlisted=$$(grep '^FAIL' $(COV_BUILD)/results.txt | while read -r _ build run _; do \
-	  case " $$known " in *" $$build/$$run "*) ;; *) echo "$$build/$$run" ;; esac; done); \
-	[ -z "$$unlisted" ] || { echo "coverage runs failed: $$unlisted"; status=1; }; \
+	! grep -q '^FAIL' $(COV_BUILD)/results.txt || { echo "coverage runs failed"; status=1; }; \
 	exit $$status
 
 # every build ahead of the runs, the whole-core builds first, so that the long builds are not held
