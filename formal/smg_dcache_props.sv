@@ -20,7 +20,6 @@ module smg_dcache_props
     input logic                              reread_i,
     input word_t                             reread_addr_i,
     input logic     [        1:0]            reread_ports_i,
-    input logic                              reread_ok_o,
     input logic                              fill_i,
     input word_t                             fill_addr_i,
     input logic     [        1:0]            fill_other_i,
@@ -159,7 +158,6 @@ module smg_dcache_props
     else stale_entered_q <= e4_load_i && (e3_cached_i & e3_stale) != '0;
   end
 
-  `FV_ASSERT(RereadApart_P, !reread_ok_o || !look_rd_q)
   `FV_ASSERT(StaleEntersFree_P, !stale_entered_q || !look_rd_q)
 
   // A record that is neither a hit nor stale names a line that its set does not hold. The records

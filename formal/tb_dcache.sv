@@ -7,10 +7,10 @@ module tb_dcache;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
-  logic [1:0] look_req_i, look_gnt_o, e3_hit_o, reread_ports_i, touch_i, touch_way_i;
+  logic [1:0] look_req_i, look_gnt_o, reread_ports_i, touch_i, touch_way_i;
   logic [1:0] e3_cached_i, fill_other_i;
   word_t [1:0] look_addr_i, touch_addr_i;
-  logic e3_first_i, e4_load_i, reread_i, reread_ok_o, reread_valid_o, fill_i;
+  logic e3_first_i, e4_load_i, reread_i, reread_valid_o, fill_i;
   logic update_i, update_ok_i, update_way_i, inv_i;
   row_data_t [1:0] e3_row_o;
   dc_look_t [1:0] e4_look_o;
@@ -32,13 +32,11 @@ module tb_dcache;
       .e3_first_i    (e3_first_i),
       .e4_load_i     (e4_load_i),
       .e3_cached_i   (e3_cached_i),
-      .e3_hit_o      (e3_hit_o),
       .e3_row_o      (e3_row_o),
       .e4_look_o     (e4_look_o),
       .reread_i      (reread_i),
       .reread_addr_i (reread_addr_i),
       .reread_ports_i(reread_ports_i),
-      .reread_ok_o   (reread_ok_o),
       .reread_valid_o(reread_valid_o),
       .reread_look_o (reread_look_o),
       .reread_row_o  (reread_row_o),

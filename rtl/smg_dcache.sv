@@ -16,15 +16,13 @@ module smg_dcache
     input  logic            e3_first_i,
     input  logic            e4_load_i,
     input  logic      [1:0] e3_cached_i,
-    // what the line in E3 and the line in E4 found
-    output logic      [1:0] e3_hit_o,
+    // the row of the line in E3 and what the line in E4 found
     output row_data_t [1:0] e3_row_o,
     output dc_look_t  [1:0] e4_look_o,
     // second read of a set, for the line in E4 or for debug
     input  logic            reread_i,
     input  word_t           reread_addr_i,
     input  logic      [1:0] reread_ports_i,
-    output logic            reread_ok_o,
     output logic            reread_valid_o,
     output dc_look_t        reread_look_o,
     output row_data_t       reread_row_o,
@@ -111,7 +109,6 @@ module smg_dcache
   set_t reread_set;
 
   assign reread = reread_i && !look_rd_q;
-  assign reread_ok_o = reread;
   assign reread_set = set_of(reread_addr_i);
 
   // writes of a fill or an update
@@ -267,7 +264,6 @@ module smg_dcache
 
     assign e3_look[p] = !e3_first_i ? e3_look_q[p] : live_now ? live[p] : held_q[p];
     assign e3_set[p] = !e3_first_i ? e3_set_q[p] : live_now ? rd_set_q : held_set_q[p];
-    assign e3_hit_o[p] = e3_look[p].hit;
     assign e3_stale[p] = e3_look[p].stale;
     assign e3_row_o[p] = live_now ? live_row[p] : held_row_q[p];
 
@@ -345,7 +341,6 @@ module smg_dcache
 
   `SMG_ASSERT_STATIC(SetsShape_A, SETS >= 2 && (SETS & (SETS - 1)) == 0)
   `SMG_ASSERT_STATIC(TwoWays_A, WAYS == 2)
-  `SMG_ASSERT(RereadNotOnLookup_A, reread_ok_o |-> !look_rd_q)
   `SMG_ASSERT(FillAlone_A, fill_i |-> !ram_read && !update_i && !inv_i && !e4_load_i)
   `SMG_ASSERT(UpdateAlone_A, update_i |-> !ram_read && !inv_i)
   `SMG_ASSERT(NoFillBeforeData_A, fill_i |-> rd_port_q == '0 && !rd_again_q)

@@ -450,12 +450,11 @@ module smg_lsu
 
   // data cache
 
-  logic dc_reread, dc_reread_ok, dc_reread_valid;
+  logic dc_reread, dc_reread_valid;
   word_t dc_reread_addr;
   logic [1:0] dc_reread_ports;
   dc_look_t dc_reread_look;
   row_data_t dc_reread_row;
-  logic [1:0] dc_e3_hit;
   row_data_t [1:0] dc_e3_row;
   dc_look_t [1:0] e4_look;
   logic dc_fill, dc_update, dc_update_ok, dc_update_way;
@@ -1029,13 +1028,11 @@ module smg_lsu
         .e3_first_i    (e3_first_q),
         .e4_load_i     (active),
         .e3_cached_i   (dc_e3_cached),
-        .e3_hit_o      (dc_e3_hit),
         .e3_row_o      (dc_e3_row),
         .e4_look_o     (e4_look),
         .reread_i      (dc_reread),
         .reread_addr_i (dc_reread_addr),
         .reread_ports_i(dc_reread_ports),
-        .reread_ok_o   (dc_reread_ok),
         .reread_valid_o(dc_reread_valid),
         .reread_look_o (dc_reread_look),
         .reread_row_o  (dc_reread_row),
@@ -1054,15 +1051,15 @@ module smg_lsu
         .touch_way_i   (dc_touch_way),
         .inv_i         (dc_inv_i)
     );
+
+    `SMG_ASSERT(DbgReadFree_A, dbg_unc_start && dbg_cacheable |-> u_dcache.reread)
   end else begin : g_no_dcache
     logic unused_dcache;
 
     assign c_gnt = '0;
-    assign dc_reread_ok = 1'b0;
     assign dc_reread_valid = 1'b0;
     assign dc_reread_look = '0;
     assign dc_reread_row = '0;
-    assign dc_e3_hit = '0;
     assign dc_e3_row = '0;
     assign e4_look = '0;
     assign unused_dcache = ^{
@@ -1319,9 +1316,7 @@ module smg_lsu
     ecc_ctrl_i.ilog,
     check_fixed,
     dbg_check,
-    dc_e3_hit,
-    dc_reread_look.stale,
-    dc_reread_ok
+    dc_reread_look.stale
   };
 
   assign sq_empty_o = sq_empty;
@@ -1357,7 +1352,6 @@ module smg_lsu
   `SMG_ASSERT(UncRspExpected_A, unc_rsp_i.valid |-> unc_state_q inside {UNC_REQ, UNC_RSP})
   `SMG_ASSERT(UncHoldsE4_A, unc_state_q inside {UNC_REQ, UNC_RSP} && !unc_dbg_q |-> freeze_o)
   `SMG_ASSERT(OneSideEffect_A, !(e4_side[0] && e4_side[1]))
-  `SMG_ASSERT(DbgReadFree_A, dbg_unc_start && dbg_cacheable |-> dc_reread_ok || !DCACHE_EN)
   `SMG_ASSERT(DbgLookBeforeResponse_A, rr_dbg_q |-> !unc_rsp_i.valid)
   `SMG_ASSERT(CommitServed_A, ctrl_i.commit |-> e4_todo == '0)
   `SMG_ASSERT(

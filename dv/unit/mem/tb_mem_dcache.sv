@@ -33,10 +33,9 @@ module tb_mem_dcache;
   word_t [1:0] look_addr;
   logic e3_first, e4_load;
   logic [1:0] e3_cached, fill_other;
-  logic [1:0] e3_hit;
   row_data_t [1:0] e3_row;
-  dc_look_t [1:0] e4_look;
-  logic reread, reread_ok, reread_valid;
+  dc_look_t  [1:0] e4_look;
+  logic reread, reread_valid;
   word_t reread_addr;
   logic [1:0] reread_ports;
   dc_look_t reread_look;
@@ -63,13 +62,11 @@ module tb_mem_dcache;
       .e3_first_i    (e3_first),
       .e4_load_i     (e4_load),
       .e3_cached_i   (e3_cached),
-      .e3_hit_o      (e3_hit),
       .e3_row_o      (e3_row),
       .e4_look_o     (e4_look),
       .reread_i      (reread),
       .reread_addr_i (reread_addr),
       .reread_ports_i(reread_ports),
-      .reread_ok_o   (reread_ok),
       .reread_valid_o(reread_valid),
       .reread_look_o (reread_look),
       .reread_row_o  (reread_row),
@@ -266,7 +263,7 @@ module tb_mem_dcache;
     reread_addr = addr;
     reread_ports = ports;
     #0.1;
-    check(reread_ok, "second read refused with no lookup in flight");
+    check(u_dut.reread, "second read refused with no lookup in flight");
     tick();
     check(reread_valid, "second read answered");
     check(reread_look.hit == f.hit && (!f.hit || reread_look.way == f.way), $sformatf(
@@ -322,7 +319,7 @@ module tb_mem_dcache;
     reread = 1'b1;
     reread_addr = random_line();
     #0.1;
-    check(!reread_ok || gnt_exp == '0, "second read granted beside a lookup");
+    check(!u_dut.reread || gnt_exp == '0, "second read granted beside a lookup");
     tick();
 
     // data return, used now or held while the line waits in E2
@@ -342,7 +339,8 @@ module tb_mem_dcache;
     end
     for (int p = 0; p < 2; p++) begin
       if (gnt_exp[p]) begin
-        check(e3_hit[p] == f[p].hit, $sformatf("E3 hit of port %0d at %h", p, p ? a1 : a0));
+        check(u_dut.e3_look[p].hit == f[p].hit, $sformatf("E3 hit of port %0d at %h", p, p ? a1 : a0
+              ));
         if (f[p].hit) check(e3_row[p] == f[p].row, $sformatf("E3 row of port %0d", p));
       end
     end
@@ -454,7 +452,7 @@ module tb_mem_dcache;
     for (int s = 0; s < SETS; s++) for (int w = 0; w < 2; w++) m_valid[s][w] = 1'b0;
     e3_first = 1'b1;
     #0.1;
-    check(!e3_hit[0], "lookup beside an invalidation hits");
+    check(!u_dut.e3_look[0].hit, "lookup beside an invalidation hits");
     tick();
 
     // random
