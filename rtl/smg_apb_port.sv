@@ -31,6 +31,10 @@ module smg_apb_port
   // phase is not taken again.
   assign take = !busy_q && apb_req_i.psel;
 
+  // the access phase is known from the setup that was taken, so PENABLE is read only by the checks
+  logic unused_penable;
+  assign unused_penable = apb_req_i.penable;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q      <= 1'b0;
