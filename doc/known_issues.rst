@@ -155,6 +155,12 @@ Weaknesses
        the synchronized debug reset, the halt begins after the reset has
        ended and is not ended by it, while a double fault in an earlier
        cycle of the reset is.
+   * - short debug reset
+     - ``dbg_rst_ni`` must stay low over at least two rising clock edges
+       (:doc:`interface`). A shorter pulse that the synchronizer misses
+       still clears the APB port layer but not the debug unit, and the next
+       transfer can then take the answer of the one before it. No test
+       drives such a pulse.
    * - core reset window
      - For two cycles after ``rst_ni`` falls the core runs on. At power-up
        its registers, and so ``halted_o``, ``idle_o``, ``ecc_ce_o`` and
@@ -295,16 +301,6 @@ Weaknesses
        backs up, and costs area. That no AXI input reaches a flop outside
        the port registers is shown by construction and checked on the two
        units' netlists by the port reset job.
-   * - APB peer at a debug reset
-     - The debug unit's registers that take the APB inputs, and the debug
-       settings that an APB write sets, run on until the synchronized debug
-       reset clears them. An APB requester reset by the same ``dbg_rst_ni``
-       can change its signals between clock edges at the assertion, and
-       such a register can then capture a changing value in the last cycle
-       before that reset, while its outputs still reach the core. The port
-       reset of the AXI interfaces has no counterpart on the APB port, and
-       the reset crossing job takes the APB requester as changing only on
-       clock edges.
    * - DMA read buffer
      - It holds exactly the beats of its loop (six), sized from the data
        memory's read latency; an assertion fails if that latency changes
@@ -448,31 +444,13 @@ Data cache
        (cases DC21 and the error half of DC39) is reached only by the data
        cache's unit tests, not by a top-level test, and has no cover point
        in ``make coverage``.
-   * - refill freeze
-     - A plain miss was seen to freeze the pipeline for up to two cycles
-       more than the L + 5 cycles that :doc:`microarchitecture` gives,
-       depending on where the missing line fell among the lines before it,
-       which would be one over the goal of at most 6 cycles beyond the AR
-       to R latency. tb-case-dc_miss_latency measures 5 on each of its 16
-       misses, and tb-case-dc_busy_freeze checks a range rather than an
-       exact count. The cause of the extra cycles was not traced.
-   * - stale miss against the miss goal
-     - A stale miss whose second tag read waits for a younger line's grant
-       freezes the pipeline for L + 7 cycles by the timeline of
-       :doc:`microarchitecture`, one more than the goal of at most 6 cycles
-       beyond the AR to R latency. The extra cycle is the AXI master's core
-       register behind its port registers (:doc:`debug`, Resets). With
-       that register a stale miss also waits a cycle longer for the data
-       ID of a refill just answered. tb-case-dc_busy_freeze passes in the
-       simulator, where its two refills take 3 cycles from AR to R and the
-       sum of its three freezes rises by 20 against 20 to 21. Its run in
-       ``make coverage``, where they take 1 and 3 cycles, rose by 21
-       against at most 19 by the goal and fails; it is listed in
-       ``dv/known_failures.txt`` as ``coverage/tb-full/case_dc_busy_freeze@1``,
-       which ``make coverage`` counts as expected.
-       tb-case-dc_stale_freeze and tb-case-dc_stale_freeze_b4 measure each
-       kind of miss at fixed latencies of 1 to 25 cycles and fail, because
-       a stale miss with the younger grant takes L + 7 at each of them.
+   * - younger line behind a stale lookup
+     - While E3 holds a stale cached lookup, no lookup is granted, so that
+       the stale line reads its set again in its first frozen cycle. The
+       younger line then waits one cycle in E2, and a program takes as many
+       cycles as before, the cycle moving from the freeze to that wait. Where
+       port 0 misses a line of its own and port 1 is stale, the hold is not
+       needed and still costs the younger line that cycle.
    * - reference model of the cache
      - The model keeps tags, valid and LRU bits but no cache data, and
        assumes that only the core writes cacheable memory. Cached lookups
