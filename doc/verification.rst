@@ -1137,14 +1137,13 @@ with the model. A run below a goal fails.
        place. A freeze is the rise of STALL_FRZ between MFS lines around
        these lines, and that of the stale line is the rise less that of
        the plain one-port miss at the same latency. Each miss may freeze
-       at most 6 cycles beyond AR to R, and a stale hit at most 3 cycles
-       with the grant and 2 without (:doc:`microarchitecture`). Loads of
+       at most 6 cycles beyond AR to R, and a stale hit at most 2 cycles
+       with and without the grant (:doc:`microarchitecture`). Loads of
        N, L and M follow each variant with DC_REFILL checked
-     - missed on both builds at every latency: a stale miss with the
-       younger grant freezes 7 cycles beyond AR to R on one port and on
-       both ports (8 to 32 cycles for 1 to 25). Without the grant it
-       freezes 6, a plain miss 5 with or without it, and a stale hit 2
-       and 3 cycles. 301 refills
+     - met on the default build at every latency: a stale miss freezes 6
+       cycles beyond AR to R with and without the younger grant, on one
+       port and on both ports, a plain miss 5, and a stale hit 2 cycles
+       with and without the grant. 301 refills
    * - tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4
      - 318 plain misses of 1 to 8 words on port 0, port 1 or both ports of
        one line, each at its own place among the lines before it: the

@@ -501,7 +501,7 @@ module smg_tb_cases_dcache
   localparam int FreezeLatency[FreezeSections] = '{1, 2, 3, 4, 9, 25};
 
   // freeze of a stale hit with and without a younger grant
-  localparam int StaleHitGrantFreezeMax = 3;
+  localparam int StaleHitGrantFreezeMax = 2;
   localparam int StaleHitFreezeMax = 2;
 
   typedef enum int {
