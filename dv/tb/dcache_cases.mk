@@ -79,3 +79,14 @@ tb-case-dc_freeze_sweep:
 
 tb-case-dc_freeze_sweep_b4:
 	$(call dc_sweep,b4)
+
+# DC47 and its neighbours, a line's lookups through its own refill and the younger line held off
+# behind a stale one, at fixed bus latencies on the default and the four-block build
+TESTS += tb-case-dc_own_refill tb-case-dc_own_refill_b4
+.PHONY: tb-case-dc_own_refill tb-case-dc_own_refill_b4
+
+tb-case-dc_own_refill:
+	$(call tb_run,full,case_dc_own_refill,1)
+
+tb-case-dc_own_refill_b4:
+	$(call tb_run,b4,case_dc_own_refill,1)

@@ -17,6 +17,20 @@ module smg_tb_cases_dcache
   import "DPI-C" function int smg_dc_sweep_present(input int index);
   import "DPI-C" function int smg_dc_sweep_quiet(input int index);
   import "DPI-C" function string smg_dc_sweep_what(input int index);
+  import "DPI-C" function int smg_dc_own_count();
+  import "DPI-C" function int unsigned smg_dc_own_pc(
+    input int index,
+    input int line
+  );
+  import "DPI-C" function int smg_dc_own_refills(
+    input int index,
+    input int phase
+  );
+  import "DPI-C" function int unsigned smg_dc_own_refill_line(
+    input int index,
+    input int phase,
+    input int k
+  );
 
   // words and lines shared with the C cases
   localparam word_t Info = 32'h0000_0D00;
@@ -677,6 +691,311 @@ module smg_tb_cases_dcache
     end
   endtask
 
+  // The own-refill case: DC47 and its neighbours in 23 kinds at each of three fixed latencies from
+  // AR to R, each figure between marks, so that the refill reads of its measured lines and of the
+  // loads after them are compared with the copy of the cache in the C case, in order. A freeze is
+  // the rise of STALL_FRZ over the measured lines. A line with one refill may freeze at most the
+  // goal of 6 cycles beyond L, and a line with two at most that for each. DC47 and DC7 must also
+  // freeze as long as the plain miss at the same latency, and a younger hit behind B (held off or
+  // granted) must add no frozen cycle to B's.
+  localparam word_t OwnInfo = 32'h0000_4000;
+  localparam word_t OwnMark = 32'h0000_0100;
+  localparam int OwnKinds = 23;
+  localparam int OwnSections = 3;
+  localparam int OwnLatency[OwnSections] = '{1, 3, 9};
+
+  typedef enum int {
+    OWN_PLAIN,
+    OWN_PLAIN_GRANT,
+    OWN_OTHER_WAY,
+    OWN_OTHER_WAY_GRANT,
+    OWN_OTHER_MISS,
+    OWN_OTHER_MISS_GRANT,
+    OWN_VICTIM,
+    OWN_VICTIM_GRANT,
+    OWN_SAME_LINE,
+    OWN_SAME_LINE_GRANT,
+    OWN_STORE_HIT,
+    OWN_STORE_HIT_GRANT,
+    OWN_STORE_MISS,
+    OWN_STORE_MISS_GRANT,
+    OWN_HIT_VICTIM,
+    OWN_HIT_VICTIM_GRANT,
+    OWN_HOLD,
+    OWN_HOLD_NEXT_Q,
+    OWN_HOLD_SECOND_Q,
+    OWN_HOLD_SECOND_R,
+    OWN_HOLD_BOTH,
+    OWN_HOLD_MISS,
+    OWN_HOLD_MISS_SECOND_R
+  } own_kind_e;
+
+  function automatic string own_kind_name(int kind);
+    string name;
+    case (kind)
+      OWN_PLAIN, OWN_PLAIN_GRANT: name = "plain miss of N";
+      OWN_OTHER_WAY, OWN_OTHER_WAY_GRANT: name = "DC47, N and a hit of M";
+      OWN_OTHER_MISS, OWN_OTHER_MISS_GRANT: name = "DC8, N and a miss of P";
+      OWN_VICTIM, OWN_VICTIM_GRANT: name = "DC11, N and a hit of L in the victim way";
+      OWN_SAME_LINE, OWN_SAME_LINE_GRANT: name = "DC7, N on both ports";
+      OWN_STORE_HIT, OWN_STORE_HIT_GRANT: name = "store and load of a word of M";
+      OWN_STORE_MISS, OWN_STORE_MISS_GRANT: name = "DC20, store and load of a word of N";
+      OWN_HIT_VICTIM, OWN_HIT_VICTIM_GRANT: name = "DC10, a hit of L and N";
+      OWN_HOLD: name = "B: R and stale N";
+      OWN_HOLD_NEXT_Q: name = "B: R and stale N, next line hits Q";
+      OWN_HOLD_SECOND_Q: name = "B: R and stale N, second line hits Q";
+      OWN_HOLD_SECOND_R: name = "B: R and stale N, second line loads R";
+      OWN_HOLD_BOTH: name = "B: R and stale N, next hits Q, second loads R";
+      OWN_HOLD_MISS: name = "B: R and stale L";
+      default: name = "B: R and stale L, second line loads R";
+    endcase
+    if (kind < OWN_HOLD) name = {name, kind % 2 ? ", younger grant" : ", no grant"};
+    return name;
+  endfunction
+
+  function automatic bit own_younger(int kind);
+    return kind inside {OWN_HOLD_NEXT_Q, OWN_HOLD_SECOND_Q, OWN_HOLD_SECOND_R, OWN_HOLD_BOTH,
+                        OWN_HOLD_MISS_SECOND_R};
+  endfunction
+
+  bit own_capture = 1'b0;
+  int own_mark_reads[word_t];
+
+  always @(mark_event) begin
+    if (own_capture) own_mark_reads[mark] = reads.size();
+  end
+
+  task automatic own_latency();
+    for (int s = 0; s < OwnSections && !stop_request; s++) begin
+      bit ok;
+      wait_mark(s + 1, 400000, ok);
+      if (!ok) return;
+      tb_top.u_axi_mem.latency_max = OwnLatency[s] - 1;
+      tb_top.u_axi_mem.latency_min = OwnLatency[s] - 1;
+    end
+  endtask
+
+  // the refill reads between two marks against the copy of the cache, each at the section's latency
+  task automatic own_bus(int f, int phase, int latency, string name);
+    word_t from_mark;
+    word_t to_mark;
+    word_t seen[$];
+    string want_text;
+    string seen_text;
+    int want;
+    from_mark = OwnMark + 3 * f + phase;
+    to_mark   = from_mark + 1;
+    check(own_mark_reads.exists(from_mark) && own_mark_reads.exists(to_mark), $sformatf(
+          "%s at AR to R %0d: marks %0h and %0h seen", name, latency, from_mark, to_mark));
+    if (!own_mark_reads.exists(from_mark) || !own_mark_reads.exists(to_mark)) return;
+    for (int i = own_mark_reads[from_mark]; i < own_mark_reads[to_mark]; i++) begin
+      if (reads[i].size != 5 || reads[i].addr[4:0] != 5'd0 || reads[i].addr >= DEVICE_BASE)
+        continue;
+      seen.push_back(reads[i].addr);
+      check(read_latency(i) == latency, $sformatf(
+            "%s at AR to R %0d: the refill of %08h took %0d cycles from AR to R",
+            name,
+            latency,
+            reads[i].addr,
+            read_latency(
+                i
+            )
+            ));
+    end
+    want = smg_dc_own_refills(f, phase);
+    want_text = "";
+    seen_text = "";
+    for (int k = 0; k < want; k++)
+      want_text = {want_text, $sformatf(" %08h", smg_dc_own_refill_line(f, phase, k))};
+    foreach (seen[k]) seen_text = {seen_text, $sformatf(" %08h", seen[k])};
+    check(seen.size() == want, $sformatf(
+          "%s at AR to R %0d, %s: refills%s on the bus, the cache's rules give%s",
+          name,
+          latency,
+          phase == 0 ? "measured lines" : "loads after them",
+          seen_text,
+          want_text
+          ));
+    if (seen.size() != want) return;
+    foreach (seen[k]) begin
+      check(seen[k] == smg_dc_own_refill_line(f, phase, k), $sformatf(
+            "%s at AR to R %0d, %s: refills%s on the bus, the cache's rules give%s",
+            name,
+            latency,
+            phase == 0 ? "measured lines" : "loads after them",
+            seen_text,
+            want_text
+            ));
+    end
+  endtask
+
+  task automatic own_refill_figures();
+    int worst[OwnKinds];
+    freeze_capture = 1'b1;
+    own_capture = 1'b1;
+    own_latency();
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    check(smg_dc_own_count() == OwnKinds * OwnSections, $sformatf(
+          "%0d figures built, %0d expected", smg_dc_own_count(), OwnKinds * OwnSections));
+    foreach (worst[k]) worst[k] = -1000;
+    for (int s = 0; s < OwnSections; s++) begin
+      int latency;
+      int plain[2];
+      int store_hit[2];
+      int hold;
+      int hold_miss;
+      string line;
+      latency = OwnLatency[s];
+      plain = '{-1, -1};
+      store_hit = '{-1, -1};
+      hold = -1;
+      hold_miss = -1;
+      line = "";
+      for (int k = 0; k < OwnKinds; k++) begin
+        int f;
+        int rise;
+        int waited;
+        int refills;
+        int freeze;
+        int most;
+        int same_as;
+        word_t pc_a;
+        word_t pc_b;
+        string name;
+        string what;
+        string at;
+        f = s * OwnKinds + k;
+        name = own_kind_name(k);
+        rise = int'(dmem_expected_word(OwnInfo + 8 * f));
+        waited = int'(dmem_expected_word(OwnInfo + 8 * f + 4));
+        pc_a = smg_dc_own_pc(f, 0);
+        pc_b = smg_dc_own_pc(f, 1);
+        refills = smg_dc_own_refills(f, 0);
+        own_bus(f, 0, latency, name);
+        own_bus(f, 1, latency, name);
+
+        // commit cycles, and the cycles from the commit of the one-word line ahead of A
+        at = $sformatf(", A at %08h", pc_a);
+        if (commit_at.exists(pc_a) && commit_at.exists(pc_a - 4))
+          at = {
+            at,
+            $sformatf(
+                " commits in cycle %0d, %0d after the line ahead",
+                commit_at[pc_a],
+                commit_at[pc_a] - commit_at[pc_a-4]
+            )
+          };
+        if (pc_b != 0 && commit_at.exists(pc_b) && commit_at.exists(pc_a))
+          at = {
+            at,
+            $sformatf(
+                ", B in cycle %0d, %0d after A", commit_at[pc_b], commit_at[pc_b] - commit_at[pc_a]
+            )
+          };
+
+        // the freeze that the goal bounds, and a figure it must equal (-1 for none)
+        same_as = -1;
+        freeze = rise;
+        what = "the line";
+        case (k)
+          OWN_PLAIN, OWN_PLAIN_GRANT: plain[k%2] = rise;
+          OWN_OTHER_WAY, OWN_OTHER_WAY_GRANT, OWN_SAME_LINE, OWN_SAME_LINE_GRANT:
+          same_as = plain[k%2];
+          OWN_STORE_HIT, OWN_STORE_HIT_GRANT: store_hit[k%2] = rise;
+          OWN_STORE_MISS, OWN_STORE_MISS_GRANT: begin
+            freeze = rise - store_hit[k%2];
+            what   = "the refill, over the store to a present line";
+          end
+          OWN_HOLD, OWN_HOLD_MISS: begin
+            freeze = rise - plain[0];
+            what   = "B, over the plain miss";
+            if (k == OWN_HOLD) hold = rise;
+            else hold_miss = rise;
+          end
+          OWN_HOLD_MISS_SECOND_R: same_as = hold_miss;
+          OWN_HOLD_NEXT_Q, OWN_HOLD_SECOND_Q, OWN_HOLD_SECOND_R, OWN_HOLD_BOTH: same_as = hold;
+          default: ;
+        endcase
+
+        if (k inside {OWN_STORE_HIT, OWN_STORE_HIT_GRANT}) begin
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, no refill, no goal%s",
+              test_name, latency, name, rise, waited, at);
+        end else if (own_younger(k)) begin
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, younger lines %0d over B alone%s",
+              test_name, latency, name, rise, waited, rise - same_as, at);
+          check(rise == same_as, $sformatf(
+                "%s at AR to R %0d: STALL_FRZ rose by %0d, %0d without the younger loads, whose hits must not freeze%s",
+                name,
+                latency,
+                rise,
+                same_as,
+                at
+                ));
+          if (rise - same_as > worst[k]) worst[k] = rise - same_as;
+        end else begin
+          int refill_count;
+          refill_count = k inside {OWN_HOLD, OWN_HOLD_MISS} ? refills - 1 : refills;
+          most = refill_count * (latency + MissExcessMax);
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, %0d for %s with %0d refills, %0d beyond their latency, goal at most %0d %s%s",
+              test_name, latency, name, rise, waited, freeze, what, refill_count,
+              freeze - refill_count * latency, refill_count * MissExcessMax,
+              freeze <= most ? "MET" : "MISSED", at);
+          check(refill_count > 0 && freeze <= most, $sformatf(
+                "%s at AR to R %0d: %s froze the pipeline %0d cycles, goal at most %0d (%0d refills, L + %0d each)%s",
+                name,
+                latency,
+                what,
+                freeze,
+                most,
+                refill_count,
+                MissExcessMax,
+                at
+                ));
+          if (same_as >= 0) begin
+            check(rise == same_as, $sformatf(
+                  "%s at AR to R %0d: STALL_FRZ rose by %0d, the plain miss by %0d, and it must freeze as a plain miss%s",
+                  name,
+                  latency,
+                  rise,
+                  same_as,
+                  at
+                  ));
+          end
+          if (refill_count > 0 && freeze - refill_count * latency > worst[k])
+            worst[k] = freeze - refill_count * latency;
+        end
+        line = {line, $sformatf(" %0d", rise)};
+      end
+      $display("%s: AR to R %0d, STALL_FRZ rise of each kind in order:%s", test_name, latency,
+               line);
+    end
+    for (int k = 0; k < OwnKinds; k++) begin
+      string name;
+      name = own_kind_name(k);
+      if (k inside {OWN_STORE_HIT, OWN_STORE_HIT_GRANT}) continue;
+      if (own_younger(k))
+        $display(
+            "%s: %s: younger lines added at most %0d frozen cycles, none wanted %s",
+            test_name,
+            name,
+            worst[k],
+            worst[k] == 0 ? "MET" : "MISSED"
+        );
+      else
+        $display(
+            "%s: %s: at most %0d cycles beyond the latency of its refills, goal %0d a refill",
+            test_name,
+            name,
+            worst[k],
+            MissExcessMax
+        );
+    end
+  endtask
+
   // The freeze sweep: each miss's rise of STALL_FRZ less that of the same lines without its access,
   // against the goal of at most 6 cycles beyond the AR-to-R latency of its refill, and the same for
   // the hit of the run with the cache line present, which must not freeze. Every refill of the run
@@ -976,7 +1295,7 @@ module smg_tb_cases_dcache
           tb_top.u_axi_mem.ready_pct   = 100;
           tb_top.u_axi_mem.latency_max = 4;
         end
-        "case_dc_stale_freeze": tb_top.u_axi_mem.ready_pct = 100;
+        "case_dc_stale_freeze", "case_dc_own_refill": tb_top.u_axi_mem.ready_pct = 100;
         "case_dc_freeze_flow", "case_dc_freeze_lines": begin
           void'($value$plusargs("dc_latency=%d", sweep_latency));
           tb_top.u_axi_mem.ready_pct   = 100;
@@ -998,6 +1317,7 @@ module smg_tb_cases_dcache
           "case_dc_miss_latency": miss_latency();
           "case_dc_busy_freeze": busy_freeze_figure();
           "case_dc_stale_freeze": stale_freeze_figures();
+          "case_dc_own_refill": own_refill_figures();
           "case_dc_freeze_flow", "case_dc_freeze_lines": freeze_sweep();
           default: ;
         endcase

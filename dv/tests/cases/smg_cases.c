@@ -816,6 +816,7 @@ static const case_entry_t cases[] = {
   {"case_dc_operand_wait", case_dc_operand_wait},
   {"case_dc_stale_hit", case_dc_stale_hit},
   {"case_dc_stale_freeze", case_dc_stale_freeze},
+  {"case_dc_own_refill", case_dc_own_refill},
   {"case_dc_errors", case_dc_errors},
   {"case_dc_freeze_flow", case_dc_freeze_flow},
   {"case_dc_freeze_lines", case_dc_freeze_lines},

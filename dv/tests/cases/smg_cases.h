@@ -138,6 +138,7 @@ void case_dc_en_toggle(case_t *c);
 void case_dc_operand_wait(case_t *c);
 void case_dc_stale_hit(case_t *c);
 void case_dc_stale_freeze(case_t *c);
+void case_dc_own_refill(case_t *c);
 void case_dc_errors(case_t *c);
 void case_dc_freeze_flow(case_t *c);
 void case_dc_freeze_lines(case_t *c);

@@ -50,6 +50,8 @@ typedef struct {
   uint32_t ptr[2][32];
   int timed;
   int exceptions;
+  uint32_t filled[8];
+  int nfilled;
 } dc_t;
 
 static dc_t dc;
@@ -87,6 +89,7 @@ static int refill(uint32_t a) {
   dc.lru[set] = (uint8_t)(1 - w);
   dc.refills++;
   dc.reads++;
+  if (dc.nfilled < 8) dc.filled[dc.nfilled++] = a & ~(DC_LINE - 1u);
   return w;
 }
 
@@ -1162,6 +1165,192 @@ void case_dc_stale_freeze(case_t *c) {
     }
   }
   freeze_const(p, 0, (uint32_t)figure);
+  close_case(p);
+}
+
+/* DC47 and its neighbours at the fixed latencies that the testbench sets at each mark. Each figure
+   has a set of its own, with L in way 0 (least recent) and M in way 1; N and P are two other lines
+   of the set and R a line of another set, all absent, and Q a present line of a set of its own.
+   Line A loads N on port 0 and, on port 1, M (DC47), P (DC8), L (DC11) or other words of N (DC7),
+   or stores a word on port 0 that port 1 loads, of M (present) or of N (DC20), or hits L on port 0
+   while port 1 misses N (DC10). The odd kinds among these have a younger line two lines behind A
+   that hits Q and is granted the cache in A's first frozen cycle. In the last kinds A misses N
+   alone and B, right behind it, misses R on port 0 while port 1 loads other words of N or L,
+   whose lookup A's refill makes stale; the lines one and two behind B hit Q or R, or do nothing. */
+enum {
+  OWN_PLAIN,
+  OWN_PLAIN_GRANT,
+  OWN_OTHER_WAY,
+  OWN_OTHER_WAY_GRANT,
+  OWN_OTHER_MISS,
+  OWN_OTHER_MISS_GRANT,
+  OWN_VICTIM,
+  OWN_VICTIM_GRANT,
+  OWN_SAME_LINE,
+  OWN_SAME_LINE_GRANT,
+  OWN_STORE_HIT,
+  OWN_STORE_HIT_GRANT,
+  OWN_STORE_MISS,
+  OWN_STORE_MISS_GRANT,
+  OWN_HIT_VICTIM,
+  OWN_HIT_VICTIM_GRANT,
+  OWN_HOLD,
+  OWN_HOLD_NEXT_Q,
+  OWN_HOLD_SECOND_Q,
+  OWN_HOLD_SECOND_R,
+  OWN_HOLD_BOTH,
+  OWN_HOLD_MISS,
+  OWN_HOLD_MISS_SECOND_R,
+  OWN_KINDS
+};
+
+/* the rises of STALL_FRZ and STALL_WAIT of each figure, two words each, which
+   smg_tb_cases_dcache.sv reads beside the PCs and refills below */
+#define OWN_INFO 0x00004000u
+#define OWN_LATENCIES 3
+#define OWN_FIGURES (OWN_LATENCIES * OWN_KINDS)
+#define OWN_LINES (CACHED + 0x1000u)
+#define OWN_OTHER_SET (CACHED + 0x1800u)
+#define OWN_Q (CACHED + 0x0F00u)
+#define OWN_MARK 0x100u
+
+/* J registers of the STALL_WAIT reads */
+#define R_W_BEGIN 11
+#define R_W_END 12
+
+/* per figure: the PCs of A and B (0 without B), and the refills that the copy of the cache gives
+   for the measured lines (phase 0) and for the loads that follow them (phase 1), in order */
+typedef struct {
+  uint32_t pc[2];
+  int nfilled[2];
+  uint32_t filled[2][8];
+} own_figure_t;
+
+static own_figure_t own[OWN_FIGURES];
+static int nown;
+
+int smg_dc_own_count(void) { return nown; }
+unsigned int smg_dc_own_pc(int i, int line) { return i >= 0 && i < nown && (line & ~1) == 0 ? own[i].pc[line] : 0u; }
+int smg_dc_own_refills(int i, int phase) { return i >= 0 && i < nown && (phase & ~1) == 0 ? own[i].nfilled[phase] : -1; }
+unsigned int smg_dc_own_refill_line(int i, int phase, int k) {
+  if (i < 0 || i >= nown || (phase & ~1) != 0 || k < 0 || k >= own[i].nfilled[phase]) return 0u;
+  return own[i].filled[phase][k];
+}
+
+static void own_filled(int figure, int phase) {
+  own[figure].nfilled[phase] = dc.nfilled;
+  memcpy(own[figure].filled[phase], dc.filled, sizeof(dc.filled));
+}
+
+static void own_rise(smg_prog_t *p, int figure, int word, int end, int begin) {
+  line1(p, smg_e_agu(SMG_J, SMG_A_SUB, end, end, begin));
+  line_const(p, SMG_J, R_INFO, OWN_INFO + 4u * (uint32_t)(2 * figure + word));
+  store_j(p, end, R_INFO, 0);
+}
+
+void case_dc_own_refill(case_t *c) {
+  dc_begin();
+  alu_turn = 0;
+  nown = 0;
+  memset(own, 0, sizeof(own));
+  smg_prog_t *p = c->p;
+  dcctl(p, DCCTL_EN);
+  for (int r = 0; r < 8; r += 4) line1(p, smg_e_movi(SMG_BLK_XY, 32 + r, 0x3C0 + r, SMG_SZ_4));
+  point2(p, 4, OWN_Q, OWN_Q);
+  load_line(p, SMG_K, 4, 0);
+  refills_are(p);
+
+  int figure = 0;
+  for (int section = 0; section < OWN_LATENCIES; section++) {
+    mark(p, (uint32_t)section + 1);
+    pause(p, 8);
+    for (int kind = 0; kind < OWN_KINDS; kind++, figure++) {
+      uint32_t l = OWN_LINES + 0x20u * (uint32_t)figure, m = l + DC_WAY_STRIDE, n = l + 2u * DC_WAY_STRIDE;
+      uint32_t pl = l + 3u * DC_WAY_STRIDE, r = OWN_OTHER_SET + 0x20u * (uint32_t)figure;
+      int hold = kind >= OWN_HOLD;
+      int grant = !hold && (kind & 1);
+      int store = kind / 2 == OWN_STORE_HIT / 2 || kind / 2 == OWN_STORE_MISS / 2;
+
+      // L in way 0 and least recent, M in way 1
+      point2(p, 1, n, n);
+      point2(p, 2, l, l);
+      point2(p, 3, m, m);
+      point2(p, 5, r, r);
+      point2(p, 6, pl, pl);
+      load_line(p, SMG_J, 2, 0);
+      load_line(p, SMG_K, 3, 0);
+
+      // the measured lines
+      mark(p, OWN_MARK + 3u * (uint32_t)figure);
+      dc.nfilled = 0;
+      for (int i = 0; i < 4; i++) alu_line(p);
+      line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_STALL_FRZ));
+      line1(p, smg_e_mfs(R_W_BEGIN, SMG_SR_STALL_WAIT));
+      uint32_t pc_a = smg_here(p), pc_b = 0;
+      switch (hold ? OWN_PLAIN : kind & ~1) {
+        case OWN_OTHER_WAY: line2(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0), ld(SMG_K, 8, SMG_RT_Y, 8, 3, 0)); break;
+        case OWN_OTHER_MISS: line2(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0), ld(SMG_K, 8, SMG_RT_Y, 8, 6, 0)); break;
+        case OWN_VICTIM: line2(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0), ld(SMG_K, 8, SMG_RT_Y, 8, 2, 0)); break;
+        case OWN_SAME_LINE: line2(p, ld(SMG_J, 4, SMG_RT_X, 8, 1, 0), ld(SMG_K, 4, SMG_RT_Y, 8, 1, 16)); break;
+        case OWN_STORE_HIT:
+          line2(p, st(SMG_J, 1, SMG_RT_X, 32 + figure % 8, 3, 12), ld(SMG_K, 1, SMG_RT_Y, 8, 3, 12));
+          break;
+        case OWN_STORE_MISS:
+          line2(p, st(SMG_J, 1, SMG_RT_X, 32 + figure % 8, 1, 12), ld(SMG_K, 1, SMG_RT_Y, 8, 1, 12));
+          break;
+        case OWN_HIT_VICTIM: line2(p, ld(SMG_J, 8, SMG_RT_X, 8, 2, 0), ld(SMG_K, 8, SMG_RT_Y, 8, 1, 0)); break;
+        default: line1(p, ld(SMG_J, 8, SMG_RT_X, 8, 1, 0)); break;
+      }
+      if (hold) {
+        pc_b = smg_here(p);
+        if (kind >= OWN_HOLD_MISS)
+          line2(p, ld(SMG_J, 8, SMG_RT_X, 16, 5, 0), ld(SMG_K, 8, SMG_RT_Y, 16, 2, 0));
+        else
+          line2(p, ld(SMG_J, 8, SMG_RT_X, 16, 5, 0), ld(SMG_K, 4, SMG_RT_Y, 16, 1, 16));
+        if (kind == OWN_HOLD_NEXT_Q || kind == OWN_HOLD_BOTH)
+          line1(p, ld(SMG_J, 1, SMG_RT_X, 24, 4, 4));
+        else
+          alu_line(p);
+        if (kind == OWN_HOLD_SECOND_Q)
+          line1(p, ld(SMG_K, 1, SMG_RT_Y, 24, 4, 8));
+        else if (kind == OWN_HOLD_SECOND_R || kind == OWN_HOLD_BOTH || kind == OWN_HOLD_MISS_SECOND_R)
+          line1(p, ld(SMG_K, 2, SMG_RT_Y, 26, 5, 8));
+        else
+          alu_line(p);
+      } else {
+        alu_line(p);
+        if (grant)
+          line1(p, ld(SMG_J, 1, SMG_RT_X, 24, 4, 4));
+        else
+          alu_line(p);
+      }
+      for (int i = 0; i < 5; i++) alu_line(p);
+      line1(p, smg_e_mfs(R_T_END, SMG_SR_STALL_FRZ));
+      line1(p, smg_e_mfs(R_W_END, SMG_SR_STALL_WAIT));
+      refills_are(p);
+      mark(p, OWN_MARK + 3u * (uint32_t)figure + 1u);
+      own_rise(p, figure, 0, R_T_END, R_T_BEGIN);
+      own_rise(p, figure, 1, R_W_END, R_W_BEGIN);
+      own[figure].pc[0] = pc_a;
+      own[figure].pc[1] = pc_b;
+      own_filled(figure, 0);
+
+      // the stored word first when there is one, then R, and P ahead of the lines of the set, so
+      // that P's refill shows the LRU bit and the loads after it the contents
+      dc.nfilled = 0;
+      if (store) load_line(p, SMG_K, kind / 2 == OWN_STORE_HIT / 2 ? 3 : 1, 0);
+      if (hold) load_line(p, SMG_K, 5, 0);
+      const uint32_t order[4] = {pl, n, l, m};
+      for (int i = 0; i < 4; i++) {
+        point(p, SMG_J, 9, order[i]);
+        load_line(p, SMG_J, 9, 0);
+      }
+      refills_are(p);
+      mark(p, OWN_MARK + 3u * (uint32_t)figure + 2u);
+      own_filled(figure, 1);
+      nown = figure + 1;
+    }
+  }
   close_case(p);
 }
 
