@@ -1088,7 +1088,7 @@ an error can never be present in the cache. The LRU state after a core
 reset (DC43) is not observable by a program, because every way is invalid
 then.
 
-The directed cases run on the default build, and three of them also on the
+The directed cases run on the default build, and six of them also on the
 four-block build. They do not run on the build without the cache, where
 their lines with two cacheable accesses fault. The miss goal is measured on
 an idle bus only, and a refill under backpressure is reached by the random
@@ -1145,6 +1145,31 @@ with the model. A run below a goal fails.
        both ports (8 to 32 cycles for 1 to 25). Without the grant it
        freezes 6, a plain miss 5 with or without it, and a stale hit 2
        and 3 cycles. 301 refills
+   * - tb-case-dc_own_refill, tb-case-dc_own_refill_b4
+     - DC47 and its neighbours on the default and the four-block build, on
+       an idle bus with fixed latencies L of 1, 3 and 9 cycles from AR to
+       R. In a set that holds L (least recent) and M, line A loads N on port
+       0 and, on port 1, M (DC47), P (DC8), L in the victim way (DC11) or
+       other words of N (DC7). It also stores a word of N (DC20) or of M on
+       port 0 that port 1 loads, or hits L while port 1 misses N (DC10).
+       Each runs with and without a hit of another set granted in A's first
+       frozen cycle. Last, a miss of N is followed by a line B that misses a
+       line of another set on port 0 while port 1 loads N or L with a stale
+       lookup, and by hits in the first and second lines behind B, the
+       second of which the rules hold off in E2. The refill reads of each variant and of the loads
+       of its set after it must be those of the case's copy of the cache, in
+       order, and results and DC_REFILL are checked against the model. A
+       freeze is the rise of STALL_FRZ. Each refill of a line may add at
+       most L + 6, and DC47 and DC7 must freeze as long as the plain miss.
+       DC20's refill is counted over the same store to a present line, B
+       over the plain miss ahead of it, and the hits behind B must add no
+       frozen cycle. STALL_WAIT is logged and not checked
+     - missed on both builds at every latency: B with one refill freezes
+       L + 7, and so does DC20's refill. DC47, DC7 and DC10 freeze L + 5, as
+       the plain miss does, with or without the grant, DC8 2L + 10, DC11
+       2L + 11 and B with a stale miss 2L + 11. The hits behind B add no
+       frozen cycle, and STALL_WAIT rises by one more cycle when the second
+       line behind B loads. The refills match the copy, 466 in all
    * - tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4
      - 318 plain misses of 1 to 8 words on port 0, port 1 or both ports of
        one line, each at its own place among the lines before it: the
