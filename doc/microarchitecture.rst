@@ -606,7 +606,17 @@ freeze lasts L + 6 cycles. The cache RAMs are free in cycle 1
 because no lookup is granted while the line in E3 holds a cached access
 with a stale lookup. The younger line waits in E2 instead and asks again
 once the pipeline moves, so its lookup sees the refill. A stale lookup that
-hits on its second read freezes the pipeline for 2 cycles. When port 0
+hits on its second read freezes the pipeline for 2 cycles.
+
+When one port misses and the other holds a stale lookup of another cache
+line, the two are served side by side. A miss on port 0 registers its
+request in cycle 1, or in cycle 2 when its own lookup is stale, and port 1
+reads the tags again in the same cycle. A hit there is kept through the
+refill unless the refill replaces its way, and the line then commits in the
+cycle after port 0's beat, so the freeze lasts L + 5 or L + 6 cycles. A
+stale lookup on port 0 that hits on its second read lets port 1's miss
+register its request in cycle 2, as for a stale miss, and the freeze lasts
+L + 6 cycles. When port 0
 misses and port 1 hits another cache line of the same set, the refill
 leaves port 1's lookup as it is unless it replaced port 1's way, and the
 line commits in cycle 6 + L as for a plain miss. A freeze of one refill is
@@ -616,7 +626,11 @@ cache line, counted as the rise of STALL_FRZ over the miss.
 A store to a cacheable address is made as an uncached store is. Its update
 of the cache is written in the cycle in which the master passes on the OKAY
 response, into the way that its lookup or its second read found, and the
-line commits in the next cycle.
+line commits in the next cycle. A store whose lookup is stale registers its
+request in the cycle in which its second read is compared. A store beside a
+load of its own cache line that misses is therefore sent in cycle 7 + L,
+after the refill and the store's second read, and the line commits L + 6
+cycles later than the same store to a present line.
 
 The requirements give no rate for the cache. The goals below are the
 specification's, measured with the core's counters at the top level in

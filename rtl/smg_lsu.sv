@@ -598,7 +598,7 @@ module smg_lsu
   logic [1:0] e4_fill;
   row_data_t e4_fill_row;
   logic [1:0] e4_todo;
-  logic e4_load_port, refill_start, side_start;
+  logic e4_load_port, refill_port, refill_start, side_start;
   logic [SQ_AW:0] sq_count;
   logic sq_empty;
   logic [2:0] sq_free;
@@ -814,8 +814,8 @@ module smg_lsu
           unc_req_d   = unc_of(dbg_req_i.write, dbg_req_i.addr, 4'd1, vec_t'(dbg_req_i.wdata));
         end else if (refill_start) begin
           unc_state_d = UNC_REQ;
-          unc_req_d = unc_of(1'b0, {e4_acc_q[e4_load_port].addr[XLEN-1:DC_LINE_W], DC_LINE_W'(0)},
-                             4'd8, '0);
+          unc_req_d =
+              unc_of(1'b0, {e4_acc_q[refill_port].addr[XLEN-1:DC_LINE_W], DC_LINE_W'(0)}, 4'd8, '0);
         end else if (side_start) begin
           unc_state_d = UNC_REQ;
           unc_req_d = unc_of(
@@ -858,7 +858,7 @@ module smg_lsu
       if (unc_state_q == UNC_IDLE && unc_state_d == UNC_REQ) begin
         unc_dbg_q    <= dbg_unc_start;
         unc_refill_q <= !dbg_unc_start && refill_start;
-        unc_port_q   <= refill_start ? e4_load_port : e4_side_port;
+        unc_port_q   <= refill_start ? refill_port : e4_side_port;
       end
       if ((unc_state_q == UNC_REQ || unc_state_q == UNC_RSP) && unc_rsp_i.valid) begin
         unc_err_q <= unc_rsp_i.err;
@@ -902,24 +902,39 @@ module smg_lsu
   assign share[1] = !e4_load_port && e4_todo[1] && e4_same_line;
 
   // second read of a stale lookup, answered in the next cycle
-  logic rr_port;
+  logic rr_port, rr_beside_ok, rr_beside, rr_beside_q, rr_beside_check, refill_next;
 
-  assign rr_port = |e4_todo ? e4_load_port : e4_side_port;
-  assign rr_check = dc_reread_valid && !rr_dbg_q;
+  assign rr_port = rr_beside_ok || (|e4_todo ? e4_load_port : e4_side_port);
+  assign rr_check = dc_reread_valid && !rr_dbg_q && !rr_beside_q;
+  assign rr_beside_check = dc_reread_valid && rr_beside_q;
   assign rr_issue = e4_go && unc_state_q == UNC_IDLE && !dbg_unc_start && !rr_check &&
                     (|e4_todo ? e4_stale_load : side_stale);
 
+  // A port 0 refill starts without waiting for port 1's second read of another line, which is
+  // made in the same cycle while the RAMs are free, and a port 0 second read that hits starts
+  // port 1's refill at once. The refill may still mark port 1's answer stale.
+  assign refill_next = rr_check && dc_reread_look.hit && !e4_load_port && e4_todo[1] &&
+                       !e4_look[1].stale && !share[1];
+  assign refill_port = e4_load_port || refill_next;
   assign refill_start = e4_go && |e4_todo &&
-                        (rr_check ? !dc_reread_look.hit : !e4_look[e4_load_port].stale &&
-                                                          !e4_look[e4_load_port].hit);
-  assign side_start = e4_ext_need && e4_unc_go_i && sq_empty && !(|e4_todo) && !side_stale &&
-                      !rr_check;
+                        (rr_check ? !dc_reread_look.hit || refill_next :
+                                    !e4_look[e4_load_port].stale && !e4_look[e4_load_port].hit);
+  assign rr_beside_ok = !e4_load_port && e4_todo[1] && e4_look[1].stale && !share[1] &&
+                        (rr_check || !e4_look[0].stale);
+  assign rr_beside = rr_beside_ok && refill_start && !refill_port && unc_state_q == UNC_IDLE &&
+                     !dbg_unc_start;
+  // A stale access with side effects starts in the cycle its second read answers, because its
+  // record of the way is written at the end of that cycle, long ahead of the response.
+  assign side_start = e4_ext_need && e4_unc_go_i && sq_empty && !(|e4_todo) &&
+                      (rr_check || !side_stale) && !rr_beside_check;
 
   always_comb begin
-    dc_reread = rr_issue;
+    dc_reread = rr_issue || rr_beside;
     dc_reread_addr = e4_acc_q[rr_port].addr;
     dc_reread_ports = '0;
-    if (|e4_todo) begin
+    if (rr_beside) begin
+      dc_reread_ports[1] = 1'b1;
+    end else if (|e4_todo) begin
       dc_reread_ports[e4_load_port] = 1'b1;
       dc_reread_ports[1] = dc_reread_ports[1] || share[1];
     end else begin
@@ -934,7 +949,7 @@ module smg_lsu
 
   // beats and second reads that serve a load
   assign refill_rsp  = unc_refill_q && unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid;
-  assign e4_fill_row = rr_check ? dc_reread_row : unc_rsp_i.rdata;
+  assign e4_fill_row = rr_check || rr_beside_check ? dc_reread_row : unc_rsp_i.rdata;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -944,6 +959,7 @@ module smg_lsu
         e4_fill[p] = 1'b1;
       end
     end
+    if (rr_beside_check && dc_reread_look.hit) e4_fill[1] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -951,8 +967,10 @@ module smg_lsu
       served_q <= '0;
       filled_q <= '0;
       rr_dbg_q <= 1'b0;
+      rr_beside_q <= 1'b0;
     end else begin
       rr_dbg_q <= dbg_unc_start && dbg_cacheable;
+      rr_beside_q <= rr_beside;
       if (active) begin
         served_q <= '0;
         filled_q <= '0;
@@ -960,7 +978,7 @@ module smg_lsu
         if (e4_cload[0] && e4_fresh[0]) served_q[0] <= 1'b1;
         if (e4_cload[1] && e4_fresh[1] && !e4_todo[0]) served_q[1] <= 1'b1;
         for (int p = 0; p < 2; p++) begin
-          if (e4_fill[p] && e4_todo[p] && !(refill_rsp && unc_rsp_i.err)) begin
+          if (e4_fill[p] && e4_todo[p] && !rr_beside_check && !(refill_rsp && unc_rsp_i.err)) begin
             served_q[p] <= 1'b1;
             filled_q[p] <= refill_rsp;
           end
