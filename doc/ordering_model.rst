@@ -626,7 +626,9 @@ Parts
    * - E4
      - One action a cycle. Loads are served in port order. A stale lookup is
        read again first, in a cycle in which no granted read drives the
-       RAMs, and a miss is refilled. The store or uncached access comes
+       RAMs, and a miss is refilled. The one exception is port 1's stale
+       lookup of another cache line, which is read again in the cycle in
+       which port 0's refill starts. The store or uncached access comes
        last. A cached store updates its way and its LRU bit at OKAY and
        invalidates the way at an error. A fill marks every lookup of its
        set that is made and not yet served as stale, except a lookup of

@@ -23,6 +23,7 @@ const
   HoldForStale: true;
   OverlapWait: true;
   RereadAfterGrant: true;
+  RereadBesideRefill: true;
   ReformHeldOperand: true;
   InvalidateOnEnable: true;
   OtherMaster: false;
@@ -518,6 +519,13 @@ begin
         end;
         if !s.hit then
           Start(p);
+          -- port 1's stale lookup of another line is read again as port 0's refill starts
+          alias t: e4.slot[1] do
+            if RereadBesideRefill & p = 0 & !Shared(e4) & t.op = Load & t.cached & !t.served
+               & StaleLookups & t.stale & !ramUsed then
+              Reread(1, ramUsed);
+            end;
+          end;
           return;
         end;
         ServeLoad(s);
