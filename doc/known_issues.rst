@@ -451,6 +451,17 @@ Data cache
        cycles as before, the cycle moving from the freeze to that wait. Where
        port 0 misses a line of its own and port 1 is stale, the hold is not
        needed and still costs the younger line that cycle.
+   * - stale lookups of two cache lines
+     - The load-store unit reads a stale lookup of port 1 again beside port
+       0's refill only where port 0's lookup is fresh. Where both ports hold
+       stale lookups of two cache lines and one of them then misses, the
+       second set is read after the refill, which by the RTL gives L + 7, one
+       cycle over the miss goal of :doc:`microarchitecture`. A stale miss on
+       port 0 beside a fresh miss on port 1 starts port 1's refill after
+       port 0's, two refills that the goal does not cover. A second read
+       that the cache refuses is made again after the refill. No test drives
+       these cases, nor a stale hit on port 0 beside a fresh miss on port 1,
+       whose L + 6 is taken from the RTL.
    * - reference model of the cache
      - The model keeps tags, valid and LRU bits but no cache data, and
        assumes that only the core writes cacheable memory. Cached lookups

@@ -1140,7 +1140,7 @@ with the model. A run below a goal fails.
        at most 6 cycles beyond AR to R, and a stale hit at most 2 cycles
        with and without the grant (:doc:`microarchitecture`). Loads of
        N, L and M follow each variant with DC_REFILL checked
-     - met on the default build at every latency: a stale miss freezes 6
+     - met on both builds at every latency: a stale miss freezes 6
        cycles beyond AR to R with and without the younger grant, on one
        port and on both ports, a plain miss 5, and a stale hit 2 cycles
        with and without the grant. 301 refills
@@ -1163,10 +1163,10 @@ with the model. A run below a goal fails.
        DC20's refill is counted over the same store to a present line, B
        over the plain miss ahead of it, and the hits behind B must add no
        frozen cycle. STALL_WAIT is logged and not checked
-     - missed on both builds at every latency: B with one refill freezes
-       L + 7, and so does DC20's refill. DC47, DC7 and DC10 freeze L + 5, as
-       the plain miss does, with or without the grant, DC8 2L + 10, DC11
-       2L + 11 and B with a stale miss 2L + 11. The hits behind B add no
+     - met on the default build at every latency: B with one refill freezes
+       L + 5 and DC20's refill L + 6. DC47, DC7 and DC10 freeze L + 5, as
+       the plain miss does, with or without the grant, DC8 and B with a
+       stale miss 2L + 10 and DC11 2L + 11. The hits behind B add no
        frozen cycle, and STALL_WAIT rises by one more cycle when the second
        line behind B loads. The refills match the copy, 466 in all
    * - tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4
