@@ -72,6 +72,8 @@ module smg_tb_dma
   int ar_stall = 0;
   bit release_read_ok = 1'b0;
   bit release_read_seen = 1'b0;
+  // the read presented at the release of a reset
+  int release_serial = -1;
 
   axi_req_t req_q;
   assign req_o = req_q;
@@ -489,7 +491,7 @@ module smg_tb_dma
     end
     rd_q[0].beats_done++;
     if (rd_q[0].beats_done > int'(t.ax.len) || r.last) begin
-      if (was_reset && rd_q.size() == 1 && !release_read_seen) begin
+      if (was_reset && t.serial == release_serial && !release_read_seen) begin
         release_read_seen = 1'b1;
         release_read_ok   = !t.expect_err && r.resp == AXI_RESP_OKAY;
       end
@@ -699,6 +701,7 @@ module smg_tb_dma
       req_q <= '0;
       if (probe_reset) begin
         ar_txn = make_txn(1'b0, release_ax());
+        release_serial = ar_txn.serial;
         mark_rows(1'b0, ar_txn.ax, 1);
         in_flight = 1;
         req_q.ar_valid <= 1'b1;
@@ -790,6 +793,7 @@ module smg_tb_dma
       // first access after a reset
       if (read_at_release && was_reset && !next.ar_valid && in_flight == 0 && !release_read_seen) begin
         ar_txn = make_txn(1'b0, release_ax());
+        release_serial = ar_txn.serial;
         next.ar_valid = 1'b1;
         next.ar = ar_txn.ax;
         mark_rows(1'b0, ar_txn.ax, 1);
