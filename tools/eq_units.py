@@ -265,6 +265,14 @@ def wrap(text, top, module, unread):
     return text + "\n" + "\n".join(lines) + "\n"
 
 
+class NewPin(RuntimeError):
+    """A new input pin of a kept instance that copies no other pin of it."""
+
+    def __init__(self, name, pin, kind):
+        super().__init__(f"instance {name} has the new pin {pin}, which copies no other pin")
+        self.kind = kind
+
+
 class Prover:
     def __init__(self, args):
         self.args = args
@@ -541,12 +549,11 @@ class Prover:
         is proved equal to one."""
         module = self.parsed(net_module)[0]
         edits, notes = [], []
-        for kind, name, pins, open_at, close_at in module.instances:
+        found = {}
+        for kind, name, pins, _, _ in module.instances:
             if name not in ref_types:
                 continue
-            new = sorted(set(pins) - box_ports[ref_types[name]])
-            moved = {}
-            for pin in new:
+            for pin in sorted(set(pins) - box_ports[ref_types[name]]):
                 child = self.parsed(kind)[0]
                 places = self.parents(kind)
                 copies = {self.copied_pin(parent, inst, pin) for parent, inst in places}
@@ -554,8 +561,16 @@ class Prover:
                 if copy and copy[3] == "moved" and len(places) > 1:
                     copy = None
                 if child.ports.get(pin) != "input" or pin in child.widths or copy is None:
-                    raise RuntimeError(f"instance {name} has the new pin {pin}, which copies no other pin")
-                other, position, inverted, how, net = copy
+                    raise NewPin(name, pin, kind)
+                found[(name, pin)] = copy
+        for kind, name, pins, open_at, close_at in module.instances:
+            if name not in ref_types:
+                continue
+            new = sorted(set(pins) - box_ports[ref_types[name]])
+            moved = {}
+            for pin in new:
+                child = self.parsed(kind)[0]
+                other, position, inverted, how, net = found[(name, pin)]
                 source = render(child.port_bits(other)[position])
                 self.retire_port(kind, pin, ("~" if inverted else "") + source)
                 note = f"new pin {name}.{pin} = {'~' if inverted else ''}{source}"
@@ -641,7 +656,7 @@ class Prover:
                         found.setdefault(name, {}).setdefault(pin, []).append(position)
         return found
 
-    def candidate(self, folder, net_module):
+    def candidate(self, folder, net_module, joined=()):
         """The netlist module, its kept instances given the box names of the reference.
 
         Layout removes logic whose outputs nothing reads, also behind the ports of a kept module,
@@ -657,6 +672,7 @@ class Prover:
                      for m in re.finditer(r"^module\s+(\S+?)\s*\(([^)]*)\)", boxes_text, re.M)}
         ref_types = instances(ref, box_names)
         net_types = instances(self.netlist[net_module], set(self.netlist))
+        net_types = {inst: kind for inst, kind in net_types.items() if self.kept.get(kind) not in joined}
         missing = sorted(set(ref_types) - set(net_types))
         extra = sorted(set(net_types) - set(ref_types))
         if missing or extra:
@@ -703,6 +719,11 @@ class Prover:
         if unread:
             text = wrap(text, clean(net_module), module, unread)
             ref = wrap(ref, rtl_top, module, unread)
+        # modules proved together with this one, as their RTL module is no box of the reference
+        for kind in sorted(set(instances(module.text, set(self.netlist)).values())):
+            if self.kept.get(kind) in joined:
+                text += "\n" + self.netlist[kind]
+                notes.append((f"{kind.lstrip(chr(92))} proved within it", f"{kind} proved within it"))
         open(os.path.join(folder, "in/net.v"), "w").write(text)
         open(os.path.join(folder, "in/ref.v"), "w").write(ref)
         if notes:
@@ -775,20 +796,33 @@ class Prover:
         folder = os.path.join(self.args.work, clean(net_module))
         if os.path.isdir(folder):
             return
-        os.makedirs(os.path.join(folder, "in"))
-        keep = sorted(set(self.kept.values()))
-        if self.reference(folder, rtl_module, params, keep) != 0:
-            self.rows.append((path, net_module, 0, "reference refused", 0.0))
-            self.failed = True
-            return
-        tops = MODULE_RE.findall(open(os.path.join(folder, "in/ref.v")).read())
-        rtl_top = tops[0] if tops else rtl_module
-        try:
-            ref_types, net_types = self.candidate(folder, net_module)
-        except RuntimeError as why:
-            self.rows.append((path, net_module, 0, str(why), 0.0))
-            self.failed = True
-            return
+        joined = set()
+        while True:
+            shutil.rmtree(os.path.join(folder, "in"), ignore_errors=True)
+            os.makedirs(os.path.join(folder, "in"))
+            keep = sorted(set(self.kept.values()) - joined)
+            if self.reference(folder, rtl_module, params, keep) != 0:
+                self.rows.append((path, net_module, 0, "reference refused", 0.0))
+                self.failed = True
+                return
+            tops = MODULE_RE.findall(open(os.path.join(folder, "in/ref.v")).read())
+            rtl_top = tops[0] if tops else rtl_module
+            try:
+                ref_types, net_types = self.candidate(folder, net_module, joined)
+                break
+            except NewPin as why:
+                # A kept module without kept modules of its own whose new pin matches none of its
+                # pins is proved within its parent, with every instance of its RTL module there.
+                inner = instances(self.netlist[why.kind], set(self.netlist))
+                if self.kept.get(why.kind) in joined or inner or self.kept.get(why.kind) is None:
+                    self.rows.append((path, net_module, 0, str(why), 0.0))
+                    self.failed = True
+                    return
+                joined.add(self.kept[why.kind])
+            except RuntimeError as why:
+                self.rows.append((path, net_module, 0, str(why), 0.0))
+                self.failed = True
+                return
         if self.args.hints:
             shutil.copytree(self.args.hints, os.path.join(folder, "in/stages"), copy_function=os.link)
         self.job(folder, rtl_top, net_module, rtl_module)
