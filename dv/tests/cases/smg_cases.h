@@ -158,8 +158,15 @@ int smg_dc_sweep_count(void);
 unsigned int smg_dc_sweep_line(int i);
 unsigned int smg_dc_sweep_prior(int i);
 int smg_dc_sweep_reference(int i);
+int smg_dc_sweep_present(int i);
 int smg_dc_sweep_quiet(int i);
 const char *smg_dc_sweep_what(int i);
+
+/* the refills of the own-refill case, read by the testbench over DPI */
+int smg_dc_own_count(void);
+unsigned int smg_dc_own_pc(int i, int line);
+int smg_dc_own_refills(int i, int phase);
+unsigned int smg_dc_own_refill_line(int i, int phase, int k);
 #ifdef __cplusplus
 }
 #endif
