@@ -9,8 +9,7 @@ module smg_cover_points_dcache
     input logic     [            1:0] rd_port_i,
     input logic     [            1:0] e3_hit_i,
     input dc_look_t [            1:0] e4_look_i,
-    input logic                       reread_req_i,
-    input logic                       reread_ok_i,
+    input logic                       keep_free_i,
     input logic                       reread_valid_i,
     input dc_look_t                   reread_look_i,
     input logic                       fill_i,
@@ -67,15 +66,16 @@ module smg_cover_points_dcache
     cover property (@(posedge clk_i) disable iff (!rst_ni) e4_look_i[p].stale);
   end
 
-  // the second read of E4, hit and miss, and held off by a younger granted read
+  // the second read of E4, hit and miss
   RereadHit_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) reread_valid_i && reread_look_i.hit);
 
   RereadMiss_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) reread_valid_i && !reread_look_i.hit);
 
-  RereadHeldOff_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) reread_req_i && !reread_ok_i);
+  // a lookup held off while the line in E3 holds a stale lookup
+  LookupHeldOff_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) look_req_i != '0 && keep_free_i);
 
   // a frozen pipeline with a line waiting in E2
   FreezeWithWait_C :
@@ -101,8 +101,7 @@ bind smg_core smg_cover_points_dcache u_cover_points_dcache (
     .rd_port_i(u_lsu.g_dcache.u_dcache.rd_port_q),
     .e3_hit_i({u_lsu.g_dcache.u_dcache.e3_look[1].hit, u_lsu.g_dcache.u_dcache.e3_look[0].hit}),
     .e4_look_i(u_lsu.g_dcache.u_dcache.e4_look_o),
-    .reread_req_i(u_lsu.g_dcache.u_dcache.reread_i),
-    .reread_ok_i(u_lsu.g_dcache.u_dcache.reread),
+    .keep_free_i(u_lsu.g_dcache.u_dcache.keep_free),
     .reread_valid_i(u_lsu.g_dcache.u_dcache.reread_valid_o),
     .reread_look_i(u_lsu.g_dcache.u_dcache.reread_look_o),
     .fill_i(u_lsu.g_dcache.u_dcache.fill_i),
