@@ -3,9 +3,7 @@ Known issues
 
 Each entry names a missed target, a missing piece or a known weakness, with
 its reason. ``make test`` runs every test and counts a failing one listed
-in ``dv/known_failures.txt`` without failing the build, and ``make
-coverage`` does the same for a run listed there as
-``coverage/BUILD/TEST@SEED``.
+in ``dv/known_failures.txt`` without failing the build.
 
 Sign-off
 --------
@@ -16,36 +14,31 @@ Sign-off
 
    * - Item
      - State
-   * - sign-off of this revision's layouts
-     - Missed after two layouts of each build on this revision's RTL. The
-       default build's layout (``make pnr``) routes, has no DRC violation
-       and meets setup (+156.6 ps at WC) and hold at both corners, but its
-       proofs find the load-store unit and the data cache not equivalent
-       to their RTL (38 of 40 modules proved); the cause was not traced,
-       and the layout before it, on the same RTL of those units, proved
-       both. The four-block layout did not finish: one run was stopped
-       for an RTL change and the next ran out of memory in its clock tree
-       step beside other runs. The last layouts that passed sign-off are
-       release 1.2's, before this revision's repairs (the synthesis
-       README).
+   * - sign-off of the default layout
+     - Missed after two layouts of this revision's RTL. The default build's
+       layout (``make pnr``) routes, has no DRC violation and meets setup
+       (+61.1 ps at WC) and hold at both corners, and proves 35 of its 36
+       modules. Block Y's MAC unit is proved together with its four FP
+       lanes, because the layout gave one lane a pin that matches none of
+       its input bits, and that proof gave no answer within 4,800 s. The
+       layout of the RTL before the last change to the load-store unit
+       passed sign-off with 40 of 40 proofs, and the four-block layout of
+       this RTL passes (the synthesis README).
    * - 360 MHz in the slow corner
-     - Met at reduced memory depths by the routed layout of the default
-       build (``make pnr``, setup met as above) and by both layouts of
-       release 1.2. The
-       full-size core is synthesized only (``make synth``): the synthesis
-       tool's estimate of the layout meets 2,777.8 ps with 8 ps to spare
-       on the default build and 34 ps on the four-block build, and with
-       ideal clocks and wires by fan-out, before repair, the worst setup
-       slack is -1,813.0 ps, on nets that synthesis leaves unbuffered
-       (the write enables of the data macros behind the word enable of a
-       repair or merge write, the instruction cache's valid bits). The
-       full-size memories have not been laid out.
-   * - setup margin of the four-block layout
-     - Release 1.2's four-block layout met setup at WC by +35.5 ps, on the load
-       paths from the load-store unit's E4 registers into the compute
-       blocks, and three of its input port bits have less than 250 ps of
-       setup slack, the least +179.5 ps. The default build's layout has
-       +235.5 ps and none.
+     - Met at reduced memory depths by the routed layouts of both builds
+       (``make pnr`` and ``make pnr BLOCKS=4``). The full-size core is
+       synthesized only (``make synth``): the synthesis tool's estimate of
+       the layout meets 2,777.8 ps with 14 ps to spare on the default build
+       and 51 ps on the four-block build, and with ideal clocks and wires
+       by fan-out, before repair, the worst setup slack is -1,724.7 ps, on
+       nets that synthesis leaves unbuffered. The full-size memories have
+       not been laid out.
+   * - setup margin of the default layout
+     - The default build's layout meets setup at WC by +61.1 ps, on the
+       load bypass from the load-store unit's E4 register into an FP lane
+       of block Y, and the layout of the RTL before the last change to the
+       load-store unit met it by +0.7 ps on a path of the same kind. The
+       four-block layout has +189.2 ps.
    * - layout repeatability
      - Layouts of nearly the same netlist can land far apart. On the
        previous revision's RTL a change of the commit unit's halt logic
@@ -98,6 +91,10 @@ Weaknesses
        this revision a bit that only fed a taken-back port counted as
        unread and could be tied low on both sides of its parent's proof.
        Earlier layouts were not checked for that.
+       A new pin that matches no input bit makes its module, if it has no
+       kept modules of its own, part of its parent's proof together with
+       every instance of its RTL module there, which is far slower than the
+       proofs of the parts.
    * - logic that nothing reads
      - The commit record and the unit outputs that only fill it are built
        in simulation only, and a lint pass of the synthesis view flags a
@@ -461,7 +458,8 @@ Data cache
        port 0's, two refills that the goal does not cover. A second read
        that the cache refuses is made again after the refill. No test drives
        these cases, nor a stale hit on port 0 beside a fresh miss on port 1,
-       whose L + 6 is taken from the RTL.
+       whose L + 6 is taken from the RTL, and no cover point of ``make
+       coverage`` takes a second read that the cache refuses.
    * - reference model of the cache
      - The model keeps tags, valid and LRU bits but no cache data, and
        assumes that only the core writes cacheable memory. Cached lookups

@@ -7,19 +7,23 @@ four-bank data memory through two 256-bit short-vector ports. The core runs
 on one clock, with a 360 MHz target in ASAP7.
 
 This revision is release 1.2 (release 1.1 with a 16 KB data cache for
-external memory) with three repairs: a debug reset now cancels the
-watchpoint matches of lines in flight, a fetch check no longer fires on a
-legal late LOOP setup, and the registers of both AXI ports are cleared at
-the assertion of `rst_ni` by a port reset, so that no register that runs on
-takes an input that the asynchronous reset changes. Every test passes in
-the simulator (a coverage run of one data cache case misses the miss goal
-and is listed in `doc/known_issues.rst`). The layouts of this RTL do not
-yet pass sign-off: the default build's layout (`make pnr`) routes every
-net, has no violation in the design rule check of the whole final layout
-and meets setup and hold at both corners, but proves 38 of its 40 kept
-modules, and the four-block layout (`make pnr BLOCKS=4`) did not finish.
-The figures are in `syn/README.rst`. The layouts that passed sign-off are
-those of release 1.2 before these repairs.
+external memory) with its repairs: a debug reset cancels the watchpoint
+matches of lines in flight, a fetch check no longer fires on a legal late
+LOOP setup, the registers of both AXI ports and of the APB debug port are
+cleared at the assertion of their reset by a port reset, so that no
+register that runs on takes an input that an asynchronous reset changes,
+and a data cache miss whose lookup is stale, or that shares its line with
+a stale lookup, freezes the pipeline within the miss goal in every case
+that the tests measure (cases that no test drives are listed in
+`doc/known_issues.rst`). Every test passes in the simulator. The four-block
+layout (`make pnr BLOCKS=4`) passes sign-off at 360 MHz. The default build's
+layout (`make pnr`) routes every net, has no violation in the design rule
+check of the whole final layout and meets setup and hold at both corners,
+but proves 35 of its 36 modules: the proof of block Y's MAC unit, which the
+layout gave a pin that only a proof together with its four FP lanes can
+match, gave no answer (`doc/known_issues.rst`). The default layout of the
+RTL before the last change to the load-store unit passed sign-off. The
+figures are in `syn/README.rst`.
 Release 1.1 holds every feature of the first
 release, packed FP16 and BF16, single-error-correct, double-error-detect
 protection of the data memory with its patrol scrub, and the four-block
@@ -126,14 +130,16 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone of this revision's RTL, with an empty home folder and
-`COV_JOBS=2 MUTANT_JOBS=2 TEST_JOBS=2 FORMAL_JOBS=3`, beside both layouts,
-it took 5,944 s on an eight-core machine with 24 GB. It passed lint and
-elab on all six builds, all 287 tests, all nine proofs and the seven
-testbenches of their properties, all 63 mutants (61 caught, 2 waived) and
-coverage (164 of 165 runs, the listed known failure the one that failed).
-Its test stage failed only because the test summary also counted that
-coverage run as a missing test, which was corrected afterwards.
+clean clone of this revision, with an empty home folder and `COV_JOBS=3
+MUTANT_JOBS=2 TEST_JOBS=3 FORMAL_JOBS=3`, beside the last steps of both
+layouts, it took 1,622 s on an eight-core machine with 24 GB. It passed lint
+and elab on all six builds, all 294 tests, all nine proofs and the seven
+testbenches of their properties and all 63 mutants (61 caught, 2 waived).
+Its coverage stage failed to build the five top-level testbenches, because
+the new cases' DPI functions lacked C linkage. With that mended, and with a
+cover point of the held-off lookup in place of one that no test reaches any
+more, `make coverage` then passed on its own: 165 of 165 runs, 98.4% of
+lines, 97.3% of branches and 61 of 61 cover points.
 
 Outside CI:
 
@@ -165,6 +171,9 @@ they ran on.
 | FIR slowdown with DMA streaming into another bank | at most 3% | 0.0% | tb-fir-dma |
 | 16-bit 50-tap FIR, coefficients in cacheable external memory, EN set, cache warmed by one pass | at least 80% of 16 MACs a cycle (the specification's goal) | 97.59% warm (3,279 cycles), 94.90% on the cold pass (3,372 cycles), 7 refills | tb-fir-q15-dcache |
 | data cache miss on an idle bus, one port and both ports on one line | freeze at most 6 cycles beyond the AR to R latency (the specification's goal) | 5 cycles beyond for both | tb-case-dc_miss_latency |
+| plain misses at 318 places among the lines before them, AR to R 1, 2, 3, 4 and 9, both builds | the same goal | 5 cycles beyond at every place and latency | tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4 |
+| stale misses and stale hits with and without a younger line granted the cache, AR to R 1 to 25, both builds | the same goal | a stale miss 6 beyond, a plain miss 5, a stale hit 2 cycles | tb-case-dc_stale_freeze, tb-case-dc_stale_freeze_b4 |
+| a miss beside a lookup of another line of its set (DC47 and its neighbours), AR to R 1, 3 and 9 | the same goal for each refill | 5 beyond, a stale lookup beside a fresh miss 5, a store beside its own line's refill 6 | tb-case-dc_own_refill, tb-case-dc_own_refill_b4 |
 | release figures whose data sit in the data memory, EN set | as with EN clear | equal results and cycle counts in all 9: FP32 and 16-bit FIR, both with DMA, DMA stream, limit and word, interrupt latency, mispredict penalty | tb-dc-en-TEST |
 | cached programs on both builds | same results and cycle counts | equal: 2 directed programs and 2 random programs | tb-b4-same-case_dc_fill_lru, tb-b4-same-case_dc_stale_hit, tb-b4-same-random_dcache_compat, tb-b4-same-random_dcache_irq_compat |
 | four-block build: 16-bit 50-tap FIR, 1,024 samples | at least 80% of 32 MACs a cycle (the specification's goal for this build) | 96.97% (1,650 cycles) | tb-fir-q15-b4 |
@@ -190,8 +199,8 @@ they ran on.
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full, minimal and four-block builds | results equal to the model | 65,536 data words and 134 or 291 registers equal; on four blocks 337 and 451 registers | tb-boot-full, tb-boot-min, tb-boot-b4 |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 25 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 77 s | gate, gate BLOCKS=4 |
-| one-line RTL faults | each caught or waived | 61 of 63 caught, 2 waived with their reasons; m74 to m79 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test | mutants |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 20 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 34 s | gate, gate BLOCKS=4 |
+| one-line RTL faults | each caught or waived | 61 of 63 caught, 2 waived with their reasons; m75 to m79 and m81 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
 | DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
@@ -200,11 +209,11 @@ they ran on.
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
 | error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
-| E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +977.7 ps, with the data cache's row joined behind the last select | synth |
+| E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +959.5 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 164 of 165 runs (the listed known failure the one left) | coverage |
+| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 165 of 165 runs | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 8 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,813.0 ps; 562,802 cells, 55,069 registers, the data cache included | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | missed: every net routed, 0 violations in the check of the whole final layout, setup +156.6 ps at WC and +797.9 ps at BC, hold +62.3 ps at WC and +20.1 ps at BC; 38 of 40 modules proved, the load-store unit and the data cache found not equivalent (known issues) | pnr |
-| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 34 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,737.2 ps; 904,821 cells, 79,286 registers, the data cache included | synth BLOCKS=4 |
-| four-block build: whole-core layout at the same depths | as for the default build | missed: the layout did not finish (known issues) | pnr BLOCKS=4 |
+| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 14 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,724.7 ps; 562,660 cells, 55,169 registers, the data cache included | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | missed: every net routed, 0 violations in the check of the whole final layout, setup +61.1 ps at WC and +757.2 ps at BC, hold +53.7 ps at WC and +26.8 ps at BC; 35 of 36 modules proved, block Y's MAC unit, proved with its four FP lanes because of a new pin, gave no answer within 4,800 s (known issues); the layout of the RTL before the last load-store unit change passed, with 40 of 40 modules proved and setup +0.7 ps at WC | pnr |
+| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 51 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,696.3 ps; 902,472 cells, 79,425 registers, the data cache included | synth BLOCKS=4 |
+| four-block build: whole-core layout at the same depths | as for the default build | met: every net routed, 0 violations in the check of the whole final layout, setup +189.2 ps at WC and +636.8 ps at BC, hold +64.0 ps at WC and +26.6 ps at BC, 58 of 58 modules proved | pnr BLOCKS=4 |
