@@ -515,7 +515,13 @@ One refill is outstanding at a time, and fetches that hit go on while it
 runs. The refill goes into the lowest invalid way of the set, or, when every
 way is valid, into the way that the set's own pseudo-LRU tree names. The
 tree has three bits per set and is updated by every hit and every
-allocation, so misses in one set never choose the victim of another. A line
+allocation, so misses in one set never choose the victim of another. It
+names the less recently used of the two pairs of ways (0 and 1, 2 and 3)
+and, within each pair, the less recently used way, and its victim is the
+named way of the named pair. A hit or an allocation makes its own pair and
+its own way within that pair the more recently used, and leaves the order
+within the other pair as it was. After reset every tree names pair 0 and
+ways 0 and 2. A line
 whose refill answered with an error is left invalid and is refilled again
 when it is next fetched.
 
