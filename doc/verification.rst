@@ -205,8 +205,10 @@ fails the build, so that the list is kept to the tests that fail.
        their restores, the E1 BTB update of each kind of line, the program
        TCM arbiter's DMA bound, cache refill and
        hit-under-refill, invalidates with changed memory and refills in
-       flight, the hot-line loop of the victim choice at 128 and 16 sets,
-       the cache at 128 sets on the macro models of ``dv/gate``, and
+       flight, the hot-line loop of the victim choice and the hit or
+       refill of every fetch in one set against a model of its pseudo-LRU
+       order at 128 and 16 sets, the cache at 128 sets on the macro models
+       of ``dv/gate``, and
        the whole front end against a line-level model with mispredict
        penalty, zero-bubble single and nested loops, return prediction, a
        full BTB set that a missing branch leaves alone, fetch past a

@@ -3,7 +3,8 @@
 // instruction cache against a memory model: one request in flight as fetch makes them, a small
 // footprint that conflicts in its sets, refills with random grant and beat timing, error
 // responses, flushes, invalidates with changed memory and resets in mid-refill; then a loop over
-// three hot lines of one set with misses beside it
+// three hot lines of one set with misses beside it, and random fetches of six lines of one set
+// against a model of its replacement order
 module tb_icache #(
     parameter int unsigned SETS = 128
 );
@@ -109,6 +110,7 @@ module tb_icache #(
   bit directed = 1'b0;
   word_t script[$];
   int line_refills[word_t];
+  word_t refill_lines[$];
 
   // requester: one request in flight
   bit outstanding;
@@ -159,6 +161,7 @@ module tb_icache #(
           line = {refill_req.addr[31:6], 6'd0};
           if (!line_refills.exists(line)) line_refills[line] = 0;
           line_refills[line]++;
+          refill_lines.push_back(line);
         end
         rf_beats = 0;
         refills++;
@@ -241,6 +244,75 @@ module tb_icache #(
           "hot lines refilled %0d times, at most %0d", hot, HOT_REFILLS_MAX));
   endtask
 
+  // six lines of one set fetched in random order, each answered before the next, against a model
+  // of the set that keeps the recency order of the pairs and of the ways in each pair, least
+  // recent first
+  localparam word_t ORDER_BASE = 32'h0200_0140;
+  localparam word_t TAG_STRIDE = SETS * 64;
+  localparam int ORDER_LINES = 6;
+  localparam int ORDER_REQUESTS = 400;
+
+  task automatic replacement_order();
+    word_t tags[4];
+    bit valid[4] = '{default: 1'b0};
+    int pair_order[2] = '{0, 1};
+    int way_order[2][2] = '{'{0, 1}, '{2, 3}};
+    bit states_seen[int];
+    int predicted_hits = 0;
+    int predicted_misses = 0;
+
+    refill_lines.delete();
+    directed = 1'b1;
+    for (int i = 0; i < ORDER_REQUESTS; i++) begin
+      word_t line;
+      int way, pair, answers;
+      bit hit;
+      string outcome;
+
+      // lookup, else the lowest invalid way, else the named way of the named pair
+      line = ORDER_BASE + TAG_STRIDE * rnd_range(0, ORDER_LINES - 1);
+      way  = -1;
+      for (int w = 0; w < 4; w++) if (valid[w] && tags[w] == line) way = w;
+      hit = way >= 0;
+      if (!hit) begin
+        for (int w = 3; w >= 0; w--) if (!valid[w]) way = w;
+        if (way < 0) begin
+          way = way_order[pair_order[0]][0];
+          states_seen[pair_order[0]*16+way_order[0][0]*4+way_order[1][0]] = 1'b1;
+        end
+        tags[way]  = line;
+        valid[way] = 1'b1;
+      end
+      if (hit) predicted_hits++;
+      else predicted_misses++;
+
+      // the way and its pair become the more recent
+      pair = way / 2;
+      if (pair_order[1] != pair) pair_order = '{pair_order[1], pair};
+      if (way_order[pair][1] != way) way_order[pair] = '{way_order[pair][1], way};
+
+      answers = hits + forwards;
+      script.push_back(line + 16 * rnd_range(0, 3));
+      wait (hits + forwards != answers);
+      outcome = $sformatf("%s way %0d", hit ? "hit in" : "miss into", way);
+      check(hit ? refill_lines.size() == 0 : refill_lines.size() == 1 && refill_lines[0] == line,
+            $sformatf("request %0d: %h should %s, refilled %p", i, line, outcome, refill_lines));
+      refill_lines.delete();
+      repeat (rnd_range(0, 2)) @(posedge clk);
+    end
+
+    wait (!rf_busy);
+    repeat (20) @(posedge clk);
+    check(refill_lines.size() == 0, $sformatf("refilled %p after the last request", refill_lines));
+    directed = 1'b0;
+    $display(
+        "replacement order: %0d hits and %0d misses predicted, %0d of 8 tree states at a victim",
+        predicted_hits, predicted_misses, states_seen.num());
+    check(predicted_hits > ORDER_REQUESTS / 4 && predicted_misses > ORDER_REQUESTS / 4,
+          "replacement order: too few hits or misses");
+    check(states_seen.num() == 8, "replacement order: a tree state never chose a victim");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -257,6 +329,10 @@ module tb_icache #(
     repeat (2) @(posedge clk);
     #0.5 rst_n = 1'b1;
     hot_loop();
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    replacement_order();
     $display(
         "SETS %0d: %0d refills, %0d hits, %0d answers after a wait, %0d errors, %0d flushes, %0d invalidates (%0d in a refill), %0d resets",
         SETS, refills, hits, forwards, errors_seen, flushes, invalidates, dropped, resets);
