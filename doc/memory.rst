@@ -520,10 +520,11 @@ names the less recently used of the two pairs of ways (0 and 1, 2 and 3)
 and, within each pair, the less recently used way, and its victim is the
 named way of the named pair. A hit or an allocation makes its own pair and
 its own way within that pair the more recently used, and leaves the order
-within the other pair as it was. After reset every tree names pair 0 and
-ways 0 and 2. A line
-whose refill answered with an error is left invalid and is refilled again
-when it is next fetched.
+within the other pair as it was. An allocation does so in the cycle its
+refill starts, ahead of the hits that go on while the refill runs. After
+reset every tree names pair 0 and ways 0 and 2. A line whose refill
+answered with an error is left invalid and is refilled again when it is
+next fetched.
 
 Each way keeps its data in a single-port RAM of two 32-byte rows per set.
 The tags of a set share one row of a two-port RAM with one read port, one
