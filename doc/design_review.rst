@@ -658,7 +658,8 @@ rather than by a review, and are kept here with their fixes and tests.
      - major
      - ICCTL.INV invalidates the cache, a refill in flight is dropped, and
        each set has its own pseudo-LRU tree.
-     - tb-case-icache_inv; tb-case-icache_inv_refill; tb-case-icache_plru
+     - tb-case-icache_inv; tb-case-icache_inv_refill; tb-case-icache_plru;
+       tb-case-icache_plru_order
    * - G6
      - A flush from E4 left the calls and returns of discarded lines on the
        return stack.

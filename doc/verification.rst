@@ -538,8 +538,12 @@ fails the build, so that the list is kept to the tests that fail.
        shared end lines (cycles equal to lines), external code rewritten and
        run again after an invalidate, an invalidate while the next line
        refills, and three hot lines of one set kept cached while other
-       lines miss (at most 6 refills of them in 24 passes), uncached
-       accesses beside an overflowing FMA or a trap and lines with two
+       lines miss (at most 6 refills of them in 24 passes), 128 calls in a
+       fixed pseudo-random order to seven lines of one set (the refills of
+       each line equal to those of the testbench's own model of the
+       pseudo-LRU tree, with every way hit and every tree state met by a
+       miss), uncached accesses beside an overflowing FMA or a trap and
+       lines with two
        uncached accesses (every uncached AXI transfer counted against the
        committed accesses), halts over APB inside a level-7 handler,
        breakpoints written while a loop runs, interrupt latency behind a

@@ -30,7 +30,7 @@ TB_CASES := irq_latency irq_nested_loop irq_one_line_loop irq_disable dbg_halt_i
   dab_circ dab_clear bank_contend dma_word mispredict delays refill_straddle irq_level dbg_step
 TB_CASES += dma_stream dma_limit
 TB_CASES += ras_exception ras_irq loop_nest
-TB_CASES += icache_inv icache_inv_refill icache_plru
+TB_CASES += icache_inv icache_inv_refill icache_plru icache_plru_order
 TB_CASES += unc_late_fault dbg_halt_l7 bp_running
 TB_CASES += irq_latency_stores branch_delays stall_counters dma_order
 TB_CASES += loop_nest_single loop_nest_control fetch_past_end fetch_boot

@@ -1965,6 +1965,91 @@ module tb_top
           "hot lines refilled %0d times, at most %0d", hot, IcHotRefillsMax));
   endtask
 
+  // case_icache_plru_order: the routine lines of the C case, and the set's recency model, in which
+  // each way keeps the call number of its last hit or allocation (0 after reset)
+  localparam word_t IcOrderLine = 32'h2004_0000;
+  localparam int IcOrderLines = 7;
+  localparam int IcOrderCalls = 128;
+  localparam int IcOrderRefillsMin = 40;
+  bit ic_order_done = 1'b0;
+
+  // ties, which only unused ways have, go to pair 0 and the lower way
+  function automatic int ic_older_pair(longint used[4]);
+    longint pair0 = used[0] > used[1] ? used[0] : used[1];
+    longint pair1 = used[2] > used[3] ? used[2] : used[3];
+    return pair1 < pair0 ? 1 : 0;
+  endfunction
+
+  function automatic int ic_older_way(longint used[4], int pair);
+    return used[2*pair+1] < used[2*pair] ? 2 * pair + 1 : 2 * pair;
+  endfunction
+
+  task automatic case_icache_plru_order();
+    int held[4];
+    bit valid[4] = '{default: 1'b0};
+    longint used[4] = '{default: 0};
+    int want[IcOrderLines] = '{default: 0};
+    int hits[4] = '{default: 0};
+    int full_misses[8] = '{default: 0};  // by older pair, older way of pair 0, of pair 1
+    int calls = 0, want_total = 0, seen_total = 0;
+    string counts = "", states = "";
+    wait (mark == 1);
+    forever begin
+      int line, way, pair;
+      @(rec_event);
+      if (mark == 2) break;
+      if (last_rec.kind != REC_COMMIT) continue;
+      line = -1;
+      for (int k = 0; k < IcOrderLines; k++) begin
+        if (last_rec.pc == IcOrderLine + IcSetStride * k) line = k;
+      end
+      if (line < 0) continue;
+      calls++;
+
+      way = -1;
+      for (int w = 0; w < 4; w++) if (valid[w] && held[w] == line) way = w;
+      if (way >= 0) hits[way]++;
+      else begin
+        for (int w = 3; w >= 0; w--) if (!valid[w]) way = w;
+        if (way < 0) begin
+          pair = ic_older_pair(used);
+          full_misses[4*pair+2*ic_older_way(used, 0)+ic_older_way(used, 1)-2]++;
+          way = ic_older_way(used, pair);
+        end
+        held[way]  = line;
+        valid[way] = 1'b1;
+        want[line]++;
+      end
+      used[way] = calls;
+    end
+
+    for (int k = 0; k < IcOrderLines; k++) begin
+      word_t at;
+      int seen;
+      at = IcOrderLine + IcSetStride * k;
+      seen = u_axi_mem.refills.exists(at) ? u_axi_mem.refills[at] : 0;
+      counts = $sformatf("%s %0d/%0d", counts, want[k], seen);
+      check(seen == want[k], $sformatf(
+            "line %08h refilled %0d times, the model expects %0d", at, seen, want[k]));
+      want_total += want[k];
+      seen_total += seen;
+    end
+    $display("%s: %0d calls, %0d refills expected and %0d seen; by line (expected/seen)%s",
+             test_name, calls, want_total, seen_total, counts);
+    foreach (full_misses[s]) states = $sformatf("%s %0d", states, full_misses[s]);
+    $display("%s: hits in ways 0 to 3: %0d %0d %0d %0d; misses into a full set by tree state:%s",
+             test_name, hits[0], hits[1], hits[2], hits[3], states);
+    check(seen_total == want_total, $sformatf(
+          "%0d refills of the set, the model expects %0d", seen_total, want_total));
+    check(calls == IcOrderCalls, $sformatf(
+          "%0d routine calls committed, the program makes %0d", calls, IcOrderCalls));
+    check(want_total >= IcOrderRefillsMin, $sformatf(
+          "the model expects %0d refills, at least %0d", want_total, IcOrderRefillsMin));
+    foreach (hits[w]) check(hits[w] > 0, $sformatf("way %0d was hit", w));
+    foreach (full_misses[s]) check(full_misses[s] > 0, $sformatf("a miss met tree state %0d", s));
+    ic_order_done = 1'b1;
+  endtask
+
   task automatic run_case();
     int done;
     power_on();
@@ -2007,6 +2092,7 @@ module tb_top
         "case_pair_irq": case_irq_sweep(5, 16, 2, 1);
         "case_icache_inv_refill": watch_commit(IcMtsPc, ic_mts_cycle);
         "case_icache_plru": case_icache_plru();
+        "case_icache_plru_order": case_icache_plru_order();
         default: ;
       endcase
     join_none
@@ -2031,6 +2117,8 @@ module tb_top
       check(u_axi_mem.refills.exists(32'h2000_0080) && u_axi_mem.refills[32'h2000_0080] >= 3,
             "the line after the jump target was refilled in each of the three passes");
     end
+    if (test_name == "case_icache_plru_order")
+      check(ic_order_done, "the refills were compared at the second mark");
     if (test_name == "case_icache_inv") begin
       check(u_axi_mem.refills.exists(IcInvLine) && u_axi_mem.refills[IcInvLine] >= 2,
             "the rewritten routine was refilled after the invalidate");

@@ -721,6 +721,30 @@ static void case_icache_plru(case_t *c) {
   smg_line1(p, smg_e_st(SMG_J, 1, SMG_RT_J, 10, R_RES_PTR, SMG_AM_OFF, 0));
 }
 
+/* a RET at the start of seven lines of one set, called in a fixed pseudo-random order; the
+   testbench predicts each line's refills from its own model of the set */
+#define EXT_ORDER 0x20040000u
+#define ORDER_LINES 7
+#define ORDER_CALLS 128
+
+static void case_icache_plru_order(case_t *c) {
+  smg_prog_t *p = c->p;
+  smg_prog_t x;
+  uint32_t draw = 1u;
+  for (uint32_t k = 0; k < ORDER_LINES; k++) {
+    smg_prog_init(&x, EXT_ORDER + EXT_SET_STRIDE * k);
+    smg_line1(&x, smg_e_ret());
+    if (load_ext(c, &x)) p->error = 1;
+    smg_prog_free(&x);
+  }
+  mark(p, 1);
+  for (int i = 0; i < ORDER_CALLS; i++) {
+    draw = draw * 1103515245u + 12345u;
+    call_ext(p, EXT_ORDER + EXT_SET_STRIDE * ((draw >> 16) % ORDER_LINES));
+  }
+  mark(p, 2);
+}
+
 typedef struct {
   const char *name;
   void (*build)(case_t *c);
@@ -754,6 +778,7 @@ static const case_entry_t cases[] = {
   {"case_icache_inv", case_icache_inv},
   {"case_icache_inv_refill", case_icache_inv_refill},
   {"case_icache_plru", case_icache_plru},
+  {"case_icache_plru_order", case_icache_plru_order},
   {"case_unc_late_fault", case_unc_late_fault},
   {"case_dbg_halt_l7", case_dbg_halt_l7},
   {"case_bp_running", case_bp_running},

@@ -194,6 +194,7 @@ they ran on.
 | four taken branches sharing one BTB set, alone and beside a taken branch to the next line | one mispredict for each branch's first miss | 4 mispredicts in both | tb-case-btb_alias4, tb-case-btb_seq_target |
 | loops closed by a BTB-predicted taken branch, one to eight lines, and loops that branch into their own fetch block | one fetch cycle per taken branch, hidden where fetch runs ahead; two mispredicts a loop | cycles a pass and mispredicts as derived, for all ten loops | tb-case-btb_taken_bubble, tb-case-btb_self_block |
 | three hot lines of one cache set against misses beside them, 24 passes | no target | 4 refills of the hot lines (36 with one global round-robin victim), 1,461 cycles | tb-case-icache_plru |
+| seven lines of one cache set called 128 times in a fixed pseudo-random order | refills as the pseudo-LRU tree of the specification predicts | 58 refills predicted and 58 seen, equal on each of the seven lines | tb-case-icache_plru_order |
 | FP lanes against softfloat vectors, with every class-HFP operation | all pass | 31,500 binary32 and 17,980 half-precision instructions, 0 failures | test-mac |
 | half-precision datapath against the model's FP16 and BF16 lanes | all pass | 224,722 checks, 0 failures | test-fma-half |
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
