@@ -543,9 +543,8 @@ fails the build, so that the list is kept to the tests that fail.
        each line equal to those of the testbench's own model of the
        pseudo-LRU tree, with every way hit and every tree state met by a
        miss), uncached accesses beside an overflowing FMA or a trap and
-       lines with two
-       uncached accesses (every uncached AXI transfer counted against the
-       committed accesses), halts over APB inside a level-7 handler,
+       lines with two uncached accesses (every uncached AXI transfer
+       counted against the committed accesses), halts over APB inside a level-7 handler,
        breakpoints written while a loop runs, interrupt latency behind a
        full store queue, branch, jump and LOOP delays after a J or K result,
        exact counts of the stall-cause counters, four taken branches in
