@@ -564,7 +564,7 @@ fails the build, so that the list is kept to the tests that fail.
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
-concurrent assertions in the simulator. ``make mutants`` runs the 63
+concurrent assertions in the simulator. ``make mutants`` runs the 64
 one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. Each mutant runs under a wall-clock limit of four times what
 its target took on the unchanged tree in the same run, and at least 120 s.
@@ -612,6 +612,14 @@ three against test-mem-lsu-dcache. Five were killed by their unit tests.
 m78, which lets a load go on without its half-bank grant when it overlaps
 no store, survived test-mem-lsu-dcache, whose loads never lose
 arbitration, and is killed by tb-case-bank_contend.
+
+Row m82 was not drawn. It takes the pair bit of the instruction cache's
+pseudo-LRU update from the wrong bit of the way, so that a hit in way 1 or
+way 2 leaves the tree naming its own pair. It passed every test when it was
+found, because tb-case-icache_plru bounds the hot lines' refills only
+between 3 and 6 and the fault gives 3. It is killed by
+tb-case-icache_plru_order, and the replacement phase of test-icache,
+test-icache-16 and test-icache-macros catches it too.
 
 ``make model`` runs the ordering models of :doc:`ordering_model`.
 

@@ -115,7 +115,7 @@ summary line of `make test`.
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller, AXI master and data cache, and the same properties in the simulator; a bounded proof that every signal between the core's and the debug unit's reset domains changes only on clock edges, and a proof with netlist checks that the registers of the AXI ports and of the APB port are cleared at the assertion of `rst_ni` and of `dbg_rst_ni` and that the core and the debug unit take them only through registers of their own (proofs only) |
-| `make mutants` | the 63 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 64 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
 Each stage runs its own jobs in parallel, with these limits:
@@ -201,7 +201,7 @@ they ran on.
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full, minimal and four-block builds | results equal to the model | 65,536 data words and 134 or 291 registers equal; on four blocks 337 and 451 registers | tb-boot-full, tb-boot-min, tb-boot-b4 |
 | synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 20 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 34 s | gate, gate BLOCKS=4 |
-| one-line RTL faults | each caught or waived | 61 of 63 caught, 2 waived with their reasons; m75 to m79 and m81 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test | mutants |
+| one-line RTL faults | each caught or waived | 62 of 64 caught, 2 waived with their reasons; m75 to m79 and m81 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test, m82 on the instruction cache's pseudo-LRU update by tb-case-icache_plru_order | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
 | DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
