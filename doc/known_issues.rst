@@ -284,6 +284,13 @@ Weaknesses
        after changing code in external memory and before running it
        (:doc:`memory`). A line whose refill failed stays invalid and is
        refilled on every fetch of it.
+   * - victim order of the instruction cache
+     - The victim order is checked exactly in one set at a time, at the
+       core's ports by tb-case-icache_plru_order and at the cache's ports
+       by test-icache. Misses in other sets run beside a set under test
+       only in the hot-line loops of tb-case-icache_plru and test-icache,
+       whose bound of 3 to 6 refills would not show every fault that reads
+       or updates the tree of the wrong set.
    * - watchpoint-only faults
      - A load that only a watchpoint will fault still reads its rows and
        may fill its DAB, because the range compares are made in E2. No
