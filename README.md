@@ -130,16 +130,12 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone of this revision, with an empty home folder and `COV_JOBS=3
-MUTANT_JOBS=2 TEST_JOBS=3 FORMAL_JOBS=3`, beside the last steps of both
-layouts, it took 1,622 s on an eight-core machine with 24 GB. It passed lint
-and elab on all six builds, all 294 tests, all nine proofs and the seven
-testbenches of their properties and all 63 mutants (61 caught, 2 waived).
-Its coverage stage failed to build the five top-level testbenches, because
-the new cases' DPI functions lacked C linkage. With that mended, and with a
-cover point of the held-off lookup in place of one that no test reaches any
-more, `make coverage` then passed on its own: 165 of 165 runs, 98.4% of
-lines, 97.3% of branches and 61 of 61 cover points.
+clean clone of this revision, with an empty home folder and the default job
+counts, it passed in 3,247 s on an eight-core machine with 24 GB and nothing
+else running: lint and elab on all six builds, all 296 tests, all nine
+proofs and the seven testbenches of their properties, all 64 mutants (62
+caught, 2 waived), and coverage with 166 of 166 runs, 98.4% of lines, 97.3%
+of branches and 61 of 61 cover points.
 
 Outside CI:
 
@@ -180,7 +176,7 @@ they ran on.
 | four-block build: FP32 product of two 64 x 64 matrices | at least 85% of 16 FMAs a cycle (the specification's goal) | 99.42% (16,479 cycles) | tb-matmul-fp32-b4 |
 | four-block build: FP32 50-tap FIR, 1,024 samples | no goal, rate reported | 95.38% of 16 FMAs a cycle counted (3,460 cycles) | tb-fir-fp32-b4 |
 | four-block build: FIR slowdown with DMA streaming into another bank | at most 3% | -0.06% (1,649 cycles against 1,650) | tb-fir-dma-b4 |
-| four-block build: programs legal in both builds | same results and cycle counts | equal on both builds: 61 of 61 kernels and directed tests, 3 of 3 random programs and 9 of 9 release figures with the code on | tb-b4-compat, tb-b4-same-random_compat, tb-b4-same-random_irq_compat, tb-b4-same-random_long_compat, tb-b4-same-ecc-TEST |
+| four-block build: programs legal in both builds | same results and cycle counts | equal on both builds: 73 of 73 kernels and directed tests, 3 of 3 random programs and 9 of 9 release figures with the code on | tb-b4-compat, tb-b4-same-random_compat, tb-b4-same-random_irq_compat, tb-b4-same-random_long_compat, tb-b4-same-ecc-TEST |
 | first handler line issued after an interrupt, idle bus | at most 20 cycles | 14 running, 11 from IDLE, counted at issue in CYCLE_LO (13.3 and 10.9 at commit, as a cross-check) | tb-case-irq_latency |
 | the same behind a full store queue and a load waiting on it | at most 20 cycles | 15 running, 11 from IDLE | tb-case-irq_latency_stores |
 | mispredict penalty | at most 6 cycles | 5, or 6 when the target straddles two fetch blocks | tb-case-mispredict |
@@ -212,7 +208,7 @@ they ran on.
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
 | E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +959.5 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 165 of 165 runs | coverage |
+| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 166 of 166 runs | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
 | clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 14 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,724.7 ps; 562,660 cells, 55,169 registers, the data cache included | synth |
 | whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | missed: every net routed, 0 violations in the check of the whole final layout, setup +61.1 ps at WC and +757.2 ps at BC, hold +53.7 ps at WC and +26.8 ps at BC; 35 of 36 modules proved, block Y's MAC unit, proved with its four FP lanes because of a new pin, gave no answer within 4,800 s (known issues); the layout of the RTL before the last load-store unit change passed, with 40 of 40 modules proved and setup +0.7 ps at WC | pnr |
