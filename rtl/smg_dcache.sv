@@ -19,13 +19,13 @@ module smg_dcache
     // the row of the line in E3 and what the line in E4 found
     output row_data_t [1:0] e3_row_o,
     output dc_look_t  [1:0] e4_look_o,
-    // second read of a set, for the line in E4 or for debug
+    // second read of one set for the line in E4 or for debug, each lane with its own tag
     input  logic            reread_i,
-    input  word_t           reread_addr_i,
+    input  word_t     [1:0] reread_addr_i,
     input  logic      [1:0] reread_ports_i,
     output logic            reread_valid_o,
-    output dc_look_t        reread_look_o,
-    output row_data_t       reread_row_o,
+    output dc_look_t  [1:0] reread_look_o,
+    output row_data_t [1:0] reread_row_o,
     // refill beat, and the ports of the line in E4 on other cache lines than the beat's
     input  logic            fill_i,
     input  word_t           fill_addr_i,
@@ -109,7 +109,7 @@ module smg_dcache
   set_t reread_set;
 
   assign reread = reread_i && !look_rd_q;
-  assign reread_set = set_of(reread_addr_i);
+  assign reread_set = set_of(reread_addr_i[0]);
 
   // writes of a fill or an update
   logic fill_way;
@@ -230,7 +230,7 @@ module smg_dcache
       rd_set_q   <= read_set;
       rd_valid_q <= inv_i ? '0 : valid_q[read_set];
       if (look_rd_q) rd_tag_q <= look_tag_q;
-      else rd_tag_q <= {2{tag_of(reread_addr_i)}};
+      else for (int p = 0; p < 2; p++) rd_tag_q[p] <= tag_of(reread_addr_i[p]);
     end
   end
 
@@ -297,8 +297,8 @@ module smg_dcache
 
   assign e4_look_o = e4_look_q;
   assign reread_valid_o = rd_again_q;
-  assign reread_look_o = live[0];
-  assign reread_row_o = live_row[0];
+  assign reread_look_o = live;
+  assign reread_row_o = live_row;
 
   // valid and LRU bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,6 +347,8 @@ module smg_dcache
   `SMG_ASSERT(FillAddrHeld_A, fill_i |-> fill_addr_i == $past(fill_addr_i) && !$past
                               (fill_i || update_i || inv_i) && $past(touch_i) == '0)
   `SMG_ASSERT(OneSetPerRead_A, look_gnt_o[0] && look_gnt_o[1] |-> req_set[0] == req_set[1])
+  `SMG_ASSERT(RereadOneSet_A, reread_i && reread_ports_i[1] |-> reread_set == set_of(
+                              reread_addr_i[1]))
   `SMG_ASSERT(LiveKnown_A, rd_port_q != '0 || rd_again_q |-> !$isunknown(way_hit))
   `SMG_ASSERT_KNOWN(ControlKnown_A, {look_gnt_o, fill_i, update_i, reread, inv_i})
 

@@ -451,10 +451,10 @@ module smg_lsu
   // data cache
 
   logic dc_reread, dc_reread_valid;
-  word_t dc_reread_addr;
+  word_t [1:0] dc_reread_addr;
   logic [1:0] dc_reread_ports;
-  dc_look_t dc_reread_look;
-  row_data_t dc_reread_row;
+  dc_look_t [1:0] dc_reread_look;
+  row_data_t [1:0] dc_reread_row;
   row_data_t [1:0] dc_e3_row;
   dc_look_t [1:0] e4_look;
   logic dc_fill, dc_update, dc_update_ok, dc_update_way;
@@ -596,7 +596,7 @@ module smg_lsu
   logic e4_ext_need, e4_side_port;
   logic unc_port_q, unc_refill_q;
   logic [1:0] e4_fill;
-  row_data_t e4_fill_row;
+  row_data_t [1:0] e4_fill_row;
   logic [1:0] e4_todo;
   logic e4_load_port, refill_port, refill_start, side_start;
   logic [SQ_AW:0] sq_count;
@@ -664,7 +664,7 @@ module smg_lsu
     vec_t unc_data;
 
     assign unc_fill = e4_fill[p];
-    assign unc_data = align_rows(e4_fill_row, e4_fill_row, e4_acc_q[p].addr[4:1]);
+    assign unc_data = align_rows(e4_fill_row[p], e4_fill_row[p], e4_acc_q[p].addr[4:1]);
 
     always_ff @(posedge clk_i) begin
       if (active) begin
@@ -875,13 +875,17 @@ module smg_lsu
   // cache work of the line in E4: the refills of its cached loads one at a time, port 0 first,
   // then its access with side effects
 
+  localparam int unsigned DC_SET_W = $clog2(DCACHE_SETS);
+
   logic [1:0] e4_cload, e4_fresh, served_q, filled_q, share;
-  logic e4_same_line, side_stale, e4_stale_load, rr_issue, rr_check, e4_go;
+  logic e4_same_line, e4_same_set, side_stale, e4_stale_load, rr_issue, rr_check, e4_go;
   logic rr_dbg_q;
   logic dbg_dc_q, dbg_dc_hit_q, dbg_dc_way_q, dbg_cacheable;
   logic refill_rsp, update_rsp;
 
   assign e4_same_line = e4_acc_q[0].addr[XLEN-1:DC_LINE_W] == e4_acc_q[1].addr[XLEN-1:DC_LINE_W];
+  assign e4_same_set = e4_acc_q[0].addr[DC_LINE_W+:DC_SET_W] ==
+                       e4_acc_q[1].addr[DC_LINE_W+:DC_SET_W];
   assign e4_go = e4_unc_go_i && !(|e4_memerr);
 
   always_comb begin
@@ -902,27 +906,48 @@ module smg_lsu
   assign share[1] = !e4_load_port && e4_todo[1] && e4_same_line;
 
   // second read of a stale lookup, answered in the next cycle
-  logic rr_port, rr_beside_ok, rr_beside, rr_beside_q, rr_beside_check, refill_next;
+  logic rr_port, rr_join, rr_join_q, rr_keep, rr_beside_ok, rr_beside, rr_beside_q;
+  logic rr_beside_check, refill_next;
+  logic rr_hit, rr_hit_other;
 
+  assign rr_hit = dc_reread_look[0].hit;
+  assign rr_hit_other = dc_reread_look[1].hit;
   assign rr_port = rr_beside_ok || (|e4_todo ? e4_load_port : e4_side_port);
   assign rr_check = dc_reread_valid && !rr_dbg_q && !rr_beside_q;
   assign rr_beside_check = dc_reread_valid && rr_beside_q;
   assign rr_issue = e4_go && unc_state_q == UNC_IDLE && !dbg_unc_start && !rr_check &&
-                    (|e4_todo ? e4_stale_load : side_stale);
+                    !rr_beside_check && (|e4_todo ? e4_stale_load : side_stale);
 
-  // A port 0 refill starts without waiting for port 1's second read of another line, which is
-  // made in the same cycle while the RAMs are free, and a port 0 second read that hits starts
-  // port 1's refill at once. The refill may still mark port 1's answer stale.
-  assign refill_next = rr_check && dc_reread_look.hit && !e4_load_port && e4_todo[1] &&
-                       !e4_look[1].stale && !share[1];
+  // A stale port 1 lookup of another line of port 0's set is compared in port 0's second read,
+  // on the cache's second lane, so both ports have their answers in one cycle.
+  assign rr_join = !e4_load_port && e4_todo[1] && e4_look[1].stale && !share[1] && e4_same_set;
+
+  // A port 0 refill starts without waiting for port 1's second read, which is made in the same
+  // cycle while the RAMs are free, and a port 0 second read that hits starts port 1's refill at
+  // once when port 1 is known to miss. The refill may still mark port 1's answer stale.
+  assign refill_next = rr_check && rr_hit && !e4_load_port && e4_todo[1] && !share[1] &&
+                       (rr_join_q ? !rr_hit_other : !e4_look[1].stale);
   assign refill_port = e4_load_port || refill_next;
-  assign refill_start = e4_go && |e4_todo &&
-                        (rr_check ? !dc_reread_look.hit || refill_next :
-                                    !e4_look[e4_load_port].stale && !e4_look[e4_load_port].hit);
+
+  always_comb begin
+    refill_start = 1'b0;
+    if (e4_go && |e4_todo) begin
+      if (rr_check) refill_start = !rr_hit || refill_next;
+      else if (rr_beside_check && !e4_todo[0]) refill_start = !rr_hit_other;
+      else refill_start = !e4_look[e4_load_port].stale && !e4_look[e4_load_port].hit;
+    end
+  end
+
+  // A port 1 lookup in another set reads its own set beside port 0's refill start, or in the
+  // cycle port 0's second read hits.
   assign rr_beside_ok = !e4_load_port && e4_todo[1] && e4_look[1].stale && !share[1] &&
-                        (rr_check || !e4_look[0].stale);
-  assign rr_beside = rr_beside_ok && refill_start && !refill_port && unc_state_q == UNC_IDLE &&
-                     !dbg_unc_start;
+                        !(rr_check && rr_join_q) && (rr_check || !e4_look[0].stale);
+  assign rr_beside = rr_beside_ok && unc_state_q == UNC_IDLE && !dbg_unc_start &&
+                     (refill_start && !refill_port || e4_go && rr_check && rr_hit);
+
+  // Port 1's answer beside a port 0 refill stays a lookup, which the refill may mark stale.
+  assign rr_keep = rr_beside_check || (rr_check && rr_join_q && !rr_hit);
+
   // A stale access with side effects starts in the cycle its second read answers, because its
   // record of the way is written at the end of that cycle, long ahead of the response.
   assign side_start = e4_ext_need && e4_unc_go_i && sq_empty && !(|e4_todo) &&
@@ -930,36 +955,38 @@ module smg_lsu
 
   always_comb begin
     dc_reread = rr_issue || rr_beside;
-    dc_reread_addr = e4_acc_q[rr_port].addr;
+    dc_reread_addr[0] = e4_acc_q[rr_port].addr;
+    dc_reread_addr[1] = e4_acc_q[1].addr;
     dc_reread_ports = '0;
     if (rr_beside) begin
       dc_reread_ports[1] = 1'b1;
     end else if (|e4_todo) begin
       dc_reread_ports[e4_load_port] = 1'b1;
-      dc_reread_ports[1] = dc_reread_ports[1] || share[1];
+      dc_reread_ports[1] = dc_reread_ports[1] || share[1] || rr_join;
     end else begin
       dc_reread_ports[e4_side_port] = 1'b1;
     end
     if (dbg_unc_start && dbg_cacheable) begin
       dc_reread = 1'b1;
-      dc_reread_addr = dbg_req_i.addr;
+      dc_reread_addr = {2{dbg_req_i.addr}};
       dc_reread_ports = '0;
     end
   end
 
   // beats and second reads that serve a load
-  assign refill_rsp  = unc_refill_q && unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid;
-  assign e4_fill_row = rr_check || rr_beside_check ? dc_reread_row : unc_rsp_i.rdata;
+  assign refill_rsp = unc_refill_q && unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
+      e4_fill_row[p] = rr_check || rr_beside_check ? dc_reread_row[p] : unc_rsp_i.rdata;
       e4_fill[p] = unc_state_q inside {UNC_REQ, UNC_RSP} && unc_rsp_i.valid && !unc_dbg_q &&
                    (unc_port_q == 1'(p) || (unc_refill_q && share[p]));
-      if (rr_check && dc_reread_look.hit && e4_todo[p] && (e4_load_port == 1'(p) || share[p])) begin
+      if (rr_check && dc_reread_look[p].hit && e4_todo[p] &&
+          (e4_load_port == 1'(p) || share[p] || (p == 1 && rr_join_q))) begin
         e4_fill[p] = 1'b1;
       end
     end
-    if (rr_beside_check && dc_reread_look.hit) e4_fill[1] = 1'b1;
+    if (rr_beside_check && rr_hit_other) e4_fill[1] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -968,9 +995,11 @@ module smg_lsu
       filled_q <= '0;
       rr_dbg_q <= 1'b0;
       rr_beside_q <= 1'b0;
+      rr_join_q <= 1'b0;
     end else begin
       rr_dbg_q <= dbg_unc_start && dbg_cacheable;
       rr_beside_q <= rr_beside;
+      rr_join_q <= rr_issue && rr_join;
       if (active) begin
         served_q <= '0;
         filled_q <= '0;
@@ -978,7 +1007,7 @@ module smg_lsu
         if (e4_cload[0] && e4_fresh[0]) served_q[0] <= 1'b1;
         if (e4_cload[1] && e4_fresh[1] && !e4_todo[0]) served_q[1] <= 1'b1;
         for (int p = 0; p < 2; p++) begin
-          if (e4_fill[p] && e4_todo[p] && !rr_beside_check && !(refill_rsp && unc_rsp_i.err)) begin
+          if (e4_fill[p] && e4_todo[p] && !(p == 1 && rr_keep) && !(refill_rsp && unc_rsp_i.err)) begin
             served_q[p] <= 1'b1;
             filled_q[p] <= refill_rsp;
           end
@@ -1232,8 +1261,8 @@ module smg_lsu
         dbg_dc_q <= 1'b0;
       end
       if (dc_reread_valid && rr_dbg_q) begin
-        dbg_dc_hit_q <= dc_reread_look.hit;
-        dbg_dc_way_q <= dc_reread_look.way;
+        dbg_dc_hit_q <= dc_reread_look[0].hit;
+        dbg_dc_way_q <= dc_reread_look[0].way;
       end
     end
   end
@@ -1334,7 +1363,8 @@ module smg_lsu
     ecc_ctrl_i.ilog,
     check_fixed,
     dbg_check,
-    dc_reread_look.stale
+    dc_reread_look[0].stale,
+    dc_reread_look[1].stale
   };
 
   assign sq_empty_o = sq_empty;
@@ -1376,6 +1406,9 @@ module smg_lsu
       SharedBeat_A,
       refill_rsp && !unc_rsp_i.err && !unc_port_q && e4_todo[1] && e4_same_line |=> e4_todo == '0)
   `SMG_ASSERT(RereadOnIdleBus_A, rr_issue |-> unc_state_q == UNC_IDLE)
+  `SMG_ASSERT(
+      JoinedMissStarts_A,
+      rr_check && rr_join_q && rr_hit && !rr_hit_other && e4_go |-> unc_state_d == UNC_REQ && refill_port)
   `SMG_ASSERT(DbgPortFree_A, dbg_port_req |-> pipe_req[0].hb == '0)
   `SMG_ASSERT(DbgReadData_A, dbg_state_q == DBG_RD_DATA |-> dmem_port_rvalid_i[0][dbg_addr_q[5]])
   `SMG_ASSERT(DbgEnqAlone_A, dbg_accept && dbg_req_i.write |-> !(ctrl_i.commit && |e4_dmem_st))
