@@ -11,7 +11,7 @@ module smg_cover_points_dcache
     input dc_look_t [            1:0] e4_look_i,
     input logic                       keep_free_i,
     input logic                       reread_valid_i,
-    input dc_look_t                   reread_look_i,
+    input dc_look_t [            1:0] reread_look_i,
     input logic                       fill_i,
     input logic     [DCACHE_WAYS-1:0] fill_valid_i,
     input logic                       update_i,
@@ -68,10 +68,10 @@ module smg_cover_points_dcache
 
   // the second read of E4, hit and miss
   RereadHit_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) reread_valid_i && reread_look_i.hit);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reread_valid_i && reread_look_i[0].hit);
 
   RereadMiss_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) reread_valid_i && !reread_look_i.hit);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reread_valid_i && !reread_look_i[0].hit);
 
   // a lookup held off while the line in E3 holds a stale lookup
   LookupHeldOff_C :

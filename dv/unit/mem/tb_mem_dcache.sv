@@ -36,10 +36,10 @@ module tb_mem_dcache;
   row_data_t [1:0] e3_row;
   dc_look_t  [1:0] e4_look;
   logic reread, reread_valid;
-  word_t reread_addr;
+  word_t [1:0] reread_addr;
   logic [1:0] reread_ports;
-  dc_look_t reread_look;
-  row_data_t reread_row;
+  dc_look_t [1:0] reread_look;
+  row_data_t [1:0] reread_row;
   logic fill;
   word_t fill_addr;
   row_data_t fill_data;
@@ -256,30 +256,47 @@ module tb_mem_dcache;
     for (int s = 0; s < SETS; s++) for (int w = 0; w < 2; w++) m_valid[s][w] = 1'b0;
   endtask
 
-  // second read from E4; the ports named take its result into their E4 records
-  task automatic do_reread(word_t addr, logic [1:0] ports);
-    found_t f = find(addr);
+  // Second read from E4, the ports named taking their lane's result into their E4 records. Lane 1
+  // compares its own tag, which a line of another tag in the same set exercises.
+  int unsigned lanes_apart_seen = 0;
+
+  task automatic do_reread(word_t addr, logic [1:0] ports, word_t addr_other);
+    found_t f[2];
+    word_t lane_addr[2];
+    lane_addr[0] = addr;
+    lane_addr[1] = addr_other;
+    for (int p = 0; p < 2; p++) f[p] = find(lane_addr[p]);
+    if (ports[1] && tag_of(addr) != tag_of(addr_other)) lanes_apart_seen++;
     reread = 1'b1;
-    reread_addr = addr;
+    reread_addr = {addr_other, addr};
     reread_ports = ports;
     #0.1;
     check(u_dut.reread, "second read refused with no lookup in flight");
     tick();
     check(reread_valid, "second read answered");
-    check(reread_look.hit == f.hit && (!f.hit || reread_look.way == f.way), $sformatf(
-          "second read of %h: hit %b way %b, expected %b %b",
-          addr,
-          reread_look.hit,
-          reread_look.way,
-          f.hit,
-          f.way
-          ));
-    if (f.hit) check(reread_row == f.row, $sformatf("second read row of %h", addr));
+    for (int p = 0; p < 2; p++) begin
+      check(reread_look[p].hit == f[p].hit && (!f[p].hit || reread_look[p].way == f[p].way),
+            $sformatf(
+            "second read of %h on lane %0d: hit %b way %b, expected %b %b",
+            lane_addr[p],
+            p,
+            reread_look[p].hit,
+            reread_look[p].way,
+            f[p].hit,
+            f[p].way
+            ));
+      if (f[p].hit) begin
+        check(reread_row[p] == f[p].row, $sformatf(
+              "second read row of %h on lane %0d", lane_addr[p], p));
+      end
+    end
     tick();
     for (int p = 0; p < 2; p++) begin
       if (ports[p]) begin
-        check(e4_look[p].hit == f.hit && !e4_look[p].stale && (!f.hit || e4_look[p].way == f.way),
-              $sformatf("E4 record of port %0d after the second read", p));
+        check(
+            e4_look[p].hit == f[p].hit && !e4_look[p].stale &&
+                  (!f[p].hit || e4_look[p].way == f[p].way),
+            $sformatf("E4 record of port %0d after the second read", p));
       end
     end
   endtask
@@ -317,7 +334,7 @@ module tb_mem_dcache;
 
     // the RAMs are read; a second read here would meet the lookup
     reread = 1'b1;
-    reread_addr = random_line();
+    reread_addr = {random_line(), random_line()};
     #0.1;
     check(!u_dut.reread || gnt_exp == '0, "second read granted beside a lookup");
     tick();
@@ -397,7 +414,9 @@ module tb_mem_dcache;
   // every line the model holds, read back
   task automatic check_all();
     for (int s = 0; s < SETS; s++) begin
-      for (int t = 0; t < TAGS; t++) do_reread(line_addr(t, s), 2'b00);
+      for (int t = 0; t < TAGS; t++) begin
+        do_reread(line_addr(t, s), 2'b00, line_addr((t + 1) % TAGS, s));
+      end
     end
   endtask
 
@@ -432,7 +451,17 @@ module tb_mem_dcache;
     do_lookup(line_addr(2, 2), 1, line_addr(2, 2), 1, 2, 0, 1);
     do_lookup(line_addr(2, 2), 1, line_addr(0, 1), 0, 0, 2, 2);
     do_lookup(line_addr(3, 2), 1, line_addr(0, 1), 0, 0, 0, 4);
-    do_reread(line_addr(3, 2), 2'b01);
+    do_reread(line_addr(3, 2), 2'b01, line_addr(3, 2));
+
+    // directed: one second read answers two lines of one set, and a line it lacks, on lane 1
+    do_fill(line_addr(1, 3));
+    do_fill(line_addr(2, 3));
+    check(find(line_addr(1, 3)).hit && find(line_addr(2, 3)).hit, "two lines of set 3 held");
+    do_reread(line_addr(1, 3), 2'b11, line_addr(2, 3) + 12);
+    do_reread(line_addr(2, 3), 2'b11, line_addr(1, 3));
+    do_reread(line_addr(1, 3), 2'b11, line_addr(3, 3));
+    do_reread(line_addr(3, 3), 2'b11, line_addr(2, 3));
+    do_reread(line_addr(3, 3), 2'b10, line_addr(1, 3));
 
     // directed: store update, error, invalidation
     do_update(line_addr(3, 2), 1'b1);
@@ -470,7 +499,8 @@ module tb_mem_dcache;
       end else if (pick < 80) begin
         do_touch(a0, $urandom_range(1), a1, $urandom_range(1));
       end else if (pick < 94) begin
-        do_reread(a0, 2'($urandom_range(3)));
+        a1 = in_line(line_addr($urandom_range(TAGS - 1), set_of(a0)));
+        do_reread(a0, 2'($urandom_range(3)), $urandom_range(1) ? a1 : in_line(a0));
       end else if (pick < 96) begin
         do_inv();
       end else begin
@@ -489,9 +519,10 @@ module tb_mem_dcache;
     check_all();
 
     $display(
-        "stale marks %0d, held lookups %0d, shared reads %0d, port 1 waits %0d, records that stood %0d, grants held off %0d",
-        stale_seen, held_seen, shared_seen, waits_seen, stood_seen, kept_seen);
+        "stale marks %0d, held lookups %0d, shared reads %0d, port 1 waits %0d, records that stood %0d, grants held off %0d, second reads of two tags %0d",
+        stale_seen, held_seen, shared_seen, waits_seen, stood_seen, kept_seen, lanes_apart_seen);
     check(stood_seen > 0 && kept_seen > 0, "fills that left a record standing and grants held off");
+    check(lanes_apart_seen > 0, "second reads of two tags of one set");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mem_dcache failed");
     $finish;
