@@ -18,7 +18,7 @@ module smg_dcache_props
     input logic     [        1:0]            e3_cached_i,
     input dc_look_t [        1:0]            e4_look_o,
     input logic                              reread_i,
-    input word_t                             reread_addr_i,
+    input word_t    [        1:0]            reread_addr_i,
     input logic     [        1:0]            reread_ports_i,
     input logic                              fill_i,
     input word_t                             fill_addr_i,
@@ -120,9 +120,18 @@ module smg_dcache_props
       FillAlone_M,
       !fill_i || (look_req_i == '0 && !look_rd_q && rd_port_q == '0 && !rd_again_q && !reread_i && !update_i && !inv_i && !e3_first_i && !e4_load_i))
   `FV_ASSUME_NOW(UpdateAlone_M, !update_i || (!look_rd_q && !reread_i && !inv_i))
-  `FV_ASSUME_NOW(
-      RereadOwnLine_M,
-      !reread_i || ((!reread_ports_i[0] || e4_line_q[0] == reread_addr_i[XLEN-1:DC_LINE_W]) && (!reread_ports_i[1] || e4_line_q[1] == reread_addr_i[XLEN-1:DC_LINE_W])))
+  // each lane named reads its own port's line, and lane 0 gives the set of both
+  logic [1:0] lane_ok;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      lane_ok[p] = !reread_ports_i[p] || e4_line_q[p] == reread_addr_i[p][XLEN-1:DC_LINE_W];
+    end
+  end
+
+  `FV_ASSUME_NOW(RereadOwnLine_M, !reread_i || lane_ok == '1)
+  `FV_ASSUME_NOW(RereadOneSet_M, !reread_i || !reread_ports_i[1] || set_of(
+                 reread_addr_i[1][XLEN-1:DC_LINE_W]) == set_of(reread_addr_i[0][XLEN-1:DC_LINE_W]))
   `FV_ASSUME_NOW(RereadNotInLoad_M, !(reread_i || rd_again_q) || !e4_load_i)
 
   // a fill names as other lines only ports of E4 whose line is not the one filled

@@ -13,10 +13,12 @@ module tb_dcache;
   logic e3_first_i, e4_load_i, reread_i, reread_valid_o, fill_i;
   logic update_i, update_ok_i, update_way_i, inv_i;
   row_data_t [1:0] e3_row_o;
-  dc_look_t [1:0] e4_look_o;
-  dc_look_t reread_look_o;
-  row_data_t reread_row_o, fill_data_i, update_data_i;
-  word_t reread_addr_i, fill_addr_i, update_addr_i;
+  dc_look_t  [1:0] e4_look_o;
+  dc_look_t  [1:0] reread_look_o;
+  row_data_t [1:0] reread_row_o;
+  row_data_t fill_data_i, update_data_i;
+  word_t [1:0] reread_addr_i;
+  word_t fill_addr_i, update_addr_i;
   wmask_t update_mask_i;
 
   always #5 clk_i = ~clk_i;
@@ -72,7 +74,7 @@ module tb_dcache;
   // Active and frozen phases as the pipeline makes them: lookups and stage moves while active,
   // and in a freeze, after its first cycle, the second reads, fills and updates of the line in
   // E4. A port's line in E4 is read from the property module.
-  int unsigned freeze_left, fills, rereads, stale_fills;
+  int unsigned freeze_left, fills, rereads, stale_fills, two_line_rereads;
   bit fill_due, wrote;
   bit frozen, first_frozen;
 
@@ -171,14 +173,23 @@ module tb_dcache;
               end
             end
             4, 5: begin
-              automatic int p = $urandom_range(1);
-              reread_i = u_dut.u_props.e4_def_q[p];
-              reread_addr_i = {u_dut.u_props.e4_line_q[p], 3'($urandom), 2'b00};
-              reread_ports_i[p] = 1'b1;
-              if (u_dut.u_props.e4_line_q[!p] == u_dut.u_props.e4_line_q[p]) begin
-                reread_ports_i[!p] = $urandom_range(1);
+              // Each lane reads its own port's line. Lane 0 gives the set, so both ports are
+              // named only when their lines share it.
+              for (int q = 0; q < 2; q++) begin
+                reread_addr_i[q] = {u_dut.u_props.e4_line_q[q], 3'($urandom), 2'b00};
               end
+              reread_ports_i = 2'($urandom_range(1, 3)) & u_dut.u_props.e4_def_q;
+              if (reread_ports_i == 2'b11 && reread_addr_i[0][5+:2] != reread_addr_i[1][5+:2]) begin
+                reread_ports_i[$urandom_range(1)] = 1'b0;
+              end
+              if (reread_ports_i == 2'b10) reread_addr_i[0] = reread_addr_i[1];
+              if (!reread_ports_i[1]) reread_addr_i[1] = reread_addr_i[0];
+              reread_i = reread_ports_i != '0;
               if (reread_i) rereads++;
+              if (reread_ports_i == 2'b11 &&
+                  u_dut.u_props.e4_line_q[0] != u_dut.u_props.e4_line_q[1]) begin
+                two_line_rereads++;
+              end
             end
             6: begin
               update_i = 1'b1;
@@ -194,10 +205,12 @@ module tb_dcache;
         end
       end
     end
-    if (fills < 2000 || rereads < 2000 || stale_fills < 1000) $fatal(1, "too little stimulus");
+    if (fills < 2000 || rereads < 2000 || stale_fills < 1000 || two_line_rereads < 200) begin
+      $fatal(1, "too little stimulus");
+    end
     $display(
-        "tb_dcache: %0d cycles, %0d fills, %0d second reads, %0d fills refused on stale records",
-        CYCLES, fills, rereads, stale_fills);
+        "tb_dcache: %0d cycles, %0d fills, %0d second reads, %0d of two lines, %0d fills refused on stale records",
+        CYCLES, fills, rereads, two_line_rereads, stale_fills);
     $finish;
   end
 
