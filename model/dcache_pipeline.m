@@ -24,6 +24,7 @@ const
   OverlapWait: true;
   RereadAfterGrant: true;
   RereadBesideRefill: true;
+  RereadJoined: true;
   ReformHeldOperand: true;
   InvalidateOnEnable: true;
   OtherMaster: false;
@@ -393,12 +394,20 @@ end;
 
 -- E4: one action a cycle, refills in port order, side effect last
 
+-- port 1's stale lookup of another line of port 0's set takes its answer from port 0's read
+function Joined(l: Line): boolean;
+begin
+  return RereadJoined & !Shared(l)
+       & l.slot[1].op = Load & l.slot[1].cached & !l.slot[1].served & l.slot[1].stale
+       & SetOf(l.slot[1].address) = SetOf(l.slot[0].address);
+end;
+
 procedure Reread(p: Port; var ramUsed: boolean);
 begin
   assert !ramUsed "two accesses to the cache RAMs in one cycle";
   ramUsed := true;
   ReadSet(e4.slot[p]);
-  if p = 0 & Shared(e4) then ReadSet(e4.slot[1]); end;
+  if p = 0 & (Shared(e4) | Joined(e4)) then ReadSet(e4.slot[1]); end;
 end;
 
 procedure Fill(p: Port; var ramUsed: boolean);
