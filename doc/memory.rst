@@ -195,17 +195,20 @@ line, or of an earlier port of its own line, into the same set. Every fill
 records its set. A lookup made in E2 or E3, or held by a line waiting in E2,
 before a fill of its own set is stale, and so is one that reads the tags in
 the cycle in which a fill writes them, because it sees the old tags. A
-refill made by the line in E4 writes only its victim way, so that line's
-own lookup of another cache line of the set stays as it is when it missed
-or hit the other way. Its lookup of the refilled cache line and a hit in
-the victim way are stale. The line of a stale lookup reads the tags of
-that set again in E4 and then hits, reading its data, or refills. A store's
-update goes into the way that its lookup found, or, when the lookup is
-stale, into the way that the second read finds. A lookup that is not stale
-is used as it is, hit or miss. E4 reads the cache RAMs only in a cycle in
-which no granted read of a younger line drives them. No lookup is granted
-while the line in E3 holds a cached access with a stale lookup, so that
-line reads the set again in its first cycle in E4.
+refill made by the line in E4 writes only its victim way, so that line's own
+lookup of another cache line of the set stays as it is when it missed or hit
+the other way. Its lookup of the refilled cache line and a hit in the victim
+way are stale. The line of a stale lookup reads the tags of that set again
+in E4 and then hits, reading its data, or refills. A second read compares
+the set's tags with one cache line for each port, so one second read answers
+both ports when their stale lookups lie in one set, whether of one cache
+line or of two. Stale lookups in two sets are read one after the other, port
+0 first. A store's update goes into the way that its lookup found, or, when
+the lookup is stale, into the way that the second read finds. A lookup that
+is not stale is used as it is, hit or miss. E4 reads the cache RAMs only in
+a cycle in which no granted read of a younger line drives them. No lookup is
+granted while the line in E3 holds a cached access with a stale lookup, so
+that line reads the set again in its first cycle in E4.
 
 As a result no set holds one cache line in two ways, a store never updates a
 way that holds another cache line, and the cache's contents, its LRU bits,

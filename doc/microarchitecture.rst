@@ -608,20 +608,78 @@ with a stale lookup. The younger line waits in E2 instead and asks again
 once the pipeline moves, so its lookup sees the refill. A stale lookup that
 hits on its second read freezes the pipeline for 2 cycles.
 
-When one port misses and the other holds a stale lookup of another cache
-line, the two are served side by side. A miss on port 0 registers its
-request in cycle 1, or in cycle 2 when its own lookup is stale, and port 1
-reads the tags again in the same cycle. A hit there is kept through the
-refill unless the refill replaces its way, and the line then commits in the
-cycle after port 0's beat, so the freeze lasts L + 5 or L + 6 cycles. A
-stale lookup on port 0 that hits on its second read lets port 1's miss
-register its request in cycle 2, as for a stale miss, and the freeze lasts
-L + 6 cycles. When port 0
-misses and port 1 hits another cache line of the same set, the refill
-leaves port 1's lookup as it is unless it replaced port 1's way, and the
-line commits in cycle 6 + L as for a plain miss. A freeze of one refill is
-therefore at most 6 cycles beyond L, for one port and for both ports on one
-cache line, counted as the rise of STALL_FRZ over the miss.
+A second read reads the tags and both ways' rows of one set and compares
+two tags, one for each port. When port 0's lookup is stale and port 1 holds
+a stale lookup of another cache line of the same set, port 0's second read
+answers both ports. A port 0 hit then starts port 1's refill or serves port
+1 in the compare cycle. Beside a port 0 miss, port 1's answer is kept as a
+lookup through port 0's refill. A stale lookup of port 1 in another set
+reads its own set in the cycle in which port 0's refill starts, or in the
+cycle in which port 0's second read hits, and a miss there registers its
+request in the next cycle.
+
+With the two ports on different cache lines, at most one of which misses,
+the missing port registers its request and the line freezes as follows.
+A hit of port 1 beside port 0's refill is kept through the refill unless the
+refill replaces its way, in which case port 1 reads the set again after
+port 0's beat and the line makes a second refill. Two refills are made one
+after the other, port 0 first.
+
+.. list-table:: Freeze of a line whose two ports load different cache lines
+   :header-rows: 1
+   :widths: 22 30 12 12 24
+
+   * - Port 0
+     - Port 1
+     - Request in cycle
+     - Freeze
+     - Measured by
+   * - fresh miss
+     - fresh or stale lookup that hits
+     - 1
+     - L + 5
+     - tb-case-dc_own_refill
+   * - fresh hit
+     - fresh miss
+     - 1
+     - L + 5
+     - tb-case-dc_own_refill
+   * - fresh hit
+     - stale lookup that misses
+     - 2
+     - L + 6
+     - read from the RTL
+   * - stale lookup that misses
+     - fresh or stale lookup that hits
+     - 2
+     - L + 6
+     - read from the RTL
+   * - stale lookup that hits
+     - fresh miss
+     - 2
+     - L + 6
+     - read from the RTL
+   * - stale lookup that hits
+     - stale lookup that misses, same set
+     - 2
+     - L + 6
+     - read from the RTL
+   * - stale lookup that hits
+     - stale lookup that misses, another set
+     - 3
+     - L + 7
+     - read from the RTL
+
+When neither port misses, the second read of one set freezes the pipeline
+for 2 cycles, whether it answers a stale lookup on one port or on both, and
+stale lookups in two sets freeze it for 3 cycles.
+
+A freeze of one refill is therefore at most 6 cycles beyond L, for one port
+and for both ports on one cache line, counted as the rise of STALL_FRZ over
+the miss. The one exception is a stale hit on port 0 beside a stale miss of
+port 1 in another set, which needs two second reads because the tag RAM
+reads one set a cycle, and freezes for L + 7 cycles. A line holds stale
+lookups in two sets only after older lines have refilled into both sets.
 
 A store to a cacheable address is made as an uncached store is. Its update
 of the cache is written in the cycle in which the master passes on the OKAY

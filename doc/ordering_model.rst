@@ -626,14 +626,16 @@ Parts
    * - E4
      - One action a cycle. Loads are served in port order. A stale lookup is
        read again first, in a cycle in which no granted read drives the
-       RAMs, and a miss is refilled. The one exception is port 1's stale
-       lookup of another cache line, which is read again in the cycle in
-       which port 0's refill starts. The store or uncached access comes
-       last. A cached store updates its way and its LRU bit at OKAY and
-       invalidates the way at an error. A fill marks every lookup of its
-       set that is made and not yet served as stale, except a lookup of
-       E4's own line of another cache line that missed or hit the other
-       way. Load hits make their ways most recent at commit, port 0 first.
+       RAMs, and a miss is refilled. Port 0's re-read also answers port
+       1's stale lookup of another cache line of the same set. Without a
+       re-read of port 0, port 1's stale lookup of another cache line is
+       read again in the cycle in which port 0's refill starts. The store
+       or uncached access comes last. A cached store updates its way and
+       its LRU bit at OKAY and invalidates the way at an error. A fill
+       marks every lookup of its set that is made and not yet served as
+       stale, except a lookup of E4's own line of another cache line that
+       missed or hit the other way. Load hits make their ways most recent
+       at commit, port 0 first.
    * - Freeze
      - E4 freezes the pipeline while its line cannot commit. A frozen
        pipeline makes no cache request.
@@ -694,7 +696,8 @@ Left out
 ~~~~~~~~
 
 The model was cut to finish within five minutes. It keeps one set, so
-accesses in different sets only make the E2 wait. Port 1 has no stores and
+accesses in different sets only make the E2 wait, and a stale lookup of
+port 1 in another set than port 0's does not arise. Port 1 has no stores and
 no loads of B or C, stores go only to A, and no line holds two stores. At
 most three lines are in flight, which still holds a refill in E4, a waiting
 line in E2 and a consumer in E1. An MTS holds no access and is never behind
@@ -716,17 +719,17 @@ Results
      - Time
      - Target
    * - ``dcache_pipeline.m``
-     - 4,078,774
-     - 13,137,564
-     - 89 s
+     - 3,837,738
+     - 12,652,008
+     - 88 s
      - ``model-dcache``
 
-It was measured with ``make model`` (2 verifier threads) on a machine
-shared with other runs, and found no error. Its targets, with the seven
-variants that must fail, took 271 s. With another master writing
+It was measured with ``make model-dcache`` (2 verifier threads) on a
+machine shared with other runs, and found no error. Its target, with the
+seven variants that must fail, took 266 s. With another master writing
 (``OtherMaster`` set to true) the model was run once, outside ``make
-model``. It found no error in 11,120,090 states and 51,266,934 rules
-fired, in 290 s.
+model``. It found no error in 10,393,706 states and 48,783,830 rules
+fired, in 271 s.
 
 Rules settled by the cache model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -734,7 +737,9 @@ Rules settled by the cache model
 15. E4 serves a line's cached loads in port order. A load is served when it
     holds a hit from a lookup that is not stale, or when its refill's beat
     returns. Port 1 loading the line of port 0 shares its lookup, re-read
-    and beat, and makes no LRU update of its own.
+    and beat, and makes no LRU update of its own. Port 1 loading another
+    line of port 0's set takes its answer from port 0's re-read, and a
+    refill of port 0 may then make that answer stale as rule 16 says.
 16. A fill makes stale every lookup of its set that has been read and not
     yet served. The refill of the line in E4 writes only its victim way,
     so that line's own lookup of another cache line stays as it is when
