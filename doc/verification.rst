@@ -1101,7 +1101,7 @@ an error can never be present in the cache. The LRU state after a core
 reset (DC43) is not observable by a program, because every way is invalid
 then.
 
-The directed cases run on the default build, and six of them also on the
+The directed cases run on the default build, and eight of them also on the
 four-block build. They do not run on the build without the cache, where
 their lines with two cacheable accesses fault. The miss goal is measured on
 an idle bus only, and a refill under backpressure is reached by the random
@@ -1182,6 +1182,36 @@ with the model. A run below a goal fails.
        stale miss 2L + 10 and DC11 2L + 11. The hits behind B add no
        frozen cycle, and STALL_WAIT rises by one more cycle when the second
        line behind B loads. The refills match the copy, 466 in all
+   * - tb-case-dc_stale_pair, tb-case-dc_stale_pair_b4
+     - the miss goal for two stale lookups of one set in one line, on the
+       default and the four-block build, on an idle bus with fixed latencies
+       of 2, 3, 4, 9 and 25 cycles from AR to R. In a set that holds L
+       (least recent) and M, line A loads a word of N on port 0. Line B,
+       right behind it, loads N on port 0 and L on port 1, or L on port 0
+       and N on port 1, so that one second read hits A's refill and the
+       other misses L, which that refill replaced. Each runs with and
+       without a hit of another set two lines behind B. B's freeze is the
+       rise of STALL_FRZ less that of A alone at the same latency, and may
+       be at most 6 cycles beyond AR to R. B with N alone, on either port,
+       must freeze for 1 or 2 cycles, which a fresh hit would not, so a
+       lookup made there is stale. The refills of each variant must be N
+       and then B's miss, and those of the set's loads after it must be
+       those of the case's copy of the cache, in order
+     - missed on both builds at every latency: B freezes L + 8 when port 0
+       hits and port 1 misses, with and without the younger hit, and L + 6
+       when port 0 misses and port 1 hits. A alone freezes L + 5 and B's
+       stale hit 2 cycles. 231 refills
+   * - tb-case-dc_stale_two_sets, tb-case-dc_stale_two_sets_b4
+     - as tb-case-dc_stale_pair, in two sets that each hold L and M. A loads
+       N of the first set on port 0 and N of the second on port 1, and B
+       loads M of the first set and an absent line P of the second, or P of
+       the first and M of the second. B's stale hits alone load M of the
+       first set on port 0 and M of the second on port 1. A may freeze 6
+       cycles beyond AR to R for each of its two refills
+     - missed on both builds at every latency: B freezes L + 8 when port 0
+       hits M and port 1 misses P, with and without the younger hit, and
+       L + 6 the other way round. A freezes 2L + 10 and B's stale hit 2
+       cycles. 451 refills
    * - tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4
      - 318 plain misses of 1 to 8 words on port 0, port 1 or both ports of
        one line, each at its own place among the lines before it: the

@@ -90,3 +90,16 @@ tb-case-dc_own_refill:
 
 tb-case-dc_own_refill_b4:
 	$(call tb_run,b4,case_dc_own_refill,1)
+
+# Two stale lookups in one line right behind a refill, in one set and in two, at fixed bus
+# latencies on the default and the four-block build
+DC_PAIR_TARGETS := tb-case-dc_stale_pair tb-case-dc_stale_pair_b4 tb-case-dc_stale_two_sets \
+  tb-case-dc_stale_two_sets_b4
+TESTS += $(DC_PAIR_TARGETS)
+.PHONY: $(DC_PAIR_TARGETS)
+
+tb-case-dc_stale_pair tb-case-dc_stale_two_sets: tb-case-%:
+	$(call tb_run,full,case_$*,1)
+
+tb-case-dc_stale_pair_b4 tb-case-dc_stale_two_sets_b4: tb-case-%_b4:
+	$(call tb_run,b4,case_$*,1)

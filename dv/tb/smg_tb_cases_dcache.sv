@@ -996,6 +996,218 @@ module smg_tb_cases_dcache
     end
   endtask
 
+  // The stale-pair cases: seven kinds at each of five fixed latencies from AR to R, in one set or
+  // in two, with their figures in the own-refill case's table and words. The plain kind is A alone,
+  // and B's freeze is the rise of STALL_FRZ less the plain kind's at the same latency. B with one
+  // access must freeze for at least 1 cycle, which a fresh hit would not, and for at most the 2
+  // cycles of a stale hit. B with two accesses may freeze at most 6 cycles beyond L. The refills of
+  // the measured lines must be A's and then B's own miss, as the case intends.
+  localparam word_t PairLines = Cached + 32'h1000;
+  localparam int PairKinds = 7;
+  localparam int PairSections = 5;
+  localparam int PairLatency[PairSections] = '{2, 3, 4, 9, 25};
+
+  typedef enum int {
+    PAIR_PLAIN,
+    PAIR_PORT0_HIT,
+    PAIR_PORT1_HIT,
+    PAIR_HIT_MISS,
+    PAIR_HIT_MISS_GRANT,
+    PAIR_MISS_HIT,
+    PAIR_MISS_HIT_GRANT
+  } pair_kind_e;
+
+  function automatic string pair_kind_name(int kind, bit two_sets);
+    string name;
+    case (kind)
+      PAIR_PLAIN: name = two_sets ? "A: N of both sets" : "A: N";
+      PAIR_PORT0_HIT: name = two_sets ? "B: M of set 0 on port 0" : "B: N on port 0";
+      PAIR_PORT1_HIT: name = two_sets ? "B: M of set 1 on port 1" : "B: N on port 1";
+      PAIR_HIT_MISS, PAIR_HIT_MISS_GRANT:
+      name = two_sets ? "B: M of set 0 on port 0, P of set 1 on port 1" : "B: N on port 0, L on port 1";
+      default:
+      name = two_sets ? "B: P of set 0 on port 0, M of set 1 on port 1" : "B: L on port 0, N on port 1";
+    endcase
+    if (kind >= PAIR_HIT_MISS) name = {name, kind % 2 ? ", no grant" : ", younger grant"};
+    return name;
+  endfunction
+
+  // line L, M, N or P (0 to 3) of the first or second set of a figure
+  function automatic word_t pair_line(int f, bit two_sets, int set, int index);
+    return PairLines + (two_sets ? 32'h40 : 32'h20) * f + (two_sets ? 32'h20 * set : 0) +
+        WayStride * index;
+  endfunction
+
+  task automatic pair_latency();
+    for (int s = 0; s < PairSections && !stop_request; s++) begin
+      bit ok;
+      wait_mark(s + 1, 400000, ok);
+      if (!ok) return;
+      tb_top.u_axi_mem.latency_max = PairLatency[s] - 1;
+      tb_top.u_axi_mem.latency_min = PairLatency[s] - 1;
+    end
+  endtask
+
+  task automatic pair_figures(bit two_sets);
+    int worst[PairKinds];
+    int miss_index;
+    freeze_capture = 1'b1;
+    own_capture = 1'b1;
+    pair_latency();
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    check(smg_dc_own_count() == PairKinds * PairSections, $sformatf(
+          "%0d figures built, %0d expected", smg_dc_own_count(), PairKinds * PairSections));
+    foreach (worst[k]) worst[k] = -1000;
+    miss_index = two_sets ? 3 : 0;
+    for (int s = 0; s < PairSections; s++) begin
+      int latency;
+      int plain;
+      string line;
+      latency = PairLatency[s];
+      plain = -1;
+      line = "";
+      for (int k = 0; k < PairKinds; k++) begin
+        int f;
+        int rise;
+        int waited;
+        int freeze;
+        int excess;
+        word_t pc_a;
+        word_t pc_b;
+        word_t want[$];
+        string want_text;
+        string copy_text;
+        bit same;
+        string name;
+        string at;
+        f = s * PairKinds + k;
+        name = pair_kind_name(k, two_sets);
+        rise = int'(dmem_expected_word(OwnInfo + 8 * f));
+        waited = int'(dmem_expected_word(OwnInfo + 8 * f + 4));
+        pc_a = smg_dc_own_pc(f, 0);
+        pc_b = smg_dc_own_pc(f, 1);
+        own_bus(f, 0, latency, name);
+        own_bus(f, 1, latency, name);
+        check((pc_b != 0) == (k != PAIR_PLAIN), $sformatf("%s: the PC of B is %08h", name, pc_b));
+
+        // A's refills and then B's own miss, against the case's copy of the cache
+        want.delete();
+        want.push_back(pair_line(f, two_sets, 0, 2));
+        if (two_sets) want.push_back(pair_line(f, two_sets, 1, 2));
+        if (k inside {PAIR_HIT_MISS, PAIR_HIT_MISS_GRANT})
+          want.push_back(pair_line(f, two_sets, 1, miss_index));
+        if (k inside {PAIR_MISS_HIT, PAIR_MISS_HIT_GRANT})
+          want.push_back(pair_line(f, two_sets, 0, miss_index));
+        want_text = "";
+        copy_text = "";
+        foreach (want[i]) want_text = {want_text, $sformatf(" %08h", want[i])};
+        for (int i = 0; i < smg_dc_own_refills(f, 0); i++) begin
+          copy_text = {copy_text, $sformatf(" %08h", smg_dc_own_refill_line(f, 0, i))};
+        end
+        same = smg_dc_own_refills(f, 0) == want.size();
+        foreach (want[i]) if (same && smg_dc_own_refill_line(f, 0, i) != want[i]) same = 1'b0;
+        check(same, $sformatf(
+              "%s at AR to R %0d: the copy of the cache refills%s, the case intends%s",
+              name,
+              latency,
+              copy_text,
+              want_text
+              ));
+
+        at = "";
+        if (commit_at.exists(pc_a))
+          at = $sformatf(", A at %08h commits in cycle %0d", pc_a, commit_at[pc_a]);
+        if (pc_b != 0 && commit_at.exists(pc_b) && commit_at.exists(pc_a))
+          at = {at, $sformatf(", B %0d cycles after A", commit_at[pc_b] - commit_at[pc_a])};
+
+        if (k == PAIR_PLAIN) begin
+          int refills;
+          plain   = rise;
+          freeze  = rise;
+          refills = two_sets ? 2 : 1;
+          excess  = rise - refills * latency;
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, %0d refills, %0d beyond their latency, goal at most %0d %s%s",
+              test_name, latency, name, rise, waited, refills, excess, refills * MissExcessMax,
+              excess <= refills * MissExcessMax ? "MET" : "MISSED", at);
+          check(excess <= refills * MissExcessMax, $sformatf(
+                "%s at AR to R %0d froze the pipeline %0d cycles, %0d beyond the latency of %0d refills, goal at most %0d%s",
+                name,
+                latency,
+                rise,
+                excess,
+                refills,
+                refills * MissExcessMax,
+                at
+                ));
+        end else if (k inside {PAIR_PORT0_HIT, PAIR_PORT1_HIT}) begin
+          freeze = rise - plain;
+          excess = freeze;
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, %0d for B's stale hit, at least 1 and at most %0d%s",
+              test_name, latency, name, rise, waited, freeze, StaleHitFreezeMax, at);
+          check(freeze >= 1 && freeze <= StaleHitFreezeMax, $sformatf(
+                "%s at AR to R %0d: B froze the pipeline %0d cycles, a stale hit 1 to %0d%s",
+                name,
+                latency,
+                freeze,
+                StaleHitFreezeMax,
+                at
+                ));
+        end else begin
+          freeze = rise - plain;
+          excess = freeze - latency;
+          $display(
+              "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, %0d for B (L + %0d), goal L + %0d %s%s",
+              test_name, latency, name, rise, waited, freeze, excess, MissExcessMax,
+              excess <= MissExcessMax ? "MET" : "MISSED", at);
+          check(excess <= MissExcessMax, $sformatf(
+                "%s at AR to R %0d: B froze the pipeline %0d cycles, L + %0d, goal at most L + %0d%s",
+                name,
+                latency,
+                freeze,
+                excess,
+                MissExcessMax,
+                at
+                ));
+        end
+        if (excess > worst[k]) worst[k] = excess;
+        line = {line, $sformatf(" %0d", freeze)};
+      end
+      $display("%s: AR to R %0d, freeze of each kind in order:%s", test_name, latency, line);
+    end
+    for (int k = 0; k < PairKinds; k++) begin
+      string name;
+      name = pair_kind_name(k, two_sets);
+      if (k == PAIR_PLAIN)
+        $display(
+            "%s: %s: at most %0d cycles beyond the latency of its refills, goal %0d a refill",
+            test_name,
+            name,
+            worst[k],
+            MissExcessMax
+        );
+      else if (k inside {PAIR_PORT0_HIT, PAIR_PORT1_HIT})
+        $display(
+            "%s: %s: at most %0d cycles, 1 to %0d wanted",
+            test_name,
+            name,
+            worst[k],
+            StaleHitFreezeMax
+        );
+      else
+        $display(
+            "%s: %s: at most L + %0d, goal L + %0d %s",
+            test_name,
+            name,
+            worst[k],
+            MissExcessMax,
+            worst[k] <= MissExcessMax ? "MET" : "MISSED"
+        );
+    end
+  endtask
+
   // The freeze sweep: each miss's rise of STALL_FRZ less that of the same lines without its access,
   // against the goal of at most 6 cycles beyond the AR-to-R latency of its refill, and the same for
   // the hit of the run with the cache line present, which must not freeze. Every refill of the run
@@ -1295,7 +1507,8 @@ module smg_tb_cases_dcache
           tb_top.u_axi_mem.ready_pct   = 100;
           tb_top.u_axi_mem.latency_max = 4;
         end
-        "case_dc_stale_freeze", "case_dc_own_refill": tb_top.u_axi_mem.ready_pct = 100;
+        "case_dc_stale_freeze", "case_dc_own_refill", "case_dc_stale_pair", "case_dc_stale_two_sets":
+        tb_top.u_axi_mem.ready_pct = 100;
         "case_dc_freeze_flow", "case_dc_freeze_lines": begin
           void'($value$plusargs("dc_latency=%d", sweep_latency));
           tb_top.u_axi_mem.ready_pct   = 100;
@@ -1318,6 +1531,8 @@ module smg_tb_cases_dcache
           "case_dc_busy_freeze": busy_freeze_figure();
           "case_dc_stale_freeze": stale_freeze_figures();
           "case_dc_own_refill": own_refill_figures();
+          "case_dc_stale_pair": pair_figures(1'b0);
+          "case_dc_stale_two_sets": pair_figures(1'b1);
           "case_dc_freeze_flow", "case_dc_freeze_lines": freeze_sweep();
           default: ;
         endcase

@@ -1354,6 +1354,124 @@ void case_dc_own_refill(case_t *c) {
   close_case(p);
 }
 
+/* Two stale lookups in one line B, right behind a line A that refills, at the fixed latencies that
+   the testbench sets at each mark. Every figure has sets of its own, each holding L in way 0 (least
+   recent) and M in way 1, with N and P absent. In one set, A misses N on port 0 and B loads N and L,
+   either way round: one second read hits A's refill and the other misses L, which that refill
+   replaced. In two sets, A misses N of the first set on port 0 and of the second on port 1, and B
+   loads M of one set and P of the other, either way round. B with one access shows by the freeze
+   of a stale hit that a lookup made there is stale. The grant kinds have a younger line two lines
+   behind B that hits Q. The figures go into the own-refill case's table and words. */
+enum {
+  PAIR_PLAIN,
+  PAIR_PORT0_HIT,
+  PAIR_PORT1_HIT,
+  PAIR_HIT_MISS,
+  PAIR_HIT_MISS_GRANT,
+  PAIR_MISS_HIT,
+  PAIR_MISS_HIT_GRANT,
+  PAIR_KINDS
+};
+
+#define PAIR_LATENCIES 5
+#define PAIR_LINES (CACHED + 0x1000u)
+
+static void stale_pair(case_t *c, int two_sets) {
+  dc_begin();
+  alu_turn = 0;
+  nown = 0;
+  memset(own, 0, sizeof(own));
+  smg_prog_t *p = c->p;
+  dcctl(p, DCCTL_EN);
+  point2(p, 4, OWN_Q, OWN_Q);
+  load_line(p, SMG_K, 4, 0);
+  refills_are(p);
+
+  int figure = 0;
+  for (int section = 0; section < PAIR_LATENCIES; section++) {
+    mark(p, (uint32_t)section + 1);
+    pause(p, 8);
+    for (int kind = 0; kind < PAIR_KINDS; kind++, figure++) {
+      uint32_t first = PAIR_LINES + (two_sets ? 0x40u : 0x20u) * (uint32_t)figure;
+      uint32_t second = two_sets ? first + 0x20u : first;
+      uint32_t set_lines[2] = {first, second};
+      uint32_t hit[2], miss[2];
+      for (int port = 0; port < 2; port++) {
+        hit[port] = set_lines[port] + (two_sets ? 1u : 2u) * DC_WAY_STRIDE;
+        miss[port] = set_lines[port] + (two_sets ? 3u : 0u) * DC_WAY_STRIDE;
+      }
+      int grant = kind == PAIR_HIT_MISS_GRANT || kind == PAIR_MISS_HIT_GRANT;
+
+      // L least recent in way 0 and M in way 1 of each set
+      point2(p, 1, first + 2u * DC_WAY_STRIDE, second + 2u * DC_WAY_STRIDE);
+      int port0_misses = kind == PAIR_MISS_HIT || kind == PAIR_MISS_HIT_GRANT;
+      int port1_misses = kind == PAIR_HIT_MISS || kind == PAIR_HIT_MISS_GRANT;
+      point2(p, 2, port0_misses ? miss[0] : hit[0], port1_misses ? miss[1] : hit[1]);
+      for (int s = 0; s < (two_sets ? 2 : 1); s++) {
+        point2(p, 3, set_lines[s] + DC_WAY_STRIDE, set_lines[s]);
+        line1(p, ld(SMG_K, 1, SMG_RT_Y, 8, 3, 0));
+        line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 3, 0));
+      }
+
+      // the measured lines
+      mark(p, OWN_MARK + 3u * (uint32_t)figure);
+      dc.nfilled = 0;
+      for (int i = 0; i < 4; i++) alu_line(p);
+      line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_STALL_FRZ));
+      line1(p, smg_e_mfs(R_W_BEGIN, SMG_SR_STALL_WAIT));
+      alu_line(p);
+      uint32_t pc_a = smg_here(p), pc_b = 0;
+      if (two_sets)
+        line2(p, ld(SMG_J, 1, SMG_RT_X, 8, 1, 0), ld(SMG_K, 1, SMG_RT_Y, 8, 1, 0));
+      else
+        line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 1, 0));
+      if (kind != PAIR_PLAIN) {
+        pc_b = smg_here(p);
+        if (kind == PAIR_PORT0_HIT)
+          line1(p, ld(SMG_J, 1, SMG_RT_X, 16, 2, 8));
+        else if (kind == PAIR_PORT1_HIT)
+          line1(p, ld(SMG_K, 1, SMG_RT_Y, 16, 2, 12));
+        else
+          line2(p, ld(SMG_J, 1, SMG_RT_X, 16, 2, 8), ld(SMG_K, 1, SMG_RT_Y, 16, 2, 12));
+      }
+      alu_line(p);
+      if (grant)
+        line1(p, ld(SMG_J, 1, SMG_RT_X, 24, 4, 4));
+      else
+        alu_line(p);
+      for (int i = 0; i < 2; i++) alu_line(p);
+      line1(p, smg_e_mfs(R_T_END, SMG_SR_STALL_FRZ));
+      line1(p, smg_e_mfs(R_W_END, SMG_SR_STALL_WAIT));
+      refills_are(p);
+      mark(p, OWN_MARK + 3u * (uint32_t)figure + 1u);
+      own_rise(p, figure, 0, R_T_END, R_T_BEGIN);
+      own_rise(p, figure, 1, R_W_END, R_W_BEGIN);
+      own[figure].pc[0] = pc_a;
+      own[figure].pc[1] = pc_b;
+      own_filled(figure, 0);
+
+      // P first in each set, whose refill shows the LRU bit, then the set's other lines
+      dc.nfilled = 0;
+      for (int s = 0; s < (two_sets ? 2 : 1); s++) {
+        const uint32_t order[4] = {3, 2, 0, 1};
+        for (int i = 0; i < 4; i++) {
+          point(p, SMG_J, 9, set_lines[s] + order[i] * DC_WAY_STRIDE);
+          load_line(p, SMG_J, 9, 0);
+        }
+      }
+      refills_are(p);
+      mark(p, OWN_MARK + 3u * (uint32_t)figure + 2u);
+      own_filled(figure, 1);
+      nown = figure + 1;
+    }
+  }
+  close_case(p);
+}
+
+void case_dc_stale_pair(case_t *c) { stale_pair(c, 0); }
+
+void case_dc_stale_two_sets(case_t *c) { stale_pair(c, 1); }
+
 /* The freeze sweep. Each measurement runs three times at the same code alignment: with the cache
    line absent, with it present, and with the access taken out of its line. The rise of STALL_FRZ of
    the last run is that of the lines around the access, so the differences are the freezes of the
