@@ -187,6 +187,20 @@ fails the build, so that the list is kept to the tests that fail.
        store-queue write and a DMA write to the same word, DMA reads and
        merges over CE and UE words, the INIT sweep under DMA (its bounds
        and grant order) and a reset in mid-repair and mid-sweep
+   * - test-mem-lsu-stale
+     - the load-store unit with a data cache of 4 sets, and a line B right
+       behind a line A that refills. Each port of B makes no cached load, a
+       fresh hit, a fresh miss, a stale hit or a stale miss, with both ports
+       on one cache line, on two lines of one set or in two sets, and with
+       no younger line or a hit one or two lines behind B. The testbench
+       answers each refill L + 3 cycles after its grant, as the AXI master
+       does on an idle bus, for L of 1, 2, 3 and 9 cycles from AR to R.
+       Loads are checked against a byte-level memory, and the refills of
+       every line and of the loads that follow against a model of the
+       cache. A single refill of B may freeze the pipeline at most L + 6
+       cycles, or L + 5 for a plain miss, a single stale hit at most 2
+       cycles and a fresh hit none. Two refills, and stale hits of two
+       lines, are printed without a goal
    * - test-mem-arb-lock
      - the half-bank arbiter against a cycle model of the ranking, the
        locks of repairs and DMA partial-word writes, the repair's DMA-wait

@@ -16,6 +16,7 @@ MEM_LSU_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu.sv
 MEM_DMA_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_dma.sv
 MEM_SCRUB_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_scrub.sv
 MEM_LSU_DCACHE_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu_dcache.sv
+MEM_LSU_STALE_SOURCES := $(MEM_RTL) $(MEM_UNIT_DIR)/tb_mem_lsu_stale.sv
 MEM_DCACHE_SOURCES := $(MEM_PKGS) rtl/smg_ram_sp.sv rtl/smg_ram_2p.sv rtl/smg_dcache.sv \
   $(MEM_UNIT_DIR)/tb_mem_dcache.sv
 MEM_DCACHE_MACRO_SOURCES := +define+SMG_ASAP7_MACROS $(MEM_DCACHE_SOURCES) \
@@ -29,12 +30,12 @@ MEM_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
   --x-assign unique --x-initial unique
 
 TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale
 
 .PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-verilator
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale test-mem-verilator
 test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-verilator
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale test-mem-verilator
 
 test-mem-arb:
 	$(call sim_run,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED))
@@ -67,6 +68,11 @@ test-mem-dcache-macros:
 # in mid-refill
 test-mem-lsu-dcache:
 	$(call sim_run,$(MEM_LSU_DCACHE_SOURCES),tb_mem_lsu_dcache,$(SEED))
+
+# every mix of fresh and stale lookups of a line right behind a refill, with the freeze of each
+# against the miss goal at AR-to-R latencies of 1, 2, 3 and 9 cycles
+test-mem-lsu-stale:
+	$(call sim_run,$(MEM_LSU_STALE_SOURCES),tb_mem_lsu_stale,$(SEED))
 
 # the DMA testbench on the tiled macros, with the testbench's own models of them
 test-mem-macros:
