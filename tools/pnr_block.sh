@@ -60,10 +60,15 @@ fi
 
 # placement, clock tree, routing
 start=$(date +%s)
-# with the hierarchy kept, no step gives a module new ports or moves logic across one; the
-# setting is stored in the design before the floorplan's first repair
+# With the hierarchy kept, no step gives a module new ports or moves logic across one. The setting
+# is stored in the design before the floorplan's first repair, and the pins of the kept instances
+# are checked after each repair.
 keep_ports=()
-[ "$hier" = 1 ] && keep_ports=(PRE_FLOORPLAN_TCL="$tools_dir/pnr_keep_ports.tcl")
+if [ "$hier" = 1 ]; then
+  keep_ports=(PRE_FLOORPLAN_TCL="$tools_dir/pnr_keep_ports.tcl" POST_RESIZE_TCL="$tools_dir/pnr_port_check.tcl"
+    POST_CTS_TCL="$tools_dir/pnr_port_check.tcl"
+    POST_GLOBAL_ROUTE_TCL="$tools_dir/pnr_port_check.tcl")
+fi
 if [ $reuse = 0 ]; then
   "${flow[@]}" OPENROAD_EXE="$laypnr" POST_FLOORPLAN_TCL="$tools_dir/pnr_hook.tcl" \
     POST_DETAIL_ROUTE_TCL="$tools_dir/pnr_route_hook.tcl" "${keep_ports[@]}" \

@@ -27,3 +27,10 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "nets without a load kept as they are: $dangling"
+
+# pins of every kept instance before the first step, for the check after each repair
+set file [open [file join $::env(OBJECTS_DIR) module_pins.txt] w]
+foreach inst [[ord::get_db_block] getModInsts] {
+  puts $file [list [$inst getHierarchicalName] {*}[lmap pin [$inst getModITerms] {$pin getName}]]
+}
+close $file

@@ -4,3 +4,5 @@
 # short at BC.
 repair_routed_timing -setup_margin 0 -hold_margin 20 \
   -extract_args [list -ext_model_file $::env(RCX_RULES)]
+
+source [file join [file dirname [info script]] pnr_port_check.tcl]
