@@ -61,12 +61,12 @@ fi
 # placement, clock tree, routing
 start=$(date +%s)
 # With the hierarchy kept, no step gives a module new ports or moves logic across one. The setting
-# is stored in the design before the floorplan's first repair, and the pins of the kept instances
-# are checked after each repair.
+# is stored in the design before the floorplan's first repair, logic is kept as it stands from the
+# clock tree on, and the pins of the kept instances are checked after each repair.
 keep_ports=()
 if [ "$hier" = 1 ]; then
-  keep_ports=(PRE_FLOORPLAN_TCL="$tools_dir/pnr_keep_ports.tcl" POST_RESIZE_TCL="$tools_dir/pnr_port_check.tcl"
-    POST_CTS_TCL="$tools_dir/pnr_port_check.tcl"
+  keep_ports=(PRE_FLOORPLAN_TCL="$tools_dir/pnr_keep_ports.tcl" PRE_CTS_TCL="$tools_dir/pnr_cts_hook.tcl"
+    POST_RESIZE_TCL="$tools_dir/pnr_port_check.tcl" POST_CTS_TCL="$tools_dir/pnr_port_check.tcl"
     POST_GLOBAL_ROUTE_TCL="$tools_dir/pnr_port_check.tcl")
 fi
 if [ $reuse = 0 ]; then
