@@ -638,37 +638,37 @@ after the other, port 0 first.
      - fresh or stale lookup that hits
      - 1
      - L + 5
-     - tb-case-dc_own_refill
+     - test-mem-lsu-stale, tb-case-dc_own_refill
    * - fresh hit
      - fresh miss
      - 1
      - L + 5
-     - tb-case-dc_own_refill
+     - test-mem-lsu-stale, tb-case-dc_own_refill
    * - fresh hit
      - stale lookup that misses
      - 2
      - L + 6
-     - read from the RTL
+     - test-mem-lsu-stale
    * - stale lookup that misses
      - fresh or stale lookup that hits
      - 2
      - L + 6
-     - read from the RTL
+     - test-mem-lsu-stale, tb-case-dc_stale_pair
    * - stale lookup that hits
      - fresh miss
      - 2
      - L + 6
-     - read from the RTL
+     - test-mem-lsu-stale
    * - stale lookup that hits
      - stale lookup that misses, same set
      - 2
      - L + 6
-     - read from the RTL
+     - test-mem-lsu-stale, tb-case-dc_stale_pair
    * - stale lookup that hits
      - stale lookup that misses, another set
      - 3
      - L + 7
-     - read from the RTL
+     - test-mem-lsu-stale, tb-case-dc_stale_two_sets
 
 When neither port misses, the second read of one set freezes the pipeline
 for 2 cycles, whether it answers a stale lookup on one port or on both, and
