@@ -455,18 +455,21 @@ Data cache
        cycles as before, the cycle moving from the freeze to that wait. Where
        port 0 misses a line of its own and port 1 is stale, the hold is not
        needed and still costs the younger line that cycle.
-   * - stale lookups of two cache lines
-     - The load-store unit reads a stale lookup of port 1 again beside port
-       0's refill only where port 0's lookup is fresh. Where both ports hold
-       stale lookups of two cache lines and one of them then misses, the
-       second set is read after the refill, which by the RTL gives L + 7, one
-       cycle over the miss goal of :doc:`microarchitecture`. A stale miss on
-       port 0 beside a fresh miss on port 1 starts port 1's refill after
-       port 0's, two refills that the goal does not cover. A second read
-       that the cache refuses is made again after the refill. No test drives
-       these cases, nor a stale hit on port 0 beside a fresh miss on port 1,
-       whose L + 6 is taken from the RTL, and no cover point of ``make
-       coverage`` takes a second read that the cache refuses.
+   * - stale lookups in two sets
+     - A line whose port 0 holds a stale lookup that hits and whose port 1
+       holds a stale lookup that misses in another set freezes the pipeline
+       for L + 7 cycles, one cycle over the miss goal of
+       :doc:`microarchitecture`. The tag RAM reads one set a cycle, so port
+       1's second read follows port 0's and its request is registered in
+       cycle 3. Such a line arises only after older lines have refilled into
+       both sets. ``tb-case-dc_stale_two_sets``, its four-block run and
+       ``test-mem-lsu-stale`` fail on this case and are listed in
+       ``dv/known_failures.txt``. ``test-mem-lsu-stale-one-set`` runs the
+       other mixes of that test. A stale miss on port 0 beside a fresh miss
+       on port 1 starts port 1's refill after port 0's, two refills that the
+       goal does not cover. A second read that the cache refuses is made
+       again after the refill, and no cover point of ``make coverage`` takes
+       one.
    * - reference model of the cache
      - The model keeps tags, valid and LRU bits but no cache data, and
        assumes that only the core writes cacheable memory. Cached lookups

@@ -200,7 +200,8 @@ fails the build, so that the list is kept to the tests that fail.
        cache. A single refill of B may freeze the pipeline at most L + 6
        cycles, or L + 5 for a plain miss, a single stale hit at most 2
        cycles and a fresh hit none. Two refills, and stale hits of two
-       lines, are printed without a goal
+       lines, are printed without a goal. test-mem-lsu-stale-one-set runs
+       the same without the mixes in two sets
    * - test-mem-arb-lock
      - the half-bank arbiter against a cycle model of the ranking, the
        locks of repairs and DMA partial-word writes, the repair's DMA-wait

@@ -654,6 +654,11 @@ module tb_mem_lsu_stale;
              b_refills, request, b_frozen, goal_text, result);
   endtask
 
+  // +one_set leaves out the mixes whose two ports lie in two sets
+  bit one_set;
+
+  initial one_set = $test$plusargs("one_set");
+
   task automatic run_latency(int unsigned lat);
     kind_e kinds[4] = '{KIND_FRESH_HIT, KIND_FRESH_MISS, KIND_STALE_HIT, KIND_STALE_MISS};
     for (int y = YOUNGER_NONE; y <= YOUNGER_SECOND; y++) begin
@@ -668,7 +673,7 @@ module tb_mem_lsu_stale;
           foreach (kinds[j]) begin
             if (is_stale(kinds[i]) == is_stale(kinds[j]))
               run_case(kinds[i], kinds[j], PLACE_ONE_SET, choice, younger_e'(y), lat);
-            run_case(kinds[i], kinds[j], PLACE_TWO_SETS, choice, younger_e'(y), lat);
+            if (!one_set) run_case(kinds[i], kinds[j], PLACE_TWO_SETS, choice, younger_e'(y), lat);
           end
         end
       end

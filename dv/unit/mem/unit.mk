@@ -30,12 +30,12 @@ MEM_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
   --x-assign unique --x-initial unique
 
 TESTS += test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale test-mem-lsu-stale-one-set
 
 .PHONY: test-mem test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale test-mem-verilator
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale test-mem-lsu-stale-one-set test-mem-verilator
 test-mem: test-mem-arb test-mem-sq test-mem-lsu test-mem-dma test-mem-macros test-mem-scrub \
-  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale test-mem-verilator
+  test-mem-dcache test-mem-dcache-macros test-mem-lsu-dcache test-mem-lsu-stale test-mem-lsu-stale-one-set test-mem-verilator
 
 test-mem-arb:
 	$(call sim_run,$(MEM_ARB_SOURCES),tb_mem_arb,$(SEED))
@@ -73,6 +73,10 @@ test-mem-lsu-dcache:
 # against the miss goal at AR-to-R latencies of 1, 2, 3 and 9 cycles
 test-mem-lsu-stale:
 	$(call sim_run,$(MEM_LSU_STALE_SOURCES),tb_mem_lsu_stale,$(SEED))
+
+# the same without the mixes in two sets, so that the rest is checked while those miss
+test-mem-lsu-stale-one-set:
+	$(call sim_run,$(MEM_LSU_STALE_SOURCES) +one_set,tb_mem_lsu_stale,$(SEED))
 
 # the DMA testbench on the tiled macros, with the testbench's own models of them
 test-mem-macros:
