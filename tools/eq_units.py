@@ -496,7 +496,12 @@ class Prover:
                 continue
             nets = synthesized.bits(old[0][2][other][0])
             net = nets[position] if len(nets) == len(child.port_bits(other)) else None
-            found = self.cone(parent, net) if net in self.gates[parent] else None
+            found = None
+            if net in self.gates[parent]:
+                found = self.cone(parent, net)
+            elif net and self.parsed(parent)[0].ports.get(net[0]) == "input":
+                # an input port bit of the parent, whose name the layout keeps, is a cone of its own
+                found = (set(), {net})
             for inverted in (False, True):
                 if found and self.prove_equal(parent, bit, net, target[0] | found[0], inverted):
                     return other, position, inverted, "moved", net
@@ -604,7 +609,7 @@ class Prover:
         text = module.text
         header_end = text.index(";")
         ports = [p for p in module.order if p != port]
-        header = f"module {text.split()[1]} (" + ",\n    ".join(ports) + ");"
+        header = f"module {MODULE_RE.match(text).group(1)} (" + ",\n    ".join(ports) + ");"
         body = re.sub(rf"^(\s*)input\s+{re.escape(port)}\s*;", rf"\1wire {port};", text[header_end + 1:],
                       count=1, flags=re.M)
         body = body[:body.rindex("endmodule")] + f" assign {port} = {source};\nendmodule\n"
@@ -672,7 +677,7 @@ class Prover:
                      for m in re.finditer(r"^module\s+(\S+?)\s*\(([^)]*)\)", boxes_text, re.M)}
         ref_types = instances(ref, box_names)
         net_types = instances(self.netlist[net_module], set(self.netlist))
-        net_types = {inst: kind for inst, kind in net_types.items() if self.kept.get(kind) not in joined}
+        net_types = {inst: kind for inst, kind in net_types.items() if kind not in joined}
         missing = sorted(set(ref_types) - set(net_types))
         extra = sorted(set(net_types) - set(ref_types))
         if missing or extra:
@@ -719,9 +724,9 @@ class Prover:
         if unread:
             text = wrap(text, clean(net_module), module, unread)
             ref = wrap(ref, rtl_top, module, unread)
-        # modules proved together with this one, as their RTL module is no box of the reference
+        # netlist modules proved together with this one, whose instances the reference builds in
         for kind in sorted(set(instances(module.text, set(self.netlist)).values())):
-            if self.kept.get(kind) in joined:
+            if kind in joined:
                 text += "\n" + self.netlist[kind]
                 notes.append((f"{kind.lstrip(chr(92))} proved within it", f"{kind} proved within it"))
         open(os.path.join(folder, "in/net.v"), "w").write(text)
@@ -800,21 +805,22 @@ class Prover:
         while True:
             shutil.rmtree(os.path.join(folder, "in"), ignore_errors=True)
             os.makedirs(os.path.join(folder, "in"))
-            keep = sorted(set(self.kept.values()) - joined)
-            if self.reference(folder, rtl_module, params, keep) != 0:
+            if self.reference(folder, rtl_module, params, sorted(set(self.kept.values()))) != 0:
                 self.rows.append((path, net_module, 0, "reference refused", 0.0))
                 self.failed = True
                 return
             tops = MODULE_RE.findall(open(os.path.join(folder, "in/ref.v")).read())
             rtl_top = tops[0] if tops else rtl_module
             try:
+                self.build_in(folder, net_module, joined)
                 ref_types, net_types = self.candidate(folder, net_module, joined)
                 break
             except NewPin as why:
                 # A kept module without kept modules of its own whose new pin matches none of its
-                # pins is proved within its parent, with every instance of its RTL module there.
+                # pins is proved within its parent. Only the instances of that netlist module are
+                # built into the reference, and the other instances of its RTL module stay boxes.
                 inner = instances(self.netlist[why.kind], set(self.netlist))
-                if self.kept.get(why.kind) in joined or inner or self.kept.get(why.kind) is None:
+                if why.kind in joined or inner or self.kept.get(why.kind) is None:
                     self.rows.append((path, net_module, 0, str(why), 0.0))
                     self.failed = True
                     return
@@ -831,6 +837,43 @@ class Prover:
         for inst, box in sorted(ref_types.items()):
             child_rtl, child_params = boxes.get(box, (box, []))
             self.prepare(net_types[inst], child_rtl, child_params, f"{path}.{inst}")
+
+    def build_in(self, folder, net_module, joined):
+        """Puts the RTL module of each instance of a joined netlist module into the reference in
+        place of its box, under a name of its own, with the parameters of the box."""
+        if not joined:
+            return
+        path = os.path.join(folder, "in/ref.v")
+        ref = open(path).read()
+        boxes_file = os.path.join(folder, "in/ref.v.boxes")
+        ref_types = instances(ref, set(MODULE_RE.findall(open(boxes_file).read())))
+        boxes = box_parameters(boxes_file)
+        net_types = instances(self.netlist[net_module], set(self.netlist))
+        added = []
+        for inst, kind in sorted(net_types.items()):
+            if kind not in joined:
+                continue
+            if inst not in ref_types:
+                raise RuntimeError(f"reference has no box at {inst}, which {kind} takes")
+            box = ref_types[inst]
+            child_rtl, child_params = boxes.get(box, (box, []))
+            place = os.path.join(folder, "in", "built_in", clean(inst))
+            os.makedirs(os.path.join(place, "in"))
+            if self.reference(place, child_rtl, child_params, sorted(set(self.kept.values()))) != 0:
+                raise RuntimeError(f"reference of {inst} refused")
+            text = open(os.path.join(place, "in/ref.v")).read()
+            if len(MODULE_RE.findall(text)) != 1:
+                raise RuntimeError(f"reference of {inst} holds more than one module")
+            name = f"{clean(box)}_at_{clean(inst)}"
+            added.append(MODULE_RE.sub(lambda m: f"module {name}(", text, count=1))
+
+            def retype(m, inst=inst, box=box, name=name):
+                if m.group(2) == box and m.group(3).strip() == inst:
+                    return f"{m.group(1)}{name} {m.group(3)}("
+                return m.group(0)
+
+            ref = INSTANCE_RE.sub(retype, ref)
+        open(path, "w").write(ref + "".join("\n" + text for text in added))
 
     def cells(self, net_module):
         text = self.netlist[net_module]
