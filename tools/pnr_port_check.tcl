@@ -129,7 +129,11 @@ proc check_module_pins {} {
     }
     error "kept module pins: [llength $failed] new pins that the proof cannot take back"
   }
-  puts "kept module pins: [dict size $copies] new pins, all taken back by the proof"
+  if {[dict size $copies] == 0} {
+    puts "kept module pins: no new pins"
+  } else {
+    puts "kept module pins: [dict size $copies] new pins, all taken back by the proof"
+  }
 }
 
 check_module_pins
