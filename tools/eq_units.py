@@ -824,7 +824,7 @@ class Prover:
                     self.rows.append((path, net_module, 0, str(why), 0.0))
                     self.failed = True
                     return
-                joined.add(self.kept[why.kind])
+                joined.add(why.kind)
             except RuntimeError as why:
                 self.rows.append((path, net_module, 0, str(why), 0.0))
                 self.failed = True
