@@ -20,6 +20,16 @@ module smg_cover_points_dcache
     input logic     [            1:0] share_i,
     input logic                       freeze_i,
     input logic                       e2_wait_i,
+    input logic                       reread_check_i,
+    input logic                       reread_joined_i,
+    input logic     [            1:0] reread_ports_i,
+    input logic                       reread_taken_i,
+    input logic                       beside_i,
+    input logic                       same_set_i,
+    input logic                       refill_next_i,
+    input logic                       refill_start_i,
+    input logic                       bus_start_i,
+    input logic                       debug_start_i,
     input axi_req_t                   axi_m_req_i,
     input axi_rsp_t                   axi_m_rsp_i
 );
@@ -91,6 +101,22 @@ module smg_cover_points_dcache
   Invalidate_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) inv_i);
 
+  // port 0's second read answers port 1 on another line of its set
+  JoinedReread_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      reread_check_i && reread_joined_i && reread_ports_i == 2'b11);
+
+  // port 1's refill starts in the compare cycle of a joined read
+  JoinedMissRefill_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      reread_check_i && reread_joined_i && refill_next_i && refill_start_i && bus_start_i &&
+      !debug_start_i);
+
+  // port 1 reads its own set in the cycle port 0's second read hits
+  BesideOnHit_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      reread_check_i && reread_look_i[0].hit && beside_i && reread_taken_i && !same_set_i);
+
 endmodule
 
 bind smg_core smg_cover_points_dcache u_cover_points_dcache (
@@ -112,6 +138,16 @@ bind smg_core smg_cover_points_dcache u_cover_points_dcache (
     .share_i(u_lsu.share),
     .freeze_i(u_lsu.freeze_o),
     .e2_wait_i(u_lsu.e2_wait_o),
+    .reread_check_i(u_lsu.rr_check),
+    .reread_joined_i(u_lsu.rr_join_q),
+    .reread_ports_i(u_lsu.g_dcache.u_dcache.rd_again_ports_q),
+    .reread_taken_i(u_lsu.g_dcache.u_dcache.reread),
+    .beside_i(u_lsu.rr_beside),
+    .same_set_i(u_lsu.e4_same_set),
+    .refill_next_i(u_lsu.refill_next),
+    .refill_start_i(u_lsu.refill_start),
+    .bus_start_i(u_lsu.unc_state_d != u_lsu.unc_state_q),
+    .debug_start_i(u_lsu.dbg_unc_start),
     .axi_m_req_i(axi_m_req_o),
     .axi_m_rsp_i(axi_m_rsp_i)
 );
