@@ -1227,6 +1227,28 @@ with the model. A run below a goal fails.
        hits M and port 1 misses P, with and without the younger hit, and
        L + 6 the other way round. A freezes 2L + 10 and B's stale hit 2
        cycles. 451 refills
+   * - tb-case-dc_stale_set_hits, tb-case-dc_stale_set_hits_b4
+     - the freeze of two stale lookups in one line that both hit, on the
+       default and the four-block build, at the latencies of
+       tb-case-dc_stale_pair. Every set holds L (least recent) and M. In one
+       set, line A loads N on port 0 and line B, right behind it, loads N
+       on port 0 and M on port 1, or M on port 0 and N on port 1. In two
+       sets, A loads N of the first set on port 0 and N of the second on
+       port 1, and B loads M of the first set on port 0 and N of the second
+       on port 1, or the second set's N on port 0 and the first set's M on
+       port 1. Each runs without a younger line and with a hit of another
+       set in the first or the second line behind B. B's freeze is the rise
+       of STALL_FRZ less that of A alone in the same sets at the same
+       latency, and must be exactly 2 cycles in one set and 3 in two
+       (:doc:`microarchitecture`). B with one of its loads alone must freeze
+       the 2 cycles of a stale hit, so a lookup made there is stale. The
+       refills of each variant must be A's alone, and those of the set's
+       loads after it must be those of the case's copy of the cache, in
+       order. STALL_WAIT is logged and not checked
+     - met on both builds at every latency: B freezes 2 cycles in one set
+       and 3 in two, with and without the younger hit, and each of its lone
+       stale hits 2. A alone freezes L + 5, and 2L + 10 in two sets. 866
+       refills
    * - tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4
      - 318 plain misses of 1 to 8 words on port 0, port 1 or both ports of
        one line, each at its own place among the lines before it: the

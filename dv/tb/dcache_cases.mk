@@ -103,3 +103,14 @@ tb-case-dc_stale_pair tb-case-dc_stale_two_sets: tb-case-%:
 
 tb-case-dc_stale_pair_b4 tb-case-dc_stale_two_sets_b4: tb-case-%_b4:
 	$(call tb_run,b4,case_$*,1)
+
+# Two stale lookups in one line right behind a refill that both hit, in one set and in two, at the
+# latencies of the stale-pair cases on the default and the four-block build
+TESTS += tb-case-dc_stale_set_hits tb-case-dc_stale_set_hits_b4
+.PHONY: tb-case-dc_stale_set_hits tb-case-dc_stale_set_hits_b4
+
+tb-case-dc_stale_set_hits:
+	$(call tb_run,full,case_dc_stale_set_hits,1)
+
+tb-case-dc_stale_set_hits_b4:
+	$(call tb_run,b4,case_dc_stale_set_hits,1)

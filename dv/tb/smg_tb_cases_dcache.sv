@@ -1208,6 +1208,186 @@ module smg_tb_cases_dcache
     end
   endtask
 
+  // The set-hits case: nine kinds in one set and nine in two at each latency of the stale-pair
+  // cases, with the figures in the own-refill case's table and words. B's freeze is the rise of
+  // STALL_FRZ less that of A alone in the same sets at the same latency, and must be exactly that
+  // of the second reads, with and without the younger hit. The refills of the measured lines must
+  // be A's alone, because every access of B hits.
+  localparam int HitsKinds = 9;
+  localparam int HitsLayouts = 2;
+  localparam int OneSetRereadFreeze = 2;
+  localparam int TwoSetRereadFreeze = 3;
+
+  typedef enum int {
+    HITS_PLAIN,
+    HITS_PORT0,
+    HITS_PORT1,
+    HITS_BOTH,
+    HITS_BOTH_NEXT,
+    HITS_BOTH_SECOND,
+    HITS_SWAPPED,
+    HITS_SWAPPED_NEXT,
+    HITS_SWAPPED_SECOND
+  } hits_kind_e;
+
+  function automatic string hits_kind_name(int kind, bit two_sets);
+    string name;
+    case (kind)
+      HITS_PLAIN: name = two_sets ? "A: N of both sets" : "A: N";
+      HITS_PORT0: name = two_sets ? "B: M of set 0 on port 0" : "B: N on port 0";
+      HITS_PORT1: name = two_sets ? "B: N of set 1 on port 1" : "B: M on port 1";
+      HITS_BOTH, HITS_BOTH_NEXT, HITS_BOTH_SECOND:
+      name = two_sets ? "B: M of set 0 on port 0, N of set 1 on port 1" : "B: N on port 0, M on port 1";
+      default:
+      name = two_sets ? "B: N of set 1 on port 0, M of set 0 on port 1" : "B: M on port 0, N on port 1";
+    endcase
+    if (kind inside {HITS_BOTH, HITS_SWAPPED}) name = {name, ", no younger hit"};
+    if (kind inside {HITS_BOTH_NEXT, HITS_SWAPPED_NEXT}) name = {name, ", next line hits Q"};
+    if (kind inside {HITS_BOTH_SECOND, HITS_SWAPPED_SECOND}) name = {name, ", second line hits Q"};
+    return name;
+  endfunction
+
+  // N of the first or second set of a figure
+  function automatic word_t hits_line_n(int section, bit two_sets, int kind, int set);
+    return PairLines + section * HitsKinds * 32'h60 + (two_sets ? HitsKinds * 32'h20 : 0) +
+        (two_sets ? 32'h40 : 32'h20) * kind + 32'h20 * set + 2 * WayStride;
+  endfunction
+
+  task automatic set_hits_figures();
+    int lowest [HitsLayouts][HitsKinds];
+    int highest[HitsLayouts][HitsKinds];
+    freeze_capture = 1'b1;
+    own_capture = 1'b1;
+    pair_latency();
+    while (smg_dpi_done() == 0 && !stop_request) @(posedge clk_i);
+    if (stop_request) return;
+    check(smg_dc_own_count() == HitsLayouts * HitsKinds * PairSections, $sformatf(
+          "%0d figures built, %0d expected",
+          smg_dc_own_count(),
+          HitsLayouts * HitsKinds * PairSections
+          ));
+    foreach (lowest[i, k]) begin
+      lowest[i][k]  = 1000;
+      highest[i][k] = -1000;
+    end
+    for (int s = 0; s < PairSections; s++) begin
+      for (int two_sets = 0; two_sets < HitsLayouts; two_sets++) begin
+        int latency;
+        int plain;
+        int want_freeze;
+        string line;
+        latency = PairLatency[s];
+        plain = -1;
+        want_freeze = two_sets ? TwoSetRereadFreeze : OneSetRereadFreeze;
+        line = "";
+        for (int k = 0; k < HitsKinds; k++) begin
+          int f;
+          int rise;
+          int waited;
+          int freeze;
+          word_t pc_a;
+          word_t pc_b;
+          word_t want[$];
+          string want_text;
+          string copy_text;
+          bit same;
+          string name;
+          string at;
+          f = (s * HitsLayouts + two_sets) * HitsKinds + k;
+          name = hits_kind_name(k, bit'(two_sets));
+          rise = int'(dmem_expected_word(OwnInfo + 8 * f));
+          waited = int'(dmem_expected_word(OwnInfo + 8 * f + 4));
+          pc_a = smg_dc_own_pc(f, 0);
+          pc_b = smg_dc_own_pc(f, 1);
+          own_bus(f, 0, latency, name);
+          own_bus(f, 1, latency, name);
+          check((pc_b != 0) == (k != HITS_PLAIN), $sformatf("%s: the PC of B is %08h", name, pc_b));
+
+          // A's refills alone, against the case's copy of the cache
+          want.delete();
+          want.push_back(hits_line_n(s, bit'(two_sets), k, 0));
+          if (two_sets) want.push_back(hits_line_n(s, bit'(two_sets), k, 1));
+          want_text = "";
+          copy_text = "";
+          foreach (want[i]) want_text = {want_text, $sformatf(" %08h", want[i])};
+          for (int i = 0; i < smg_dc_own_refills(f, 0); i++) begin
+            copy_text = {copy_text, $sformatf(" %08h", smg_dc_own_refill_line(f, 0, i))};
+          end
+          same = smg_dc_own_refills(f, 0) == want.size();
+          foreach (want[i]) if (same && smg_dc_own_refill_line(f, 0, i) != want[i]) same = 1'b0;
+          check(same, $sformatf(
+                "%s at AR to R %0d: the copy of the cache refills%s, the case intends%s",
+                name,
+                latency,
+                copy_text,
+                want_text
+                ));
+
+          at = "";
+          if (commit_at.exists(pc_a))
+            at = $sformatf(", A at %08h commits in cycle %0d", pc_a, commit_at[pc_a]);
+          if (pc_b != 0 && commit_at.exists(pc_b) && commit_at.exists(pc_a))
+            at = {at, $sformatf(", B %0d cycles after A", commit_at[pc_b] - commit_at[pc_a])};
+
+          if (k == HITS_PLAIN) begin
+            int refills;
+            int excess;
+            plain   = rise;
+            freeze  = rise;
+            refills = two_sets ? 2 : 1;
+            excess  = rise - refills * latency;
+            $display(
+                "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, %0d refills, %0d beyond their latency, goal at most %0d %s%s",
+                test_name, latency, name, rise, waited, refills, excess, refills * MissExcessMax,
+                excess <= refills * MissExcessMax ? "MET" : "MISSED", at);
+            check(excess <= refills * MissExcessMax, $sformatf(
+                  "%s at AR to R %0d froze the pipeline %0d cycles, %0d beyond the latency of %0d refills, goal at most %0d%s",
+                  name,
+                  latency,
+                  rise,
+                  excess,
+                  refills,
+                  refills * MissExcessMax,
+                  at
+                  ));
+          end else begin
+            int wanted;
+            wanted = k inside {HITS_PORT0, HITS_PORT1} ? OneSetRereadFreeze : want_freeze;
+            freeze = rise - plain;
+            $display(
+                "%s: AR to R %0d, %s: STALL_FRZ rose by %0d, STALL_WAIT by %0d, %0d for B, %0d wanted %s%s",
+                test_name, latency, name, rise, waited, freeze, wanted,
+                freeze == wanted ? "MET" : "MISSED", at);
+            check(freeze == wanted, $sformatf(
+                  "%s at AR to R %0d: B froze the pipeline %0d cycles, its second reads %0d%s",
+                  name,
+                  latency,
+                  freeze,
+                  wanted,
+                  at
+                  ));
+            if (freeze < lowest[two_sets][k]) lowest[two_sets][k] = freeze;
+            if (freeze > highest[two_sets][k]) highest[two_sets][k] = freeze;
+          end
+          line = {line, $sformatf(" %0d", freeze)};
+        end
+        $display("%s: AR to R %0d, %s, freeze of each kind in order:%s", test_name, latency,
+                 two_sets ? "two sets" : "one set", line);
+      end
+    end
+    for (int two_sets = 0; two_sets < HitsLayouts; two_sets++) begin
+      for (int k = HITS_PORT0; k < HitsKinds; k++) begin
+        int wanted;
+        wanted = k inside {HITS_PORT0, HITS_PORT1} || !two_sets ? OneSetRereadFreeze :
+            TwoSetRereadFreeze;
+        $display(
+            "%s: %s: B froze %0d to %0d cycles at the five latencies, %0d wanted %s", test_name,
+            hits_kind_name(k, bit'(two_sets)), lowest[two_sets][k], highest[two_sets][k], wanted,
+            lowest[two_sets][k] == wanted && highest[two_sets][k] == wanted ? "MET" : "MISSED");
+      end
+    end
+  endtask
+
   // The freeze sweep: each miss's rise of STALL_FRZ less that of the same lines without its access,
   // against the goal of at most 6 cycles beyond the AR-to-R latency of its refill, and the same for
   // the hit of the run with the cache line present, which must not freeze. Every refill of the run
@@ -1507,7 +1687,8 @@ module smg_tb_cases_dcache
           tb_top.u_axi_mem.ready_pct   = 100;
           tb_top.u_axi_mem.latency_max = 4;
         end
-        "case_dc_stale_freeze", "case_dc_own_refill", "case_dc_stale_pair", "case_dc_stale_two_sets":
+        "case_dc_stale_freeze", "case_dc_own_refill", "case_dc_stale_pair", "case_dc_stale_two_sets",
+            "case_dc_stale_set_hits":
         tb_top.u_axi_mem.ready_pct = 100;
         "case_dc_freeze_flow", "case_dc_freeze_lines": begin
           void'($value$plusargs("dc_latency=%d", sweep_latency));
@@ -1533,6 +1714,7 @@ module smg_tb_cases_dcache
           "case_dc_own_refill": own_refill_figures();
           "case_dc_stale_pair": pair_figures(1'b0);
           "case_dc_stale_two_sets": pair_figures(1'b1);
+          "case_dc_stale_set_hits": set_hits_figures();
           "case_dc_freeze_flow", "case_dc_freeze_lines": freeze_sweep();
           default: ;
         endcase

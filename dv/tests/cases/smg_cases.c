@@ -844,6 +844,7 @@ static const case_entry_t cases[] = {
   {"case_dc_own_refill", case_dc_own_refill},
   {"case_dc_stale_pair", case_dc_stale_pair},
   {"case_dc_stale_two_sets", case_dc_stale_two_sets},
+  {"case_dc_stale_set_hits", case_dc_stale_set_hits},
   {"case_dc_errors", case_dc_errors},
   {"case_dc_freeze_flow", case_dc_freeze_flow},
   {"case_dc_freeze_lines", case_dc_freeze_lines},

@@ -141,6 +141,7 @@ void case_dc_stale_freeze(case_t *c);
 void case_dc_own_refill(case_t *c);
 void case_dc_stale_pair(case_t *c);
 void case_dc_stale_two_sets(case_t *c);
+void case_dc_stale_set_hits(case_t *c);
 void case_dc_errors(case_t *c);
 void case_dc_freeze_flow(case_t *c);
 void case_dc_freeze_lines(case_t *c);

@@ -1208,7 +1208,6 @@ enum {
    smg_tb_cases_dcache.sv reads beside the PCs and refills below */
 #define OWN_INFO 0x00004000u
 #define OWN_LATENCIES 3
-#define OWN_FIGURES (OWN_LATENCIES * OWN_KINDS)
 #define OWN_LINES (CACHED + 0x1000u)
 #define OWN_OTHER_SET (CACHED + 0x1800u)
 #define OWN_Q (CACHED + 0x0F00u)
@@ -1226,7 +1225,10 @@ typedef struct {
   uint32_t filled[2][8];
 } own_figure_t;
 
-static own_figure_t own[OWN_FIGURES];
+/* room for the 69 figures of the own-refill case and the 90 of the set-hits case */
+#define OWN_TABLE 96
+
+static own_figure_t own[OWN_TABLE];
 static int nown;
 
 int smg_dc_own_count(void) { return nown; }
@@ -1471,6 +1473,139 @@ static void stale_pair(case_t *c, int two_sets) {
 void case_dc_stale_pair(case_t *c) { stale_pair(c, 0); }
 
 void case_dc_stale_two_sets(case_t *c) { stale_pair(c, 1); }
+
+/* Two stale lookups in one line B, right behind a line A that refills, that both hit, at the fixed
+   latencies of the stale-pair cases. Each section holds the kinds below in one set and then in two.
+   Every set holds L in way 0 (least recent) and M in way 1 before A. In one set, A misses N on port
+   0, replacing L, and B loads N on port 0 and M on port 1, or M on port 0 and N on port 1. In two
+   sets, A misses N of the first set on port 0 and N of the second on port 1, and B loads M of the
+   first set on port 0 and N of the second on port 1, or N of the second on port 0 and M of the
+   first on port 1. B with one of its two accesses shows that a lookup made there is stale. A
+   younger line, right behind B or one line further, hits Q. The figures go into the own-refill
+   case's table and words. */
+enum {
+  HITS_PLAIN,
+  HITS_PORT0,
+  HITS_PORT1,
+  HITS_BOTH,
+  HITS_BOTH_NEXT,
+  HITS_BOTH_SECOND,
+  HITS_SWAPPED,
+  HITS_SWAPPED_NEXT,
+  HITS_SWAPPED_SECOND,
+  HITS_KINDS
+};
+
+#define HITS_LAYOUTS 2
+
+/* the first line of a figure's sets, which take 32 bytes of set bits in one set and 64 in two */
+static uint32_t hits_base(int section, int two_sets, int kind) {
+  uint32_t at = (uint32_t)section * HITS_KINDS * 0x60u;
+  if (two_sets) at += HITS_KINDS * 0x20u;
+  return PAIR_LINES + at + (two_sets ? 0x40u : 0x20u) * (uint32_t)kind;
+}
+
+void case_dc_stale_set_hits(case_t *c) {
+  dc_begin();
+  alu_turn = 0;
+  nown = 0;
+  memset(own, 0, sizeof(own));
+  smg_prog_t *p = c->p;
+  dcctl(p, DCCTL_EN);
+  point2(p, 4, OWN_Q, OWN_Q);
+  load_line(p, SMG_K, 4, 0);
+  refills_are(p);
+
+  int figure = 0;
+  for (int section = 0; section < PAIR_LATENCIES; section++) {
+    mark(p, (uint32_t)section + 1);
+    pause(p, 8);
+    for (int two_sets = 0; two_sets < HITS_LAYOUTS; two_sets++) {
+      for (int kind = 0; kind < HITS_KINDS; kind++, figure++) {
+        uint32_t first = hits_base(section, two_sets, kind);
+        uint32_t second = two_sets ? first + 0x20u : first;
+        uint32_t set_lines[2] = {first, second};
+        int sets = two_sets ? 2 : 1;
+        int swapped = kind >= HITS_SWAPPED;
+        int next = kind == HITS_BOTH_NEXT || kind == HITS_SWAPPED_NEXT;
+        int later = kind == HITS_BOTH_SECOND || kind == HITS_SWAPPED_SECOND;
+
+        // B's lines: N and M of one set, or M of the first set and N of the second
+        uint32_t line_n = second + 2u * DC_WAY_STRIDE, line_m = first + DC_WAY_STRIDE;
+        uint32_t port0 = swapped ? line_m : line_n, port1 = swapped ? line_n : line_m;
+        if (two_sets) {
+          port0 = swapped ? line_n : line_m;
+          port1 = swapped ? line_m : line_n;
+        }
+
+        // L least recent in way 0 and M in way 1 of each set
+        point2(p, 1, first + 2u * DC_WAY_STRIDE, second + 2u * DC_WAY_STRIDE);
+        point2(p, 2, port0, port1);
+        for (int s = 0; s < sets; s++) {
+          point2(p, 3, set_lines[s] + DC_WAY_STRIDE, set_lines[s]);
+          line1(p, ld(SMG_K, 1, SMG_RT_Y, 8, 3, 0));
+          line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 3, 0));
+        }
+
+        // the measured lines
+        mark(p, OWN_MARK + 3u * (uint32_t)figure);
+        dc.nfilled = 0;
+        for (int i = 0; i < 4; i++) alu_line(p);
+        line1(p, smg_e_mfs(R_T_BEGIN, SMG_SR_STALL_FRZ));
+        line1(p, smg_e_mfs(R_W_BEGIN, SMG_SR_STALL_WAIT));
+        alu_line(p);
+        uint32_t pc_a = smg_here(p), pc_b = 0;
+        if (two_sets)
+          line2(p, ld(SMG_J, 1, SMG_RT_X, 8, 1, 0), ld(SMG_K, 1, SMG_RT_Y, 8, 1, 0));
+        else
+          line1(p, ld(SMG_J, 1, SMG_RT_X, 8, 1, 0));
+        if (kind != HITS_PLAIN) {
+          pc_b = smg_here(p);
+          if (kind == HITS_PORT0)
+            line1(p, ld(SMG_J, 1, SMG_RT_X, 16, 2, 8));
+          else if (kind == HITS_PORT1)
+            line1(p, ld(SMG_K, 1, SMG_RT_Y, 16, 2, 12));
+          else
+            line2(p, ld(SMG_J, 1, SMG_RT_X, 16, 2, 8), ld(SMG_K, 1, SMG_RT_Y, 16, 2, 12));
+        }
+        if (next)
+          line1(p, ld(SMG_J, 1, SMG_RT_X, 24, 4, 4));
+        else
+          alu_line(p);
+        if (later)
+          line1(p, ld(SMG_J, 1, SMG_RT_X, 24, 4, 4));
+        else
+          alu_line(p);
+        for (int i = 0; i < 2; i++) alu_line(p);
+        line1(p, smg_e_mfs(R_T_END, SMG_SR_STALL_FRZ));
+        line1(p, smg_e_mfs(R_W_END, SMG_SR_STALL_WAIT));
+        refills_are(p);
+        mark(p, OWN_MARK + 3u * (uint32_t)figure + 1u);
+        own_rise(p, figure, 0, R_T_END, R_T_BEGIN);
+        own_rise(p, figure, 1, R_W_END, R_W_BEGIN);
+        own[figure].pc[0] = pc_a;
+        own[figure].pc[1] = pc_b;
+        own_filled(figure, 0);
+
+        // P first in each set, whose refill shows the LRU bit that B's hits left, then the set's
+        // other lines
+        dc.nfilled = 0;
+        for (int s = 0; s < sets; s++) {
+          const uint32_t order[4] = {3, 2, 0, 1};
+          for (int i = 0; i < 4; i++) {
+            point(p, SMG_J, 9, set_lines[s] + order[i] * DC_WAY_STRIDE);
+            load_line(p, SMG_J, 9, 0);
+          }
+        }
+        refills_are(p);
+        mark(p, OWN_MARK + 3u * (uint32_t)figure + 2u);
+        own_filled(figure, 1);
+        nown = figure + 1;
+      }
+    }
+  }
+  close_case(p);
+}
 
 /* The freeze sweep. Each measurement runs three times at the same code alignment: with the cache
    line absent, with it present, and with the access taken out of its line. The rise of STALL_FRZ of
