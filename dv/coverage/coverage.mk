@@ -97,7 +97,7 @@ $(eval $(call cov_build,tb-b4,$(call COV_TB_VL,b4),tb_top,$(COV_B4_RUNS),$(COV_T
 $(eval $(call cov_build,tb-full,$(call COV_TB_VL,full),tb_top,fir_fp32@1 fir_q15@1 \
   fir_fp32_dma@1 fir_q15_dma@1 random@1 random_irq@2 random_dcache@31 random_dcache_irq@32 \
   $(addsuffix @1,$(addprefix case_,$(COV_TB_CASES) $(HFP_CASES) $(DC_CASES) fir_fp16 fir_bf16 fir_q15_dcache \
-  pair_two_block dc_stale_pair dc_stale_two_sets)), \
+  pair_two_block dc_stale_pair dc_stale_set_hits)), \
   $(COV_TB_ARGS)))
 $(eval $(call cov_build,tb-noicache,$(call COV_TB_VL,noicache),tb_top,random@1 random_irq@2 \
   reset_core@3 reset_dbg@4,$(COV_TB_ARGS)))
