@@ -1212,10 +1212,10 @@ with the model. A run below a goal fails.
        lookup made there is stale. The refills of each variant must be N
        and then B's miss, and those of the set's loads after it must be
        those of the case's copy of the cache, in order
-     - missed on both builds at every latency: B freezes L + 8 when port 0
-       hits and port 1 misses, with and without the younger hit, and L + 6
-       when port 0 misses and port 1 hits. A alone freezes L + 5 and B's
-       stale hit 2 cycles. 231 refills
+     - met on both builds at every latency: B freezes L + 6 when port 0
+       hits and port 1 misses, with and without the younger hit, and when
+       port 0 misses and port 1 hits. A alone freezes L + 5 and B's stale
+       hit 2 cycles. 231 refills
    * - tb-case-dc_stale_two_sets, tb-case-dc_stale_two_sets_b4
      - as tb-case-dc_stale_pair, in two sets that each hold L and M. A loads
        N of the first set on port 0 and N of the second on port 1, and B
@@ -1223,10 +1223,10 @@ with the model. A run below a goal fails.
        the first and M of the second. B's stale hits alone load M of the
        first set on port 0 and M of the second on port 1. A may freeze 6
        cycles beyond AR to R for each of its two refills
-     - missed on both builds at every latency: B freezes L + 8 when port 0
-       hits M and port 1 misses P, with and without the younger hit, and
-       L + 6 the other way round. A freezes 2L + 10 and B's stale hit 2
-       cycles. 451 refills
+     - missed on both builds at every latency (known issues): B freezes
+       L + 7 when port 0 hits M and port 1 misses P, with and without the
+       younger hit, and L + 6 the other way round. A freezes 2L + 10 and
+       B's stale hit 2 cycles. 451 refills
    * - tb-case-dc_stale_set_hits, tb-case-dc_stale_set_hits_b4
      - the freeze of two stale lookups in one line that both hit, on the
        default and the four-block build, at the latencies of
