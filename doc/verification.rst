@@ -1427,9 +1427,9 @@ consecutive lines, and debug access to Z and W while halted.
 
 Coverage is measured on the RTL only, over the two-block and the
 four-block builds together. ``make coverage`` of this revision, run by
-``.ci/run`` with the default job counts, reached 98.4% of lines (5,312 of
-5,397) and 97.3% of branches (2,256 of 2,319) against the target of 90%,
-passed all 166 runs and hit all 61 cover points. The cover points, the
+``.ci/run`` with ``COV_JOBS=3``, reached 98.5% of lines (5,325 of 5,407)
+and 97.4% of branches (2,263 of 2,324) against the target of 90%, passed
+all 168 runs and hit all 64 cover points. The cover points, the
 figure of each module and the exclusions, each with a reason, are listed in
 the README of ``dv/coverage``.
 
