@@ -579,7 +579,7 @@ fails the build, so that the list is kept to the tests that fail.
 
 ``make formal`` runs the SymbiYosys proofs listed in the README of the
 ``formal`` folder, and ``make formal-sim`` the same properties as
-concurrent assertions in the simulator. ``make mutants`` runs the 64
+concurrent assertions in the simulator. ``make mutants`` runs the 67
 one-line faults of the table in ``dv/mutants``, each against the test that
 must catch it. Each mutant runs under a wall-clock limit of four times what
 its target took on the unchanged tree in the same run, and at least 120 s.
@@ -635,6 +635,15 @@ found, because tb-case-icache_plru bounds the hot lines' refills only
 between 3 and 6 and the fault gives 3. It is killed by
 tb-case-icache_plru_order, and the replacement phase of test-icache,
 test-icache-16 and test-icache-macros catches it too.
+
+Rows m83 to m85 were not drawn either, because the data cache's rows were
+at their share of the table. They lie on the second read that answers both
+ports of a set: lane 1 compared against port 0's tag (killed by
+test-mem-dcache), port 1 left out of port 0's second read, and port 1's
+refill started from its old lookup instead of its answer there. The last
+two change only the length of a freeze, never a result, and are killed by
+the miss goal of tb-case-dc_stale_pair, m85 also by an assertion of the
+load-store unit.
 
 ``make model`` runs the ordering models of :doc:`ordering_model`.
 
