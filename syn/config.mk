@@ -42,6 +42,11 @@ ifeq ($(DESIGN_NAME),smg_core)
   # at 40% and the default density a quarter of the die was over the routing capacity
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY = 0.45
+  # The four-block core at 0.45 left 6.2% of the die over the routing capacity after the clock tree's
+  # repair, and the detours missed setup by 320 ps, so its cells are spread further.
+  ifeq ($(SMG_BLOCKS),4)
+    export PLACE_DENSITY = 0.40
+  endif
   # The load bypass from the load-store unit into the FP lanes met setup on the global routes but
   # missed by 66 ps once routed and extracted, so the setup repairs aim 50 ps past zero.
   export SETUP_SLACK_MARGIN = 50
