@@ -14,31 +14,23 @@ Sign-off
 
    * - Item
      - State
-   * - sign-off of the default layout
-     - Missed after two layouts of this revision's RTL. The default build's
-       layout (``make pnr``) routes, has no DRC violation and meets setup
-       (+61.1 ps at WC) and hold at both corners, and proves 35 of its 36
-       modules. Block Y's MAC unit is proved together with its four FP
-       lanes, because the layout gave one lane a pin that matches none of
-       its input bits, and that proof gave no answer within 4,800 s. The
-       layout of the RTL before the last change to the load-store unit
-       passed sign-off with 40 of 40 proofs, and the four-block layout of
-       this RTL passes (the synthesis README).
    * - 360 MHz in the slow corner
      - Met at reduced memory depths by the routed layouts of both builds
        (``make pnr`` and ``make pnr BLOCKS=4``). The full-size core is
        synthesized only (``make synth``): the synthesis tool's estimate of
-       the layout meets 2,777.8 ps with 14 ps to spare on the default build
-       and 51 ps on the four-block build, and with ideal clocks and wires
-       by fan-out, before repair, the worst setup slack is -1,724.7 ps, on
+       the layout meets 2,777.8 ps with 18 ps to spare on the default build
+       and 36 ps on the four-block build, and with ideal clocks and wires
+       by fan-out, before repair, the worst setup slack is -1,758.5 ps, on
        nets that synthesis leaves unbuffered. The full-size memories have
        not been laid out.
-   * - setup margin of the default layout
-     - The default build's layout meets setup at WC by +61.1 ps, on the
-       load bypass from the load-store unit's E4 register into an FP lane
-       of block Y, and the layout of the RTL before the last change to the
-       load-store unit met it by +0.7 ps on a path of the same kind. The
-       four-block layout has +189.2 ps.
+   * - setup margin of the layouts
+     - The default layout meets setup at WC by +1.9 ps and the four-block
+       layout by +0.7 ps, both on the load bypass from the load-store
+       unit's E4 registers into the E2 product registers of the compute
+       blocks. From the clock tree on the repairs keep the logic as it
+       stands and only size cells and buffer nets (the synthesis README),
+       and in these layouts they stopped short of the 50 ps that they aim
+       for.
    * - layout repeatability
      - Layouts of nearly the same netlist can land far apart. On the
        previous revision's RTL a change of the commit unit's halt logic
@@ -47,7 +39,10 @@ Sign-off
        to 144% near x 160 um, y 358 um), and setup was missed by 412.9 ps
        after that step's repair. The layout after it, on the same
        settings, left 2.5% of the die over capacity and passed. What
-       crowded that spot was not traced.
+       crowded that spot was not traced. On this revision's RTL the
+       four-block layout at the default build's placement density of 0.45
+       left 6.2% of the die over capacity and missed setup by 320.1 ps; at
+       0.40 it left 2.3% and passed.
    * - netlist simulation
      - ``make gate`` passes on the synthesized full-size netlist of either
        build. The routed netlist has not been simulated, because it is
@@ -92,9 +87,12 @@ Weaknesses
        unread and could be tied low on both sides of its parent's proof.
        Earlier layouts were not checked for that.
        A new pin that matches no input bit makes its module, if it has no
-       kept modules of its own, part of its parent's proof together with
-       every instance of its RTL module there, which is far slower than the
-       proofs of the parts.
+       kept modules of its own, part of its parent's proof, which is far
+       slower than the proofs of the parts. The layout therefore keeps the
+       logic from the clock tree on and stops at such a pin, but the
+       floorplan's repair and the placement still rebuild logic, and a pin
+       that the proof script could match through its SAT proofs also stops
+       the layout.
    * - logic that nothing reads
      - The commit record and the unit outputs that only fill it are built
        in simulation only, and a lint pass of the synthesis view flags a
