@@ -12,18 +12,14 @@ matches of lines in flight, a fetch check no longer fires on a legal late
 LOOP setup, the registers of both AXI ports and of the APB debug port are
 cleared at the assertion of their reset by a port reset, so that no
 register that runs on takes an input that an asynchronous reset changes,
-and a data cache miss whose lookup is stale, or that shares its line with
-a stale lookup, freezes the pipeline within the miss goal in every case
-that the tests measure (cases that no test drives are listed in
-`doc/known_issues.rst`). Every test passes in the simulator. The four-block
-layout (`make pnr BLOCKS=4`) passes sign-off at 360 MHz. The default build's
-layout (`make pnr`) routes every net, has no violation in the design rule
-check of the whole final layout and meets setup and hold at both corners,
-but proves 35 of its 36 modules: the proof of block Y's MAC unit, which the
-layout gave a pin that only a proof together with its four FP lanes can
-match, gave no answer (`doc/known_issues.rst`). The default layout of the
-RTL before the last change to the load-store unit passed sign-off. The
-figures are in `syn/README.rst`.
+and one second read of a data cache set answers the stale lookups of both
+ports. A freeze of one refill therefore stays within the miss goal for
+every mix of fresh and stale lookups on the two ports but one: a stale hit
+on port 0 beside a stale miss of port 1 in another set freezes one cycle
+over it (`doc/known_issues.rst`). Every test passes in the simulator but
+the three that measure that case. The layouts of both builds (`make pnr`
+and `make pnr BLOCKS=4`) pass sign-off at 360 MHz, with every module of
+each proved equal to its RTL. The figures are in `syn/README.rst`.
 Release 1.1 holds every feature of the first
 release, packed FP16 and BF16, single-error-correct, double-error-detect
 protection of the data memory with its patrol scrub, and the four-block
@@ -115,7 +111,7 @@ summary line of `make test`.
 | `make elab` | the design read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of the arbiters, store queue, DMA slave, interrupt controller, AXI master and data cache, and the same properties in the simulator; a bounded proof that every signal between the core's and the debug unit's reset domains changes only on clock edges, and a proof with netlist checks that the registers of the AXI ports and of the APB port are cleared at the assertion of `rst_ni` and of `dbg_rst_ni` and that the core and the debug unit take them only through registers of their own (proofs only) |
-| `make mutants` | the 64 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 67 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
 
 Each stage runs its own jobs in parallel, with these limits:
@@ -130,12 +126,13 @@ Each stage runs its own jobs in parallel, with these limits:
 
 `.ci/run` installs the packages the checks use (the compiler cache, and
 softfloatpy and NumPy in a virtual environment) and runs `make ci`. On a
-clean clone of this revision, with an empty home folder and the default job
-counts, it passed in 3,247 s on an eight-core machine with 24 GB and nothing
-else running: lint and elab on all six builds, all 296 tests, all nine
-proofs and the seven testbenches of their properties, all 64 mutants (62
-caught, 2 waived), and coverage with 166 of 166 runs, 98.4% of lines, 97.3%
-of branches and 61 of 61 cover points.
+clean clone of this revision, with an empty home folder, `TEST_JOBS=3`,
+`MUTANT_JOBS=2`, `COV_JOBS=3` and `FORMAL_JOBS=3`, it passed in 2,639 s on
+an eight-core machine with 24 GB, beside the four-block layout: lint and
+elab on all six builds, 301 of 304 tests with the 3 failing tests listed
+in the known issues, all nine proofs and the seven testbenches of their
+properties, all 67 mutants (65 caught, 2 waived), and coverage with 168 of
+168 runs, 98.5% of lines, 97.4% of branches and 64 of 64 cover points.
 
 Outside CI:
 
@@ -170,6 +167,10 @@ they ran on.
 | plain misses at 318 places among the lines before them, AR to R 1, 2, 3, 4 and 9, both builds | the same goal | 5 cycles beyond at every place and latency | tb-case-dc_freeze_sweep, tb-case-dc_freeze_sweep_b4 |
 | stale misses and stale hits with and without a younger line granted the cache, AR to R 1 to 25, both builds | the same goal | a stale miss 6 beyond, a plain miss 5, a stale hit 2 cycles | tb-case-dc_stale_freeze, tb-case-dc_stale_freeze_b4 |
 | a miss beside a lookup of another line of its set (DC47 and its neighbours), AR to R 1, 3 and 9 | the same goal for each refill | 5 beyond, a stale lookup beside a fresh miss 5, a store beside its own line's refill 6 | tb-case-dc_own_refill, tb-case-dc_own_refill_b4 |
+| two stale lookups of one set in one line right behind a refill, one hitting and one missing, either port, with and without a younger line, AR to R 2, 3, 4, 9 and 25, both builds | the miss goal for the refill | L + 6 in every variant | tb-case-dc_stale_pair, tb-case-dc_stale_pair_b4 |
+| the same with the two lookups in two sets | the same goal | missed: L + 7 when port 0 hits and port 1 misses, L + 6 the other way round (known issues) | tb-case-dc_stale_two_sets, tb-case-dc_stale_two_sets_b4 |
+| two stale lookups in one line that both hit, one set and two sets, both builds | 2 and 3 cycles, as the specification gives | 2 and 3 cycles in every variant | tb-case-dc_stale_set_hits, tb-case-dc_stale_set_hits_b4 |
+| every mix of no load, fresh and stale hits and misses on two ports, one line, one set or two sets, at the load-store unit, L of 1, 2, 3 and 9 | the same goal for each single refill | 396 of 396 cases with a goal met over one port, one line and one set; in two sets the stale port 0 hit beside a stale port 1 miss L + 7 (known issues) | test-mem-lsu-stale-one-set, test-mem-lsu-stale |
 | release figures whose data sit in the data memory, EN set | as with EN clear | equal results and cycle counts in all 9: FP32 and 16-bit FIR, both with DMA, DMA stream, limit and word, interrupt latency, mispredict penalty | tb-dc-en-TEST |
 | cached programs on both builds | same results and cycle counts | equal: 2 directed programs and 2 random programs | tb-b4-same-case_dc_fill_lru, tb-b4-same-case_dc_stale_hit, tb-b4-same-random_dcache_compat, tb-b4-same-random_dcache_irq_compat |
 | four-block build: 16-bit 50-tap FIR, 1,024 samples | at least 80% of 32 MACs a cycle (the specification's goal for this build) | 96.97% (1,650 cycles) | tb-fir-q15-b4 |
@@ -196,8 +197,8 @@ they ran on.
 | FP16 and BF16 reference arithmetic of the model | all pass | 185,443 vectors, 0 failures; the rational reference 219,062 checks against softfloat, 0 failures | test-model-half, test-half-ref |
 | accesses into the holes of the layout's reduced memory depths | faults, DECERR and PSLVERR as specified | 120 checks, 0 failed | tb-reduced-depth |
 | boot through the ports, FIR and a random program, full, minimal and four-block builds | results equal to the model | 65,536 data words and 134 or 291 registers equal; on four blocks 337 and 451 registers | tb-boot-full, tb-boot-min, tb-boot-b4 |
-| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 20 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 34 s | gate, gate BLOCKS=4 |
-| one-line RTL faults | each caught or waived | 62 of 64 caught, 2 waived with their reasons; m75 to m79 and m81 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test, m82 on the instruction cache's pseudo-LRU update by tb-case-icache_plru_order | mutants |
+| synthesized netlist from X, booted through the ports | every output known after reset; FIR equal to the model | both met, 20 s, on the netlist of the synthesis row below; on the four-block netlist with the four-block FIR, 35 s | gate, gate BLOCKS=4 |
+| one-line RTL faults | each caught or waived | 65 of 67 caught, 2 waived with their reasons; m75 to m79 and m81 on the data cache's lines caught by the tests named before their run, m78 by tb-case-bank_contend after it survived its unit test, m82 on the instruction cache's pseudo-LRU update by tb-case-icache_plru_order, m83 to m85 on the second read of both ports by test-mem-dcache and tb-case-dc_stale_pair | mutants |
 | FP32 and 16-bit FIR with EN and SCRUB set at INTERVAL 256, after a sweep | 85% and 80% | 93.6% (6,836 cycles) and 97.1% (3,295 cycles) | tb-fir-fp32-ecc, tb-fir-q15-ecc |
 | FIR slowdown with DMA streaming, code on | at most 3% | 0.0% | tb-fir-dma-ecc |
 | DMA streams, DMA limit and DMA against a store loop, code on | as without the code | 1.000 and 1.000 beats a cycle; 8 open with the 9th one cycle after a response; 275 accesses in 1,084 cycles | tb-case-dma_stream_ecc, tb-case-dma_limit_ecc, tb-case-dma_word_ecc |
@@ -206,11 +207,11 @@ they ran on.
 | INIT sweep of the whole memory | no target; at most 4/3 x 1,024 + 1 cycles under whole-word DMA by the specification | 1,043 cycles from the MTS to INIT_BUSY read low, idle; 1,040 from the debugger's write | tb-case-ecc_patrol_fir, tb-fir-fp32-ecc |
 | error table, every consumer, RAM and DAB, in lockstep | as specified | all cases pass in lockstep, with MEMERR, SLVERR and PSLVERR exact, and `ecc_ce_o` and `ecc_ue_o` to the cycle: high in the cycle after a load's or debug read's report, low from the cycle of a clear, and equal to ECCSTAT at every read | tb-case-ecc_* |
 | code: every single and double flip of 202 words | all pass | 354,592 checks, 0 failures | test-ecc-codec |
-| E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +959.5 ps, with the data cache's row joined behind the last select | synth |
+| E3 load path with the decoders, full size, ideal clock | 2,777.8 ps | +948.0 ps, with the data cache's row joined behind the last select | synth |
 | 256-point FP32 FFT | no target | 1,253 cycles, 81.7% of 8 FMAs a cycle | tb-fft |
-| RTL line and branch coverage, every build | 90% | 98.4% of lines, 97.3% of branches, 5 exclusions with reasons; 61 of 61 cover points, 166 of 166 runs | coverage |
+| RTL line and branch coverage, every build | 90% | 98.5% of lines, 97.4% of branches, 5 exclusions with reasons; 64 of 64 cover points, 168 of 168 runs | coverage |
 | compute block cells | no target | 147,366 | synth-unit SYNTH_TOP=smg_cblock |
-| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 14 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,724.7 ps; 562,660 cells, 55,169 registers, the data cache included | synth |
-| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | missed: every net routed, 0 violations in the check of the whole final layout, setup +61.1 ps at WC and +757.2 ps at BC, hold +53.7 ps at WC and +26.8 ps at BC; 35 of 36 modules proved, block Y's MAC unit, proved with its four FP lanes because of a new pin, gave no answer within 4,800 s (known issues); the layout of the RTL before the last load-store unit change passed, with 40 of 40 modules proved and setup +0.7 ps at WC | pnr |
-| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 51 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,696.3 ps; 902,472 cells, 79,425 registers, the data cache included | synth BLOCKS=4 |
-| four-block build: whole-core layout at the same depths | as for the default build | met: every net routed, 0 violations in the check of the whole final layout, setup +189.2 ps at WC and +636.8 ps at BC, hold +64.0 ps at WC and +26.6 ps at BC, 58 of 58 modules proved | pnr BLOCKS=4 |
+| clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 18 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,758.5 ps; 563,759 cells, 55,181 registers, the data cache included | synth |
+| whole-core layout at 256 rows per data memory half-bank, 256 rows of program TCM and 128 instruction cache sets, data cache and all logic at full size, units kept as modules | every net routed, no DRC violation in the final layout, no negative slack at 2,777.8 ps, every module equal to its RTL | met: every net routed, 0 violations in the check of the whole final layout, setup +1.9 ps at WC and +738.4 ps at BC, hold +38.8 ps at WC and +27.7 ps at BC, 40 of 40 modules proved | pnr |
+| four-block build: clock, slow corner, full-size synthesis | 2,777.8 ps (360 MHz) | met with 36 ps by the synthesis tool's layout estimate; with ideal clocks before repair -1,653.4 ps; 902,395 cells, 79,426 registers, the data cache included | synth BLOCKS=4 |
+| four-block build: whole-core layout at the same depths | as for the default build | met: every net routed, 0 violations in the check of the whole final layout, setup +0.7 ps at WC and +683.3 ps at BC, hold +61.7 ps at WC and +27.1 ps at BC, 58 of 58 modules proved; the second layout of this RTL, at a placement density of 0.40, after the first at 0.45 missed setup by 320.1 ps (syn/README.rst) | pnr BLOCKS=4 |
